@@ -666,6 +666,7 @@ package stv_pkg;
   typedef struct packed {
     err_class_e cls;
     err_unit_e  unit;
+    logic       addr_valid;
     paddr_t     addr;
     logic [7:0] syndrome;
   } err_event_t;
@@ -683,6 +684,7 @@ package stv_pkg;
 
   typedef struct packed {
     inject_target_e target;
+    logic [3:0]     copies;
     logic [1:0]     bits;
     logic [6:0]     pos0;
     logic [6:0]     pos1;
@@ -702,6 +704,7 @@ package stv_pkg;
     abort_cause_e       cause1;
     logic [Threads-1:0] signature_abort;
     logic               token_acquired;
+    logic               retry_sent;
   } tm_event_t;
 
 endpackage

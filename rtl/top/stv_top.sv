@@ -68,6 +68,18 @@ module stv_top
 
 
   // ===========================================================================
+  // Reset
+  // ===========================================================================
+
+  logic                                            rst_n;
+
+  stv_rst_sync u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  // ===========================================================================
   // Pipes and transactional control
   // ===========================================================================
 
@@ -171,6 +183,9 @@ module stv_top
   logic             [LookupPorts-1:0]              state_error;
   set_t                                            victim_set;
   line_state_t      [Cfg.Ways-1:0]                 victim_state;
+  logic                                            tag_kill_valid;
+  set_t                                            tag_kill_set;
+  way_t                                            tag_kill_way;
 
   // ===========================================================================
   // Victim buffer, signatures and writeback buffer
@@ -260,7 +275,7 @@ module stv_top
       .store_req_t(store_req_t)
   ) u_req (
       .clk_i                 (clk_i),
-      .rst_ni                (rst_ni),
+      .rst_ni                (rst_n),
       .ld_req_valid_i        (ld_req_valid_i),
       .ld_req_ready_o        (ld_req_ready_o),
       .ld_req_i              (ld_req_i),
@@ -329,7 +344,7 @@ module stv_top
       .Cfg(Cfg)
   ) u_data (
       .clk_i                 (clk_i),
-      .rst_ni                (rst_ni),
+      .rst_ni                (rst_n),
       .ld_bank_valid_i       (ld_bank_valid),
       .ld_bank_i             (ld_bank),
       .ld_row_i              (ld_row),
@@ -382,7 +397,7 @@ module stv_top
       .Cfg(Cfg)
   ) u_tag (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_ni            (rst_n),
       .lookup_valid_i    (lookup_valid),
       .lookup_req_i      (lookup_req),
       .lookup_rsp_o      (lookup_rsp),
@@ -399,6 +414,9 @@ module stv_top
       .victim_set_o      (victim_set),
       .victim_state_i    (victim_state),
       .sdb_slot_i        (sdb_slot),
+      .kill_valid_o      (tag_kill_valid),
+      .kill_set_o        (tag_kill_set),
+      .kill_way_o        (tag_kill_way),
       .inject_valid_i    (inject_valid),
       .inject_i          (inject),
       .inject_done_o     (inject_done[INJ_TAG]),
@@ -410,9 +428,12 @@ module stv_top
       .Cfg(Cfg)
   ) u_txs (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (rst_n),
       .update_valid_i(update_valid),
       .update_i      (update),
+      .kill_valid_i  (tag_kill_valid),
+      .kill_set_i    (tag_kill_set),
+      .kill_way_i    (tag_kill_way),
       .state_set_i   (state_set),
       .state_o       (state_word),
       .state_error_o (state_error),
@@ -438,7 +459,7 @@ module stv_top
       .abort_note_t(abort_note_t)
   ) u_abt (
       .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
+      .rst_ni              (rst_n),
       .txop_valid_i        (txop_valid),
       .txop_i              (txop),
       .txop_ready_o        (txop_ready),
@@ -466,7 +487,7 @@ module stv_top
       .Cfg(Cfg)
   ) u_sig (
       .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
+      .rst_ni             (rst_n),
       .lookup_valid_i     (lookup_valid),
       .lookup_req_i       (lookup_req),
       .vb_lookup_rsp_o    (vb_lookup_rsp),
@@ -503,7 +524,7 @@ module stv_top
       .Cfg(Cfg)
   ) u_mshr (
       .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
+      .rst_ni             (rst_n),
       .miss_valid_i       (miss_valid),
       .miss_i             (miss),
       .miss_accept_o      (miss_accept),
@@ -568,7 +589,7 @@ module stv_top
       .Cfg(Cfg)
   ) u_wb (
       .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
+      .rst_ni              (rst_n),
       .alloc_valid_i       (wb_alloc_valid),
       .alloc_i             (wb_alloc),
       .alloc_ready_o       (wb_alloc_ready),
@@ -605,7 +626,7 @@ module stv_top
       .fab_rdat_t(fab_rdat_t)
   ) u_fab (
       .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
+      .rst_ni              (rst_n),
       .fab_reset_o         (fab_reset_o),
       .fab_req_valid_o     (fab_req_valid_o),
       .fab_req_o           (fab_req_o),
@@ -666,7 +687,7 @@ module stv_top
       .fab_wdat_t(fab_wdat_t)
   ) u_snp (
       .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
+      .rst_ni             (rst_n),
       .snp_valid_i        (snp_valid),
       .snp_i              (snp),
       .snp_credit_return_o(snp_credit_return),
@@ -718,7 +739,7 @@ module stv_top
       .apb_rsp_t(apb_rsp_t)
   ) u_ras (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (rst_n),
       .apb_req_i    (apb_req_i),
       .apb_rsp_o    (apb_rsp_o),
       .irq_o        (irq_o),
