@@ -44,6 +44,9 @@ package stv_pkg;
       RetryWindow       : 2048
   };
 
+  // The formal and layout builds select these, the default build does not
+  // verilator lint_off UNUSEDPARAM
+
   // Small configuration for proofs at 2 sets and 2 ways
   localparam stv_cfg_t StvFormalCfg = '{
       Sets              : 2,
@@ -82,10 +85,21 @@ package stv_pkg;
       RetryWindow       : 2048
   };
 
+  // verilator lint_on UNUSEDPARAM
+
+  // Configuration of the top level: the layout build defines STV_LAYOUT
+`ifdef STV_LAYOUT
+  localparam stv_cfg_t StvBuildCfg = StvLayoutCfg;
+`else
+  localparam stv_cfg_t StvBuildCfg = StvDefaultCfg;
+`endif
+
   // ===========================================================================
   // Derived sizes
   // ===========================================================================
 
+  // Each function reads only the fields it needs
+  // verilator lint_off UNUSEDSIGNAL
   function automatic int unsigned set_bits(stv_cfg_t cfg);
     return $clog2(cfg.Sets);
   endfunction
@@ -98,6 +112,7 @@ package stv_pkg;
   function automatic int unsigned row_bits(stv_cfg_t cfg);
     return $clog2(cfg.Sets * cfg.Ways / 2);
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // ===========================================================================
   // Fixed geometry

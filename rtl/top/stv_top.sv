@@ -5,7 +5,7 @@
 module stv_top
   import stv_pkg::*;
 #(
-    parameter stv_pkg::stv_cfg_t Cfg = stv_pkg::StvDefaultCfg,
+    parameter stv_pkg::stv_cfg_t Cfg = stv_pkg::StvBuildCfg,
     parameter type load_req_t  = stv_pkg::load_req_t,
     parameter type load_rsp_t  = stv_pkg::load_rsp_t,
     parameter type store_req_t = stv_pkg::store_req_t,
@@ -137,6 +137,7 @@ module stv_top
   logic             [1:0][BankBits-1:0]            ld_bank;
   logic             [1:0][row_bits(Cfg)-1:0]       ld_row;
   logic             [1:0]                          ld_dirty;
+  paddr_t           [1:0]                          ld_addr;
   code_t            [1:0]                          ld_code;
   logic             [1:0]                          ld_syndrome_nz;
   logic             [1:0]                          ld_fix_valid;
@@ -320,6 +321,7 @@ module stv_top
       .ld_bank_o             (ld_bank),
       .ld_row_o              (ld_row),
       .ld_dirty_o            (ld_dirty),
+      .ld_addr_o             (ld_addr),
       .ld_code_i             (ld_code),
       .ld_syndrome_nz_i      (ld_syndrome_nz),
       .ld_fix_valid_i        (ld_fix_valid),
@@ -349,6 +351,7 @@ module stv_top
       .ld_bank_i             (ld_bank),
       .ld_row_i              (ld_row),
       .ld_dirty_i            (ld_dirty),
+      .ld_addr_i             (ld_addr),
       .ld_code_o             (ld_code),
       .ld_syndrome_nz_o      (ld_syndrome_nz),
       .ld_fix_valid_o        (ld_fix_valid),
@@ -528,6 +531,8 @@ module stv_top
       .miss_valid_i       (miss_valid),
       .miss_i             (miss),
       .miss_accept_o      (miss_accept),
+      .lookup_rsp_i       (lookup_rsp[LookupSt:LookupLd0]),
+      .vb_lookup_rsp_i    (vb_lookup_rsp[LookupSt:LookupLd0]),
       .wake_valid_o       (wake_valid),
       .wake_o             (wake),
       .wake_ready_i       (wake_ready),

@@ -1,0 +1,778 @@
+// =============================================================================
+// tb_txs_abt_tests.svh : Directed and random tests of tb_txs_abt
+// =============================================================================
+
+// ===========================================================================
+// Helpers
+// ===========================================================================
+
+task automatic sweep();
+  idle(Lines + 1);
+endtask
+
+task automatic begin_tx(int t, bit constrained = 0);
+  run_op(t, OP_TXBEGIN, constrained);
+endtask
+
+// Close a thread's transaction with a drained store queue
+task automatic commit_tx(int t);
+  store_empty[t] = 1;
+  while (threads[t].depth > 1) run_op(t, OP_TXEND);
+  run_op(t, OP_TXEND);
+endtask
+
+task automatic expect_last(int t, abort_cause_e cause);
+  expect_eq($sformatf("last cause[%0d]", t), threads[t].cause, cause);
+endtask
+
+// ===========================================================================
+// Flash operations
+// ===========================================================================
+
+task automatic test_flash();
+  phase = "flash";
+  fill_cache();
+  begin_tx(0);
+  begin_tx(1);
+  set_bits(UpdateLd0, UPD_SET_READ, 0, 2'b01, 2'b00);
+  set_bits(UpdateLd1, UPD_SET_READ, 0, 2'b01, 2'b00);
+  set_bits(UpdateSt, UPD_SET_WRITE, 4, 2'b00, 2'b01);
+  step();
+  set_bits(UpdateLd0, UPD_SET_READ, 1, 2'b01, 2'b00);
+  set_bits(UpdateLd1, UPD_SET_READ, 6, 2'b10, 2'b00);
+  set_bits(UpdateSt, UPD_SET_WRITE, 5, 2'b00, 2'b01);
+  step();
+  set_bits(UpdateLd1, UPD_SET_READ, 1, 2'b10, 2'b00);
+  set_bits(UpdateSt, UPD_SET_WRITE, 7, 2'b00, 2'b10);
+  step();
+  sweep();
+
+  // Commit waits for the store drain
+  store_empty[0] = 0;
+  op(0, OP_TXEND);
+  step();
+  idle(6);
+  expect_eq("commit before drain", threads[0].depth, 1);
+  store_empty[0] = 1;
+  idle(4);
+  expect_eq("commit after drain", threads[0].depth, 0);
+
+  // Abort invalidates the W lines of thread 1 only
+  run_op(1, OP_TXABORT, 0, 8'hC3);
+  expect_last(1, CAUSE_EXPLICIT);
+  expect_eq("aborted W line", lines[7].valid, 0);
+  expect_eq("committed W line", lines[4].valid, 1);
+  expect_eq("committed W line dirty", lines[4].dirty, 1);
+  sweep();
+endtask
+
+// ===========================================================================
+// Nesting, suspend and doomed transactions
+// ===========================================================================
+
+task automatic test_nesting();
+  phase = "nesting";
+  for (int level = 0; level < MaxDepth; level++) begin
+    begin_tx(0, level == 0);
+  end
+  expect_eq("depth at limit", threads[0].depth, MaxDepth);
+  run_op(0, OP_TXBEGIN);
+  expect_last(0, CAUSE_NEST_OVERFLOW);
+  expect_eq("depth after overflow", threads[0].depth, MaxDepth);
+  run_op(0, OP_TXBEGIN);
+  run_op(0, OP_TXSTAT);
+  close_thread(0);
+  run_op(0, OP_TXEND);
+  run_op(0, OP_TXABORT, 0, 8'h11);
+  expect_last(0, CAUSE_NEST_OVERFLOW);
+endtask
+
+task automatic test_overflow_suspended();
+  phase = "overflow while suspended";
+  begin_tx(1);
+  run_op(1, OP_TXSUSPEND);
+  for (int level = 1; level < MaxDepth; level++) begin
+    begin_tx(1);
+  end
+  run_op(1, OP_TXBEGIN);
+  expect_last(1, CAUSE_NEST_OVERFLOW);
+  expect_eq("still suspended", threads[1].suspended, 1);
+  expect_eq("doomed", threads[1].doomed, 1);
+  run_op(1, OP_TXSTAT);
+  run_op(1, OP_TXRESUME);
+  close_thread(1);
+endtask
+
+task automatic test_suspend();
+  phase = "suspend";
+  begin_tx(0);
+  run_op(0, OP_TXSUSPEND);
+  run_op(0, OP_TXSTAT);
+  run_op(0, OP_TXRESUME);
+  run_op(0, OP_TXSUSPEND);
+  commit_tx(0);
+  expect_eq("suspend cleared by commit", threads[0].suspended, 0);
+  run_op(0, OP_TXSUSPEND);
+  run_op(0, OP_TXRESUME);
+endtask
+
+task automatic test_doomed();
+  phase = "doomed";
+  begin_tx(0);
+  begin_tx(0);
+  request_abort(AbortSnp, 0, CAUSE_CONFLICT_EXT, 0, addr_for(3, 77), 1);
+  step();
+  step();
+  expect_eq("doomed", threads[0].doomed, 1);
+  run_op(0, OP_TXSTAT);
+  request_abort(AbortSt, 0, CAUSE_CONFLICT_SELF);
+  step();
+  expect_last(0, CAUSE_CONFLICT_EXT);
+  run_op(0, OP_TXBEGIN);
+  run_op(0, OP_TXSUSPEND);
+  run_op(0, OP_TXEND);
+  run_op(0, OP_TXEND);
+  run_op(0, OP_TXEND);
+  expect_eq("closed", threads[0].depth, 0);
+  run_op(0, OP_TXSTAT);
+
+  // A doomed TXABORT records nothing new
+  begin_tx(1);
+  request_abort(AbortMshr, 1, CAUSE_FABRIC);
+  step();
+  run_op(1, OP_TXABORT, 0, 8'h99);
+  expect_last(1, CAUSE_FABRIC);
+endtask
+
+// ===========================================================================
+// Cause priority, stale requests and the commit race
+// ===========================================================================
+
+task automatic test_priority();
+  abort_cause_e causes[8] = '{
+      CAUSE_ECC,
+      CAUSE_FABRIC,
+      CAUSE_CONFLICT_EXT,
+      CAUSE_CONFLICT_SIB,
+      CAUSE_CONFLICT_SELF,
+      CAUSE_CAPACITY,
+      CAUSE_NEST_OVERFLOW,
+      CAUSE_EXPLICIT
+  };
+  phase = "priority";
+  for (int round = 0; round < 40; round++) begin
+    int t = round % 2;
+    begin_tx(t);
+    for (int source = 0; source < Sources; source++) begin
+      if ($urandom_range(0, 1) == 1) begin
+        request_abort(source, t, causes[$urandom_range(0, 7)], 0, addr_for(
+                      $urandom_range(0, Sets - 1), $urandom_range(0, 999)), $urandom_range(0, 1),
+                      $urandom_range(0, 1));
+      end
+    end
+    step();
+    step();
+    run_op(t, OP_TXSTAT);
+    close_thread(t);
+  end
+
+  // A TXABORT and a conflict in one cycle record the conflict
+  begin_tx(0);
+  op(0, OP_TXABORT, 0, 8'h42);
+  step();
+  request_abort(AbortLd1, 0, CAUSE_CONFLICT_SIB, 0, addr_for(1, 5), 1);
+  step();
+  idle(2);
+  expect_last(0, CAUSE_CONFLICT_SIB);
+  close_thread(0);
+endtask
+
+task automatic test_stale();
+  phase = "stale";
+  begin_tx(1);
+  commit_tx(1);
+  begin_tx(1);
+  request_abort(AbortSnp, 1, CAUSE_CONFLICT_EXT, 1);
+  step();
+  step();
+  expect_eq("stale request dropped", threads[1].doomed, 0);
+  commit_tx(1);
+  request_abort(AbortSnp, 1, CAUSE_CONFLICT_EXT);
+  step();
+  step();
+  expect_eq("idle thread not aborted", threads[1].doomed, 0);
+endtask
+
+task automatic test_commit_race();
+  phase = "commit race";
+
+  // Abort and commit ready in one cycle: the abort wins
+  begin_tx(0);
+  store_empty[0] = 0;
+  op(0, OP_TXEND);
+  step();
+  idle(4);
+  store_empty[0] = 1;
+  request_abort(AbortSnp, 0, CAUSE_CONFLICT_EXT, 0, addr_for(2, 9), 1);
+  step();
+  idle(3);
+  expect_last(0, CAUSE_CONFLICT_EXT);
+  expect_eq("closed", threads[0].depth, 0);
+
+  // An abort one cycle after the commit decision is dropped
+  begin_tx(0);
+  store_empty[0] = 0;
+  op(0, OP_TXEND);
+  step();
+  idle(4);
+  store_empty[0] = 1;
+  step();
+  request_abort(AbortSnp, 0, CAUSE_CONFLICT_EXT, 0, addr_for(2, 10), 1);
+  step();
+  idle(3);
+  expect_last(0, CAUSE_CONFLICT_EXT);
+  expect_eq("closed", threads[0].depth, 0);
+
+  // Both threads commit and abort in one cycle
+  begin_tx(0);
+  begin_tx(1);
+  store_empty = '0;
+  op(0, OP_TXEND);
+  step();
+  op(1, OP_TXEND);
+  step();
+  idle(3);
+  store_empty[0] = 1;
+  request_abort(AbortSnp, 1, CAUSE_CONFLICT_EXT);
+  step();
+  store_empty = '1;
+  idle(4);
+endtask
+
+// ===========================================================================
+// Capacity
+// ===========================================================================
+
+task automatic test_capacity();
+  phase = "capacity";
+  fill_cache();
+
+  // 32 distinct lines pass, two load pipes on one line count once
+  begin_tx(0, 1);
+  set_bits(UpdateLd0, UPD_SET_READ, 0, 2'b01, 2'b00);
+  set_bits(UpdateLd1, UPD_SET_READ, 0, 2'b01, 2'b00);
+  step();
+  for (int index = 1; index < Limit; index++) begin
+    if (index % 3 == 0) set_bits(UpdateSt, UPD_SET_WRITE, index, 2'b00, 2'b01);
+    else set_bits(UpdateLd1, UPD_SET_READ, index, 2'b01, 2'b00);
+    step();
+  end
+  set_bits(UpdateLd0, UPD_SET_READ, 0, 2'b01, 2'b00);
+  set_bits(UpdateSt, UPD_SET_WRITE, 1, 2'b00, 2'b01);
+  step();
+  idle(3);
+  expect_eq("32 lines", threads[0].doomed, 0);
+
+  // The 33rd line aborts
+  set_bits(UpdateLd0, UPD_SET_READ, Limit, 2'b01, 2'b00);
+  step();
+  idle(3);
+  expect_last(0, CAUSE_CAPACITY);
+  close_thread(0);
+  fill_cache();
+
+  // An unconstrained transaction has no line limit
+  begin_tx(1, 0);
+  for (int index = 0; index < Limit + 8; index++) begin
+    set_bits(UpdateLd1, UPD_SET_READ, index, 2'b10, 2'b00);
+    step();
+  end
+  idle(3);
+  expect_eq("unconstrained", threads[1].doomed, 0);
+  commit_tx(1);
+
+  // An install with R counts as a new line
+  begin_tx(1, 1);
+  for (int index = 0; index < Limit; index++) begin
+    set_bits(UpdateLd1, UPD_SET_READ, index, 2'b10, 2'b00);
+    step();
+  end
+  install(Sets - 1, 0, addr_for(Sets - 1, 900), 1, 2'b10, 2'b00);
+  step();
+  idle(3);
+  expect_last(1, CAUSE_CAPACITY);
+  close_thread(1);
+  sweep();
+endtask
+
+// ===========================================================================
+// Escalation and the RETRY window
+// ===========================================================================
+
+task automatic fail_constrained(int t);
+  begin_tx(t, 1);
+  request_abort(AbortSnp, t, CAUSE_CONFLICT_EXT);
+  step();
+  step();
+  close_thread(t);
+endtask
+
+task automatic test_escalation();
+  longint opened;
+  phase = "escalation";
+  for (int attempt = 0; attempt < Escalate; attempt++) fail_constrained(0);
+  run_op(0, OP_TXSTAT);
+  expect_eq("retry hint", rsp[0].retry, RETRY_TOKEN);
+
+  // An unconstrained transaction neither escalates nor changes the count
+  begin_tx(0, 0);
+  expect_eq("unconstrained not escalated", threads[0].escalated, 0);
+  request_abort(AbortSnp, 0, CAUSE_CONFLICT_EXT);
+  step();
+  close_thread(0);
+  expect_eq("count kept", threads[0].aborts, Escalate);
+
+  // The escalated TXBEGIN is answered after the grant
+  begin_tx(0, 1);
+  expect_eq("escalated", threads[0].escalated, 1);
+  expect_eq("token granted", acquired, 1);
+
+  // Conflicts are held off inside the window
+  request_abort(AbortSnp, 0, CAUSE_CONFLICT_EXT);
+  step();
+  opened = cycle - 1;
+  expect_eq("held", threads[0].doomed, 0);
+  request_abort(AbortLd1, 0, CAUSE_CONFLICT_SIB);
+  step();
+  while (cycle < opened + Window) step();
+  request_abort(AbortSnp, 0, CAUSE_CONFLICT_EXT);
+  step();
+  step();
+  expect_eq("held at the last cycle", threads[0].doomed, 0);
+  expect_eq("window closed", threads[0].window_opened && window_closed(0, cycle), 1);
+  request_abort(AbortSnp, 0, CAUSE_CONFLICT_EXT);
+  step();
+  step();
+  expect_eq("aborted after the window", threads[0].doomed, 1);
+  idle(8);
+  expect_eq("window close wakes stores", wakes >= 1, 1);
+  expect_eq("token released", release_due[0], 0);
+  close_thread(0);
+
+  // A commit clears the count and releases the token
+  begin_tx(0, 1);
+  expect_eq("escalated again", threads[0].escalated, 1);
+  request_abort(AbortSt, 0, CAUSE_CAPACITY);
+  step();
+  idle(8);
+  close_thread(0);
+  begin_tx(0, 1);
+  expect_eq("escalated a third time", threads[0].escalated, 1);
+
+  // The sibling waits for the token until its release is answered
+  for (int attempt = 0; attempt < Escalate; attempt++) fail_constrained(1);
+  op(1, OP_TXBEGIN, 1);
+  step();
+  idle(20);
+  expect_eq("sibling waits", threads[1].depth, 0);
+  commit_tx(0);
+  expect_eq("count cleared", threads[0].aborts, 0);
+  idle(30);
+  expect_eq("sibling escalated", threads[1].escalated, 1);
+  commit_tx(1);
+  idle(10);
+  expect_eq("every release answered", release_due, 0);
+endtask
+
+// ===========================================================================
+// State word parity and injection
+// ===========================================================================
+
+task automatic test_state_parity();
+  int index = 9;
+  longint injected;
+  phase = "state parity";
+  fill_cache();
+  begin_tx(0);
+  begin_tx(1);
+  set_bits(UpdateSt, UPD_SET_WRITE, index, 2'b00, 2'b01);
+  step();
+
+  // Flip W0 on the next write of the line, so the flash sees a bad word
+  inject_valid = 1;
+  inject = '0;
+  inject.target = INJ_STATE;
+  inject.bits = 2'b01;
+  inject.pos0 = 7'd0;
+  set_bits(UpdateLd0, UPD_SET_READ, index, 2'b01, 2'b00);
+  step();
+  injected = cycle - 1;
+  expect_eq("state inject done", inject_valid, 0);
+  lines[index].wr[0] = 0;
+  seal_line = index;
+  seal_at = injected + 1;
+  step();
+  expect_parity = '1;
+  idle(4);
+  expect_last(0, CAUSE_TXS_PARITY);
+  expect_last(1, CAUSE_TXS_PARITY);
+  expect_eq("kept valid", lines[index].valid, 1);
+  expect_eq("error mark", lines[index].error, 1);
+  expect_eq("state parity event", txs_events, 1);
+  close_thread(0);
+  close_thread(1);
+  sweep();
+
+  // The mark stays until the line is invalidated
+  set_bits(UpdateSnp, UPD_INVALIDATE, index, 2'b00, 2'b00);
+  step();
+  sweep();
+endtask
+
+// ===========================================================================
+// Tag lookups, victims and parity repair
+// ===========================================================================
+
+task automatic test_lookup();
+  phase = "lookup";
+  fill_cache();
+  check_lookups = 1;
+  for (int round = 0; round < 400; round++) begin
+    for (int port = 0; port < LookupPorts; port++) begin
+      int index = $urandom_range(0, Lines - 1);
+      lookup_valid[port] = $urandom_range(0, 3) != 0;
+      lookup_req[port].addr = $urandom_range(0, 3) == 0 ?
+          addr_for(index / Ways, 2000 + $urandom_range(0, 9)) : lines[index].addr;
+    end
+    if ($urandom_range(0, 3) == 0) begin
+      int index = $urandom_range(0, Lines - 1);
+      install(index / Ways, index % Ways, addr_for(index / Ways, 3000 + round));
+    end
+    if ($urandom_range(0, 1) == 0) begin
+      victim_valid = 1;
+      victim.set   = set_t'($urandom_range(0, Sets - 1));
+    end
+    step();
+  end
+endtask
+
+task automatic test_victim();
+  int set = 5;
+  phase = "victim";
+  fill_cache();
+  check_lookups = 1;
+  begin_tx(0);
+  begin_tx(1);
+
+  // Classes in set 5: way 0 W, way 1 R, way 2 untracked, way 3 invalid
+  set_bits(UpdateSt, UPD_SET_WRITE, set * Ways + 0, 2'b00, 2'b01);
+  set_bits(UpdateLd0, UPD_SET_READ, set * Ways + 1, 2'b01, 2'b00);
+  set_bits(UpdateSnp, UPD_INVALIDATE, set * Ways + 3, 2'b00, 2'b00);
+  step();
+  victim_valid = 1;
+  victim.set   = set_t'(set);
+  step();
+  step();
+
+  // A pending store blocks the invalid way, then the untracked one
+  sdb_slot[0].valid = 1;
+  sdb_slot[0].set = set_t'(set);
+  sdb_slot[0].way = way_t'(3);
+  victim_valid = 1;
+  victim.set = set_t'(set);
+  step();
+  step();
+  sdb_slot[1].valid = 1;
+  sdb_slot[1].set = set_t'(set);
+  sdb_slot[1].way = way_t'(2);
+  victim_valid = 1;
+  victim.set = set_t'(set);
+  step();
+  step();
+  set_bits(UpdateLd1, UPD_SET_READ, set * Ways + 1, 2'b10, 2'b00);
+  victim_valid = 1;
+  victim.set   = set_t'(set);
+  step();
+  step();
+
+  // Only the W way is left, then nothing
+  sdb_slot[2].valid = 1;
+  sdb_slot[2].set = set_t'(set);
+  sdb_slot[2].way = way_t'(1);
+  victim_valid = 1;
+  victim.set = set_t'(set);
+  step();
+  step();
+  sdb_slot[3].valid = 1;
+  sdb_slot[3].set = set_t'(set);
+  sdb_slot[3].way = way_t'(0);
+  victim_valid = 1;
+  victim.set = set_t'(set);
+  step();
+  step();
+  sdb_slot = '0;
+
+  // A snoop lookup takes the read port
+  victim_valid = 1;
+  victim.set = set_t'(set);
+  lookup_valid[LookupSnp] = 1;
+  lookup_req[LookupSnp].addr = lines[set*Ways+1].addr;
+  #1;
+  expect_eq("victim refused beside a snoop lookup", victim_ready, 0);
+  step();
+  step();
+  close_thread(0);
+  close_thread(1);
+endtask
+
+task automatic test_tag_repair();
+  int index = 6 * Ways + 2;
+  line_addr_t addr = addr_for(6, 4321);
+  phase = "tag repair";
+  fill_cache();
+  check_lookups = 1;
+
+  // One bad copy: replay, repair, then a clean hit
+  inject_valid = 1;
+  inject = '0;
+  inject.target = INJ_TAG;
+  inject.copies = 4'b0010;
+  inject.bits = 2'b01;
+  inject.pos0 = 7'd3;
+  install(6, 2, addr);
+  step();
+  expect_eq("tag inject done", inject_valid, 0);
+  tag_errors_expected = 1;
+  lookup_valid[LookupLd1] = 1;
+  lookup_req[LookupLd1].addr = addr;
+  lookup_valid[LookupLd0] = 1;
+  lookup_req[LookupLd0].addr = addr;
+  step();
+  expect_eq("bad copy replays", lookup_rsp[LookupLd1].tag_error, 1);
+  expect_eq("good copy hits", lookup_rsp[LookupLd0].hit, 1);
+  idle(4);
+  tag_errors_expected = 0;
+  lookup_valid[LookupLd1] = 1;
+  lookup_req[LookupLd1].addr = addr;
+  step();
+  step();
+  expect_eq("repaired copy hits", lookup_rsp[LookupLd1].hit, 1);
+  expect_eq("one tag event", tag_events, 1);
+  expect_eq("no kill", kills, 0);
+
+  // Every copy bad on a line read by thread 0: the line is lost and thread 0
+  // aborts with ECC
+  begin_tx(0);
+  inject_valid  = 1;
+  inject.copies = 4'b1111;
+  inject.pos0   = 7'd7;
+  install(6, 2, addr, 1, 2'b01, 2'b00);
+  step();
+  tag_errors_expected = 1;
+  lookup_valid[LookupSt] = 1;
+  lookup_req[LookupSt].addr = addr;
+  step();
+  idle(6);
+  tag_errors_expected = 0;
+  expect_eq("line lost", kills, 1);
+  expect_eq("line invalid", lines[index].valid, 0);
+  expect_last(0, CAUSE_ECC);
+  expect_eq("two tag events", tag_events, 2);
+  close_thread(0);
+  check_lookups = 0;
+endtask
+
+// ===========================================================================
+// Random sequences
+// ===========================================================================
+
+task automatic random_cycle(int cycles);
+  store_op_e ops[6] = '{OP_TXBEGIN, OP_TXEND, OP_TXABORT, OP_TXSUSPEND, OP_TXRESUME, OP_TXSTAT};
+  abort_cause_e causes[6] = '{
+      CAUSE_ECC,
+      CAUSE_FABRIC,
+      CAUSE_CONFLICT_EXT,
+      CAUSE_CONFLICT_SIB,
+      CAUSE_CONFLICT_SELF,
+      CAUSE_CAPACITY
+  };
+  for (int count = 0; count < cycles; count++) begin
+    int t = $urandom_range(0, 1);
+    int used[int];
+
+    // TX operations, weighted towards TXBEGIN and TXEND
+    if (!threads[t].pending && $urandom_range(0, 3) == 0) begin
+      int pick = $urandom_range(0, 19);
+      store_op_e code;
+      if (pick < 7) code = (threads[t].depth >= MaxDepth - 2 && pick < 5) ? OP_TXEND : OP_TXBEGIN;
+      else if (pick < 15) code = OP_TXEND;
+      else code = ops[pick-14];
+      op(t, code, $urandom_range(0, 2) != 0, 8'($urandom));
+    end
+
+    // Abort requests, sometimes stale, sometimes several at once
+    for (int source = 0; source < Sources; source++) begin
+      if ($urandom_range(0, 60) == 0) begin
+        int victim_thread = $urandom_range(0, 1);
+        request_abort(source, victim_thread, causes[$urandom_range(0, 5)], $urandom_range(0, 9
+                      ) == 0, addr_for($urandom_range(0, Sets - 1), $urandom_range(0, 999)),
+                      $urandom_range(0, 1), $urandom_range(0, 1));
+      end
+    end
+
+    // Line updates that keep the port and ownership rules
+    for (int port = 0; port < UpdatePorts; port++) begin
+      int index = $urandom_range(0, Lines - 1);
+      int owner = $urandom_range(0, 1);
+      bit tracked;
+      if (used.exists(index) || $urandom_range(0, 2) != 0) continue;
+      tracked = threads[owner].depth != 0 && !threads[owner].doomed && !threads[owner].suspended;
+      case (port)
+        UpdateLd0, UpdateLd1: begin
+          if (lines[index].valid && tracked && lines[index].wr[!owner] == 0) begin
+            set_bits(port, UPD_SET_READ, index, owner == 0 ? 2'b01 : 2'b10, 2'b00);
+            used[index] = 1;
+          end
+        end
+        UpdateSt: begin
+          if (lines[index].valid && lines[index].wr[!owner] == 0 &&
+                lines[index].rd[!owner] == 0 && !(threads[owner].pending &&
+                threads[owner].op.op == OP_TXEND)) begin
+            set_bits(port, UPD_SET_WRITE, index, 2'b00,
+                     tracked ? (owner == 0 ? 2'b01 : 2'b10) : 2'b00);
+            used[index] = 1;
+          end
+        end
+        UpdateSnp: begin
+          if (lines[index].rd == 0 && lines[index].wr == 0) begin
+            set_bits(port, $urandom_range(0, 1) ? UPD_INVALIDATE : UPD_DOWNGRADE, index, 2'b00,
+                     2'b00);
+            used[index] = 1;
+          end
+        end
+        UpdateMshr: begin
+          if (!lines[index].valid) begin
+            install(index / Ways, index % Ways, addr_for(index / Ways, $urandom_range(0, 4095)),
+                    $urandom_range(0, 1), tracked ? (owner == 0 ? 2'b01 : 2'b10) : 2'b00);
+            used[index] = 1;
+          end
+        end
+        default: begin
+          if (lines[index].valid) begin
+            set_bits(port, $urandom_range(0, 1) ? UPD_CLEAN : UPD_UPGRADE, index, 2'b00, 2'b00);
+            used[index] = 1;
+          end
+        end
+      endcase
+    end
+
+    // A commit sometimes has to wait for its stores
+    if ($urandom_range(0, 7) == 0) store_empty[t] = !store_empty[t];
+    if (!store_empty[!t] && $urandom_range(0, 3) == 0) store_empty[!t] = 1;
+    step();
+  end
+endtask
+
+task automatic test_random(int cycles);
+  phase = "random";
+  fill_cache();
+  random_cycle(cycles);
+  store_empty = '1;
+  close_thread(0);
+  close_thread(1);
+  sweep();
+endtask
+
+// ===========================================================================
+// Sequence
+// ===========================================================================
+
+task automatic reset_model();
+  foreach (lines[index]) lines[index] = '{default: 0};
+  foreach (threads[t]) threads[t] = '{default: 0};
+  prev_abort_valid = '0;
+  prev_txs_valid = '0;
+  prev_store_empty = '1;
+  prev_token_grant = 0;
+  prev_lookup_valid = '0;
+  prev_victim_accept = 0;
+  expect_capacity = '0;
+  expect_parity = '0;
+  expect_ecc = '0;
+  release_due = '0;
+  seal_line = -1;
+  check_lookups = 0;
+  tag_errors_expected = 0;
+endtask
+
+// Each test starts from reset
+task automatic reset_dut();
+  rst_n = 0;
+  clear_inputs();
+  store_empty = '1;
+  token_ready = 1;
+  inject_valid = 0;
+  inject = '0;
+  sdb_slot = '0;
+  scrub_set = '0;
+  scrub_way = '0;
+  reset_model();
+  repeat (3) @(posedge clk);
+  #1;
+  rst_n = 1;
+  tag_events = 0;
+  txs_events = 0;
+  kills = 0;
+  wakes = 0;
+  acquired = 0;
+endtask
+
+initial begin
+  int seed;
+  int cycles;
+  if (!$value$plusargs("seed=%d", seed)) seed = 11;
+  if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
+  void'($urandom(seed));
+  errors = 0;
+  checks = 0;
+  cycle  = 0;
+
+  reset_dut();
+  test_flash();
+  reset_dut();
+  test_nesting();
+  test_overflow_suspended();
+  test_suspend();
+  test_doomed();
+  reset_dut();
+  test_priority();
+  test_stale();
+  test_commit_race();
+  reset_dut();
+  test_capacity();
+  reset_dut();
+  test_escalation();
+  reset_dut();
+  test_state_parity();
+  reset_dut();
+  test_lookup();
+  reset_dut();
+  test_victim();
+  reset_dut();
+  test_tag_repair();
+  reset_dut();
+  test_random(cycles);
+
+  $display("txs_abt: seed %0d, %0d cycles, %0d checks", seed, cycle, checks);
+  $display("txs_abt: %0d commits, %0d escalations, %0d windows opened", count_commits,
+           count_escalated, count_held);
+  for (int cause = 1; cause < 10; cause++) begin
+    $display("txs_abt: %0d aborts with %s", count_aborts[cause], abort_cause_e'(cause));
+  end
+  if (errors != 0) begin
+    $display("FAIL unit-txs-abt (%0d errors)", errors);
+    $fatal(1);
+  end
+  $display("PASS unit-txs-abt");
+  $finish;
+end

@@ -1,0 +1,148 @@
+// =============================================================================
+// stv_ram_1r1w.sv : one-read one-write RAM wrapper with bit mask
+// =============================================================================
+
+module stv_ram_1r1w #(
+    parameter int unsigned Depth = 128,
+    parameter int unsigned Width = 264
+) (
+    input  logic                     clk_i,
+    input  logic                     rd_en_i,
+    input  logic [$clog2(Depth)-1:0] rd_addr_i,
+    output logic [        Width-1:0] rd_data_o,
+    input  logic                     wr_en_i,
+    input  logic [$clog2(Depth)-1:0] wr_addr_i,
+    input  logic [        Width-1:0] wr_data_i,
+    input  logic [        Width-1:0] wr_mask_i
+);
+
+  localparam int unsigned FlopBitsMax = 4096;
+  localparam bit Small = Depth * Width <= FlopBitsMax;
+  localparam bit Shape128x264 = Depth == 128 && Width == 264;
+  localparam bit Shape16x576 = Depth == 16 && Width == 576;
+  localparam bit Shape18x512 = Depth == 18 && Width == 512;
+  localparam bit Shape32x512 = Depth == 32 && Width == 512;
+
+  // Shapes without a tiling are refused in simulation as well, so that a new
+  // array is caught long before synthesis.
+  if (!(Small || Shape128x264 || Shape16x576 || Shape18x512 || Shape32x512)) begin : gen_shape_error
+    $error("stv_ram_1r1w: no ASAP7 macro tiling for %0dx%0d", Depth, Width);
+  end
+
+`ifdef STV_ASAP7
+  localparam bit UseMacros = !Small;
+`else
+  localparam bit UseMacros = 1'b0;
+`endif
+
+  if (!UseMacros) begin : gen_model
+
+    // ========================================================================
+    // Behavioural model and small flop arrays
+    // ========================================================================
+
+    logic [Width-1:0] memory[Depth];
+
+    // Read before write on one address
+    always_ff @(posedge clk_i) begin
+      if (rd_en_i) begin
+        rd_data_o <= memory[rd_addr_i];
+      end
+      if (wr_en_i) begin
+        memory[wr_addr_i] <= (memory[wr_addr_i] & ~wr_mask_i) | (wr_data_i & wr_mask_i);
+      end
+    end
+
+  end else begin : gen_macros
+
+`ifdef STV_ASAP7
+
+    // ========================================================================
+    // ASAP7 register-file macros
+    // ========================================================================
+
+    // 128x264 uses 128x64 tiles and the other shapes 32x46 tiles. The macros
+    // are taken to read before they write when one address meets in a cycle.
+    localparam bit Tall = Shape128x264;
+    localparam int unsigned MacroDepth = Tall ? 128 : 32;
+    localparam int unsigned SliceWidth = Tall ? 64 : 46;
+    localparam int unsigned Slices = (Width + SliceWidth - 1) / SliceWidth;
+    localparam int unsigned PaddedWidth = SliceWidth * Slices;
+    localparam int unsigned MacroAddrBits = $clog2(MacroDepth);
+
+    // Macro outputs are undefined after an idle read cycle, so the wrapper
+    // keeps its own copy of the last word read. These flops have no reset
+    // because they only steer data that is undefined before a read.
+    logic                     read_q;
+    logic [        Width-1:0] hold_q;
+    // The padding bits of the last slice are never read.
+    // verilator lint_off UNUSEDSIGNAL
+    logic [  PaddedWidth-1:0] padded_rdata;
+    // verilator lint_on UNUSEDSIGNAL
+    logic [  PaddedWidth-1:0] padded_wdata;
+    logic [  PaddedWidth-1:0] padded_wmask;
+    logic [MacroAddrBits-1:0] macro_rd_addr;
+    logic [MacroAddrBits-1:0] macro_wr_addr;
+
+    always_ff @(posedge clk_i) begin
+      read_q <= rd_en_i;
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (read_q) begin
+        hold_q <= padded_rdata[Width-1:0];
+      end
+    end
+
+    assign rd_data_o = read_q ? padded_rdata[Width-1:0] : hold_q;
+
+    assign padded_wdata = PaddedWidth'(wr_data_i);
+    assign padded_wmask = PaddedWidth'(wr_mask_i);
+    assign macro_rd_addr = MacroAddrBits'(rd_addr_i);
+    assign macro_wr_addr = MacroAddrBits'(wr_addr_i);
+
+    for (genvar slice = 0; slice < Slices; slice++) begin : gen_slice
+      if (Tall) begin : gen_128x64
+        fakeregfile_128x64 u_slice (
+            .rclk     (clk_i),
+            .ren_in   (rd_en_i),
+            .raddr_in (macro_rd_addr),
+            .rdata_out(padded_rdata[slice*SliceWidth+:SliceWidth]),
+            .wclk     (clk_i),
+            .wen_in   (wr_en_i),
+            .waddr_in (macro_wr_addr),
+            .wdata_in (padded_wdata[slice*SliceWidth+:SliceWidth]),
+            .wmask_in (padded_wmask[slice*SliceWidth+:SliceWidth])
+        );
+      end else begin : gen_32x46
+        fakeregfile_32x46 u_slice (
+            .rclk     (clk_i),
+            .ren_in   (rd_en_i),
+            .raddr_in (macro_rd_addr),
+            .rdata_out(padded_rdata[slice*SliceWidth+:SliceWidth]),
+            .wclk     (clk_i),
+            .wen_in   (wr_en_i),
+            .waddr_in (macro_wr_addr),
+            .wdata_in (padded_wdata[slice*SliceWidth+:SliceWidth]),
+            .wmask_in (padded_wmask[slice*SliceWidth+:SliceWidth])
+        );
+      end
+    end
+
+`endif
+
+  end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_rd_addr_in_range :
+  assert property (@(posedge clk_i) rd_en_i |-> int'(rd_addr_i) < Depth);
+
+  a_wr_addr_in_range :
+  assert property (@(posedge clk_i) wr_en_i |-> int'(wr_addr_i) < Depth);
+`endif
+
+endmodule
