@@ -67,9 +67,12 @@ module stv_txs
   typedef logic [LineIndexBits-1:0] line_index_t;
   typedef logic [Lines-1:0] plane_t;
 
+  // Set and way fields are sized for the largest configuration
+  // verilator lint_off UNUSEDSIGNAL
   function automatic line_index_t index_of(set_t set, way_t way);
     return line_index_t'({set[SetBits-1:0], way[WayBits-1:0]});
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // ===========================================================================
   // State planes

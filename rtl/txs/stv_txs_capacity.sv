@@ -28,14 +28,16 @@ module stv_txs_capacity
   count_t [Threads-1:0] count_d;
 
   // A port counts a new line for a thread when it sets the thread's first bit
-  // on it. An install brings a new line, so its old bits do not matter.
+  // on it. An install brings a new line, so its old bits do not matter. W is
+  // set at install only by a victim-buffer swap-back, whose line was counted
+  // when its W bit was first set, so only R counts on an install.
   function automatic logic first_bit(line_update_e kind, logic rd, logic wr, logic old_rd,
                                      logic old_wr);
     logic sets;
     unique case (kind)
       UPD_SET_READ:  sets = rd;
       UPD_SET_WRITE: sets = wr;
-      UPD_INSTALL:   sets = rd || wr;
+      UPD_INSTALL:   sets = rd;
       default:       sets = 1'b0;
     endcase
     return sets && (kind == UPD_INSTALL || !(old_rd || old_wr));
