@@ -27,6 +27,9 @@ UNIT_TESTS  += unit-secded unit-h3 unit-ram
 include dv/unit/txs_abt/txs_abt.mk
 UNIT_TESTS  += unit-txs-abt
 
+include dv/unit/snp/snp.mk
+UNIT_TESTS  += unit-snp
+
 include dv/dv.mk
 
 # -----------------------------------------------------------------------------

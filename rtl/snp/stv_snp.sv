@@ -10,63 +10,739 @@ module stv_snp
     parameter type      fab_srsp_t = stv_pkg::fab_srsp_t,
     parameter type      fab_wdat_t = stv_pkg::fab_wdat_t
 ) (
-    input  logic                                             clk_i,
-    input  logic                                             rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
     // Snoops in, credits back
-    input  logic                                             snp_valid_i,
-    input  fab_snp_t                                         snp_i,
-    output logic                                             snp_credit_return_o,
+    input  logic     snp_valid_i,
+    input  fab_snp_t snp_i,
+    output logic     snp_credit_return_o,
 
     // Lookup on the snoop port (tag, state, victim buffer, signatures)
-    output logic                                             lookup_valid_o,
-    output lookup_req_t                                      lookup_req_o,
-    input  lookup_rsp_t                                      lookup_rsp_i,
-    input  vb_lookup_rsp_t                                   vb_lookup_rsp_i,
-    input  logic             [Threads-1:0]                   sig_hit_i,
-    output logic                                             wb_lookup_valid_o,
-    output line_addr_t                                       wb_lookup_addr_o,
-    input  logic                                             wb_lookup_hit_i,
+    output logic                         lookup_valid_o,
+    output lookup_req_t                  lookup_req_o,
+    input  lookup_rsp_t                  lookup_rsp_i,
+    input  vb_lookup_rsp_t               vb_lookup_rsp_i,
+    input  logic           [Threads-1:0] sig_hit_i,
+    output logic                         wb_lookup_valid_o,
+    output line_addr_t                   wb_lookup_addr_o,
+    input  logic                         wb_lookup_hit_i,
 
     // Cross-pipe compares and interlocks
-    input  inflight_t        [InflightSlots-1:0]             inflight_i,
-    input  line_lock_t       [LockSlots-1:0]                 mshr_lock_i,
-    output line_lock_t       [LockSlots-1:0]                 lock_o,
-    output set_lock_t        [LockSlots-1:0]                 set_lock_o,
-    output logic                                             store_wake_o,
+    input  inflight_t  [InflightSlots-1:0] inflight_i,
+    input  line_lock_t [    LockSlots-1:0] mshr_lock_i,
+    output line_lock_t [    LockSlots-1:0] lock_o,
+    output set_lock_t  [    LockSlots-1:0] set_lock_o,
+    output logic                           store_wake_o,
 
     // Conflicts
-    input  thread_state_t    [Threads-1:0]                   thread_state_i,
-    input  flash_t                                           flash_i,
-    output logic                                             abort_valid_o,
-    output abort_req_t                                       abort_o,
+    input  thread_state_t [Threads-1:0] thread_state_i,
+    input  flash_t                      flash_i,
+    output logic                        abort_valid_o,
+    output abort_req_t                  abort_o,
 
     // Action
-    output logic                                             update_valid_o,
-    output line_update_t                                     update_o,
-    output logic                                             line_rd_valid_o,
-    output line_read_req_t                                   line_rd_o,
-    input  logic                                             line_rd_ready_i,
-    input  logic                                             line_rd_rsp_valid_i,
-    input  line_read_rsp_t                                   line_rd_rsp_i,
-    output logic                                             vb_read_valid_o,
-    output line_addr_t                                       vb_read_addr_o,
-    input  logic                                             vb_read_ready_i,
-    input  logic                                             vb_read_rsp_valid_i,
-    input  line_read_rsp_t                                   vb_read_rsp_i,
-    output logic                                             wb_read_valid_o,
-    output line_addr_t                                       wb_read_addr_o,
-    input  logic                                             wb_read_rsp_valid_i,
-    input  wb_search_rsp_t                                   wb_read_rsp_i,
+    output logic           update_valid_o,
+    output line_update_t   update_o,
+    output logic           line_rd_valid_o,
+    output line_read_req_t line_rd_o,
+    input  logic           line_rd_ready_i,
+    input  logic           line_rd_rsp_valid_i,
+    // The corrected masks are counted where the words are decoded.
+    // verilator lint_off UNUSEDSIGNAL
+    input  line_read_rsp_t line_rd_rsp_i,
+    output logic           vb_read_valid_o,
+    output line_addr_t     vb_read_addr_o,
+    input  logic           vb_read_ready_i,
+    input  logic           vb_read_rsp_valid_i,
+    input  line_read_rsp_t vb_read_rsp_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic           wb_read_valid_o,
+    output line_addr_t     wb_read_addr_o,
+    input  logic           wb_read_rsp_valid_i,
+    input  wb_search_rsp_t wb_read_rsp_i,
 
     // Responses
-    output logic                                             srsp_valid_o,
-    output fab_srsp_t                                        srsp_o,
-    input  logic                                             srsp_ready_i,
-    output logic                                             sdat_valid_o,
-    output fab_wdat_t                                        sdat_o,
-    input  logic                                             sdat_ready_i,
-    output logic                                             retry_sent_o
+    output logic      srsp_valid_o,
+    output fab_srsp_t srsp_o,
+    input  logic      srsp_ready_i,
+    output logic      sdat_valid_o,
+    output fab_wdat_t sdat_o,
+    input  logic      sdat_ready_i,
+    output logic      retry_sent_o
 );
+
+  // ===========================================================================
+  // Sizes and types
+  // ===========================================================================
+
+  localparam int unsigned Depth = Cfg.SnoopQueueDepth;
+  localparam int unsigned PtrBits = (Depth > 1) ? $clog2(Depth) : 1;
+  localparam int unsigned SetBits = set_bits(Cfg);
+  localparam logic [PtrBits-1:0] LastSlot = PtrBits'(Depth - 1);
+
+  typedef logic [PtrBits-1:0] ptr_t;
+
+  typedef enum logic [2:0] {
+    ACT_WAIT  = 3'd0,
+    ACT_CHECK = 3'd1,
+    ACT_READ  = 3'd2,
+    ACT_DATA  = 3'd3,
+    ACT_RESP  = 3'd4,
+    ACT_BEAT0 = 3'd5,
+    ACT_BEAT1 = 3'd6
+  } act_state_e;
+
+  typedef enum logic [1:0] {
+    SRC_NONE = 2'd0,
+    SRC_L1   = 2'd1,
+    SRC_VB   = 2'd2,
+    SRC_WB   = 2'd3
+  } data_source_e;
+
+  typedef struct packed {
+    logic       valid;
+    seq_t       seq;
+    logic       signature;
+    line_addr_t addr;
+  } pending_abort_t;
+
+  if (Depth == 0 || Depth > LockSlots) begin : gen_depth_error
+    $error("stv_snp: SnoopQueueDepth %0d outside 1 to %0d", Depth, LockSlots);
+  end
+
+  function automatic ptr_t next_ptr(ptr_t ptr);
+    return (ptr == LastSlot) ? '0 : ptr + 1'b1;
+  endfunction
+
+  // ===========================================================================
+  // Snoop queue
+  // ===========================================================================
+
+  fab_snp_op_e             entry_op_q        [Depth];
+  snoop_id_t               entry_id_q        [Depth];
+  line_addr_t              entry_addr_q      [Depth];
+  logic        [Depth-1:0] entry_valid_q;
+  logic        [Depth-1:0] entry_looked_q;
+  logic        [Depth-1:0] entry_decided_q;
+  logic        [Depth-1:0] entry_retry_q;
+  logic        [Depth-1:0] entry_released_q;
+  logic        [Depth-1:0] entry_responded_q;
+
+  ptr_t                    tail_q;
+  ptr_t                    look_q;
+  ptr_t                    head_q;
+
+  logic                    push;
+  logic                    lookup_issue;
+  logic                    decide;
+  logic                    respond;
+  logic                    release_lock;
+  logic                    free_head;
+
+  act_state_e              act_state_q;
+  act_state_e              act_state_d;
+
+  assign push = snp_valid_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_q <= '0;
+      look_q <= '0;
+      head_q <= '0;
+    end else begin
+      if (push) begin
+        tail_q <= next_ptr(tail_q);
+      end
+      if (lookup_issue) begin
+        look_q <= next_ptr(look_q);
+      end
+      if (free_head) begin
+        head_q <= next_ptr(head_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      entry_op_q[tail_q]   <= snp_i.op;
+      entry_id_q[tail_q]   <= snp_i.id;
+      entry_addr_q[tail_q] <= snp_i.addr;
+    end
+  end
+
+  // ===========================================================================
+  // Lookup
+  // ===========================================================================
+
+  logic                     act_lookup_want;
+  logic                     act_lookup;
+  line_addr_t               look_addr;
+  line_addr_t               head_addr;
+  logic       [Threads-1:0] inflight_read;
+  logic       [Threads-1:0] inflight_write;
+
+  logic                     look_rsp_q;
+  ptr_t                     look_rsp_index_q;
+  logic                     act_rsp_q;
+  logic       [Threads-1:0] inflight_read_q;
+  logic       [Threads-1:0] inflight_write_q;
+
+  assign look_addr = entry_addr_q[look_q];
+  assign head_addr = entry_addr_q[head_q];
+
+  // Waiting snoops take the port first, so their decision never slips
+  assign lookup_issue = entry_valid_q[look_q] && !entry_looked_q[look_q];
+  assign act_lookup = act_lookup_want && !lookup_issue;
+
+  assign lookup_valid_o = lookup_issue || act_lookup;
+  assign lookup_req_o.addr = lookup_issue ? look_addr : head_addr;
+  assign wb_lookup_valid_o = lookup_valid_o;
+  assign wb_lookup_addr_o = lookup_req_o.addr;
+
+  // Core accesses between lookup and flop write count as R or W
+  always_comb begin
+    inflight_read  = '0;
+    inflight_write = '0;
+    for (int unsigned slot = 0; slot < InflightSlots; slot++) begin
+      if (inflight_i[slot].valid && inflight_i[slot].tracked &&
+          inflight_i[slot].addr == look_addr) begin
+        if (inflight_i[slot].store) begin
+          inflight_write[inflight_i[slot].thread] = 1'b1;
+        end else begin
+          inflight_read[inflight_i[slot].thread] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      look_rsp_q       <= 1'b0;
+      look_rsp_index_q <= '0;
+      act_rsp_q        <= 1'b0;
+      inflight_read_q  <= '0;
+      inflight_write_q <= '0;
+    end else begin
+      look_rsp_q       <= lookup_issue;
+      look_rsp_index_q <= look_q;
+      act_rsp_q        <= act_lookup;
+      inflight_read_q  <= lookup_issue ? inflight_read : '0;
+      inflight_write_q <= lookup_issue ? inflight_write : '0;
+    end
+  end
+
+  // ===========================================================================
+  // Conflict decision
+  // ===========================================================================
+
+  fab_snp_op_e               rsp_op;
+  line_addr_t                rsp_addr;
+  logic        [Threads-1:0] conflict;
+  logic        [Threads-1:0] hold;
+  logic        [Threads-1:0] signature_only;
+  logic                      rsp_unknown;
+  logic        [Threads-1:0] decide_request;
+  logic                      decide_retry;
+  logic        [Threads-1:0] check_request;
+  logic                      check_conflict;
+  logic                      line_flashed;
+
+  assign rsp_op   = act_rsp_q ? entry_op_q[head_q] : entry_op_q[look_rsp_index_q];
+  assign rsp_addr = act_rsp_q ? head_addr : entry_addr_q[look_rsp_index_q];
+
+  stv_snp_conflict u_conflict (
+      .op_i            (rsp_op),
+      .line_valid_i    (lookup_rsp_i.hit && lookup_rsp_i.state.valid),
+      .line_read_i     (lookup_rsp_i.state.rd),
+      .line_write_i    (lookup_rsp_i.state.wr),
+      .vb_lookup_rsp_i (vb_lookup_rsp_i),
+      .sig_hit_i       (sig_hit_i),
+      .inflight_read_i (inflight_read_q),
+      .inflight_write_i(inflight_write_q),
+      .thread_state_i  (thread_state_i),
+      .flash_i         (flash_i),
+      .conflict_o      (conflict),
+      .hold_o          (hold),
+      .signature_only_o(signature_only)
+  );
+
+  // A tag parity error leaves the decision to the action, whose lookup comes
+  // after the repair. A state word error is aborted by stv_txs itself.
+  assign rsp_unknown = lookup_rsp_i.tag_error || lookup_rsp_i.state_error;
+
+  // A snoop answered RETRY changes nothing, so only the escalated holder hears
+  // of it, and that only to open its window.
+  assign decide = look_rsp_q;
+  assign decide_retry = !rsp_unknown && |hold;
+  assign decide_request = rsp_unknown ? '0 : (decide_retry ? hold : conflict);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_valid_q     <= '0;
+      entry_looked_q    <= '0;
+      entry_decided_q   <= '0;
+      entry_retry_q     <= '0;
+      entry_released_q  <= '0;
+      entry_responded_q <= '0;
+    end else begin
+      if (push) begin
+        entry_valid_q[tail_q]     <= 1'b1;
+        entry_looked_q[tail_q]    <= 1'b0;
+        entry_decided_q[tail_q]   <= 1'b0;
+        entry_retry_q[tail_q]     <= 1'b0;
+        entry_released_q[tail_q]  <= 1'b0;
+        entry_responded_q[tail_q] <= 1'b0;
+      end
+      if (lookup_issue) begin
+        entry_looked_q[look_q] <= 1'b1;
+      end
+      if (decide) begin
+        entry_decided_q[look_rsp_index_q] <= 1'b1;
+        entry_retry_q[look_rsp_index_q]   <= decide_retry;
+      end
+      if (act_state_q == ACT_CHECK && act_state_d == ACT_RESP && check_conflict) begin
+        entry_retry_q[head_q] <= 1'b1;
+      end
+      if (release_lock) begin
+        entry_released_q[head_q] <= 1'b1;
+      end
+      if (respond) begin
+        entry_responded_q[head_q] <= 1'b1;
+      end
+      if (free_head) begin
+        entry_valid_q[head_q] <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Abort requests
+  // ===========================================================================
+
+  // One pending request per thread, sent round robin. A later conflict with
+  // the same transaction adds nothing, and one with a newer transaction
+  // replaces the stale request.
+  pending_abort_t [Threads-1:0] pending_q;
+  logic           [Threads-1:0] new_request;
+  logic           [Threads-1:0] new_signature;
+  logic                         send_thread;
+  logic                         last_sent_q;
+  logic                         abort_quiet;
+
+  assign new_request = (decide ? decide_request : '0) |
+      ((act_state_q == ACT_CHECK && !lookup_rsp_i.tag_error && !line_flashed) ?
+       check_request : '0);
+  assign new_signature = signature_only & ~hold;
+
+  always_comb begin
+    if (pending_q[0].valid && pending_q[1].valid) begin
+      send_thread = !last_sent_q;
+    end else begin
+      send_thread = pending_q[1].valid;
+    end
+  end
+
+  assign abort_valid_o = pending_q[0].valid || pending_q[1].valid;
+  assign abort_o.thread = send_thread;
+  assign abort_o.seq = pending_q[send_thread].seq;
+  assign abort_o.cause = CAUSE_CONFLICT_EXT;
+  assign abort_o.signature = pending_q[send_thread].signature;
+  assign abort_o.addr_valid = 1'b1;
+  assign abort_o.addr = pending_q[send_thread].addr;
+
+  assign abort_quiet = !abort_valid_o;
+
+  logic [Threads-1:0] pending_clear;
+  logic [Threads-1:0] pending_load;
+
+  always_comb begin
+    for (int unsigned thread = 0; thread < Threads; thread++) begin
+      logic sent;
+      logic ended;
+      logic same_transaction;
+
+      sent = abort_valid_o && (send_thread == thread_t'(thread));
+      ended = flash_i.commit[thread] || flash_i.rollback[thread] ||
+          (thread_state_i[thread].doomed &&
+           thread_state_i[thread].seq == pending_q[thread].seq);
+      same_transaction = pending_q[thread].valid &&
+          pending_q[thread].seq == thread_state_i[thread].seq;
+
+      pending_clear[thread] = sent || ended;
+      pending_load[thread] = new_request[thread] && !(same_transaction && !sent);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q   <= '0;
+      last_sent_q <= 1'b0;
+    end else begin
+      if (abort_valid_o) begin
+        last_sent_q <= send_thread;
+      end
+      for (int unsigned thread = 0; thread < Threads; thread++) begin
+        if (pending_clear[thread]) begin
+          pending_q[thread].valid <= 1'b0;
+        end
+        if (pending_load[thread]) begin
+          pending_q[thread].valid     <= 1'b1;
+          pending_q[thread].seq       <= thread_state_i[thread].seq;
+          pending_q[thread].signature <= new_signature[thread];
+          pending_q[thread].addr      <= rsp_addr;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Action
+  // ===========================================================================
+
+  fab_snp_op_e  head_op;
+  logic         head_ready;
+  logic         head_mshr_locked;
+  logic         line_present;
+  logic         line_copy;
+  logic         line_poisoned;
+
+  data_source_e source_q;
+  data_source_e check_source;
+  logic         update_pending_q;
+  set_t         update_set_q;
+  way_t         update_way_q;
+  logic         has_data_q;
+  line_data_t   line_data_q;
+  line_mask_t   line_poison_q;
+  logic         all_poison_q;
+  logic         store_wake_q;
+  logic         credit_return_q;
+
+  assign head_op = entry_op_q[head_q];
+  assign head_ready = entry_valid_q[head_q] && entry_decided_q[head_q];
+
+  always_comb begin
+    head_mshr_locked = 1'b0;
+    for (int unsigned slot = 0; slot < LockSlots; slot++) begin
+      if (mshr_lock_i[slot].valid && mshr_lock_i[slot].addr == head_addr) begin
+        head_mshr_locked = 1'b1;
+      end
+    end
+  end
+
+  // The second lookup waits for every abort already requested to be flashed,
+  // and for a copy, eviction or swap-back of the line to settle.
+  assign act_lookup_want = act_state_q == ACT_WAIT && head_ready &&
+      !entry_retry_q[head_q] && abort_quiet && !head_mshr_locked;
+
+  // What the line holds after any abort
+  assign line_present = lookup_rsp_i.hit && lookup_rsp_i.state.valid;
+  assign line_copy = line_present && lookup_rsp_i.state.wr == '0;
+  assign line_poisoned = lookup_rsp_i.state.error || lookup_rsp_i.state_error;
+  assign check_conflict = |conflict;
+
+  // A flash at this edge changes what the lookup just read, so look again
+  assign line_flashed = |flash_i.commit || |flash_i.rollback;
+  assign check_request = hold != '0 ? hold : conflict;
+
+  always_comb begin
+    if (line_copy && (lookup_rsp_i.state.dirty || line_poisoned || wb_lookup_hit_i)) begin
+      check_source = SRC_L1;
+    end else if (vb_lookup_rsp_i.hit && vb_lookup_rsp_i.committed) begin
+      check_source = SRC_VB;
+    end else if (wb_lookup_hit_i) begin
+      check_source = SRC_WB;
+    end else begin
+      check_source = SRC_NONE;
+    end
+  end
+
+  always_comb begin
+    act_state_d = act_state_q;
+    unique case (act_state_q)
+      ACT_WAIT: begin
+        if (head_ready && entry_retry_q[head_q]) begin
+          act_state_d = ACT_RESP;
+        end else if (act_lookup) begin
+          act_state_d = ACT_CHECK;
+        end
+      end
+      ACT_CHECK: begin
+        if (lookup_rsp_i.tag_error || line_flashed) begin
+          act_state_d = ACT_WAIT;
+        end else if (check_conflict) begin
+          act_state_d = (|hold) ? ACT_RESP : ACT_WAIT;
+        end else if (check_source == SRC_NONE) begin
+          act_state_d = ACT_RESP;
+        end else begin
+          act_state_d = ACT_READ;
+        end
+      end
+      ACT_READ: begin
+        unique case (source_q)
+          SRC_L1:  act_state_d = line_rd_ready_i ? ACT_DATA : ACT_READ;
+          SRC_VB:  act_state_d = vb_read_ready_i ? ACT_DATA : ACT_WAIT;
+          default: act_state_d = ACT_DATA;
+        endcase
+      end
+      ACT_DATA: begin
+        unique case (source_q)
+          SRC_L1: begin
+            if (line_rd_rsp_valid_i) begin
+              act_state_d = ACT_RESP;
+            end
+          end
+          SRC_VB: begin
+            if (vb_read_rsp_valid_i) begin
+              act_state_d = ACT_RESP;
+            end
+          end
+          default: begin
+            if (wb_read_rsp_valid_i) begin
+              act_state_d = (wb_read_rsp_i.hit && !wb_read_rsp_i.data_valid) ? ACT_READ : ACT_RESP;
+            end
+          end
+        endcase
+      end
+      ACT_RESP: begin
+        if (srsp_ready_i) begin
+          act_state_d = has_data_q ? ACT_BEAT0 : ACT_WAIT;
+        end
+      end
+      ACT_BEAT0: begin
+        if (sdat_ready_i) begin
+          act_state_d = ACT_BEAT1;
+        end
+      end
+      ACT_BEAT1: begin
+        if (sdat_ready_i) begin
+          act_state_d = ACT_WAIT;
+        end
+      end
+      default: act_state_d = ACT_WAIT;
+    endcase
+  end
+
+  assign respond = act_state_q == ACT_RESP && srsp_ready_i;
+  assign release_lock = respond;
+  assign free_head = (respond && !has_data_q) || (act_state_q == ACT_BEAT1 && sdat_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      act_state_q      <= ACT_WAIT;
+      source_q         <= SRC_NONE;
+      update_pending_q <= 1'b0;
+      update_set_q     <= '0;
+      update_way_q     <= '0;
+      has_data_q       <= 1'b0;
+      all_poison_q     <= 1'b0;
+      store_wake_q     <= 1'b0;
+      credit_return_q  <= 1'b0;
+    end else begin
+      act_state_q     <= act_state_d;
+      store_wake_q    <= release_lock;
+      credit_return_q <= free_head;
+
+      if (act_state_q == ACT_WAIT) begin
+        update_pending_q <= 1'b0;
+        has_data_q       <= 1'b0;
+        all_poison_q     <= 1'b0;
+      end
+
+      if (act_state_q == ACT_CHECK && act_state_d != ACT_WAIT && !check_conflict) begin
+        source_q         <= check_source;
+        update_pending_q <= line_present;
+        update_set_q     <= set_t'(head_addr[SetBits-1:0]);
+        update_way_q     <= lookup_rsp_i.way;
+        has_data_q       <= check_source != SRC_NONE;
+        all_poison_q     <= check_source == SRC_L1 && line_poisoned;
+      end
+
+      if (act_state_q == ACT_DATA && source_q == SRC_WB && wb_read_rsp_valid_i &&
+          !wb_read_rsp_i.hit) begin
+        has_data_q <= 1'b0;
+      end
+    end
+  end
+
+  // Line buffer
+  always_ff @(posedge clk_i) begin
+    if (act_state_q == ACT_DATA) begin
+      if (source_q == SRC_L1 && line_rd_rsp_valid_i) begin
+        line_data_q   <= line_rd_rsp_i.data;
+        line_poison_q <= line_rd_rsp_i.poison | {LineWords{all_poison_q}};
+      end else if (source_q == SRC_VB && vb_read_rsp_valid_i) begin
+        line_data_q   <= vb_read_rsp_i.data;
+        line_poison_q <= vb_read_rsp_i.poison;
+      end else if (source_q == SRC_WB && wb_read_rsp_valid_i) begin
+        line_data_q   <= wb_read_rsp_i.data;
+        line_poison_q <= wb_read_rsp_i.poison;
+      end
+    end
+  end
+
+  // Data reads
+  assign line_rd_valid_o = act_state_q == ACT_READ && source_q == SRC_L1;
+  assign line_rd_o.kind = LINE_RD_SNOOP;
+  assign line_rd_o.set = update_set_q;
+  assign line_rd_o.way = update_way_q;
+  assign line_rd_o.addr = head_addr;
+
+  assign vb_read_valid_o = act_state_q == ACT_READ && source_q == SRC_VB;
+  assign vb_read_addr_o = head_addr;
+
+  assign wb_read_valid_o = act_state_q == ACT_READ && source_q == SRC_WB;
+  assign wb_read_addr_o = head_addr;
+
+  // State change, in the cycle the response leaves
+  assign update_valid_o = respond && update_pending_q;
+  assign update_o.kind = (head_op == SNP_INV || all_poison_q) ? UPD_INVALIDATE : UPD_DOWNGRADE;
+  assign update_o.set = update_set_q;
+  assign update_o.way = update_way_q;
+  assign update_o.thread = '0;
+  assign update_o.addr = head_addr;
+  assign update_o.excl = 1'b0;
+  assign update_o.rd = '0;
+  assign update_o.wr = '0;
+
+  // ===========================================================================
+  // Responses
+  // ===========================================================================
+
+  assign srsp_valid_o = act_state_q == ACT_RESP;
+  assign srsp_o.op = entry_retry_q[head_q] ? SRSP_RETRY : (has_data_q ? SRSP_ACK_DATA : SRSP_ACK);
+  assign srsp_o.id = entry_id_q[head_q];
+  assign retry_sent_o = respond && entry_retry_q[head_q];
+
+  assign sdat_valid_o = act_state_q == ACT_BEAT0 || act_state_q == ACT_BEAT1;
+  assign sdat_o.snoop = 1'b1;
+  assign sdat_o.id = fab_id_t'(entry_id_q[head_q]);
+  assign sdat_o.beat = act_state_q == ACT_BEAT1;
+  assign sdat_o.data = (act_state_q == ACT_BEAT1) ? line_data_q[LineBits-1:FabDataBits] :
+      line_data_q[FabDataBits-1:0];
+  assign sdat_o.poison = (act_state_q == ACT_BEAT1) ? line_poison_q[LineWords-1:FabBeatWords] :
+      line_poison_q[FabBeatWords-1:0];
+
+  assign snp_credit_return_o = credit_return_q;
+  assign store_wake_o = store_wake_q;
+
+  // ===========================================================================
+  // Interlocks
+  // ===========================================================================
+
+  // A copy, eviction or swap-back that already holds its line lock changes
+  // its flops only outside a set lock, and the action of a snoop to that line
+  // waits for it. The set lock therefore yields to an MSHR lock in its set,
+  // except for the snoop between its second lookup and its state change.
+  logic [Depth-1:0] mshr_in_set;
+  logic [Depth-1:0] acting;
+
+  always_comb begin
+    mshr_in_set = '0;
+    acting      = '0;
+    for (int unsigned slot = 0; slot < Depth; slot++) begin
+      for (int unsigned lock = 0; lock < LockSlots; lock++) begin
+        if (mshr_lock_i[lock].valid &&
+            mshr_lock_i[lock].addr[SetBits-1:0] == entry_addr_q[slot][SetBits-1:0]) begin
+          mshr_in_set[slot] = 1'b1;
+        end
+      end
+      acting[slot] = ptr_t'(slot) == head_q &&
+          act_state_q inside {ACT_CHECK, ACT_READ, ACT_DATA, ACT_RESP};
+    end
+  end
+
+  always_comb begin
+    lock_o     = '0;
+    set_lock_o = '0;
+    for (int unsigned slot = 0; slot < Depth; slot++) begin
+      lock_o[slot].valid = entry_valid_q[slot] && entry_looked_q[slot] && !entry_released_q[slot];
+      lock_o[slot].addr = entry_addr_q[slot];
+      set_lock_o[slot].valid = lock_o[slot].valid && (acting[slot] || !mshr_in_set[slot]);
+      set_lock_o[slot].set = set_t'(entry_addr_q[slot][SetBits-1:0]);
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // The assertions sample rst_ni as a condition, which is not a synchronous reset.
+  // verilator lint_off SYNCASYNCNET
+
+  a_queue_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) snp_valid_i |-> !entry_valid_q[tail_q]);
+
+  a_queue_underflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_head |-> entry_valid_q[head_q]);
+
+  a_lookup_never_stalls :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      entry_valid_q[look_q] && !entry_looked_q[look_q] |-> lookup_valid_o &&
+      lookup_req_o.addr == look_addr);
+
+  a_decision_follows_lookup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lookup_issue |=> decide && entry_looked_q[look_rsp_index_q]);
+
+  a_one_response_per_snoop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      respond |-> entry_valid_q[head_q] && !entry_responded_q[head_q]);
+
+  a_response_before_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      free_head |-> entry_responded_q[head_q] || respond);
+
+  a_one_action_per_snoop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      update_valid_o |-> respond && !entry_retry_q[head_q]);
+
+  a_lock_held_to_action :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      act_state_q inside {ACT_CHECK, ACT_READ, ACT_DATA} || (act_state_q == ACT_RESP &&
+      !entry_retry_q[head_q]) |-> lock_o[head_q].valid);
+
+  a_lock_from_lookup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (update_valid_o || line_rd_valid_o || vb_read_valid_o) |-> lock_o[head_q].valid);
+
+  a_set_lock_while_acting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      act_state_q inside {ACT_CHECK, ACT_READ, ACT_DATA} |-> set_lock_o[head_q].valid);
+
+  a_retry_changes_nothing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      srsp_valid_o && srsp_o.op == SRSP_RETRY |-> !update_valid_o && !has_data_q);
+
+  a_data_after_ack_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sdat_valid_o |-> entry_responded_q[head_q]);
+
+  a_abort_only_conflict :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      abort_valid_o |-> abort_o.cause == CAUSE_CONFLICT_EXT && abort_o.addr_valid);
+
+  a_srsp_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      srsp_valid_o && !srsp_ready_i |=> srsp_valid_o && $stable(
+      srsp_o
+  ));
+
+  a_sdat_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sdat_valid_o && !sdat_ready_i |=> sdat_valid_o && $stable(
+      sdat_o
+  ));
+
+  a_line_read_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      line_rd_valid_o && !line_rd_ready_i |=> line_rd_valid_o && $stable(
+      line_rd_o
+  ));
+
+  // verilator lint_on SYNCASYNCNET
+`endif
 
 endmodule

@@ -1,0 +1,562 @@
+// =============================================================================
+// stv_sig_victim.sv : Write-set victim buffer with SECDED data
+// =============================================================================
+
+module stv_sig_victim
+  import stv_pkg::*;
+#(
+    parameter stv_cfg_t Cfg             = StvDefaultCfg,
+    parameter type      vb_insert_t     = stv_pkg::vb_insert_t,
+    parameter type      line_read_rsp_t = stv_pkg::line_read_rsp_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Lookups, answered one cycle later
+    input  logic           [LookupPorts-1:0] lookup_valid_i,
+    input  lookup_req_t    [LookupPorts-1:0] lookup_req_i,
+    output vb_lookup_rsp_t [LookupPorts-1:0] lookup_rsp_o,
+
+    // Insert
+    input  logic       insert_valid_i,
+    input  vb_insert_t insert_i,
+    output logic       insert_ready_o,
+
+    // Reads that free their entry
+    input  logic           [VbReadPorts-1:0] read_valid_i,
+    input  line_addr_t     [VbReadPorts-1:0] read_addr_i,
+    output logic           [VbReadPorts-1:0] read_ready_o,
+    output logic           [VbReadPorts-1:0] read_rsp_valid_o,
+    output line_read_rsp_t [VbReadPorts-1:0] read_rsp_o,
+
+    // Drain of committed entries
+    output logic      drain_valid_o,
+    output wb_alloc_t drain_o,
+    input  logic      drain_ready_i,
+
+    // Flash and thread state
+    input flash_t                      flash_i,
+    input thread_state_t [Threads-1:0] thread_state_i,
+
+    // Aborts: CAPACITY on a full buffer, ECC on a bad speculative line
+    output logic       capacity_valid_o,
+    output thread_t    capacity_thread_o,
+    output logic       ecc_valid_o,
+    output thread_t    ecc_thread_o,
+    output line_addr_t ecc_addr_o,
+
+    // Injection and errors
+    input  logic              inject_valid_i,
+    // The tag copy mask is for the tag array only.
+    // verilator lint_off UNUSEDSIGNAL
+    input  inject_cmd_t       inject_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic              inject_done_o,
+    output logic              ce_valid_o,
+    output logic              ue_valid_o,
+    output paddr_t            error_addr_o,
+    output logic        [7:0] error_syndrome_o
+);
+
+  // ===========================================================================
+  // Sizes and types
+  // ===========================================================================
+
+  localparam int unsigned Entries = Cfg.VictimEntries;
+  localparam int unsigned IndexBits = (Entries > 1) ? $clog2(Entries) : 1;
+  localparam int unsigned RamWidth = LineWords * CodeBits;
+  localparam int unsigned WordIndexBits = $clog2(LineWords);
+  localparam int unsigned CapacityRearm = 3;
+
+  typedef logic [IndexBits-1:0] index_t;
+  typedef logic [Entries-1:0] entry_mask_t;
+
+  typedef enum logic [1:0] {
+    DEST_MSHR  = 2'd0,
+    DEST_SNP   = 2'd1,
+    DEST_DRAIN = 2'd2
+  } read_dest_e;
+
+  function automatic index_t index_of(entry_mask_t mask);
+    index_t index;
+    index = '0;
+    for (int unsigned entry = Entries; entry > 0; entry--) begin
+      if (mask[entry-1]) begin
+        index = index_t'(entry - 1);
+      end
+    end
+    return index;
+  endfunction
+
+  // ===========================================================================
+  // Entry flops
+  // ===========================================================================
+
+  entry_mask_t               valid_q;
+  entry_mask_t               committed_q;
+  entry_mask_t               owner_q;
+  line_addr_t                addr_q           [Entries];
+
+  entry_mask_t               free_mask;
+  entry_mask_t               committed_mask;
+  entry_mask_t [Threads-1:0] speculative_mask;
+  logic                      any_free;
+  logic                      any_committed;
+  index_t                    alloc_index;
+
+  assign free_mask = ~valid_q;
+  assign committed_mask = valid_q & committed_q;
+  assign any_free = |free_mask;
+  assign any_committed = |committed_mask;
+  assign alloc_index = index_of(free_mask);
+
+  for (genvar thread = 0; thread < Threads; thread++) begin : gen_speculative
+    assign speculative_mask[thread] = valid_q & ~committed_q & (thread == 0 ? ~owner_q : owner_q);
+  end
+
+  // ===========================================================================
+  // RAM port arbitration
+  // ===========================================================================
+
+  // One RAM access per cycle: snoop read, swap-back read, insert, drain read.
+  entry_mask_t [VbReadPorts-1:0] read_match;
+  logic        [VbReadPorts-1:0] read_present;
+  logic        [VbReadPorts-1:0] read_accept;
+  index_t      [VbReadPorts-1:0] read_index;
+  logic                          read_any;
+  index_t                        read_any_index;
+  logic                          insert_accept;
+  logic                          insert_drop;
+  logic                          insert_commit;
+  logic                          drain_start;
+  index_t                        drain_start_index;
+
+  logic                          drain_busy_q;
+  index_t                        drain_index_q;
+  logic                          drain_cancel;
+
+  for (genvar port = 0; port < VbReadPorts; port++) begin : gen_read_match
+    always_comb begin
+      for (int unsigned entry = 0; entry < Entries; entry++) begin
+        read_match[port][entry] = valid_q[entry] && addr_q[entry] == read_addr_i[port];
+      end
+    end
+    assign read_present[port] = |read_match[port];
+    assign read_index[port]   = index_of(read_match[port]);
+  end
+
+  assign read_accept[VbReadSnp] = read_valid_i[VbReadSnp] && read_present[VbReadSnp];
+  assign read_accept[VbReadMshr] = read_valid_i[VbReadMshr] && read_present[VbReadMshr] &&
+      !read_valid_i[VbReadSnp];
+  assign read_ready_o = read_accept;
+  assign read_any = |read_accept;
+  assign read_any_index = read_accept[VbReadSnp] ? read_index[VbReadSnp] : read_index[VbReadMshr];
+
+  // An insert whose owner rolls back at this edge is taken and dropped. One
+  // whose owner commits at this edge is stored committed.
+  assign insert_ready_o = any_free && !read_valid_i[VbReadSnp] && !read_accept[VbReadMshr];
+  assign insert_accept = insert_valid_i && insert_ready_o;
+  assign insert_drop = flash_i.rollback[insert_i.owner];
+  assign insert_commit = flash_i.commit[insert_i.owner];
+
+  assign drain_start = !drain_busy_q && any_committed && !read_valid_i[VbReadSnp] &&
+      !read_accept[VbReadMshr] && !(insert_accept && !insert_drop);
+  assign drain_start_index = index_of(committed_mask);
+
+  // A read of the entry being drained takes the line, and the drain gives up
+  assign drain_cancel = drain_busy_q && read_any && read_any_index == drain_index_q;
+
+  // ===========================================================================
+  // Entry updates
+  // ===========================================================================
+
+  logic        drain_done;
+  entry_mask_t commit_mask;
+  entry_mask_t rollback_mask;
+
+  always_comb begin
+    commit_mask   = '0;
+    rollback_mask = '0;
+    for (int unsigned thread = 0; thread < Threads; thread++) begin
+      if (flash_i.commit[thread]) begin
+        commit_mask = commit_mask | speculative_mask[thread];
+      end
+      if (flash_i.rollback[thread]) begin
+        rollback_mask = rollback_mask | speculative_mask[thread];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q     <= '0;
+      committed_q <= '0;
+      owner_q     <= '0;
+    end else begin
+      committed_q <= committed_q | commit_mask;
+      valid_q     <= valid_q & ~rollback_mask;
+
+      if (read_any) begin
+        valid_q[read_any_index] <= 1'b0;
+      end
+      if (drain_done) begin
+        valid_q[drain_index_q] <= 1'b0;
+      end
+      if (insert_accept && !insert_drop) begin
+        valid_q[alloc_index]     <= 1'b1;
+        committed_q[alloc_index] <= insert_commit;
+        owner_q[alloc_index]     <= insert_i.owner;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (insert_accept && !insert_drop) begin
+      addr_q[alloc_index] <= insert_i.addr;
+    end
+  end
+
+  // ===========================================================================
+  // Lookups
+  // ===========================================================================
+
+  // The compare runs against this cycle's entries and is corrected next cycle
+  // by the entries that left, plus the one inserted at this edge.
+  entry_mask_t [LookupPorts-1:0] lookup_match;
+  entry_mask_t [LookupPorts-1:0] lookup_match_q;
+  logic        [LookupPorts-1:0] lookup_valid_q;
+  entry_mask_t                   insert_onehot;
+
+  always_comb begin
+    insert_onehot = '0;
+    if (insert_accept && !insert_drop) begin
+      insert_onehot[alloc_index] = 1'b1;
+    end
+  end
+
+  for (genvar port = 0; port < LookupPorts; port++) begin : gen_lookup
+    entry_mask_t hit_mask;
+
+    always_comb begin
+      for (int unsigned entry = 0; entry < Entries; entry++) begin
+        lookup_match[port][entry] = valid_q[entry] && addr_q[entry] == lookup_req_i[port].addr;
+      end
+      if (insert_i.addr == lookup_req_i[port].addr) begin
+        lookup_match[port] = lookup_match[port] | insert_onehot;
+      end
+    end
+
+    assign hit_mask = lookup_match_q[port] & valid_q;
+    assign lookup_rsp_o[port].hit = lookup_valid_q[port] && |hit_mask;
+    assign lookup_rsp_o[port].owner = |(hit_mask & owner_q);
+    assign lookup_rsp_o[port].committed = |(hit_mask & committed_q);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_valid_q <= '0;
+      lookup_match_q <= '0;
+    end else begin
+      lookup_valid_q <= lookup_valid_i;
+      lookup_match_q <= lookup_match;
+    end
+  end
+
+  // ===========================================================================
+  // Data RAM
+  // ===========================================================================
+
+  logic                  ram_req;
+  logic                  ram_we;
+  index_t                ram_addr;
+  logic   [RamWidth-1:0] ram_wdata;
+  logic   [RamWidth-1:0] ram_rdata;
+  logic   [CodeBits-1:0] inject_mask;
+  logic                  inject;
+
+  // Injection into word 0 of the next line written
+  assign inject = inject_valid_i && inject_i.target == INJ_VB && insert_accept && !insert_drop;
+  assign inject_done_o = inject;
+
+  always_comb begin
+    for (int unsigned bit_index = 0; bit_index < CodeBits; bit_index++) begin
+      inject_mask[bit_index] = (inject_i.bits[0] && int'(inject_i.pos0) == bit_index) ||
+          (inject_i.bits[1] && int'(inject_i.pos1) == bit_index);
+    end
+  end
+
+  for (genvar word = 0; word < LineWords; word++) begin : gen_encode
+    code_t code;
+
+    stv_secded_enc u_enc (
+        .data_i  (insert_i.data[word*WordBits+:WordBits]),
+        .poison_i(insert_i.poison[word]),
+        .code_o  (code)
+    );
+
+    if (word == 0) begin : gen_inject
+      assign ram_wdata[0+:CodeBits] = code ^ (inject ? inject_mask : '0);
+    end else begin : gen_plain
+      assign ram_wdata[word*CodeBits+:CodeBits] = code;
+    end
+  end
+
+  assign ram_req  = read_any || (insert_accept && !insert_drop) || drain_start;
+  assign ram_we   = !read_any && insert_accept && !insert_drop;
+  assign ram_addr = read_any ? read_any_index : (ram_we ? alloc_index : drain_start_index);
+
+  stv_ram_1rw #(
+      .Depth(Entries),
+      .Width(RamWidth)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .req_i  (ram_req),
+      .we_i   (ram_we),
+      .addr_i (ram_addr),
+      .wdata_i(ram_wdata),
+      .rdata_o(ram_rdata)
+  );
+
+  // ===========================================================================
+  // Read pipeline
+  // ===========================================================================
+
+  // Stage 1 is the RAM read, stage 2 holds the decoded line.
+  logic                           read1_valid_q;
+  read_dest_e                     read1_dest_q;
+  logic                           read1_speculative_q;
+  thread_t                        read1_owner_q;
+  line_addr_t                     read1_addr_q;
+
+  logic                           read2_valid_q;
+  read_dest_e                     read2_dest_q;
+  logic                           read2_speculative_q;
+  thread_t                        read2_owner_q;
+  line_addr_t                     read2_addr_q;
+  line_data_t                     read2_data_q;
+  line_mask_t                     read2_poison_q;
+  line_mask_t                     read2_corrected_q;
+  line_mask_t                     read2_uncorrectable_q;
+  code_t                          read2_error_code_q;
+  logic       [WordIndexBits-1:0] read2_error_word_q;
+
+  line_data_t                     decoded_data;
+  line_mask_t                     decoded_corrected;
+  line_mask_t                     decoded_uncorrectable;
+  line_mask_t                     decoded_poison;
+  // Every non-zero syndrome shows up in one of the three flags below.
+  // verilator lint_off UNUSEDSIGNAL
+  line_mask_t                     decoded_error;
+  // verilator lint_on UNUSEDSIGNAL
+  logic       [WordIndexBits-1:0] error_word;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read1_valid_q       <= 1'b0;
+      read1_dest_q        <= DEST_MSHR;
+      read1_speculative_q <= 1'b0;
+      read1_owner_q       <= '0;
+      read1_addr_q        <= '0;
+    end else begin
+      read1_valid_q <= read_any || drain_start;
+      if (read_any) begin
+        read1_dest_q        <= read_accept[VbReadSnp] ? DEST_SNP : DEST_MSHR;
+        read1_speculative_q <= !committed_q[read_any_index];
+        read1_owner_q       <= owner_q[read_any_index];
+        read1_addr_q        <= addr_q[read_any_index];
+      end else if (drain_start) begin
+        read1_dest_q        <= DEST_DRAIN;
+        read1_speculative_q <= 1'b0;
+        read1_owner_q       <= owner_q[drain_start_index];
+        read1_addr_q        <= addr_q[drain_start_index];
+      end
+    end
+  end
+
+  for (genvar word = 0; word < LineWords; word++) begin : gen_decode
+    stv_secded_dec u_dec (
+        .code_i            (ram_rdata[word*CodeBits+:CodeBits]),
+        .data_o            (decoded_data[word*WordBits+:WordBits]),
+        .syndrome_nonzero_o(decoded_error[word]),
+        .corrected_o       (decoded_corrected[word]),
+        .uncorrectable_o   (decoded_uncorrectable[word]),
+        .poison_o          (decoded_poison[word])
+    );
+  end
+
+  always_comb begin
+    error_word = '0;
+    for (int unsigned word = LineWords; word > 0; word--) begin
+      if (decoded_corrected[word-1] || decoded_uncorrectable[word-1]) begin
+        error_word = (WordIndexBits)'(word - 1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read2_valid_q         <= 1'b0;
+      read2_dest_q          <= DEST_MSHR;
+      read2_speculative_q   <= 1'b0;
+      read2_owner_q         <= '0;
+      read2_addr_q          <= '0;
+      read2_corrected_q     <= '0;
+      read2_uncorrectable_q <= '0;
+      read2_error_word_q    <= '0;
+    end else begin
+      read2_valid_q <= read1_valid_q;
+      if (read1_valid_q) begin
+        read2_dest_q          <= read1_dest_q;
+        read2_speculative_q   <= read1_speculative_q;
+        read2_owner_q         <= read1_owner_q;
+        read2_addr_q          <= read1_addr_q;
+        read2_corrected_q     <= decoded_corrected;
+        read2_uncorrectable_q <= decoded_uncorrectable;
+        read2_error_word_q    <= error_word;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read1_valid_q) begin
+      read2_data_q       <= decoded_data;
+      read2_poison_q     <= decoded_poison | decoded_uncorrectable;
+      read2_error_code_q <= ram_rdata[error_word*CodeBits+:CodeBits];
+    end
+  end
+
+  for (genvar port = 0; port < VbReadPorts; port++) begin : gen_read_rsp
+    assign read_rsp_valid_o[port] = read2_valid_q &&
+        read2_dest_q == ((port == VbReadSnp) ? DEST_SNP : DEST_MSHR);
+    assign read_rsp_o[port].data = read2_data_q;
+    assign read_rsp_o[port].poison = read2_poison_q;
+    assign read_rsp_o[port].corrected = read2_corrected_q;
+  end
+
+  // ===========================================================================
+  // Drain
+  // ===========================================================================
+
+  logic       drain_full_q;
+  line_data_t drain_data_q;
+  line_mask_t drain_poison_q;
+  line_addr_t drain_addr_q;
+
+  assign drain_valid_o = drain_full_q && !drain_cancel;
+  assign drain_o.kind = WB_KIND_FULL;
+  assign drain_o.addr = drain_addr_q;
+  assign drain_o.data = drain_data_q;
+  assign drain_o.poison = drain_poison_q;
+  assign drain_done = drain_valid_o && drain_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_busy_q  <= 1'b0;
+      drain_index_q <= '0;
+      drain_full_q  <= 1'b0;
+      drain_addr_q  <= '0;
+    end else begin
+      if (drain_start) begin
+        drain_busy_q  <= 1'b1;
+        drain_index_q <= drain_start_index;
+      end
+      if (read2_valid_q && read2_dest_q == DEST_DRAIN && drain_busy_q && !drain_cancel) begin
+        drain_full_q <= 1'b1;
+        drain_addr_q <= read2_addr_q;
+      end
+      if (drain_done || drain_cancel) begin
+        drain_busy_q <= 1'b0;
+        drain_full_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read2_valid_q && read2_dest_q == DEST_DRAIN) begin
+      drain_data_q   <= read2_data_q;
+      drain_poison_q <= read2_poison_q;
+    end
+  end
+
+  // ===========================================================================
+  // Capacity
+  // ===========================================================================
+
+  // Every entry speculative: abort the evicting owner, or the sibling when the
+  // owner holds the token and the sibling owns entries. The request is
+  // repeated only after the abort has had time to free entries.
+  thread_t                               capacity_victim;
+  logic                                  capacity_full;
+  logic    [$clog2(CapacityRearm+1)-1:0] capacity_wait_q;
+
+  assign capacity_full = insert_valid_i && !any_free && !any_committed;
+  assign capacity_victim = (thread_state_i[insert_i.owner].escalated &&
+                            |speculative_mask[!insert_i.owner]) ? !insert_i.owner : insert_i.owner;
+  assign capacity_valid_o = capacity_full && capacity_wait_q == '0;
+  assign capacity_thread_o = capacity_victim;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      capacity_wait_q <= '0;
+    end else if (capacity_valid_o) begin
+      capacity_wait_q <= ($clog2(CapacityRearm + 1))'(CapacityRearm);
+    end else if (capacity_wait_q != '0) begin
+      capacity_wait_q <= capacity_wait_q - 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Errors
+  // ===========================================================================
+
+  logic read2_any_ue;
+
+  assign read2_any_ue = |read2_uncorrectable_q;
+  assign ecc_valid_o = read2_valid_q && read2_speculative_q && read2_any_ue;
+  assign ecc_thread_o = read2_owner_q;
+  assign ecc_addr_o = read2_addr_q;
+
+  assign ce_valid_o = read2_valid_q && |read2_corrected_q;
+  assign ue_valid_o = read2_valid_q && read2_any_ue;
+  assign error_addr_o = {read2_addr_q, read2_error_word_q, 3'b000};
+  assign error_syndrome_o = stv_secded_pkg::check_bits(
+      read2_error_code_q[WordBits-1:0]
+  ) ^ read2_error_code_q[CodeBits-1:WordBits];
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // The assertions sample rst_ni as a condition, which is not a synchronous reset.
+  // verilator lint_off SYNCASYNCNET
+
+  entry_mask_t insert_match;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      insert_match[entry] = valid_q[entry] && addr_q[entry] == insert_i.addr;
+    end
+  end
+
+  // Checked at every insert, this keeps at most one entry per line
+  a_one_entry_per_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      insert_accept && !insert_drop |-> insert_match == '0);
+
+  a_drain_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      drain_valid_o && !drain_ready_i && !drain_cancel |=> drain_full_q);
+
+  a_read_present :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_any |-> valid_q[read_any_index]);
+
+  a_ram_one_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {read_any, insert_accept && !insert_drop, drain_start}
+  ));
+
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
