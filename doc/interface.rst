@@ -1,0 +1,1227 @@
+..
+   ============================================================================
+   interface.rst : Silverton-HTM port and register specification
+   ============================================================================
+
+#####################################
+Silverton-HTM L1 Data Cache Interface
+#####################################
+
+1 Design
+========
+
+Silverton-HTM is the L1 data cache of one core with two hardware threads. It
+holds 64 KiB in 128 sets of 8 ways with 64-byte lines and keeps the lines
+coherent with a home node through a MESI fabric port. Each thread can run a
+hardware transaction, whose read set and write set are tracked per line. Read
+lines that leave the cache are kept in a 1,024-bit signature per thread, and
+written lines that leave it are kept in a 32-line victim buffer. A conflicting
+snoop or sibling access aborts the transaction that holds the line
+(requester wins). A constrained transaction that keeps failing acquires a
+system-wide escalation token, after which conflicting snoops are answered
+RETRY for a bounded window. Data is protected by SECDED, tags, line state and
+signatures by parity, and errors are logged, counted and can be injected
+through APB registers. The block has one clock (``clk_i``, 425 MHz) and one
+active-low asynchronous reset (``rst_ni``).
+
+Byte order is little-endian throughout. A line address is a 44-bit physical
+address with its six offset bits zero, and the fabric carries only its upper
+38 bits.
+
+2 Configuration
+===============
+
+Every size is taken from one parameter of type ``stv_cfg_t`` in ``stv_pkg``.
+Three configurations are defined, and the following table gives their values.
+Numbers elsewhere in this document are those of the default configuration.
+
+==================  =============  ===========  ===========  =====================================================
+Field               Default        Formal       Layout       Meaning
+==================  =============  ===========  ===========  =====================================================
+Sets                128            2            16           sets of the cache
+Ways                8              2            4            ways per set
+Mshrs               16             2            4            miss status holding registers
+MshrTargets         4              2            2            load targets per MSHR
+InstallEntries      2              1            2            filled lines waiting to be installed
+VictimEntries       32             2            4            victim buffer lines
+SigBits             1024           64           256          read signature bits per thread
+StoreQueueDepth     4              2            4            stores not yet performed, per thread
+StoreBufferEntries  8              2            4            performed stores not yet written to a bank
+WbEntries           16             2            4            writeback buffer lines
+SnoopQueueDepth     4              2            4            snoop queue entries, equal to the snoop credits
+MaxDepth            15             3            15           deepest nesting level
+ConstrainedLines    32             4            32           distinct lines of a constrained transaction
+EscalateAborts      4              2            4            consecutive constrained aborts before escalation
+RetryWindow         2048           16           2048         cycles of the RETRY window
+==================  =============  ===========  ===========  =====================================================
+
+The geometry that does not change with the configuration is given in the
+following table.
+
+==================  ==========  ============================================================
+Constant            Value       Meaning
+==================  ==========  ============================================================
+PaddrBits           44          physical address bits
+LineBytes           64          bytes per line
+Banks               16          data banks, selected by address bits [6:3]
+Threads             2           hardware threads
+FabDataBits         256         bits per fabric data beat, two beats per line
+LoadIdBits          6           load identifier bits
+FabIdBits           6           fabric transaction id bits
+SnoopIdBits         6           snoop id bits
+DepthBits           4           nesting depth bits
+ApbAddrBits         12          register window of 4 KiB
+==================  ==========  ============================================================
+
+In the default configuration the set index is address bits [12:6] and the tag
+is bits [43:13].
+
+3 Ports
+=======
+
+3.1 Port list
+-------------
+
+The ports of ``stv_top`` are listed in the following table. Every channel is a
+valid signal and a packed struct. The struct types are type parameters of
+``stv_top`` whose defaults are the types of ``stv_pkg``.
+
+===================  ===  ===================  ==================================================
+Port                 Dir  Type                 Description
+===================  ===  ===================  ==================================================
+clk_i                in   logic                clock
+rst_ni               in   logic                asynchronous reset, active low
+ld_req_valid_i       in   logic [1:0]          load request valid, one per load port
+ld_req_ready_o       out  logic [1:0]          load request ready, one per load port
+ld_req_i             in   load_req_t [1:0]     load request
+ld_rsp_valid_o       out  logic [1:0]          load response valid
+ld_rsp_o             out  load_rsp_t [1:0]     load response
+st_req_valid_i       in   logic                store or TX operation valid
+st_req_ready_o       out  logic [1:0]          store port ready, one per thread
+st_req_i             in   store_req_t          store or TX operation
+tx_rsp_valid_o       out  logic [1:0]          TX response valid, one per thread
+tx_rsp_o             out  tx_rsp_t [1:0]       TX response, one per thread
+abort_valid_o        out  logic [1:0]          abort notification valid, one per thread
+abort_o              out  abort_note_t [1:0]   abort notification, one per thread
+fab_reset_o          out  logic                the L1 is in reset
+fab_req_valid_o      out  logic                fabric request valid
+fab_req_o            out  fab_req_t            fabric request
+fab_req_credit_i     in   logic                request credit returned, one per pulse
+fab_wdat_valid_o     out  logic                outgoing data beat valid
+fab_wdat_o           out  fab_wdat_t           outgoing data beat
+fab_wdat_credit_i    in   logic                data credit returned, one per pulse
+fab_srsp_valid_o     out  logic                snoop response valid
+fab_srsp_o           out  fab_srsp_t           snoop response
+fab_srsp_credit_i    in   logic                snoop response credit returned, one per pulse
+fab_snp_valid_i      in   logic                snoop valid
+fab_snp_i            in   fab_snp_t            snoop
+fab_snp_credit_o     out  logic                snoop credit returned, one per pulse
+fab_rsp_valid_i      in   logic                dataless response valid
+fab_rsp_i            in   fab_rsp_t            dataless response
+fab_rdat_valid_i     in   logic                incoming data beat valid
+fab_rdat_i           in   fab_rdat_t           incoming data beat
+apb_req_i            in   apb_req_t            APB request signals
+apb_rsp_o            out  apb_rsp_t            APB response signals
+irq_o                out  logic                interrupt, active high, level
+===================  ===  ===================  ==================================================
+
+3.2 Core structs
+----------------
+
+In every struct the first field listed is the most significant. The load
+request (53 bits) is given in the following table.
+
+=========  ======  =============  ===================================================================
+Field      Bits    Type           Meaning
+=========  ======  =============  ===================================================================
+thread     52      thread_t       issuing thread
+id         51:46   load_id_t      load identifier, returned unchanged in the response
+addr       45:2    paddr_t        byte address, naturally aligned to the size
+size       1:0     access_size_e  SIZE_1 (0), SIZE_2 (1), SIZE_4 (2) or SIZE_8 (3) bytes
+=========  ======  =============  ===================================================================
+
+The load response (74 bits) is given in the following table.
+
+=========  ======  =============  ===================================================================
+Field      Bits    Type           Meaning
+=========  ======  =============  ===================================================================
+thread     73      thread_t       thread of the load
+id         72:67   load_id_t      load identifier of the request
+data       66:3    word_t         loaded value in the low bytes, zero extended, zero unless OK
+status     2:0     load_status_e  LD_OK (0), LD_REPLAY (1), LD_POISON (2), LD_ABORTED (3), LD_ERROR (4)
+=========  ======  =============  ===================================================================
+
+The store port request (129 bits) carries a store or a TX operation and is
+given in the following table.
+
+===========  =======  ===========  =================================================================
+Field        Bits     Type         Meaning
+===========  =======  ===========  =================================================================
+thread       128      thread_t     issuing thread
+op           127:125  store_op_e   OP_ST (0), OP_TXBEGIN (1), OP_TXEND (2), OP_TXABORT (3), OP_TXSUSPEND (4), OP_TXRESUME (5), OP_TXSTAT (6)
+addr         124:81   paddr_t      store address, bits [2:0] ignored (OP_ST only)
+data         80:17    word_t       store data, byte i at bits [8i+7:8i] (OP_ST only)
+mask         16:9     logic [7:0]  byte enables, bit i writes byte i of the word, never zero (OP_ST only)
+constrained  8        logic        constrained transaction (OP_TXBEGIN only)
+code         7:0      logic [7:0]  abort code (OP_TXABORT only)
+===========  =======  ===========  =================================================================
+
+Fields that an operation does not use are ignored. The TX response (68 bits)
+is given in the following table.
+
+==============  ======  =============  =============================================================
+Field           Bits    Type           Meaning
+==============  ======  =============  =============================================================
+thread          67      thread_t       thread of the operation
+op              66:64   store_op_e     operation answered
+status          63      tx_status_e    TX_OK (0) or TX_ABORTED (1)
+depth           62:59   depth_t        nesting depth after the operation
+cause           58:55   abort_cause_e  cause of the last abort of the thread, CAUSE_NONE if none since reset
+code            54:47   logic [7:0]    code of the last abort, zero unless its cause is EXPLICIT
+conflict_valid  46      logic          conflict_addr is known for the last abort
+conflict_addr   45:2    paddr_t        line address of the last abort, zero when conflict_valid is low
+retry           1:0     retry_hint_e   RETRY_NONE (0), RETRY_NOW (1) or RETRY_TOKEN (2)
+==============  ======  =============  =============================================================
+
+The abort notification (5 bits) is given in the following table.
+
+=========  ======  =============  ===================================================================
+Field      Bits    Type           Meaning
+=========  ======  =============  ===================================================================
+thread     4       thread_t       aborted thread
+cause      3:0     abort_cause_e  recorded cause of the abort
+=========  ======  =============  ===================================================================
+
+The abort causes are listed in the following table, highest priority first.
+
+=====  ===================  ==================================================================
+Value  Name                 Raised by
+=====  ===================  ==================================================================
+0      CAUSE_NONE           no abort since reset
+1      CAUSE_TXS_PARITY     parity error in a line state word or a signature word
+2      CAUSE_ECC            uncorrectable or poisoned data read by the transaction or in its write set
+3      CAUSE_FABRIC         second fabric timeout of a request the transaction waits for
+4      CAUSE_CONFLICT_EXT   snoop
+5      CAUSE_CONFLICT_SIB   access of the sibling thread
+6      CAUSE_CONFLICT_SELF  untracked store of the same thread
+7      CAUSE_CAPACITY       victim buffer full, or the 33rd distinct line of a constrained transaction
+8      CAUSE_NEST_OVERFLOW  TXBEGIN at depth 15
+9      CAUSE_EXPLICIT       TXABORT
+=====  ===================  ==================================================================
+
+3.3 Fabric structs
+------------------
+
+The fabric request (50 bits) is given in the following table.
+
+=========  ======  ============  ===================================================================
+Field      Bits    Type          Meaning
+=========  ======  ============  ===================================================================
+op         49:46   fab_req_op_e  request opcode (section 7.3)
+id         45:40   fab_id_t      transaction id (section 7.2)
+gen        39      logic         generation, flipped on the timeout resend
+resend     38      logic         this request is the timeout resend
+addr       37:0    line_addr_t   line address bits [43:6], zero for TOKEN_ACQ and TOKEN_REL
+=========  ======  ============  ===================================================================
+
+The outgoing data beat (268 bits) is given in the following table.
+
+=========  =======  ===========  ===================================================================
+Field      Bits     Type         Meaning
+=========  =======  ===========  ===================================================================
+snoop      267      logic        1 for snoop data, 0 for writeback data
+id         266:261  fab_id_t     writeback request id, or the snoop id
+beat       260      logic        0 for bytes 0 to 31 of the line, 1 for bytes 32 to 63
+data       259:4    256 bits     data, byte k of the beat at bits [8k+7:8k]
+poison     3:0      logic [3:0]  bit i marks 64-bit word i of the beat as poisoned
+=========  =======  ===========  ===================================================================
+
+The snoop (45 bits) and the snoop response (8 bits) are given in the
+following table.
+
+===============  ======  =============  =============================================================
+Field            Bits    Type           Meaning
+===============  ======  =============  =============================================================
+fab_snp_t.op     44      fab_snp_op_e   SNP_SHARED (0) or SNP_INV (1)
+fab_snp_t.id     43:38   snoop_id_t     snoop id, chosen by the fabric
+fab_snp_t.addr   37:0    line_addr_t    line address bits [43:6]
+fab_srsp_t.op    7:6     fab_srsp_op_e  SRSP_ACK (0), SRSP_ACK_DATA (1) or SRSP_RETRY (2)
+fab_srsp_t.id    5:0     snoop_id_t     id of the snoop answered
+===============  ======  =============  =============================================================
+
+The dataless response (9 bits) and the incoming data beat (269 bits) are
+given in the following table.
+
+====================  =======  ============  ===========================================================
+Field                 Bits     Type          Meaning
+====================  =======  ============  ===========================================================
+fab_rsp_t.op          8:7      fab_rsp_op_e  RSP_GRANT_E (0), RSP_COMP (1) or RSP_RETRY (2)
+fab_rsp_t.id          6:1      fab_id_t      id of the request answered
+fab_rsp_t.gen         0        logic         generation of the request answered
+fab_rdat_t.id         268:263  fab_id_t      id of the request answered
+fab_rdat_t.gen        262      logic         generation of the request answered
+fab_rdat_t.exclusive  261      logic         1 for GRANT_E and 0 for GRANT_S, equal on both beats
+fab_rdat_t.beat       260      logic         0 for bytes 0 to 31 of the line, 1 for bytes 32 to 63
+fab_rdat_t.data       259:4    256 bits      data, byte k of the beat at bits [8k+7:8k]
+fab_rdat_t.poison     3:0      logic [3:0]   bit i marks 64-bit word i of the beat as poisoned
+====================  =======  ============  ===========================================================
+
+3.4 APB structs
+---------------
+
+The APB request (47 bits) and response (34 bits) are given in the following
+table. They carry the AMBA APB signals of the same names. PSTRB and PPROT are
+not used.
+
+==================  ======  ============================================================
+Field               Bits    Meaning
+==================  ======  ============================================================
+apb_req_t.psel      46      PSEL
+apb_req_t.penable   45      PENABLE
+apb_req_t.pwrite    44      PWRITE
+apb_req_t.paddr     43:32   PADDR, byte offset in the register window
+apb_req_t.pwdata    31:0    PWDATA
+apb_rsp_t.pready    33      PREADY
+apb_rsp_t.prdata    32:1    PRDATA
+apb_rsp_t.pslverr   0       PSLVERR
+==================  ======  ============================================================
+
+4 Core port
+===========
+
+4.1 Handshakes
+--------------
+
+A load on port p is accepted in a cycle where ``ld_req_valid_i[p]`` and
+``ld_req_ready_o[p]`` are both high. A store or TX operation of thread t is
+accepted in a cycle where ``st_req_valid_i`` and ``st_req_ready_o[t]`` are both
+high and ``st_req_i.thread`` is t. Either thread may use either load port.
+The core may withdraw a request that was not
+accepted, and it may present the other thread's operation while one thread's
+ready is low. No ready output depends on a valid input or a request payload in
+the same cycle. Responses and notifications have no backpressure.
+
+``ld_req_ready_o[p]`` is low only in reset, in a cycle where a load that missed
+is issued again through pipe p (section 4.3), and in a cycle where pipe p holds
+for a correction (section 4.2). ``st_req_ready_o[t]`` is low only in reset,
+while the store queue of thread t is full, and while thread t has a TX
+operation that was accepted and not yet answered.
+
+4.2 Load timing
+---------------
+
+Pipe p advances in every cycle out of reset except a hold cycle. A load hit
+returns its response on the same port three pipe advances after acceptance,
+so a load accepted in cycle T returns in T+3 when pipe p does not hold in
+between. A hit whose word needs correction returns in T+4, and pipe p holds in
+cycle T+3, so the loads accepted in T+1 and T+2 on that port return one cycle
+later than they otherwise would. Each accepted load receives exactly one
+response, on the port that accepted it.
+
+A load returns the bytes it names in the low bits of ``data``, zero extended.
+It sees every store of its own thread accepted in an earlier cycle, and a store
+of its own thread accepted in the same cycle is ordered after it. It sees a
+store of the sibling thread once that store has been performed (section 4.5).
+
+4.3 Misses
+----------
+
+A load miss is answered later on the same port with its thread and load id,
+after the line has been filled and installed. A tracked miss sets R when the
+line is installed. The cache then issues the load again through pipe p,
+holding ``ld_req_ready_o[p]`` low in that cycle, and the response follows
+three advances later with any status of section 4.4. A miss to a line that
+already has a miss outstanding, or whose fill waits in the install buffer, is
+answered after that install and sends no request. A load whose MSHR meets a
+second fabric timeout returns LD_ERROR (section 7.6).
+
+4.4 Load status
+---------------
+
+The load statuses are given in the following table.
+
+==========  ==========================================================================================
+Status      Returned when
+==========  ==========================================================================================
+LD_OK       the data is valid
+LD_REPLAY   the core must issue the load again, for one of the cases listed below
+LD_POISON   the word read is poisoned, or an uncorrectable error was found in a dirty line (section 9.2)
+LD_ABORTED  the load is tracked and its transaction has aborted (section 5.2)
+LD_ERROR    the load's MSHR failed after the fabric resend (section 7.6)
+==========  ==========================================================================================
+
+A load returns LD_REPLAY in exactly these cases:
+
+1. Port 1 reads the same bank as port 0 in the same cycle and a different
+   8-byte word. Port 0 is never replayed for a bank conflict.
+2. The load misses and every MSHR is busy, or it would join an MSHR whose
+   target list is full.
+3. A tag copy read by the load fails parity. The entry is rewritten from a
+   copy that passes (section 9.2).
+4. A store of the same thread in the store data buffer overlaps some but not
+   all bytes of the load, or a parked store of the same thread overlaps any
+   of its bytes.
+5. The load found an uncorrectable error in a clean line, or is an untracked
+   load that found one in a write-set line. The line is invalidated and will
+   be fetched again.
+6. The load requested an abort of the sibling thread (section 5.3).
+7. The line is interlocked by a snoop between its lookup and its action, or by
+   a clean copy or an eviction in progress (section 8).
+8. The load conflicts with the sibling while the sibling holds the escalation
+   token inside its RETRY window (section 5.7).
+
+A replayed load sets no R bit and adds no line to the constrained count,
+except in case 5, where an R bit set by the load moves into the signatures
+with the invalidated line.
+
+4.5 Stores
+----------
+
+A store writes the bytes of ``data`` selected by ``mask`` into the aligned
+8-byte word at ``addr``. It is performed when it enters the store data buffer,
+which requires its line to be valid and exclusive in the cache. A store that
+cannot be performed at once (miss, upgrade, clean copy, interlock, escalation
+hold) is parked in the store queue of its thread and performed when the cause
+ends. A store is tracked when its thread is in a transaction and not suspended.
+A tracked store sets W for its thread when it is performed. A store gets no
+response.
+
+Operations on the store port take effect in program order per thread. A store
+or TX operation waits behind every earlier store of its thread that has not
+yet been performed. A store parked in its queue is invisible to the sibling
+thread and to snoops until it is performed.
+
+4.6 TX operations
+-----------------
+
+Each TX operation (TXBEGIN, TXEND, TXABORT, TXSUSPEND, TXRESUME, TXSTAT) gets
+exactly one response on ``tx_rsp_valid_o[t]``, and the responses of a thread
+leave in the order of its operations. The latency of a TX response is not
+fixed. An escalating TXBEGIN is answered only once the token is granted. The
+operations are defined in section 5.
+
+4.7 Core rules
+--------------
+
+The core keeps the following rules, and the L1 relies on them:
+
+1. It presents TXBEGIN, TXSUSPEND and TXRESUME and waits for the response
+   before presenting the loads that follow them in program order.
+2. It presents TXEND only after every earlier load of the thread has
+   responded.
+3. After an abort notification it closes the transaction with TXABORT or with
+   TXENDs down to depth 0.
+
+The core also presents only naturally aligned loads and stores with a
+non-zero mask.
+
+5 Transactional semantics
+=========================
+
+5.1 Thread state
+----------------
+
+Each thread has a depth from 0 to 15 and the flags suspended, doomed,
+constrained and escalated. The thread is idle at depth 0 and in a transaction
+otherwise. An access is tracked when its thread is in a transaction and not
+suspended at the time it is accepted. There is no separate transactional load
+or store opcode, so a tracked load or OP_ST is the transactional access. Reset leaves both threads idle with
+every flag clear.
+
+The effect of each TX operation is given in the following table. The depth
+column gives the depth returned in the response.
+
+==============  ==========================  ==============================================================================  ============
+Operation       Thread state                Effect                                                                          Status
+==============  ==========================  ==============================================================================  ============
+TXBEGIN         idle                        starts a transaction at depth 1, constrained if the flag is set (may escalate)  OK
+TXBEGIN         depth 1 to 14               pushes one level, the flag is ignored                                           OK
+TXBEGIN         depth 15                    aborts with NEST_OVERFLOW, depth stays 15                                       ABORTED
+TXEND           depth 2 to 15               pops one level                                                                  OK
+TXEND           depth 1                     commits (section 6.1), depth 0                                                  OK
+TXEND           idle                        no effect                                                                       OK
+TXABORT         in a transaction            aborts with EXPLICIT and the code, ends the transaction, depth 0                ABORTED
+TXABORT         idle                        no effect, the last-abort fields are kept                                       OK
+TXSUSPEND       in a transaction            sets suspended                                                                  OK
+TXRESUME        in a transaction            clears suspended                                                                OK
+TXSUSPEND       idle                        no effect                                                                       OK
+TXRESUME        idle                        no effect                                                                       OK
+TXSTAT          any                         no effect                                                                       OK
+==============  ==========================  ==============================================================================  ============
+
+A doomed thread follows the same table with these changes. Every TX operation
+returns ABORTED. TXBEGIN still pushes a level below depth 15 and raises no new
+cause at depth 15. The outermost TXEND returns ABORTED at depth 0 and
+commits nothing. TXABORT ends the transaction without recording a new cause or
+sending a notification. The rules of this table also hold while the thread is
+suspended, so a TXBEGIN at depth 15 aborts with NEST_OVERFLOW while suspended,
+and an outermost TXEND while suspended commits and clears suspended. Ending a
+transaction in any way clears suspended, doomed, constrained and escalated.
+
+5.2 Doomed transactions
+-----------------------
+
+An abort takes effect at once (section 6.2) and leaves the thread doomed until
+the core closes the transaction. While doomed, the thread's tracked loads
+return LD_ABORTED, its tracked stores are dropped, and it tracks nothing.
+Accesses between TXSUSPEND and TXRESUME are untracked and are performed
+normally, doomed or not.
+
+A tracked load returns LD_ABORTED when its response leaves in or after the
+cycle in which ``abort_valid_o[t]`` is high for its transaction. A tracked load
+that responds earlier returns the data of the transaction's own view.
+
+5.3 Conflicts
+-------------
+
+Conflicts are detected against thread t's R and W bits, its signature, its
+victim buffer entries, and accesses of t that are between lookup and flop
+write (section 8). In every case the requester wins and thread t aborts. A
+snoop or store then proceeds against the state that the abort left, and a load
+that requested the abort returns LD_REPLAY. The rules are given in the
+following table.
+
+=================================  ===========================  ===========================
+Access                             Line in t's read set         Line in t's write set
+=================================  ===========================  ===========================
+Sibling load, tracked or not       no conflict                  abort t (CONFLICT_SIB)
+Sibling store, tracked or not      abort t (CONFLICT_SIB)       abort t (CONFLICT_SIB)
+SNP_SHARED                         no conflict                  abort t (CONFLICT_EXT)
+SNP_INV                            abort t (CONFLICT_EXT)       abort t (CONFLICT_EXT)
+Own untracked load                 no conflict                  no conflict, speculative data returned
+Own untracked store                abort t (CONFLICT_SELF)      abort t (CONFLICT_SELF)
+=================================  ===========================  ===========================
+
+A load never takes data from a tracked store of the sibling. A load takes
+data from a performed store of its own thread and from a performed untracked
+store of the sibling. A conflict is charged to the transaction that held the
+line when the conflict was decided. If that transaction has committed or
+aborted by the time the abort would take effect, the request is dropped and
+the thread's next transaction is unaffected.
+
+The conflict address reported for a CONFLICT cause is the line address of the
+access that conflicted.
+
+5.4 Read signatures
+-------------------
+
+When a line with R set for a thread leaves the L1 (eviction or invalidation
+after an uncorrectable error), it is inserted into the signature of every
+thread that had R set on it. A signature hit counts as a read-set hit in the
+conflict table. A hit on a line that was never inserted is a false positive,
+which aborts the transaction spuriously and is counted (CNT_SIG_HIT0 and
+CNT_SIG_HIT1). A conflict is never missed. Commit and abort of a thread clear
+its signature.
+
+The signature of SigBits bits is split into four quarters of SigBits/4 bits.
+Inserting line address A (bits [43:6], 38 key bits, key bit i being address
+bit i+6) sets one bit in each quarter. Hash h (0 to 3) sets bit
+``h * SigBits/4 + H3_h(A)``, and a lookup hits when all four bits are set. ``H3_h(A)`` is the XOR, over every
+key bit i that is 1, of the low log2(SigBits/4) bits of row ``[h][i]`` of the
+table in ``stv_h3_table_pkg``. The rows are produced by splitmix64 seeded with
+0x5354_5648_544D_0001, drawn in the order hash 0 key bits 0 to 43, then hash 1,
+and so on. A draw whose low 8 bits are zero is discarded, and each row keeps
+the low 10 bits of its draw.
+
+5.5 Victim buffer
+-----------------
+
+A line with W set that must leave the L1 (associativity eviction) moves to the
+victim buffer and keeps its thread as owner. The owner's loads and stores find
+it there and move it back into the L1 without a fabric request. Any access of
+the sibling thread and any snoop that finds it is a conflict under section 5.3
+as a write-set hit. When every entry holds a speculative line, the eviction
+aborts the owner of the evicted line with cause CAPACITY. If that owner holds
+the escalation token and the sibling owns entries, the sibling is aborted
+instead. When no entry is free and committed entries are waiting to drain, the
+eviction waits for one. Commit turns the thread's entries into committed
+entries, which drain to the fabric as WB_FULL writebacks and answer snoops
+with their data until they leave. Abort frees them.
+
+5.6 Constrained transactions and capacity
+-----------------------------------------
+
+A constrained transaction counts the lines it touches. The count rises by one
+when a tracked access of the thread sets R or W on a line where the thread has
+neither bit in the L1 nor a victim buffer entry. The access that would raise
+the count to 33 aborts the transaction with cause CAPACITY. If that access is
+a load it returns LD_ABORTED, and if it is a store it is dropped. Note that a read line that left
+for the signature and is read again counts a second time. A transaction
+without the constrained flag has no line limit and reaches CAPACITY only
+through the victim buffer.
+
+5.7 Escalation and the RETRY window
+-----------------------------------
+
+Each thread counts its consecutive aborts of constrained transactions, of any
+cause. A commit of any transaction of the thread clears the count, and
+aborts of unconstrained transactions leave it unchanged. The count saturates at
+4. When it has reached 4, the next outermost constrained TXBEGIN of the thread
+sends TOKEN_ACQ and is answered only when the home node grants the token
+(RSP_COMP on id 32). Its transaction is escalated. Only one token request of
+the L1 is outstanding at a time, so a second escalating TXBEGIN waits until
+the token has been released and its release answered.
+
+The RETRY window of an escalated transaction opens in the cycle of its first
+conflict that would abort it, whether from a snoop or from the sibling, and
+closes 2,048 cycles later. The window opens once per escalated transaction.
+While it is open, conflicts with the holder are handled as follows:
+
+* A snoop that would abort the holder is answered SRSP_RETRY and changes
+  nothing.
+* A sibling load that would abort the holder returns LD_REPLAY.
+* A sibling store that would abort the holder is parked, and it is replayed
+  when the window closes or the holder's transaction ends.
+* A victim buffer overflow aborts the sibling if the sibling owns entries.
+
+A snoop answered SRSP_RETRY changes nothing for either thread, even when it
+also conflicts with the sibling. Aborts for causes other than a snoop or
+sibling conflict are never held off. After the window closes, conflicts abort
+the escalated transaction as usual.
+
+No SRSP_RETRY answers a snoop whose conflict is decided after the window has
+closed, and the snoop conflict decision is at most 6 cycles after the snoop is
+accepted. The window covers about 15 serial misses at the
+128-cycle fabric latency. The token is released with TOKEN_REL when the
+escalated transaction commits or aborts.
+
+5.8 Cause priority and status
+-----------------------------
+
+When several causes reach one thread in one cycle, the one highest in the
+cause table of section 3.2 is recorded. Causes that arrive for a doomed
+transaction are not recorded. Each abort produces exactly one pulse of
+``abort_valid_o[t]`` with the recorded cause. For an abort raised by a TX
+operation (EXPLICIT, NEST_OVERFLOW) the pulse is in or before the cycle of that
+operation's response.
+
+Every TX response carries the thread's last-abort fields: cause, code,
+conflict_valid, conflict_addr and retry. The first four keep their values
+across commits until the next abort. conflict_valid is high for the CONFLICT
+causes and for ECC, and low for the others. For ECC the address is that of
+the line with the error. The retry hint is computed in
+each response from the last cause and the current count of consecutive
+constrained aborts, as follows:
+
+1. RETRY_TOKEN when the thread's count of consecutive constrained aborts has
+   reached 4, whatever the cause.
+2. Otherwise RETRY_NOW for CONFLICT_EXT, CONFLICT_SIB and CONFLICT_SELF.
+3. Otherwise RETRY_NONE (CAPACITY, NEST_OVERFLOW, EXPLICIT, ECC, FABRIC,
+   TXS_PARITY and NONE).
+
+TXSTAT returns these fields and the current depth, with status ABORTED if the
+thread is doomed and OK otherwise. For the example of a TXBEGIN, a tracked
+load of 0x8000_1040, a tracked store and an SNP_INV of that line, TXSTAT
+returns cause CONFLICT_EXT, conflict_addr 0x8000_1040 with conflict_valid high,
+retry RETRY_NOW and status ABORTED at depth 1.
+
+6 Commit and abort
+==================
+
+6.1 Commit
+----------
+
+The outermost TXEND waits until every store of the thread accepted before it
+has been performed and written into its bank. Then, in one cycle, it clears
+R and W of the thread on every line, clears the thread's signature and turns
+the thread's victim buffer entries into committed entries. The TXEND response
+with status OK is valid in the next cycle, and that cycle is the commit point.
+From the commit point, the transaction's stores are visible to the sibling and
+to snoops. No speculative data is visible outside the cache before the commit
+point.
+
+6.2 Abort
+---------
+
+An abort, in one cycle, clears the valid bit of every line with W set for the
+thread, clears R and W of the thread, clears its signature, frees its victim
+buffer entries, drops its tracked stores that have not been written into a
+bank and stops its MSHR targets from setting R or W. The notification is
+valid in the next cycle. A clean copy already in the writeback buffer
+continues, because its data is not speculative. If the thread held the token,
+TOKEN_REL is sent.
+
+An abort leaves exactly the pre-transaction memory image, because every line
+with W set was clean before its first tracked store (section 6.3) and the
+abort only invalidates such lines.
+
+6.3 Clean copy before speculation
+---------------------------------
+
+A tracked store to a line that is dirty and lacks W for its thread first
+copies the line into a writeback buffer entry. The entry sends WB_KEEP_EXCL
+and its data and keeps the line, snoopable, until RSP_COMP. The L1 line
+becomes clean and exclusive, and the store is performed once the copy has
+been read out. A line filled for a store arrives clean and needs no copy. At
+most one writeback per line is in flight, so a second writeback of a line
+waits for the first one's RSP_COMP.
+
+6.4 Meeting of commit and abort
+-------------------------------
+
+At most one flash operation per thread takes place in a cycle. When an abort
+and the commit of the same transaction are ready in one cycle, the abort wins
+and TXEND returns ABORTED at depth 0. Both threads can commit or abort in the
+same cycle, independently.
+
+7 Fabric protocol
+=================
+
+7.1 Channels and credits
+------------------------
+
+The fabric port has six channels, listed in the following table.
+
+========  =========  ===============================================  =================================
+Channel   Direction  Carries                                          Flow control
+========  =========  ===============================================  =================================
+REQ       out        requests and completion acknowledgements         credit per message
+WDAT      out        writeback data and snoop data, 2 beats per line  credit per beat
+SRSP      out        snoop responses                                  credit per message
+SNP       in         snoops                                           credit per message, from the L1
+RSP       in         dataless answers                                 always accepted
+RDAT      in         data answers, 2 beats per line                   always accepted
+========  =========  ===============================================  =================================
+
+The L1 holds no REQ, WDAT or SRSP credit after reset. Each pulse of
+``fab_req_credit_i``, ``fab_wdat_credit_i`` or ``fab_srsp_credit_i`` grants
+one message (one beat on WDAT), and the L1 sends a message only against a
+credit it holds. The fabric returns at most one credit per channel per cycle
+and never lets the L1 hold more than 16 credits on one channel. The L1 grants
+its snoop credits after reset (section 7.7) and returns one with a pulse of
+``fab_snp_credit_o`` each time a snoop leaves its queue. The fabric sends a
+snoop only against a credit. RSP and RDAT carry only answers to requests whose
+buffers were reserved before the request left, so they are accepted in every
+cycle.
+
+7.2 Transaction ids
+-------------------
+
+MSHR m uses id m (0 to 15), writeback buffer entry w uses id 16 + w (16 to 31)
+and the escalation token uses id 32. A new request has resend low and keeps
+the generation bit its id last used, which is 0 after reset. The timeout
+resend repeats the request with gen flipped and resend high. A request that
+has not been resent takes only answers of its own generation.
+
+7.3 Requests and answers
+------------------------
+
+The requests and the answers each one can receive are given in the following
+table.
+
+==================  =============================================  ========================================================
+Opcode (value)      Sent for                                       Answers
+==================  =============================================  ========================================================
+RD_SHARED (0)       load miss                                      RDAT (GRANT_S or GRANT_E), or RSP_RETRY
+RD_UNIQUE (1)       store miss, alone or with a load miss at once  RDAT with exclusive set, or RSP_RETRY
+UPGRADE (2)         store to a shared line                         RSP_GRANT_E, RDAT with exclusive set, or RSP_RETRY
+WB_FULL (3)         dirty eviction, committed victim drain         RSP_COMP
+WB_KEEP_EXCL (4)    clean copy before speculation                  RSP_COMP
+WB_KEEP_SHARED (5)  dirty eviction of a line with R set            RSP_COMP
+TOKEN_ACQ (6)       escalating TXBEGIN                             RSP_COMP when the token is granted
+TOKEN_REL (7)       end of an escalated transaction                RSP_COMP
+COMP_ACK (8)        end of a grant, after the line is installed    none
+==================  =============================================  ========================================================
+
+A line arrives on RDAT as two beats that may come in either order and may be
+interleaved with beats of other answers. A WB_FULL or WB_KEEP_SHARED leaves the
+L1 without ownership (WB_KEEP_SHARED keeps it a sharer). WB_KEEP_EXCL keeps
+the L1 the exclusive owner of a clean line.
+
+Each writeback sends its two WDAT beats (snoop low, id of the request, beat 0
+first, the two beats in consecutive WDAT transfers) no earlier than the cycle
+after its REQ. The timeout resend of a writeback repeats only the REQ.
+
+COMP_ACK carries the id, gen and line address of the request it completes, and
+the home node matches it by address. It is sent for every grant (RDAT or
+RSP_GRANT_E), after R or W of the installing transaction has been set, and it
+is not sent after RSP_RETRY.
+
+7.4 Snoops
+----------
+
+A snoop is answered with one SRSP, and SRSP_ACK_DATA is followed by two WDAT
+beats (snoop high, id of the snoop, beat 0 first, in consecutive WDAT
+transfers) no earlier than the cycle after the SRSP. SRSPs of different
+snoops may leave in any order. The answer is given in the following table, for
+the state that the snoop finds after any abort it caused.
+
+=========================================================  ==============  ==================================================
+State found                                                SNP_SHARED      SNP_INV
+=========================================================  ==============  ==================================================
+conflict with an escalated holder inside its window        SRSP_RETRY      SRSP_RETRY
+L1 line modified (M)                                       ACK_DATA, to S  ACK_DATA, invalidated
+L1 line exclusive clean (E) or shared (S)                  ACK, to S       ACK, invalidated
+L1 line clean while a writeback of the line is in flight   ACK_DATA, to S  ACK_DATA, invalidated
+committed victim buffer entry                              ACK_DATA        ACK_DATA
+writeback buffer entry only                                ACK_DATA        ACK_DATA
+line not held                                              ACK             ACK
+=========================================================  ==============  ==================================================
+
+The data sent is that of the newest copy: the L1 line when it is valid and
+outside every write set, else a committed victim buffer entry, else the
+writeback buffer entry. A committed victim buffer entry that answers with data
+is freed. A writeback entry that answers with data continues until its
+RSP_COMP. A snoop never inserts a line into a signature, because SNP_INV
+aborts every thread with R on the line unless it is answered SRSP_RETRY.
+
+7.5 Home-node rules
+-------------------
+
+The home node obeys the following rules, and the L1 relies on them:
+
+1. It processes one transaction per line at a time, and the line stays busy
+   until the requester's COMP_ACK, so a snoop never overtakes a fill of the
+   same line.
+2. A snoop answered SRSP_RETRY cancels the requester's transaction, and the
+   home node answers the requester RSP_RETRY. The requester issues again after
+   a backoff.
+3. A read from the agent recorded as owner is served from memory, because
+   that agent dropped a clean or aborted line without notice.
+4. An UPGRADE from an agent that is no longer a sharer is answered with data.
+5. A writeback that arrives after ownership has moved on is acknowledged with
+   RSP_COMP and discarded.
+6. One token exists. TOKEN_ACQ requests are granted in arrival order.
+   TOKEN_REL is answered RSP_COMP, and a TOKEN_REL from an agent that does not
+   hold the token changes nothing and is still answered RSP_COMP.
+7. SRSP credits, and the WDAT credits that snoop data needs, never wait for
+   the L1's own requests.
+8. An agent that answers SNP_SHARED stays recorded as a sharer whatever its
+   answer, and the requester gets GRANT_S. Only SNP_INV, WB_FULL or a reset of
+   the agent removes it.
+9. A writeback to a busy line is accepted and answered RSP_COMP at once. The
+   home node keeps its data until the snoop of that line is answered, and
+   newer snoop data replaces it.
+10. A resend is never acted on twice. The home node keeps the last answer of
+    each transaction id until that id carries a new request and repeats that
+    answer to a resend without acting again. A resend whose original is still
+    being processed is dropped.
+11. While ``fab_reset_o`` is high, the home node cancels the L1's outstanding
+    requests and partial writebacks, discards answers to it, completes its
+    own snoops to it as ACK without data, releases the token if the L1 held it
+    and records the L1 as holding no lines. It returns the L1's credits only
+    after this clean-up and after ``fab_reset_o`` has fallen.
+
+7.6 Timeouts and the resend
+---------------------------
+
+Every outstanding request except TOKEN_ACQ and COMP_ACK has a timer, which
+starts when the request is sent and stops at the first RSP or the first RDAT
+beat that answers it. When the timer reaches FAB_TIMEOUT cycles, the request
+is sent once more with gen flipped and resend high, and the timer restarts.
+The first answer of either generation is taken and any later answer for the
+same request is dropped. After a resent request has taken its answer, its id
+is not used again until the other answer arrives or FAB_TIMEOUT cycles pass,
+whichever is first. An answer for an id with no request outstanding is
+dropped.
+
+When the timer of the resend reaches FAB_TIMEOUT, the error is logged as
+FAB_FATAL and the request completes as failed. A failed MSHR returns LD_ERROR
+to each of its loads, drops its stores, and aborts with cause FABRIC every
+transaction that has a tracked target in it. A failed writeback frees its
+entry and releases any miss that waited for it. A failed TOKEN_REL leaves the
+token released in the L1. The first timeout of a request is logged and counted
+as FAB_TIMEOUT.
+
+After RSP_RETRY, the MSHR issues the same request again as a new request
+(resend low) 32 cycles later, and its loads keep waiting.
+
+7.7 Reset handshake
+-------------------
+
+``fab_reset_o`` is high while the L1 is in reset and falls at the first clock
+edge after reset ends (section 11). The L1 sends nothing on REQ, WDAT or SRSP
+until the fabric has returned credits. ``fab_snp_credit_o`` is high in the
+first four cycles in which ``fab_reset_o`` is low, which grants the snoop
+credits, one per snoop queue entry.
+
+8 Meeting points
+================
+
+Requests that meet on one address or resource are resolved as given in the
+following table. Where the order is free, both outcomes are correct and the
+checker must accept either.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Meeting
+     - Outcome
+   * - Two loads to one bank in one cycle
+     - Loads of the same 8-byte word both proceed. For different words, port 0
+       proceeds and port 1 returns LD_REPLAY in its normal response slot.
+   * - A load and a sibling store to one line in one cycle
+     - The load is ordered first. A tracked load puts the line in its read
+       set, and the store then aborts the load's thread (CONFLICT_SIB). The
+       load does not abort the store's thread and returns the old data or
+       LD_ABORTED (section 5.2).
+   * - A load and a sibling store to one line in adjacent cycles
+     - The access accepted first is ordered first, counted as if its R bit, or
+       the W bit of a tracked store that is performed, were already set. The
+       conflict table of section 5.3 then applies.
+   * - A snoop in the same cycle as commit
+     - Order is free. If the snoop's conflict is decided before the commit
+       takes effect, TXEND returns ABORTED and the snoop sees the
+       pre-transaction data. Otherwise TXEND returns OK and the snoop sees the
+       committed data. The snoop never sees a mix of the two.
+   * - A snoop and an abort in one cycle
+     - The snoop acts on the state the abort leaves. Its own conflict with the
+       aborted transaction records no second cause.
+   * - A fill and a snoop to one set
+     - The install waits until the snoop's action is done. The snoop acts on
+       the set as it found it at lookup.
+   * - A W-line eviction racing an incoming invalidate
+     - The snoop finds the line in the L1 or in the victim buffer and aborts
+       its owner (CONFLICT_EXT), or gets SRSP_RETRY inside a RETRY window. The
+       conflict is never missed.
+   * - A miss to a line with a writeback in flight
+     - The MSHR is allocated, and its REQ is sent only after the writeback's
+       RSP_COMP.
+   * - A miss to a line in the victim buffer
+     - The owner thread's access moves the line back without a fabric request.
+       A sibling access is a conflict (section 5.5). For a committed entry the
+       order is free, so the entry moves back or the access waits for its
+       writeback and misses.
+   * - Abort and commit of one thread in one cycle
+     - The abort wins and TXEND returns ABORTED.
+   * - Aborts of both threads in one cycle
+     - Both take effect in that cycle with their own causes, and both
+       notifications may be valid in the same cycle.
+   * - Two misses to one line in one cycle
+     - They share one MSHR and send one request, RD_UNIQUE if either is a
+       store.
+   * - A store to a line being copied or evicted
+     - The line is interlocked from before the store data buffer drain check
+       until its flops change. Stores to it park, loads return LD_REPLAY, and
+       lookups already in flight finish first. The store is then performed
+       against the new state.
+   * - A corrected-word write-back racing a store
+     - The write-back is cancelled if its word was written, or its way
+       reallocated, since the read. The store's data stays.
+   * - An upset W bit during a flash
+     - Every line the flash clears has its state-word parity checked. A line
+       that fails keeps its valid bit with a sticky error mark, both threads
+       abort with TXS_PARITY, and the line is written back poisoned as
+       WB_FULL and then invalidated. Loads of it meanwhile return LD_REPLAY.
+   * - A sibling store to the other thread's R line during escalation
+     - Inside the window the store is parked until the window closes or the
+       holder's transaction ends, and the window opens with it if it was not
+       open. After the window, the store aborts the holder.
+   * - A nesting overflow while suspended
+     - The TXBEGIN returns ABORTED at depth 15 with NEST_OVERFLOW. The thread
+       stays suspended and doomed, and its untracked accesses proceed.
+   * - A double-bit error on a dirty line read transactionally
+     - The word is poisoned in place, the load returns LD_POISON, the
+       transaction aborts with ECC, the error is logged as DATA_UE, and any
+       later writeback of the line carries the poison.
+   * - A snoop to a line whose writeback is in flight
+     - The snoop is answered SRSP_ACK_DATA with the newest copy. The writeback
+       continues and receives RSP_COMP (rule 9 of section 7.5).
+   * - RETRY from the home node
+     - The MSHR issues its request again as a new request after the backoff
+       of section 7.6. No transaction aborts and the loads keep waiting.
+   * - A timeout racing a late answer
+     - An answer that arrives in the cycle the timer expires is taken and
+       nothing is resent. After a resend, the first answer of either
+       generation is taken and the other is dropped. An answer in the cycle of
+       the second timeout is taken and nothing is logged as fatal.
+   * - A snoop to a line with a miss outstanding
+     - The snoop is answered from the state the line has, usually not held
+       (SRSP_ACK). The miss continues. An UPGRADE whose shared line was
+       invalidated meanwhile is answered with data (rule 4 of section 7.5).
+   * - Full queues and buffers
+     - A full store queue holds ``st_req_ready_o[t]`` low. A load that finds
+       every MSHR busy or a full target list returns LD_REPLAY, and a store
+       in that case stays parked. A full writeback buffer delays the eviction,
+       clean copy or install that needs an entry. The snoop queue cannot
+       overflow, because the fabric sends snoops only against credits.
+   * - A TXABORT and a conflict for one thread in one cycle
+     - The conflict cause is recorded (it ranks above EXPLICIT), and TXABORT
+       returns ABORTED.
+   * - An abort and a tracked fill of the thread in one cycle
+     - The abort wins. The fill is installed without R or W, and the loads of
+       the aborted transaction waiting on it return LD_ABORTED.
+
+9 RAS
+=====
+
+9.1 Protection
+--------------
+
+Every 64-bit data word in the banks, the victim buffer and the writeback
+buffer is stored as a (72,64) Hsiao SECDED codeword, data in bits [63:0] and
+check bits in [71:64]. The check-bit columns are those of ``stv_secded_pkg``.
+A poisoned word is stored with its check bits inverted, so its syndrome is
+0xFF, which the decoder reports as poison and not as a new error. A double-bit
+error whose syndrome happens to be 0xFF is therefore also reported as poison.
+Each tag entry, each line state word and each 64-bit signature word carries
+one parity bit.
+
+9.2 Error policy
+----------------
+
+The action for each error is given in the following table.
+
+==============================================  ==========================================================================================
+Error                                           Action
+==============================================  ==========================================================================================
+Single-bit data error                           corrected on the path that found it (load in T+4, store merge, copy, eviction, snoop, scrub), the word written back, counted and logged as DATA_CE
+Uncorrectable, line in a write set              owner aborts with ECC and the abort invalidates the line, logged as DATA_UE
+Uncorrectable, clean line                       line invalidated (R moves to the signatures), the load returns LD_REPLAY and refetches, logged as DATA_UE
+Uncorrectable, dirty line outside write sets    word poisoned in place, the load returns LD_POISON, outgoing data carries poison, logged as DATA_UE
+Uncorrectable, dirty line, tracked reader       as above, and the reading transaction aborts with ECC
+Poisoned word, any line state                   the load returns LD_POISON and a tracked reader aborts with ECC, never refetched, logged or scrubbed
+Uncorrectable in the victim buffer              owner of a speculative entry aborts with ECC, a committed entry is written back poisoned, logged as VB_UE
+Uncorrectable in the writeback buffer           written back poisoned, logged as WB_UE
+Tag parity in one copy                          the access is replayed, the entry rewritten from a copy that passes, logged as TAG_PARITY
+Tag parity in every copy                        line invalidated, logged as TAG_PARITY if clean and as TAG_FATAL if dirty, threads with R or W on it abort with ECC
+State word parity                               both threads abort with TXS_PARITY, line written back poisoned as WB_FULL and invalidated, logged as STATE_PARITY
+Signature word parity                           both threads abort with TXS_PARITY, logged as SIG_PARITY
+Fabric timeout                                  resent once and logged as FAB_TIMEOUT, then logged as FAB_FATAL (section 7.6)
+==============================================  ==========================================================================================
+
+An abort for TXS_PARITY applies to each thread that is in a transaction. A
+load that finds an uncorrectable error in a write-set line returns LD_ABORTED
+if it is a tracked load of the owner and LD_REPLAY otherwise. A single-bit
+error found again before its corrected word is written back is counted
+again. The corrected-word write-back is cancelled if the word was
+written, or its way reallocated, since the read. A flash checks the state-word
+parity of every line it clears (section 8).
+
+9.3 Poison
+----------
+
+A word received on RDAT with its poison bit set is stored poisoned and counted
+as DATA_POISON. A full 8-byte store replaces a poisoned word with good data. A
+partial store into a poisoned word leaves it poisoned, and a partial store
+into an uncorrectable word is handled by the policy of section 9.2 before it
+is merged. A poisoned word, or a word of a dirty line found uncorrectable,
+leaves on WDAT with its poison bit set. Every word of a line written back
+after a state-word parity error is poisoned.
+
+9.4 Scrubber
+------------
+
+When CTRL.SCRUB_EN is set, the scrubber starts one line every SCRUB_INTERVAL
+cycles (a value of 0 acts as 1), visiting line indices set x Ways + way in
+increasing order and wrapping. An invalid line is skipped without bank
+accesses. The words of a valid line are read in bank cycles that no access
+needs and are handled by the policy of section 9.2, except that poisoned words
+are skipped.
+
+9.5 Error log and counters
+--------------------------
+
+Every error event has a class, listed in the following table with the unit
+codes of the log.
+
+=====  ================  ==================================================
+Class  Name              Event
+=====  ================  ==================================================
+1      DATA_CE           single-bit data error corrected
+2      DATA_UE           uncorrectable data error in the banks
+3      DATA_POISON       poisoned word received from the fabric
+4      TAG_PARITY        tag parity error
+5      TAG_FATAL         tag parity error in every copy of a dirty line
+6      STATE_PARITY      line state word parity error
+7      SIG_PARITY        signature word parity error
+8      FAB_TIMEOUT       first timeout of a fabric request
+9      FAB_FATAL         second timeout of a fabric request
+10     VB_UE             uncorrectable data error in the victim buffer
+11     WB_UE             uncorrectable data error in the writeback buffer
+=====  ================  ==================================================
+
+The unit codes are REQ (0), TAG (1), DATA (2), TXS (3), SIG (4), MSHR (5), WB
+(6) and FAB (7).
+
+The first-error log (ERR_STATUS, ERR_ADDR_LO, ERR_ADDR_HI) captures the first
+event of any class except DATA_POISON while ERR_STATUS.VALID is low. Each
+later event while VALID is high increments ERR_OVERFLOW. When several events
+arrive in one cycle with the log empty, one with the lowest unit code is
+captured (which one is free) and the others count as overflow. The address is
+the word address for data errors and the line address otherwise. ADDR_VALID is
+low, and the address reads zero, when the address is unknown (a state-word
+error found by a flash, a signature error, a token request). Writing 1 to
+VALID clears the whole log and ERR_OVERFLOW.
+
+Every counter is 32 bits wide and saturates at 0xFFFF_FFFF. Each error event
+increments the counter of its class. Each abort increments the counter of its
+thread and recorded cause, each commit point increments the commit counter of
+its thread, and each abort whose conflict was found only in the thread's
+signature increments its signature-hit counter. CNT_RETRY_SENT counts
+SRSP_RETRY answers and CNT_TOKEN_ACQ counts token grants. Writing 1 to
+CTRL.CNT_CLEAR clears every counter, and an event in the same cycle as the
+clear is lost.
+
+9.6 Injection
+-------------
+
+An armed injection inverts chosen bits on the next write to a chosen array.
+Software writes INJ_POS and then INJ_CTRL with ARM set. On the next write to
+the target array, the bit at POS0 is inverted if FLIP[0] is set and the bit at
+POS1 if FLIP[1] is set (once if both name one bit), and ARM clears in the next
+cycle. A write of INJ_CTRL with ARM clear disarms. When a write covers several
+words, the bits go into the lowest-numbered word written. A position beyond
+the width of the target word inverts nothing. The targets and their bit
+positions are given in the following table.
+
+======  =====  =================================================  ===================================================================
+Target  Value  Next write                                         Bit positions
+======  =====  =================================================  ===================================================================
+DATA    1      any bank write (store, install, correction, swap)  codeword bits 0 to 71, check bits at 64 to 71
+TAG     2      any tag write, in the copies selected by COPIES    tag 0 to 30 (address bits [43:13]), parity 31
+STATE   3      a single-line state word write (not a flash)       W0 0, W1 1, R0 2, R1 3, error mark 4, exclusive 5, dirty 6, valid 7, parity 8
+SIG     4      a signature insertion (the word of hash 0)         data 0 to 63, parity 64
+VB      5      a victim buffer insertion (word 0 of the line)     codeword bits 0 to 71, check bits at 64 to 71
+======  =====  =================================================  ===================================================================
+
+Target values 0, 6 and 7 flip nothing, and ARM clears at once. COPIES bit c
+selects tag copy c: load port 0 (0), load port 1 (1), store (2) and snoop (3).
+
+10 Register map
+===============
+
+10.1 Access rules
+-----------------
+
+The registers sit in a 4 KiB window addressed by ``paddr[11:0]`` and are 32
+bits wide. Every access completes in its access phase with no wait state, so
+PREADY is high in every cycle out of reset. A write takes effect at the end of
+its access phase, and a read returns the value held before that edge. PREADY is low while the block is in
+reset. An access to an offset where no register is mapped, or with
+``paddr[1:0]`` not zero, completes with PSLVERR high, reads as zero and changes
+nothing. A write to a read-only register or field is ignored and does not
+raise PSLVERR. Reserved bits read as zero.
+
+The access types are given in the following table.
+
+======  ===========================================================
+Access  Meaning
+======  ===========================================================
+RO      read only
+RW      read and write
+W1C     read, and writing 1 clears the bit
+WO      write only, reads as zero
+RW1S    software writes 1 to set it, hardware clears it when done
+======  ===========================================================
+
+When a hardware event and a W1C write meet on one bit in one cycle, the event
+wins and the bit stays set.
+
+10.2 Map
+--------
+
+The registers are listed in the following table. Counter offsets are formed
+from a class value (section 9.5) or a cause value (section 3.2).
+
+=================  ==================  ======  ===========  ==========================================================================
+Offset             Name                Access  Reset        Fields
+=================  ==================  ======  ===========  ==========================================================================
+0x000              ID                  RO      0x5354_0100  [31:16] PART = 0x5354, [15:8] MAJOR = 1, [7:0] MINOR = 0
+0x004              CONFIG              RO      0x1020_1037  [3:0] SET_BITS, [7:4] WAY_BITS, [15:8] MSHRS, [23:16] VICTIM_ENTRIES, [31:24] WB_ENTRIES
+0x008              CTRL                RW      0x0000_0001  [0] SCRUB_EN, [1] CNT_CLEAR (WO)
+0x00C              SCRUB_INTERVAL      RW      0x0000_0400  [15:0] INTERVAL, cycles between scrubbed lines
+0x010              FAB_TIMEOUT         RW      0x0000_1000  [15:0] TIMEOUT, cycles, 0 disables the timers
+0x020              ERR_STATUS          mixed   0x0000_0000  [0] VALID (W1C), [1] FATAL, [2] ADDR_VALID, [7:4] CLASS, [10:8] UNIT, [23:16] SYNDROME
+0x024              ERR_ADDR_LO         RO      0x0000_0000  [31:0] ADDR[31:0]
+0x028              ERR_ADDR_HI         RO      0x0000_0000  [11:0] ADDR[43:32]
+0x02C              ERR_OVERFLOW        RO      0x0000_0000  [31:0] COUNT, events while VALID was set
+0x030              IRQ_STATUS          W1C     0x0000_0000  layout of section 10.3
+0x034              IRQ_ENABLE          RW      0x0000_0000  layout of section 10.3
+0x040              INJ_CTRL            mixed   0x0000_F000  [0] ARM (RW1S), [6:4] TARGET, [9:8] FLIP, [15:12] COPIES
+0x044              INJ_POS             RW      0x0000_0000  [6:0] POS0, [22:16] POS1
+0x100 + 4 x class  CNT_ERR_<class>     RO      0x0000_0000  [31:0] COUNT, class 1 to 11 (0x104 to 0x12C)
+0x200 + 4 x cause  CNT_ABORT0_<cause>  RO      0x0000_0000  [31:0] COUNT, thread 0, cause 1 to 9 (0x204 to 0x224)
+0x240 + 4 x cause  CNT_ABORT1_<cause>  RO      0x0000_0000  [31:0] COUNT, thread 1, cause 1 to 9 (0x244 to 0x264)
+0x280              CNT_COMMIT0         RO      0x0000_0000  [31:0] COUNT, commit points of thread 0
+0x284              CNT_COMMIT1         RO      0x0000_0000  [31:0] COUNT, commit points of thread 1
+0x288              CNT_SIG_HIT0        RO      0x0000_0000  [31:0] COUNT, signature-only aborts of thread 0
+0x28C              CNT_SIG_HIT1        RO      0x0000_0000  [31:0] COUNT, signature-only aborts of thread 1
+0x290              CNT_RETRY_SENT      RO      0x0000_0000  [31:0] COUNT, SRSP_RETRY answers sent
+0x294              CNT_TOKEN_ACQ       RO      0x0000_0000  [31:0] COUNT, escalation tokens granted
+=================  ==================  ======  ===========  ==========================================================================
+
+Offsets 0x100, 0x200 and 0x240 are not mapped, because class and cause value
+0 mean none. CONFIG reads the values of the instantiated configuration, so its
+reset value above is that of the default configuration. ERR_STATUS.FATAL is
+high when CLASS is TAG_FATAL or FAB_FATAL, and SYNDROME holds the SECDED
+syndrome of a data error and zero otherwise.
+
+10.3 Interrupts
+---------------
+
+The IRQ_STATUS and IRQ_ENABLE bits are given in the following table. A status
+bit is set by its event and cleared by software. ``irq_o`` is registered and is
+high in the cycle after any bit is set in both IRQ_STATUS and IRQ_ENABLE.
+
+=====  ============  ===================================================
+Bit    Name          Set by
+=====  ============  ===================================================
+0      CE            DATA_CE
+1      UE            DATA_UE, VB_UE or WB_UE
+2      PARITY        TAG_PARITY, STATE_PARITY or SIG_PARITY
+3      FATAL         TAG_FATAL or FAB_FATAL
+4      TIMEOUT       FAB_TIMEOUT
+5      POISON_IN     DATA_POISON
+6      LOG_OVERFLOW  an error event while ERR_STATUS.VALID is set
+7      INJ_DONE      an armed injection has flipped its bits
+=====  ============  ===================================================
+
+11 Reset
+========
+
+``rst_ni`` resets the block asynchronously, and the block leaves reset through
+a two-stage synchronizer. Let E1 and E2 be the first two rising edges of
+``clk_i`` at which ``rst_ni`` is high. Reset ends at E2, and the first cycle
+after reset is the one that follows E2, so a transfer presented in it is
+accepted at the next edge (E3). The block has one clock and one reset, so a
+reset of the block alone is a reset of everything behind its ports, and the
+fabric sees it through ``fab_reset_o``.
+
+The outputs during reset are given in the following table. Inputs other than
+``rst_ni`` are ignored during reset.
+
+=======================================  ===============================================
+Output                                   In reset
+=======================================  ===============================================
+ld_req_ready_o, st_req_ready_o           low
+ld_rsp_valid_o, tx_rsp_valid_o           low
+abort_valid_o                            low
+fab_req_valid_o, fab_wdat_valid_o        low
+fab_srsp_valid_o, fab_snp_credit_o       low
+fab_reset_o                              high, falls at E3
+apb_rsp_o (PREADY, PRDATA, PSLVERR)      low
+irq_o                                    low
+=======================================  ===============================================
+
+Reset clears every line's valid bit, both threads to idle, the last-abort
+fields to CAUSE_NONE, the escalation counts, the signatures, the victim
+buffer, the MSHRs, the writeback buffer, the credits, the counters and the
+registers to their reset values. The tag and data SRAMs are not cleared and
+need not be, because no line is valid. Requests in flight at the reset are
+lost, and the home node clears its side (rule 11 of section 7.5).
+
+In the first cycle after reset ends, ``ld_req_ready_o`` and ``st_req_ready_o``
+are high and PREADY is high, so a load, a store, a TX operation and a register
+access can each be accepted in that cycle. A miss accepted then waits for
+fabric credits before its request leaves.
+
+12 Measured targets
+===================
+
+The harness measures the targets in the following table.
+
+================================  ===================================================================================  ====================================
+Target                            Workload                                                                             Pass
+================================  ===================================================================================  ====================================
+Hit throughput                    20,000 cycles of random hits inside transactions, both load ports and 1 store/cycle  at least 1.9 loads per cycle
+Abort latency                     snoop conflicting with a write set of 1 line and of 400 lines                        abort_valid_o within 12 cycles of snoop accept
+Error injection                   one error per 1,000 accesses over 200,000 accesses                                   no silent corruption, every single-bit error corrected
+Progress                          8 agents hammering one line with constrained transactions                            every escalated transaction commits within 5 attempts
+================================  ===================================================================================  ====================================
+
+A snoop is accepted in the cycle in which ``fab_snp_valid_i`` is high. The
+throughput run states its stores per copied line and reports clean copies per
+store. The injection run prints every injected error that was not corrected or
+reported.

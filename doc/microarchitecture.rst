@@ -1,0 +1,198 @@
+..
+   ============================================================================
+   microarchitecture.rst : units, pipelines, arrays and budgets
+   ============================================================================
+
+#############################################
+Silverton-HTM L1 Data Cache Microarchitecture
+#############################################
+
+1 Design
+========
+
+The cache is built from eleven units under ``stv_top``, each a directory of
+modules under ``rtl/``. Four pipes read the line state: two load pipes, a
+store pipe and a snoop pipe, each with its own copy of the tag array. The
+line state that must change for many lines in one cycle (valid, dirty,
+exclusive, error mark, R and W per thread) is held in flops, so a commit or
+an abort is a single-cycle flash. Everything behind the ports is described in
+the interface specification (Silverton-HTM L1 Data Cache Interface), and
+this document covers only how the block meets it.
+
+2 Units
+=======
+
+The units and their main contents are listed in the following table.
+
+========  ============================================================================  =====================================
+Unit      Contents                                                                      Main partners
+========  ============================================================================  =====================================
+stv_req   core ports, two load pipes, store pipe, store queues, store data buffer       all units
+stv_tag   four tag SRAM copies, PLRU, victim choice, tag parity and repair              req, snp, mshr, txs
+stv_data  16 data banks, bank scheduler, SECDED, correction write-back, scrubber        req, mshr, wb, snp, sig, ras
+stv_txs   per-line state flops with parity, flash clear and invalidate, threads         req, snp, abt, tag
+stv_sig   two read signatures, victim buffer (tag CAM in flops, data in SRAM)           req, snp, mshr, abt, wb
+stv_mshr  16 MSHRs, coalescing, upgrades, install buffer, install and eviction          req, tag, data, sig, wb, fab
+stv_snp   snoop queue, lookup, conflict decision, RETRY, action, line interlock         tag, txs, sig, mshr, wb, data, abt
+stv_wb    writeback buffer (snoopable, searched by misses), poison, VB drain            mshr, sig, snp, data, fab
+stv_abt   commit and abort sequencer, cause priority, status, escalation token          req, txs, sig, snp, mshr, fab, ras
+stv_fab   fabric channels, credits, ids, timers and resend, reset handshake             mshr, wb, snp, abt, ras
+stv_ras   APB registers, error log, counters, injection, interrupt                      every unit
+========  ============================================================================  =====================================
+
+The shared modules in ``rtl/common`` are the package, the RAM wrappers
+(``stv_ram_1rw``, ``stv_ram_1r1w``), the reset synchronizer, the SECDED
+encoder and decoder, the H3 hash with its generated table, a FIFO and a
+credit counter.
+
+3 Pipelines
+===========
+
+3.1 Load pipes
+--------------
+
+Each load port has its own pipe and tag copy. The stages are given in the
+following table.
+
+=====  ==============================================================================================
+Cycle  Work
+=====  ==============================================================================================
+T      request accepted, set index registered into the tag SRAM of the port
+T+1    tag compare, state flops read, victim buffer and store buffer search, cross-pipe compares, conflict rules, bank conflict with port 0, R set at the end, bank row launched
+T+2    bank read, alignment, forwarded bytes merged, syndrome non-zero flag, response registered
+T+3    response valid, or correction of the raw word while the pipe holds
+T+4    corrected response valid, corrected word queued for write-back
+=====  ==============================================================================================
+
+The bank is address bits [6:3] and the row is set bits [6:1] with the way, so
+one bank row holds one word of every way of two sets. Only the non-zero flag
+of the syndrome sits on the T+2 path, which keeps the 2.35 ns cycle with the
+SRAM access in it. A load that misses is passed to stv_mshr in T+1 and
+returns later through the same pipe, which then takes the port's T slot.
+
+3.2 Store pipe and store data buffer
+------------------------------------
+
+The store pipe has its own tag copy and runs S0 (tag read), S1 (compare,
+hazards and conflicts) and S2 (perform or park). A performed store enters the
+8-entry store data buffer, which issues at most one bank read and one bank
+write per cycle, each to a bank the load pipes leave free. A full-word store
+writes without a read. A partial store reads its word, and a two-stage merge
+corrects, merges and re-encodes it. Stores to one word combine in the buffer.
+Any whole-line read (clean copy, eviction, snoop data, move to the victim
+buffer) first waits until no buffer entry matches the line, and matching
+entries drain ahead of others. A way with a pending entry is never a victim.
+
+3.3 Snoop pipe
+--------------
+
+The snoop pipe takes one snoop per cycle from the 4-entry queue and returns a
+credit as each one leaves. The stages are given in the following table.
+
+=======  =========================================================================================
+Stage    Work
+=======  =========================================================================================
+P0       snoop tag copy read
+P1       compare, state flops, victim buffer, writeback buffer, both signatures, in-flight loads (T+1, T+2) and stores (S1, S2), conflict decision, abort request, interlock placed
+Action   waits for stv_abt to resolve any abort it asked for, reads the state again, downgrades or invalidates, reads the data after the store buffer drains, sends SRSP and WDAT
+=======  =========================================================================================
+
+Lookup never stalls, so the conflict decision is at most 6 cycles after the
+snoop is accepted (3 snoops ahead of it, then P0 and P1). The interlock holds
+the line and its set from P1 until the action has changed the flops.
+
+3.4 Misses, install and eviction
+--------------------------------
+
+A miss allocates an MSHR and sends its request in the same cycle, unless the
+line has a writeback in flight, in which case the request waits for that
+writeback's RSP_COMP. The MSHR is freed when the last data beat lands, and
+the line moves to the 2-line install buffer. The install takes the victim way
+from stv_tag, moves the victim out, writes the line into its 8 banks in free
+bank cycles, writes the tag into all four copies and sets R or W for the
+current undoomed transaction of each tracked target. COMP_ACK follows, and
+the load targets are issued again through their pipes.
+
+Victims are chosen in this order: an invalid way, a way without R or W (by
+PLRU), a way with R only, and last a W way. A clean victim is dropped, a dirty
+one goes to the writeback buffer (WB_KEEP_SHARED if it has R), a victim with R
+is inserted into the signatures, and a W victim moves to the victim buffer at
+the same clock edge that clears its valid bit.
+
+3.5 Commit and abort
+--------------------
+
+stv_abt performs at most one flash per thread per cycle. A commit waits for
+the thread's store queue and store data buffer entries to drain, then clears
+R, W and the signature of the thread and marks its victim buffer entries
+committed. An abort clears valid on every W line of the thread in the same
+cycle, and a flash checks the state-word parity of every line it clears.
+Abort requests carry the sequence number of their transaction, and requests
+for an ended transaction are dropped.
+
+4 Arrays
+========
+
+The arrays and their ASAP7 implementation are given in the following table.
+Arrays of 4,096 bits or less are flops inside the wrappers, and the larger
+ones are tiled from the ASAP7 fakeram and fakeregfile macros.
+
+===============================  ==========================  ================  ==================================================  ======
+Array                            Size                        Wrapper           ASAP7 tiling                                        Macros
+===============================  ==========================  ================  ==================================================  ======
+Tag, 4 copies                    128 x (8 x 33) bits each    stv_ram_1r1w      5 fakeregfile_128x64 per copy, masked way write     20
+Data, 16 banks                   512 x 72 bits each          stv_ram_1rw       2 fakeram_256x64 and 1 fakeram_512x8 per bank       48
+Victim buffer data               32 x 576 bits               stv_ram_1rw       13 fakeram_32x46                                    13
+Writeback buffer data            16 x 576 bits               stv_ram_1r1w      13 fakeregfile_32x46                                13
+MSHR fill and install buffers    18 x 512 bits               stv_ram_1r1w      12 fakeregfile_32x46                                12
+Line state                       1,024 x 9 bits              flops             none                                                0
+PLRU                             128 x 7 bits                flops             none                                                0
+Signatures                       2 x 1,024 bits and parity   flops             none                                                0
+Buffer tags and queues           small                       flops                        none                                                0
+===============================  ==========================  ================  ==================================================  ======
+
+The tag way entry holds the 31-bit tag and its parity bit. The line state word
+holds valid, dirty, exclusive, the error mark, R0, R1, W0, W1 and parity. A
+line's MESI state is decoded from the valid, exclusive and dirty flops, and
+reset clears the flops, so the SRAMs need no initialisation sweep. The data
+words of the victim buffer and writeback buffer are stored with their check
+bits.
+
+5 Flow control
+==============
+
+The queues and credit pools are given in the following table.
+
+===========================  ======  ==============================================================
+Resource                     Depth   Full behaviour
+===========================  ======  ==============================================================
+Store queue                  4/thr   ``st_req_ready_o[t]`` low
+Store data buffer            8       stores stay in the store queue
+MSHRs                        16      loads replay, stores stay parked
+MSHR targets                 4       loads replay
+Install buffer               2       fills wait in their MSHR buffer
+Writeback buffer             16      evictions, copies and installs wait
+Victim buffer                32      eviction waits for a drain, or the owner aborts with CAPACITY
+Snoop queue                  4       cannot overflow, the fabric holds one credit per entry
+REQ, WDAT, SRSP credits      16      the channel waits for a credit
+===========================  ======  ==============================================================
+
+6 Budgets
+=========
+
+The budgets behind the measured targets are given in the following table.
+
+============================================  ================================================================================================
+Target                                        Budget
+============================================  ================================================================================================
+1.9 loads and 1 store per cycle on hits       16 banks give 1.94 loads per cycle on a uniform stream, and the store buffer, copies, scrub and installs use free banks only
+Clean copies in that stream                   a copy holds a writeback entry for about one round trip, so 16 entries sustain one copy per 8 cycles
+Abort note within 12 cycles of snoop accept   6 cycles to the decision, 1 to stv_abt, 1 to the registered notification, independent of the write-set size
+8 B per cycle at 128-cycle fabric latency     request sent at allocation and MSHR freed at the last beat, so 16 lines of 64 B per 128 cycles
+Escalated transaction commits in 5 attempts   token after 4 aborts, RETRY window of 2,048 cycles from the first conflict (about 15 serial misses)
+3-cycle hit at 425 MHz                        one SRAM access per stage, only the syndrome flag on the T+2 path, correction in T+3
+============================================  ================================================================================================
+
+The full-size block is estimated at about 25,000 flops and has 106 macros,
+well past 40,000 cells, so ``make synth`` times the full size and ``make pnr`` lays out the
+layout configuration from the same configuration struct and SDC.
