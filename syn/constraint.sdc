@@ -1,0 +1,52 @@
+# =============================================================================
+# constraint.sdc : timing constraints, one clock at 425 MHz
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Clock
+# -----------------------------------------------------------------------------
+
+set clock_period      2353
+set clock_port        clk_i
+set setup_uncertainty 50
+set hold_uncertainty  10
+
+create_clock -name core_clock -period $clock_period [get_ports $clock_port]
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks core_clock]
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks core_clock]
+
+# -----------------------------------------------------------------------------
+# Ports
+# -----------------------------------------------------------------------------
+
+# The core and the fabric launch and capture every port from flops, with 30%
+# of the period in their own logic and wiring. Their flops hang off a clock
+# tree like ours, so the minimum input delay is one flop clock-to-output plus
+# the 150 ps insertion delay that the flow builds here. Without the latency
+# term every input that reaches a flop or a macro pin needs hold buffers.
+set clock_to_output  50
+set tree_latency     150
+set input_delay_max  [expr {0.30 * $clock_period}]
+set input_delay_min  [expr {$clock_to_output + $tree_latency}]
+set output_delay_max [expr {0.30 * $clock_period}]
+set output_delay_min 0
+
+set data_inputs [all_inputs -no_clocks]
+
+set_input_delay  -max $input_delay_max  -clock core_clock $data_inputs
+set_input_delay  -min $input_delay_min  -clock core_clock $data_inputs
+set_output_delay -max $output_delay_max -clock core_clock [all_outputs]
+set_output_delay -min $output_delay_min -clock core_clock [all_outputs]
+
+set_load 2 [all_outputs]
+
+# -----------------------------------------------------------------------------
+# Reset
+# -----------------------------------------------------------------------------
+
+# rst_ni only clears the two stv_rst_sync flops, which resolve its release, so
+# paths from the port are false. The synchronized reset that they drive is
+# timed like any other flop output, with recovery and removal checks.
+if {[llength [get_ports -quiet rst_ni]] > 0} {
+  set_false_path -from [get_ports rst_ni]
+}

@@ -1,0 +1,100 @@
+#!/usr/bin/env python3
+# =============================================================================
+# summary.py : results table of a synthesis or layout run
+# =============================================================================
+"""Print the results of an OpenROAD flow run and fail on a missed target.
+
+synth: cell count, area, macros and the setup slack of each corner, as
+written by synth_timing.tcl.
+pnr: routing violations, antenna violations and the worst setup and hold
+slack over every corner of the finished layout.
+"""
+
+import argparse
+import glob
+import json
+import pathlib
+import re
+import sys
+
+
+def one_dir(work, kind):
+    found = sorted(glob.glob(f"{work}/{kind}/*/*/*"))
+    if len(found) != 1:
+        sys.exit(f"FAIL summary: expected one {kind} folder under {work}, found {len(found)}")
+    return pathlib.Path(found[0])
+
+
+def metrics(logs):
+    merged = {}
+    for path in sorted(logs.glob("*.json")):
+        try:
+            merged.update(json.loads(path.read_text()))
+        except ValueError:
+            continue
+    return merged
+
+
+def read(path):
+    if not path.is_file():
+        sys.exit(f"FAIL summary: {path.name} was not written")
+    return path.read_text()
+
+
+def synth(work):
+    reports = one_dir(work, "reports")
+    stat = read(reports / "synth_stat.txt")
+    timing = read(reports / "synth_timing.rpt")
+    cells = re.search(r"^\s+(\d+)\s+\S+\s+cells$", stat, re.M)
+    area = re.search(r"Chip area for module '\\?(\S+)': ([0-9.]+)", stat)
+    macros = re.findall(r"^\s+(\d+)\s+\S+\s+(fake\w+)$", stat, re.M)
+    corners = re.findall(r"^corner (\w+) worst setup slack (-?[0-9.]+)$", timing, re.M)
+    if not corners:
+        sys.exit("FAIL summary: no corner in synth_timing.rpt")
+    rows = [
+        ("design", area.group(1) if area else "?"),
+        ("cells", cells.group(1) if cells else "?"),
+        ("area (um2)", area.group(2) if area else "?"),
+        ("macros", ", ".join(f"{count} {name}" for count, name in macros) or "none"),
+    ]
+    rows += [(f"setup slack {corner} (ps)", slack) for corner, slack in corners]
+    return rows, all(float(slack) >= 0 for _, slack in corners)
+
+
+def pnr(work):
+    data = metrics(one_dir(work, "logs"))
+    keys = [
+        ("routing violations", "detailedroute__route__drc_errors"),
+        ("antenna violating nets", "detailedroute__antenna__violating__nets"),
+        ("cells", "finish__design__instance__count__stdcell"),
+        ("macros", "finish__design__instance__count__macros"),
+        ("worst setup slack (ps)", "finish__timing__setup__ws"),
+        ("worst hold slack (ps)", "finish__timing__hold__ws"),
+    ]
+    missing = [key for _, key in keys if key not in data]
+    if missing:
+        sys.exit(f"FAIL summary: metrics missing: {', '.join(missing)}")
+    rows = [(label, data[key]) for label, key in keys]
+    clean = (
+        data["detailedroute__route__drc_errors"] == 0
+        and data["detailedroute__antenna__violating__nets"] == 0
+        and data["finish__timing__setup__ws"] >= 0
+        and data["finish__timing__hold__ws"] >= 0
+    )
+    return rows, clean
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("work")
+    parser.add_argument("stage", choices=["synth", "pnr"])
+    args = parser.parse_args()
+    rows, clean = synth(args.work) if args.stage == "synth" else pnr(args.work)
+    for label, value in rows:
+        print(f"{args.stage}: {label:<24} {value}")
+    print(f"{'PASS' if clean else 'FAIL'} {args.stage}")
+    return 0 if clean else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,58 @@
+# =============================================================================
+# syn.mk : synthesis and layout through the OpenROAD flow
+# =============================================================================
+
+SYN_WORK   ?= build/syn
+SYN_CORES  ?= 2
+SYN_CONFIG := $(abspath syn/config.mk)
+
+# Reduced configuration for layout
+SYN_PNR_PARAMS ?= Cfg stv_pkg::StvLayoutCfg
+
+SYN_FLOW = env TMPDIR=/tmp $(MAKE) --no-print-directory -C $$FLOW_HOME \
+             DESIGN_CONFIG=$(SYN_CONFIG) NUM_CORES=$(SYN_CORES)
+
+SYN_TIMING = run RUN_SCRIPT=$(abspath syn/synth_timing.tcl)
+
+.PHONY: synth pnr synth-bank syn-flow-check
+
+syn-flow-check:
+	@test -n "$$FLOW_HOME" && test -f "$$FLOW_HOME/Makefile" \
+	  || { echo "FAIL syn: FLOW_HOME does not point at the OpenROAD flow"; exit 1; }
+
+# -----------------------------------------------------------------------------
+# Full-size synthesis and timing
+# -----------------------------------------------------------------------------
+
+synth: syn-flow-check
+	@mkdir -p $(SYN_WORK)/full
+	@echo "synth: log in $(SYN_WORK)/full/flow.log"
+	@$(SYN_FLOW) WORK_HOME=$(abspath $(SYN_WORK)/full) synth $(SYN_TIMING) \
+	  > $(SYN_WORK)/full/flow.log 2>&1 \
+	  || { tail -30 $(SYN_WORK)/full/flow.log; echo "FAIL synth"; exit 1; }
+	@python3 syn/summary.py $(SYN_WORK)/full synth
+
+# -----------------------------------------------------------------------------
+# Layout of the reduced configuration
+# -----------------------------------------------------------------------------
+
+pnr: syn-flow-check
+	@mkdir -p $(SYN_WORK)/layout
+	@echo "pnr: log in $(SYN_WORK)/layout/flow.log"
+	@$(SYN_FLOW) WORK_HOME=$(abspath $(SYN_WORK)/layout) \
+	  VERILOG_TOP_PARAMS="$(SYN_PNR_PARAMS)" finish \
+	  > $(SYN_WORK)/layout/flow.log 2>&1 \
+	  || { tail -30 $(SYN_WORK)/layout/flow.log; echo "FAIL pnr"; exit 1; }
+	@python3 syn/summary.py $(SYN_WORK)/layout pnr
+
+# -----------------------------------------------------------------------------
+# One 512x72 data bank, to check the macro tiling on its own
+# -----------------------------------------------------------------------------
+
+synth-bank: syn-flow-check
+	@mkdir -p $(SYN_WORK)/bank
+	@$(SYN_FLOW) WORK_HOME=$(abspath $(SYN_WORK)/bank) DESIGN_NAME=stv_ram_1rw \
+	  STV_FILES=rtl/common/stv_ram_1rw.sv synth $(SYN_TIMING) \
+	  > $(SYN_WORK)/bank/flow.log 2>&1 \
+	  || { tail -30 $(SYN_WORK)/bank/flow.log; echo "FAIL synth-bank"; exit 1; }
+	@python3 syn/summary.py $(SYN_WORK)/bank synth
