@@ -6,8 +6,8 @@ SYN_WORK   ?= build/syn
 SYN_CORES  ?= 2
 SYN_CONFIG := $(abspath syn/config.mk)
 
-# Reduced configuration for layout
-SYN_PNR_PARAMS ?= Cfg stv_pkg::StvLayoutCfg
+# Reduced configuration for layout, selected by a define in stv_pkg
+SYN_PNR_DEFINES ?= -DSTV_LAYOUT
 
 SYN_FLOW = env TMPDIR=/tmp $(MAKE) --no-print-directory -C $$FLOW_HOME \
              DESIGN_CONFIG=$(SYN_CONFIG) NUM_CORES=$(SYN_CORES)
@@ -40,7 +40,7 @@ pnr: syn-flow-check
 	@mkdir -p $(SYN_WORK)/layout
 	@echo "pnr: log in $(SYN_WORK)/layout/flow.log"
 	@$(SYN_FLOW) WORK_HOME=$(abspath $(SYN_WORK)/layout) \
-	  VERILOG_TOP_PARAMS="$(SYN_PNR_PARAMS)" finish \
+	  STV_DEFINES="$(SYN_PNR_DEFINES)" finish \
 	  > $(SYN_WORK)/layout/flow.log 2>&1 \
 	  || { tail -30 $(SYN_WORK)/layout/flow.log; echo "FAIL pnr"; exit 1; }
 	@python3 syn/summary.py $(SYN_WORK)/layout pnr

@@ -1,0 +1,561 @@
+==========================================
+Silverton-HTM Protocol and Pipeline Models
+==========================================
+
+1. Design
+=========
+
+Two Murphi models check the coherence and escalation protocol of Silverton-HTM
+before the RTL of stv_snp, stv_mshr and stv_abt is written. The protocol model
+(``model/stv_protocol.m``) holds L1 caches, a home node with memory and the
+fabric messages between them. The pipeline model (``model/stv_pipeline.m``)
+holds one L1 cycle by cycle: its snoop, load, store, commit, abort and fill
+paths with their tables.
+
+Both are checked with rumur. ``make model`` generates the C verifier of each
+run, compiles it with ``cc -O2 -mcx16``, runs it under a time limit of 300 s
+and fails on any error, deadlock, liveness failure or time-out. It is not part
+of CI. The make fragment is ``model/model.mk`` and also runs alone as
+``make -f model/model.mk model`` from the repository root.
+
+A message that a state does not expect stops the check with an assertion or an
+``error`` statement. Nothing is dropped silently except an answer that the
+plan itself says is dropped (the second answer of a resent request).
+
+2. Protocol Model
+=================
+
+2.1 Contents
+------------
+
+The model contents are listed in the following table.
+
+==========================  ===================================================
+Part                        Modelled as
+==========================  ===================================================
+L1 line                     MESI state, a data value (0 or 1), R, W and the
+                            signature bit of the modelled thread
+Thread 0                    transactions with tracked loads and stores, commit,
+                            abort on conflict, close after abort, escalated
+                            TXBEGIN after an abort (stands for the count of 4)
+Token-only threads          TOKEN_ACQ and TOKEN_REL without line accesses:
+                            thread 1, and thread 0 as well in the timeout run
+MSHR                        one per line, one outstanding per cache (the core
+                            waits on a miss), generation bit, resend flag
+Writeback buffer            one entry per cache: WB_FULL, WB_KEEP_EXCL (clean
+                            copy), WB_KEEP_SHARED (dirty read-set eviction),
+                            and an abstract victim of another set
+Evictions                   silent drop of clean lines (R into the signature),
+                            dirty lines through the writeback buffer
+Snoops                      SNP_SHARED, SNP_INV, answered ACK, ACK_DATA or
+                            RETRY after the conflict decision
+RETRY window                opens at the first conflict of the token holder,
+                            at most one RETRY per window (window counter of 1)
+                            and an expiry that can happen at any time
+Home node                   directory (owner, sharers), one transaction per
+                            line, completion acknowledgement, token, the kept
+                            answer of each transaction id
+Fabric                      one slot per message that a resource can have in
+                            flight; answers unordered, requests of one id in
+                            order
+Faults                      one timeout with a resend and one lost answer per
+                            run, or one L1 reset per run
+==========================  ===================================================
+
+Every field that an idle record does not use is undefined, so that idle entries
+add no states.
+
+2.2 Properties
+--------------
+
+The checked properties are listed in the following table.
+
+===================================  ==========================================
+Property                             Check
+===================================  ==========================================
+Single writer or many readers        invariant over all L1 line states
+Committed copies                     every valid line outside a write set holds
+                                     the last committed value
+Read value                           a tracked load and every install return
+                                     the last committed value
+Serializability                      a transaction commits only if no other
+                                     commit wrote a line of its read or write
+                                     set since it was read (ghost sets)
+Speculative data                     every ACK_DATA and writeback carries the
+                                     last committed value
+Token                                at most one thread holds the token, and
+                                     the home node records its cache
+RETRY                                sent only by the token holder inside its
+                                     window
+Unexpected messages                  assertion or ``error`` in every receiver
+Progress                             rumur liveness: from every state, a state
+                                     with every cache idle and every line free
+                                     is reachable
+Deadlock                             rumur stuttering deadlock detection
+===================================  ==========================================
+
+2.3 Runs
+--------
+
+Three caches and two lines with every part enabled did not finish within five
+minutes (more than 8 million states after 290 s, even without writebacks and
+data), so the model is run in five configurations. Each fixes the cache count,
+the line count and a scenario constant. A cache that is idle may start new work
+only while fewer than two caches are busy, so the third cache of a three-cache
+run holds lines and answers snoops while two others collide.
+
+The runs are listed in the following table.
+
+=================  ======  =====  ===========================================
+Run                Caches  Lines  Enabled
+=================  ======  =====  ===========================================
+escalation         3       1      transactions, token, RETRY window; no
+                                  writebacks, stores keep the value
+data               3       1      transactions, all writeback kinds, clean
+                                  copies, data values; no token
+escalation_data    2       1      transactions, token, RETRY, writebacks, data
+timeout            2       1      one timeout with resend, one lost answer,
+                                  token-only threads (two per cache), data;
+                                  no writebacks
+reset              2       1      one L1 reset in mid-traffic, writebacks, data
+=================  ======  =====  ===========================================
+
+2.4 Left out
+------------
+
+The protocol model leaves out the following:
+
+* Two lines in any run. Three caches with two lines, and two caches with two
+  lines, each ran past five minutes (more than 8 million and 4 million states).
+  Every run therefore has one line, and the cross-line cases are left to the
+  pipeline model and to directed tests. The model keeps the two-line run as
+  scenario 3 (abstract victims that need the one writeback entry), which was
+  run for review case b and cut for time.
+* The victim buffer. A W line stays in its way, which the home node cannot
+  tell apart from a victim buffer entry. The pipeline model covers the buffer.
+* Suspended accesses, nesting, explicit aborts and capacity aborts.
+* TOKEN_ACQ arrival order. Any waiting TOKEN_ACQ can be granted next, so
+  fairness of the token queue is not checked.
+* Snoop credits (rule 7 of the plan). Each line has its own snoop slot.
+* More than one fault per run, and a lost request. Only answers are lost.
+* A second timeout. A request that can never be answered shows up as a
+  liveness failure instead of the fatal log.
+
+3. Pipeline Model
+=================
+
+3.1 Contents
+------------
+
+The pipeline model is one clock rule whose parameters are the core operation
+of that cycle (none, load, store, TXBEGIN, escalated TXBEGIN, TXEND, for
+either thread and line), with separate rules for the fabric inputs between
+clocks (snoop arrival, fill, writeback COMP). The set has one way, so in the
+two-line run every fill of the other line evicts.
+
+The tables and stages are listed in the following table.
+
+====================  =========================================================
+Part                  Modelled as
+====================  =========================================================
+Way                   valid, tag, exclusive, dirty, data, R0, R1, W0, W1
+Signatures            one bit per thread and line
+Victim buffer         one entry, owner, committed flag, data
+Writeback buffer      one entry, kind, data, superseded flag
+MSHR                  one, with its target (thread, load or store, tracked,
+                      sequence number) and the install buffer
+Load pipe             T+1 lookup (hit, conflict, R set at the end of the
+                      cycle, miss to the MSHR) and T+2 data read with store
+                      data buffer forwarding
+Store pipe            S1 lookup and S2 flop write into a one-entry store data
+                      buffer, one parked store per thread with its cause
+Snoop pipe            per-line queue entry, lookup, decision in the second
+                      cycle, action after the abort resolves, line interlock
+                      from lookup to action
+Sequencer             per thread: state, sequence number, abort request
+                      performed in the next cycle, commit after store drain
+                      with a one-cycle flash, abort wins over commit
+Escalation            thread 0 can begin escalated; the window opens at the
+                      first conflict and lasts one cycle
+Home node             memory, whether the L1 is recorded as holder and owner
+====================  =========================================================
+
+The cross-pipe compares of the plan (load T+1 against S1 and S2, store S1
+against T+1 and T+2, snoop lookup against T+1, T+2, S1 and S2) count as R or W
+in every conflict decision.
+
+3.2 Properties
+--------------
+
+The checked properties are listed in the following table.
+
+=========================================  ====================================
+Property                                   Check
+=========================================  ====================================
+No conflict between lookup and flop write  whenever the threads' sets conflict,
+                                           an abort request is pending
+Speculative data never given to a snoop    snoop data comes from a line outside
+                                           every write set, a committed victim
+                                           or a current writeback entry, and
+                                           equals the last committed value
+Committed image                            for each line outside every write
+                                           set the newest copy equals the
+                                           serial image
+Abort leaves the pre-transaction image     under a write set, the writeback
+                                           entry or memory holds the serial
+                                           image
+Load value                                 every untracked load and every
+                                           tracked load outside the own write
+                                           set returns the serial image
+Serializability                            ghost read and write sets, as in the
+                                           protocol model
+Progress                                   liveness: both threads idle and the
+                                           MSHR, store queue and store data
+                                           buffer empty is reachable
+Deadlock                                   rumur stuttering deadlock detection
+=========================================  ====================================
+
+3.3 Runs and left out
+---------------------
+
+The pipeline_victim run did not finish within five minutes (more than 8.9
+million states after 283 s, even with plain accesses removed), so
+``make model`` runs only the one-line pipeline run. The scenario stays in the
+model, and its partial runs found the counterexamples PP7 to PP9 before they
+were cut. The runs are listed in the following table.
+
+=================  =====  ======================================================
+Run                Lines  Enabled
+=================  =====  ======================================================
+pipeline           1      everything, including escalation and SNP_SHARED
+pipeline_victim    2      victim eviction into signature, victim buffer and
+                          writeback buffer; no escalation, SNP_INV only,
+                          accesses inside transactions only
+=================  =====  ======================================================
+
+The pipeline model leaves out the following:
+
+* Victim eviction, the victim buffer and the signature insert of an evicted
+  line in a completed run, because they need the second line (see above).
+* The second load pipe, bank conflicts and the T+4 correction path.
+* Writes by other agents between snoops, so the serial image changes only
+  through this L1.
+* Sequence number wrap. The number is not toggled, because the abort also
+  clears the tracked flag of the MSHR target, which gives the same install
+  decision for a single outstanding miss.
+* Nesting, suspend, TXSTAT and ECC.
+* Swapping a victim back into the L1. The owner's load or store hits the
+  victim buffer entry in place.
+
+4. Rules
+========
+
+4.1 Home Node
+-------------
+
+The home node must follow these rules. They replace rules 5 and 8 of the
+plan's fabric section and add to the others.
+
+H1. One transaction per line is processed at a time. The line stays busy until
+the requester's completion acknowledgement, or until a RETRY answer is sent.
+
+H2. A snoop answered RETRY cancels the transaction and the requester is
+answered RETRY. Agents that answered SNP_INV with ACK or ACK_DATA in that
+transaction are removed, and ACK_DATA data is written to memory.
+
+H3. A read from the agent recorded as owner is served from memory.
+
+H4. An UPGRADE from an agent that is no longer a sharer is answered GRANT_E
+with data. A sharer's UPGRADE is answered COMP.
+
+H5. An agent that answers SNP_SHARED stays recorded as a sharer whatever its
+answer, and the requester then gets GRANT_S. A sharer is removed only by its
+answer to SNP_INV, by its WB_FULL or by its reset.
+
+H6. A writeback is taken when it arrives, even to a busy line, and answered COMP
+at once. Its data is written to memory only if the writer is still the
+recorded owner, else it is discarded. Snoop data that arrives later for the
+same transaction replaces it.
+
+H7. The home node keeps each transaction id's last answer until that id carries
+a new request. A marked resend is answered with the kept answer and is never
+acted on. A resend that arrives while its original is still in progress is
+answered, with the same answer, when the original completes, so that both
+generations get an answer.
+
+H8. One token exists. TOKEN_REL is answered COMP, also when it comes from an
+agent that does not hold the token, which then changes nothing. A resent
+TOKEN_REL is answered under H7 and never releases the token.
+
+H9. While an L1 signals reset, the home node discards every message from and to
+it, takes its pending snoop answers as ACK without data, cancels its
+transactions (collecting the other agents' snoop answers first), removes it
+from every directory entry, forgets its kept answers and releases the token if
+it holds it. Credits are returned only after this clean-up.
+
+H10. The fabric delivers the requests of one transaction id to the home node in
+the order they were sent. H7 depends on it, because an original that arrived
+after its resend would look like a new request.
+
+4.2 L1
+------
+
+The L1 must follow these rules.
+
+L1. A miss to a line with a writeback in flight holds its request until that
+writeback's COMP, and a line with an outstanding request is never evicted.
+
+L2. A writeback entry whose line has been written again in the L1 after the
+entry was made (a committed transactional store, or a plain store) is marked
+superseded. It completes its writeback but never answers a snoop with data.
+
+L3. The first answer of either generation is taken. The next request on that
+id uses the generation of the answer taken, so the other answer is recognized
+as stale and dropped.
+
+L4. An id carries one request at a time. Each thread has its own token id, and
+a thread sends TOKEN_ACQ only after its previous TOKEN_REL has been answered.
+
+L5. RETRY is sent only while the thread holds the token and its window is open.
+The window opens at the first conflict that would abort the holder, from a
+snoop or from the sibling. While it is open a sibling load gets REPLAY and a
+sibling store parks, and parked stores replay when the window closes or the
+holder's transaction ends.
+
+L6. A lookup that conflicts with a thread whose abort has been requested but
+not yet performed treats it as a conflict: a load gets REPLAY, a store parks
+until the flash and a snoop action waits.
+
+L7. A load in T+2 takes data from a store data buffer entry of its line when
+the entry is its own thread's or an untracked store of the sibling, also when
+the entry was written after the load's T+1 search.
+
+L8. A fill install waits while a load in T+1 or T+2 or a store in S1 or S2
+holds the victim line, and skips a cycle in which the sequencer performs a
+commit or abort flash. A committed victim buffer entry drains only while no
+load in T+1 or T+2 holds its line.
+
+L9. An install sets R for a tracked load target of the current undoomed
+transaction. It never sets W. A store target sets W when the parked store
+replays through S1 and S2 and passes its conflict check.
+
+L10. A clean copy waits for a store of its line in S2 as well as for matching
+store data buffer entries.
+
+L11. The request timeout must be longer than the longest time an answer can
+stay in the fabric, because a stale answer of the previous request on an id
+must be gone before that id can be resent again.
+
+5. Decisions
+============
+
+The following decisions were made while writing the models.
+
+* Transaction ids are per line in the protocol model. In the RTL they are per
+  MSHR, so the generation compare of L3 must also cover a stale answer that
+  meets a request for another line.
+* SNP_SHARED to a valid exclusive or modified line is answered ACK_DATA and the
+  line is kept shared. A plain ACK then means that the L1 holds no copy, which
+  is the situation of review case a.
+* The core waits on a miss, so a cache has one request outstanding. Requests
+  for two lines from one cache meet only through the writeback buffer, which is
+  where they interact in the design.
+* Loss is limited to one answer of a timed request per run, and only while its
+  request can still time out. A lost TOKEN_ACQ grant is not modelled, because
+  TOKEN_ACQ has no timer and could not recover by design.
+* The abstract victim of another set is decided when the miss is sent, so that
+  a full writeback buffer cannot be dodged by a later choice.
+* In the pipeline model a store that misses parks and the MSHR installs the
+  line, then the store replays. A load miss returns its data at install.
+* The RETRY window is a count of RETRY answers (protocol) or of cycles
+  (pipeline), with a length of one to keep the state count inside the time
+  limit. Its expiry at any time in the protocol model stands for the
+  2,048-cycle bound.
+* The model forgets a kept answer (H7) once no resend can use it. The home node
+  itself keeps it until the id carries a new request.
+
+6. Review Cases
+===============
+
+The three cases raised in the second review of the plan were settled as shown
+in the following table. Each "without rule" run of ``make model`` removes the
+rule and must find the counterexample.
+
+======  =======  ===========================================================
+Case    Verdict  Model result and rule adopted
+======  =======  ===========================================================
+a       held     Without H5 the model finds it in the data run at two caches
+                 and one line: A reads X in a transaction with GRANT_E, drops
+                 it into the signature, answers B's SNP_SHARED with ACK, B gets
+                 GRANT_E, writes X silently and commits, and A commits on a
+                 stale read. With H5 B gets GRANT_S, its UPGRADE snoops A and
+                 A aborts. Rule H5 adopted.
+b       held     Not settled by a completed run. The cycle needs two caches,
+                 two lines and a dirty victim in each set, and scenario 3 at
+                 that size reached its time limit (300 s without H6, 200 s
+                 with H6) without finding an error. Traced by hand through the plan's rules, the
+                 cycle is real: each full writeback buffer waits on a line
+                 that the other cache holds busy until it installs, and each
+                 install waits for a writeback entry. Rule H6 adopted, with
+                 the owner check of plan rule 5, because it removes the only
+                 wait of a writeback on a busy line. PM3 tests it.
+c       held     Without H7 the timeout run at two caches finds the TOKEN_REL
+                 failure first: thread 0 of A releases, its COMP is late, the
+                 timeout resends TOKEN_REL, the sibling thread of A gets the
+                 token, and the resend is acted on and releases it, so the
+                 home node no longer records the holder. The check stops at
+                 this first error, so the lost grant is not shown as a
+                 counterexample. With H7 the timeout run explored more than
+                 16 million states with one lost answer and one resend
+                 without an error, but did not finish within five minutes
+                 (section 7), so the liveness check of the lost grant has not
+                 completed. Rule H7 adopted, with H10 and L3.
+======  =======  ===========================================================
+
+The design review findings 8, 9 and 10 are covered as follows. Retry
+idempotence and the single retry (finding 8) are explored by the timeout run,
+with a slow or a lost answer and one resend of a read, a writeback or a
+TOKEN_REL, which found no error before its time limit. A reset in mid-traffic (finding 9) is checked by the reset run,
+in which either L1 can reset in any state, with the home node clean-up of H9.
+The RETRY window and the held sibling accesses (finding 10) are checked by the
+escalation runs for snoops and by the pipeline run for sibling loads and
+stores, whose held stores must replay for the liveness check to pass.
+
+7. Results
+==========
+
+The results of ``make model`` are given in the following table. States are
+those explored after symmetry reduction over caches and lines, and times are
+the checker's run time with two threads.
+
+====================  =========  ========  =====================================
+Run                   States     Time (s)  Result
+====================  =========  ========  =====================================
+case_a_without_rule   4,223      0         counterexample, as required
+                                           (stale read committed)
+case_c_without_rule   17,068     0         counterexample, as required
+                                           (token holder lost)
+escalation            975,782    166       pass
+data                  399,972    47        pass
+escalation_data       971,972    61        pass
+timeout               over 16 M  300       fail, time limit
+reset                 293,736    20        pass
+pipeline              1,618,202  94        pass
+====================  =========  ========  =====================================
+
+The timeout run did not finish: it had explored more than 16 million states
+without an error when the limit stopped it, so ``make model`` fails on it and
+H7 is checked only up to that depth. It must be cut further (for example one
+token-only thread per cache, or no data values) before ``make model`` can pass.
+The escalation run shared the machine with a second checker, which is why it
+took longer than the larger escalation_data run.
+
+8. Directed Tests
+=================
+
+Every counterexample found while the models were written is a directed test
+for the testbench. They are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 12 46 36
+
+   * - Test
+     - Found by
+     - Stimulus
+     - Expected outcome
+   * - PM1
+     - data run
+     - L1 A holds X modified. A transaction of A stores X (clean copy WB_KEEP_EXCL
+       sent, COMP held back) and commits. B reads X (SNP_SHARED to A, ACK_DATA).
+       A drops its shared X silently. C sends RD_UNIQUE for X (SNP_INV to A)
+       before A's COMP arrives.
+     - A answers the SNP_INV with ACK and no data (L2). Memory and C's line hold
+       A's committed value, and the late WB_KEEP_EXCL is discarded.
+   * - PM2
+     - case a
+     - A's transaction reads X and gets GRANT_E. A evicts X into the signature.
+       B sends RD_SHARED X, A answers SNP_SHARED with ACK. B stores X and
+       commits, then A tries to commit.
+     - B gets GRANT_S (H5). B's UPGRADE snoops A with SNP_INV, A aborts with
+       CONFLICT_EXT, and A's TXEND returns ABORTED.
+   * - PM3
+     - case b, by hand
+     - A and B each have one writeback entry and a set full of dirty lines.
+       A holds P modified and B holds Q modified. A evicts P and B evicts Q,
+       both writebacks held in the fabric. A reads Q and B reads P, each snoop
+       is answered from the writeback buffer and each grant arrives. Then the
+       writebacks are released to the home node.
+     - Both writebacks get COMP at once although P and Q are busy (H6). Both
+       installs complete, both busy periods end and no request times out.
+   * - PM4
+     - case c, token
+     - Thread 0 of A holds the token and sends TOKEN_REL. Its COMP is held
+       past the timeout and A resends TOKEN_REL. Thread 1 of A sends
+       TOKEN_ACQ and gets the token. Then the resend reaches the home node.
+     - The home node repeats COMP without acting (H7). Thread 1 keeps the
+       token, and B's TOKEN_ACQ waits until thread 1 releases it.
+   * - PM5
+     - timeout run
+     - A sends RD_UNIQUE for X. The home node grants GRANT_E and the fabric
+       drops it. A times out and resends with the generation bit flipped.
+     - The home node repeats GRANT_E with the same data (H7). A installs X and
+       sends the completion acknowledgement, X's busy period ends, and no
+       second timeout occurs.
+   * - PP1
+     - pipeline
+     - Thread 1 plain store to X in S2 in the same cycle as thread 0's plain
+       load of X in T+1.
+     - The load returns the stored value, forwarded from the store data buffer
+       in T+2 (L7).
+   * - PP2
+     - pipeline
+     - Thread 0 load of X in T+1 in the same cycle as a fill of Y is ready to
+       install into the way that holds X.
+     - The install waits until the load has read its data in T+2 (L8). The
+       load returns X's data.
+   * - PP3
+     - pipeline
+     - Thread 0 transaction reads X (shared) and stores X (UPGRADE sent).
+       Thread 1 transaction loads X in T+1 in the cycle the UPGRADE installs.
+     - The install sets no W (L9). The replayed store of thread 0 conflicts
+       with thread 1's R in S1, thread 1 aborts with CONFLICT_SIB, then the
+       store is performed.
+   * - PP4
+     - pipeline
+     - Thread 1 transactional store to X performed, thread 0's plain store
+       requests thread 1's abort. In the next cycle, before the flash, thread 0
+       loads X.
+     - The load gets REPLAY (L6) and its reissue returns the pre-transaction
+       value of X.
+   * - PP5
+     - pipeline
+     - Thread 1 transactional store to a dirty X waits for its clean copy while
+       thread 0's plain store to X is in S2.
+     - The clean copy starts a cycle later (L10) and copies the line with
+       thread 0's store in it. An abort of thread 1 leaves thread 0's value.
+   * - PP6
+     - pipeline
+     - Thread 0 transactional store to a dirty X makes a clean copy, then
+       thread 0 aborts. Thread 1 plain store to X, then SNP_SHARED for X, with
+       the copy's COMP held back.
+     - The snoop returns thread 1's value from the line. The copy entry is
+       superseded (L2), later snoops get no data from it, and memory keeps
+       thread 1's value after the COMP.
+   * - PP7
+     - pipeline_victim
+     - Thread 1 transaction has W on X, its TXEND commit flash falls in the
+       cycle a fill of Y would move X into the victim buffer.
+     - The install waits one cycle (L8) and X moves as a committed entry. A
+       snoop for X then returns thread 1's committed value.
+   * - PP8
+     - pipeline_victim
+     - Thread 1 transaction has W on X and X is in the victim buffer. Thread 1
+       stores X again.
+     - The store hits the victim buffer entry, and no request for X is sent.
+   * - PP9
+     - pipeline_victim
+     - A load of X in T+1 hits a committed victim buffer entry in the cycle the
+       entry would drain into the writeback buffer.
+     - The drain waits until the load has read its data in T+2 (L8). The load
+       returns the committed value.
