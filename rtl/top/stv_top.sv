@@ -549,6 +549,8 @@ module stv_top
       .victim_rsp_i       (victim_rsp),
       .update_valid_o     (update_valid[UpdateMshr]),
       .update_o           (update[UpdateMshr]),
+      .update_all_valid_i (update_valid),
+      .update_all_i       (update),
       .line_rd_valid_o    (line_rd_valid[LineReadMshr]),
       .line_rd_o          (line_rd[LineReadMshr]),
       .line_rd_ready_i    (line_rd_ready[LineReadMshr]),
@@ -617,6 +619,9 @@ module stv_top
       .fab_comp_id_i       (wb_comp_id),
       .fab_fatal_valid_i   (fab_fatal_valid),
       .fab_fatal_id_i      (fab_fatal_id),
+      .update_all_valid_i  (update_valid),
+      .update_all_i        (update),
+      .flash_i             (flash),
       .err_valid_o         (err_valid[ErrSrcWb]),
       .err_o               (err[ErrSrcWb])
   );

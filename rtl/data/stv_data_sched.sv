@@ -1,0 +1,257 @@
+// =============================================================================
+// stv_data_sched.sv : Data bank scheduler
+// =============================================================================
+
+module stv_data_sched
+  import stv_pkg::*;
+#(
+    parameter stv_cfg_t    Cfg      = StvDefaultCfg,
+    parameter int unsigned FixSlots = 5
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Load pipes, always first
+    input logic [1:0]                    ld_valid_i,
+    input logic [1:0][     BankBits-1:0] ld_bank_i,
+    input logic [1:0][row_bits(Cfg)-1:0] ld_row_i,
+
+    // Store data buffer
+    input  logic                      sdb_rd_valid_i,
+    input  logic  [     BankBits-1:0] sdb_rd_bank_i,
+    input  logic  [row_bits(Cfg)-1:0] sdb_rd_row_i,
+    output logic                      sdb_rd_grant_o,
+    input  logic                      sdb_wr_valid_i,
+    input  logic  [     BankBits-1:0] sdb_wr_bank_i,
+    input  logic  [row_bits(Cfg)-1:0] sdb_wr_row_i,
+    input  code_t                     sdb_wr_code_i,
+    output logic                      sdb_wr_grant_o,
+
+    // Whole-line reads, one word mask per engine
+    input  logic [LineReadPorts-1:0][    LineWords-1:0] line_rd_words_i,
+    input  logic [LineReadPorts-1:0]                    line_rd_half_i,
+    input  logic [LineReadPorts-1:0][row_bits(Cfg)-1:0] line_rd_row_i,
+    output logic [LineReadPorts-1:0][    LineWords-1:0] line_rd_grant_o,
+
+    // Whole-line write
+    input  logic  [    LineWords-1:0] line_wr_words_i,
+    input  logic                      line_wr_half_i,
+    input  logic  [row_bits(Cfg)-1:0] line_wr_row_i,
+    input  code_t [    LineWords-1:0] line_wr_code_i,
+    output logic  [    LineWords-1:0] line_wr_grant_o,
+
+    // Correction and poison write-backs
+    input  logic  [FixSlots-1:0]                    fix_valid_i,
+    input  logic  [FixSlots-1:0][     BankBits-1:0] fix_bank_i,
+    input  logic  [FixSlots-1:0][row_bits(Cfg)-1:0] fix_row_i,
+    input  code_t [FixSlots-1:0]                    fix_code_i,
+    output logic  [FixSlots-1:0]                    fix_grant_o,
+
+    // Scrubber
+    input  logic                     scrub_valid_i,
+    input  logic [     BankBits-1:0] scrub_bank_i,
+    input  logic [row_bits(Cfg)-1:0] scrub_row_i,
+    output logic                     scrub_grant_o,
+
+    // Banks
+    output logic  [Banks-1:0]                    bank_req_o,
+    output logic  [Banks-1:0]                    bank_we_o,
+    output logic  [Banks-1:0][row_bits(Cfg)-1:0] bank_row_o,
+    output code_t [Banks-1:0]                    bank_wdata_o
+);
+
+  localparam int unsigned RowBits = row_bits(Cfg);
+  localparam int unsigned HalfWords = LineWords;
+
+  // Requesters after the loads, in their normal order
+  localparam int unsigned ReqSdbRd = 0;
+  localparam int unsigned ReqSdbWr = 1;
+  localparam int unsigned ReqLineRd = 2;
+  localparam int unsigned ReqLineWr = ReqLineRd + LineReadPorts;
+  localparam int unsigned ReqFix = ReqLineWr + 1;
+  localparam int unsigned ReqScrub = ReqFix + FixSlots;
+  localparam int unsigned Requesters = ReqScrub + 1;
+
+  // A requester that has waited this long goes ahead of the others
+  localparam int unsigned UrgentWait = 8;
+  localparam int unsigned WaitBits = 4;
+
+  typedef logic [Banks-1:0] bank_mask_t;
+  typedef logic [RowBits-1:0] row_t;
+
+  function automatic bank_mask_t bank_onehot(logic [BankBits-1:0] bank);
+    return bank_mask_t'(1) << bank;
+  endfunction
+
+  function automatic bank_mask_t half_mask(logic [LineWords-1:0] words, logic half);
+    return half ? {words, HalfWords'(0)} : {HalfWords'(0), words};
+  endfunction
+
+  // ===========================================================================
+  // Requests
+  // ===========================================================================
+
+  bank_mask_t [Requesters-1:0] request;
+  row_t       [Requesters-1:0] request_row;
+  logic       [Requesters-1:0] request_write;
+  bank_mask_t                  load_busy;
+
+  always_comb begin
+    request = '0;
+    request_row = '0;
+    request_write = '0;
+
+    request[ReqSdbRd] = sdb_rd_valid_i ? bank_onehot(sdb_rd_bank_i) : '0;
+    request_row[ReqSdbRd] = sdb_rd_row_i;
+
+    request[ReqSdbWr] = sdb_wr_valid_i ? bank_onehot(sdb_wr_bank_i) : '0;
+    request_row[ReqSdbWr] = sdb_wr_row_i;
+    request_write[ReqSdbWr] = 1'b1;
+
+    for (int unsigned e = 0; e < LineReadPorts; e++) begin
+      request[ReqLineRd+e] = half_mask(line_rd_words_i[e], line_rd_half_i[e]);
+      request_row[ReqLineRd+e] = line_rd_row_i[e];
+    end
+
+    request[ReqLineWr] = half_mask(line_wr_words_i, line_wr_half_i);
+    request_row[ReqLineWr] = line_wr_row_i;
+    request_write[ReqLineWr] = 1'b1;
+
+    for (int unsigned f = 0; f < FixSlots; f++) begin
+      request[ReqFix+f] = fix_valid_i[f] ? bank_onehot(fix_bank_i[f]) : '0;
+      request_row[ReqFix+f] = fix_row_i[f];
+      request_write[ReqFix+f] = 1'b1;
+    end
+
+    request[ReqScrub] = scrub_valid_i ? bank_onehot(scrub_bank_i) : '0;
+    request_row[ReqScrub] = scrub_row_i;
+  end
+
+  always_comb begin
+    load_busy = '0;
+    for (int unsigned p = 0; p < 2; p++) begin
+      if (ld_valid_i[p]) begin
+        load_busy = load_busy | bank_onehot(ld_bank_i[p]);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Grants: urgent requesters first, then the rest in order
+  // ===========================================================================
+
+  logic       [Requesters-1:0][WaitBits-1:0] wait_q;
+  logic       [Requesters-1:0]               urgent;
+  bank_mask_t [Requesters-1:0]               grant;
+
+  for (genvar r = 0; r < Requesters; r++) begin : gen_urgent
+    assign urgent[r] = wait_q[r] >= WaitBits'(UrgentWait);
+  end
+
+  always_comb begin
+    bank_mask_t busy;
+    busy  = load_busy;
+    grant = '0;
+    for (int unsigned pass = 0; pass < 2; pass++) begin
+      for (int unsigned r = 0; r < Requesters; r++) begin
+        if (urgent[r] == (pass == 0)) begin
+          grant[r] = request[r] & ~busy;
+          busy = busy | grant[r];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < Requesters; r++) begin
+        if (request[r] == '0 || grant[r] != '0) begin
+          wait_q[r] <= '0;
+        end else if (!(&wait_q[r])) begin
+          wait_q[r] <= wait_q[r] + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign sdb_rd_grant_o = grant[ReqSdbRd] != '0;
+  assign sdb_wr_grant_o = grant[ReqSdbWr] != '0;
+  for (genvar e = 0; e < LineReadPorts; e++) begin : gen_line_rd_grant
+    assign line_rd_grant_o[e] = line_rd_half_i[e] ? grant[ReqLineRd+e][Banks-1:HalfWords]
+                                                   : grant[ReqLineRd+e][HalfWords-1:0];
+  end
+  assign line_wr_grant_o = line_wr_half_i ? grant[ReqLineWr][Banks-1:HalfWords]
+                                          : grant[ReqLineWr][HalfWords-1:0];
+  for (genvar f = 0; f < FixSlots; f++) begin : gen_fix_grant
+    assign fix_grant_o[f] = grant[ReqFix+f] != '0;
+  end
+  assign scrub_grant_o = grant[ReqScrub] != '0;
+
+  // ===========================================================================
+  // Bank ports
+  // ===========================================================================
+
+  always_comb begin
+    bank_req_o = '0;
+    bank_we_o = '0;
+    bank_row_o = '0;
+    bank_wdata_o = '0;
+    for (int unsigned b = 0; b < Banks; b++) begin
+      if (ld_valid_i[0] && ld_bank_i[0] == BankBits'(b)) begin
+        bank_req_o[b] = 1'b1;
+        bank_row_o[b] = ld_row_i[0];
+      end else if (ld_valid_i[1] && ld_bank_i[1] == BankBits'(b)) begin
+        bank_req_o[b] = 1'b1;
+        bank_row_o[b] = ld_row_i[1];
+      end else begin
+        for (int unsigned r = 0; r < Requesters; r++) begin
+          if (grant[r][b]) begin
+            bank_req_o[b] = 1'b1;
+            bank_we_o[b]  = request_write[r];
+            bank_row_o[b] = request_row[r];
+          end
+        end
+      end
+      // Write data
+      if (grant[ReqSdbWr][b]) begin
+        bank_wdata_o[b] = sdb_wr_code_i;
+      end else if (grant[ReqLineWr][b]) begin
+        bank_wdata_o[b] = line_wr_code_i[b%HalfWords];
+      end else begin
+        for (int unsigned f = 0; f < FixSlots; f++) begin
+          if (grant[ReqFix+f][b]) begin
+            bank_wdata_o[b] = fix_code_i[f];
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // The assertions sample rst_ni as a condition, which is not a synchronous reset.
+  // verilator lint_off SYNCASYNCNET
+  always_comb begin
+    bank_mask_t seen;
+    seen = load_busy;
+    for (int unsigned r = 0; r < Requesters; r++) begin
+      assert final ((grant[r] & seen) == '0);
+      assert final ((grant[r] & ~request[r]) == '0);
+      seen = seen | grant[r];
+    end
+  end
+
+  // Two loads share a bank only for one word
+  a_load_share :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ld_valid_i[0] && ld_valid_i[1] && ld_bank_i[0] == ld_bank_i[1] |-> ld_row_i[0] == ld_row_i[1]);
+
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule

@@ -1,0 +1,259 @@
+// =============================================================================
+// stv_data_scrub.sv : Background scrubber of the data banks
+// =============================================================================
+
+module stv_data_scrub
+  import stv_pkg::*;
+  import stv_secded_pkg::check_bits;
+#(
+    parameter stv_cfg_t Cfg = StvDefaultCfg
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Only the scrub fields of the control word and the valid, dirty and W
+    // bits of the line state are used
+    // verilator lint_off UNUSEDSIGNAL
+    input ras_ctrl_t ras_ctrl_i,
+
+    // Line under scrub and its flops
+    output set_t                        set_o,
+    output way_t                        way_o,
+    input  line_state_t                 state_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  thread_state_t [Threads-1:0] thread_state_i,
+
+    // Bank read, one word at a time
+    output logic                                         rd_valid_o,
+    output logic  [     BankBits-1:0]                    rd_bank_o,
+    output logic  [row_bits(Cfg)-1:0]                    rd_row_o,
+    input  logic                                         rd_grant_i,
+    input  code_t [        Banks-1:0]                    bank_rdata_i,
+    input  logic  [        Banks-1:0]                    bank_we_i,
+    input  logic  [        Banks-1:0][row_bits(Cfg)-1:0] bank_row_i,
+
+    // Actions
+    output logic                             wb_valid_o,
+    output logic         [     BankBits-1:0] wb_bank_o,
+    output logic         [row_bits(Cfg)-1:0] wb_row_o,
+    output code_t                            wb_code_o,
+    input  logic                             wb_ready_i,
+    output logic                             update_valid_o,
+    output line_update_t                     update_o,
+    output logic                             abort_valid_o,
+    output abort_req_t                       abort_o,
+    output logic                             event_valid_o,
+    output err_event_t                       event_o,
+    input  logic                             event_ready_i
+);
+
+  localparam int unsigned SetBits = set_bits(Cfg);
+  localparam int unsigned WayBits = way_bits(Cfg);
+  localparam int unsigned RowBits = row_bits(Cfg);
+  localparam int unsigned WordIndexBits = $clog2(LineWords);
+
+  typedef logic [RowBits-1:0] row_t;
+
+  typedef enum logic [2:0] {
+    WAIT,
+    CHECK,
+    READ,
+    CAPTURE,
+    ACT
+  } state_e;
+
+  state_e                     state_q;
+  logic   [             15:0] timer_q;
+  logic   [      SetBits-1:0] set_q;
+  logic   [      WayBits-1:0] way_q;
+  logic   [WordIndexBits-1:0] word_q;
+  code_t                      code_q;
+  logic                       cancel_q;
+  logic   [     BankBits-1:0] bank;
+  row_t                       row;
+  logic                       written_now;
+
+  assign set_o = set_t'(set_q);
+  assign way_o = way_t'(way_q);
+  assign bank = {set_o[0], word_q};
+  assign row = row_t'(((32'(set_o) >> 1) << WayBits) | 32'(way_o));
+  assign written_now = bank_we_i[bank] && bank_row_i[bank] == row;
+
+  // ===========================================================================
+  // Word check
+  // ===========================================================================
+
+  word_t   data;
+  logic    nonzero;
+  logic    corrected;
+  logic    uncorrectable;
+  logic    poison;
+  code_t   repair_code;
+  thread_t owner;
+
+  stv_secded_dec u_dec (
+      .code_i            (code_q),
+      .data_o            (data),
+      .syndrome_nonzero_o(nonzero),
+      .corrected_o       (corrected),
+      .uncorrectable_o   (uncorrectable),
+      .poison_o          (poison)
+  );
+
+  stv_secded_enc u_enc (
+      .data_i  (data),
+      .poison_i(uncorrectable),
+      .code_o  (repair_code)
+  );
+
+  assign owner = state_i.wr[1] ? 1'b1 : 1'b0;
+
+  // Poisoned words and words written since their read are left alone
+  logic act_fix;
+  logic act_abort;
+  logic act_invalidate;
+  logic act_report;
+  logic act_done;
+  logic line_gone;
+
+  assign line_gone = !state_i.valid;
+  assign act_report = state_q == ACT && !cancel_q && !line_gone && (corrected || uncorrectable);
+  assign act_abort = act_report && uncorrectable && state_i.wr != '0;
+  assign act_fix = act_report && (corrected || (uncorrectable && state_i.dirty && !act_abort));
+  assign act_invalidate = act_report && uncorrectable && !state_i.dirty && !act_abort;
+  assign act_done = !act_report || (event_ready_i && (!act_fix || wb_ready_i));
+
+  assign rd_valid_o = state_q == READ;
+  assign rd_bank_o = bank;
+  assign rd_row_o = row;
+
+  assign wb_valid_o = act_fix && event_ready_i;
+  assign wb_bank_o = bank;
+  assign wb_row_o = row;
+  assign wb_code_o = repair_code;
+
+  assign event_valid_o = act_report && (!act_fix || wb_ready_i);
+  always_comb begin
+    event_o = '0;
+    event_o.cls = corrected ? ERR_DATA_CE : ERR_DATA_UE;
+    event_o.unit = UNIT_DATA;
+    event_o.syndrome = check_bits(code_q[WordBits-1:0]) ^ code_q[CodeBits-1:WordBits];
+  end
+
+  always_comb begin
+    update_valid_o = act_invalidate && act_done;
+    update_o = '0;
+    update_o.kind = UPD_INVALIDATE;
+    update_o.set = set_o;
+    update_o.way = way_o;
+  end
+
+  always_comb begin
+    abort_valid_o = act_abort && act_done;
+    abort_o = '0;
+    abort_o.thread = owner;
+    abort_o.seq = thread_state_i[owner].seq;
+    abort_o.cause = CAUSE_ECC;
+  end
+
+  // ===========================================================================
+  // Walk
+  // ===========================================================================
+
+  // The timer runs freely, so that lines start at the programmed interval.
+  // A start that falls while a line is still being walked waits for it.
+  logic [15:0] interval;
+  logic        tick;
+  logic        due_q;
+  logic        start;
+  logic        last_word;
+
+  assign interval = ras_ctrl_i.scrub_interval == '0 ? 16'd1 : ras_ctrl_i.scrub_interval;
+  assign tick = ras_ctrl_i.scrub_enable && timer_q >= interval - 1'b1;
+  assign start = state_q == WAIT && (tick || due_q);
+  assign last_word = word_q == '1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= WAIT;
+      timer_q <= '0;
+      due_q <= 1'b0;
+      set_q <= '0;
+      way_q <= '0;
+      word_q <= '0;
+      cancel_q <= 1'b0;
+    end else begin
+      if (!ras_ctrl_i.scrub_enable) begin
+        timer_q <= '0;
+        due_q   <= 1'b0;
+      end else begin
+        timer_q <= tick ? '0 : timer_q + 1'b1;
+        due_q   <= (due_q || tick) && !start;
+      end
+      unique case (state_q)
+        WAIT: begin
+          if (start) begin
+            state_q <= CHECK;
+          end
+        end
+        CHECK: begin
+          word_q <= '0;
+          if (state_i.valid) begin
+            state_q <= READ;
+          end else begin
+            state_q <= WAIT;
+            {set_q, way_q} <= {set_q, way_q} + 1'b1;
+          end
+        end
+        READ: begin
+          if (rd_grant_i) begin
+            state_q <= CAPTURE;
+          end
+        end
+        CAPTURE: begin
+          cancel_q <= written_now;
+          state_q  <= ACT;
+        end
+        default: begin
+          cancel_q <= cancel_q || written_now;
+          if (act_done) begin
+            word_q <= word_q + 1'b1;
+            if (last_word || line_gone || act_invalidate) begin
+              state_q <= WAIT;
+              {set_q, way_q} <= {set_q, way_q} + 1'b1;
+            end else begin
+              state_q <= READ;
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == CAPTURE) begin
+      code_q <= bank_rdata_i[bank];
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // The assertions sample rst_ni as a condition, which is not a synchronous reset.
+  // verilator lint_off SYNCASYNCNET
+  a_one_action :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {update_valid_o, abort_valid_o, wb_valid_o && wb_ready_i}
+  ));
+
+  a_poison_skipped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == ACT && poison |-> !act_report);
+
+  a_decode_flags :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == ACT && corrected |-> nonzero);
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule

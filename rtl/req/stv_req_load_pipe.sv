@@ -1,0 +1,763 @@
+// =============================================================================
+// stv_req_load_pipe.sv : One load pipe, accept to response
+// =============================================================================
+
+module stv_req_load_pipe
+  import stv_pkg::*;
+  import stv_req_pkg::*;
+#(
+    parameter stv_cfg_t    Cfg        = StvDefaultCfg,
+    parameter int unsigned Port       = 0,
+    parameter type         load_req_t = stv_pkg::load_req_t,
+    parameter type         load_rsp_t = stv_pkg::load_rsp_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Core load port
+    input  logic      ld_req_valid_i,
+    output logic      ld_req_ready_o,
+    input  load_req_t ld_req_i,
+    output logic      ld_rsp_valid_o,
+    output load_rsp_t ld_rsp_o,
+
+    // Wakes of filled misses
+    input  logic       wake_valid_i,
+    input  load_wake_t wake_i,
+    output logic       wake_ready_o,
+
+    input thread_state_t [Threads-1:0] thread_state_i,
+
+    // Lookup, update and abort
+    output logic           lookup_valid_o,
+    output lookup_req_t    lookup_req_o,
+    input  lookup_rsp_t    lookup_rsp_i,
+    input  vb_lookup_rsp_t vb_lookup_rsp_i,
+    output logic           update_valid_o,
+    output line_update_t   update_o,
+    output logic           abort_valid_o,
+    output abort_req_t     abort_o,
+
+    // Miss
+    output logic      miss_valid_o,
+    // Load misses taken and woken loads that have read their word
+    output logic      miss_counted_o,
+    output logic      wake_done_o,
+    output miss_req_t miss_o,
+    input  logic      miss_accept_i,
+
+    // Interlocks and cross-pipe state
+    input  line_lock_t   [LockSlots-1:0]                          mshr_lock_i,
+    input  line_lock_t   [LockSlots-1:0]                          snp_lock_i,
+    input  queue_view_t  [  Threads-1:0][Cfg.StoreQueueDepth-1:0] queue_view_i,
+    input  store_probe_t                                          store_probe_i,
+    // Only the line of the other pipe's T+1 load matters here
+    // verilator lint_off UNUSEDSIGNAL
+    input  load_probe_t                                           peer_probe_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output load_probe_t                                           probe_t1_o,
+    output load_probe_t                                           probe_t2_o,
+    // The T+1 load of the cycle after a hold
+    output load_probe_t                                           probe_late_o,
+    output inflight_t                                             inflight_t1_o,
+    output inflight_t                                             inflight_t2_o,
+
+    // Bank claim of port 0, seen by port 1 and unused on port 0
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic                      peer_claim_valid_i,
+    input  logic       [BankBits-1:0] peer_claim_bank_i,
+    input  word_addr_t                peer_claim_addr_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                      early_bank_valid_o,
+    output logic       [BankBits-1:0] early_bank_o,
+    output logic                      claim_valid_o,
+    output logic       [BankBits-1:0] claim_bank_o,
+    output word_addr_t                claim_addr_o,
+
+    // Store data buffer forwarding
+    output sdb_query_t sdb_query_o,
+    input  forward_t   sdb_forward_i,
+    output sdb_query_t sdb_early_query_o,
+    // Only the overlap flags of the T+1 check are used
+    // verilator lint_off UNUSEDSIGNAL
+    input  forward_t   sdb_early_forward_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Data bank
+    output logic                       bank_valid_o,
+    output logic   [     BankBits-1:0] bank_o,
+    output logic   [row_bits(Cfg)-1:0] row_o,
+    output logic                       dirty_o,
+    output paddr_t                     addr_o,
+    input  code_t                      code_i,
+    input  logic                       syndrome_nz_i,
+    input  word_t                      fix_data_i,
+    input  logic                       fix_uncorrectable_i,
+    input  logic                       fix_poison_i
+);
+
+  localparam int unsigned SetBits = set_bits(Cfg);
+  localparam int unsigned WayBits = way_bits(Cfg);
+  localparam int unsigned RowBits = row_bits(Cfg);
+  localparam int unsigned QueueDepth = Cfg.StoreQueueDepth;
+
+  typedef logic [RowBits-1:0] row_t;
+
+  typedef enum logic [2:0] {
+    KIND_DATA,
+    KIND_MISS,
+    KIND_REPLAY,
+    KIND_ABORTED,
+    KIND_ERROR
+  } kind_e;
+
+  // T+1 stage
+  typedef struct packed {
+    thread_t      thread;
+    load_id_t     id;
+    paddr_t       addr;
+    access_size_e size;
+    logic         tracked;
+    seq_t         seq;
+    logic         error;
+    logic         wake;
+    logic         queue_overlap;
+    logic         dead;
+  } stage1_t;
+
+  // T+2 stage, also kept with a response that waits for its corrected word
+  typedef struct packed {
+    kind_e        kind;
+    thread_t      thread;
+    load_id_t     id;
+    paddr_t       addr;
+    access_size_e size;
+    logic         tracked;
+    seq_t         seq;
+    set_t         set;
+    way_t         way;
+    logic         dirty;
+    logic [1:0]   wr;
+    logic         victim_buffer;
+    logic         read_set;
+    logic         wake;
+  } stage2_t;
+
+  // ===========================================================================
+  // Pipe control
+  // ===========================================================================
+
+  logic         hold_q;
+  logic         wake_q_valid;
+  load_wake_t   wake_q;
+  logic         s1_valid_q;
+  stage1_t      s1_q;
+  logic         s2_valid_q;
+  stage2_t      s2_q;
+  logic         s2_held_q;
+  code_t        held_code_q;
+  logic         held_nz_q;
+  forward_t     held_forward_q;
+  forward_t     forward;
+  logic         rsp_valid_q;
+  logic         rsp_pending_q;
+  // The response keeps the whole T+2 record for the error policy
+  // verilator lint_off UNUSEDSIGNAL
+  stage2_t      rsp_ctx_q;
+  // verilator lint_on UNUSEDSIGNAL
+  byte_mask_t   rsp_forward_mask_q;
+  word_t        rsp_forward_data_q;
+  load_status_e rsp_status_q;
+  word_t        rsp_data_q;
+
+  logic         fix_update_valid;
+  line_update_t fix_update;
+  logic         fix_abort_valid;
+  abort_req_t   fix_abort;
+  load_status_e fix_status;
+  word_t        fix_data;
+  thread_t      fix_owner;
+  logic         fix_collision;
+
+  logic         advance;
+  logic         accept;
+  logic         take_wake;
+  logic         hold_d;
+
+  // A hold cycle stops every stage so that the corrected word can use the
+  // response slot. Ready is low in it.
+  assign advance = !hold_q;
+  assign ld_req_ready_o = rst_ni && !hold_q && !wake_q_valid;
+  assign take_wake = advance && wake_q_valid;
+  assign accept = take_wake || (ld_req_valid_i && ld_req_ready_o);
+  assign wake_ready_o = rst_ni && (!wake_q_valid || take_wake);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wake_q_valid <= 1'b0;
+    end else if (wake_valid_i && wake_ready_o) begin
+      wake_q_valid <= 1'b1;
+    end else if (take_wake) begin
+      wake_q_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wake_valid_i && wake_ready_o) begin
+      wake_q <= wake_i;
+    end
+  end
+
+  // ===========================================================================
+  // T: accept, tag lookup and parked store check
+  // ===========================================================================
+
+  load_req_t                                         core_req;
+  stage1_t                                           s1_d;
+  thread_t                                           check_thread;
+  paddr_t                                            check_addr;
+  byte_mask_t                                        check_bytes;
+  queue_view_t [QueueDepth-1:0]                      view;
+  logic        [QueueDepth-1:0]                      queue_overlap;
+
+  // A missed load remembers whether it was tracked, because an abort clears
+  // the tracked flag of its MSHR target and the woken load must still answer
+  // ABORTED.
+  logic        [   Threads-1:0][(1<<LoadIdBits)-1:0] miss_tracked_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      miss_tracked_q <= '0;
+    end else if (miss_counted_o) begin
+      miss_tracked_q[s2_q.thread][s2_q.id] <= s2_q.tracked;
+    end
+  end
+
+  assign core_req = ld_req_i;
+  assign check_thread = take_wake ? wake_q.thread : core_req.thread;
+  assign check_addr = take_wake ? wake_q.addr : core_req.addr;
+  assign check_bytes = take_wake ? load_bytes(
+      wake_q.addr, wake_q.size
+  ) : load_bytes(
+      core_req.addr, core_req.size
+  );
+  assign view = queue_view_i[check_thread];
+
+  // A store of the thread that is not yet performed and shares a byte with
+  // the load sends the load back to the core, woken or not.
+  always_comb begin
+    s1_d = '0;
+    for (int unsigned i = 0; i < QueueDepth; i++) begin
+      queue_overlap[i] = view[i].valid && view[i].addr == word_of(check_addr) &&
+          |(view[i].mask & check_bytes);
+    end
+    if (take_wake) begin
+      s1_d.thread  = wake_q.thread;
+      s1_d.id      = wake_q.id;
+      s1_d.addr    = wake_q.addr;
+      s1_d.size    = wake_q.size;
+      s1_d.tracked = wake_q.tracked || miss_tracked_q[wake_q.thread][wake_q.id];
+      s1_d.seq     = wake_q.seq;
+      s1_d.error   = wake_q.error;
+      s1_d.wake    = 1'b1;
+    end else begin
+      s1_d.thread = core_req.thread;
+      s1_d.id = core_req.id;
+      s1_d.addr = core_req.addr;
+      s1_d.size = core_req.size;
+      s1_d.tracked = thread_state_i[core_req.thread].active
+                     && !thread_state_i[core_req.thread].suspended;
+      s1_d.seq = thread_state_i[core_req.thread].seq;
+      s1_d.dead = s1_d.tracked && thread_state_i[core_req.thread].doomed;
+    end
+    s1_d.queue_overlap = queue_overlap != '0;
+  end
+
+  // A held T+1 load looks its line up again, so that its compare sees the
+  // state of the cycle in which it really advances.
+  assign lookup_valid_o = advance ? accept : s1_valid_q;
+  assign lookup_req_o.addr = advance ? line_of(s1_d.addr) : line_of(s1_q.addr);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+    end else if (advance) begin
+      s1_valid_q <= accept;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance && accept) begin
+      s1_q <= s1_d;
+    end
+  end
+
+  // ===========================================================================
+  // T+1: compare, conflicts, R bit and bank address
+  // ===========================================================================
+
+  line_addr_t                s1_line;
+  set_t                      s1_set;
+  thread_t                   sibling;
+  logic                      s1_live;
+  logic                      s1_doomed;
+  logic                      hit;
+  logic                      locked;
+  logic                      sibling_write;
+  logic                      own_store_write;
+  logic                      line_error;
+  logic                      bank_conflict;
+  logic                      store_overlap;
+  logic                      needs_read;
+  logic                      set_read;
+  logic                      conflict;
+  logic                      own_victim;
+  logic                      bank_read;
+  kind_e                     s1_kind;
+  stage2_t                   s2_d;
+  logic       [BankBits-1:0] s1_bank;
+  row_t                      s1_row;
+
+  assign s1_line = line_of(s1_q.addr);
+  assign s1_set = set_t'(s1_line[SetBits-1:0]);
+  assign sibling = !s1_q.thread;
+  assign s1_live = seq_live(thread_state_i[s1_q.thread], s1_q.seq);
+  assign s1_doomed = s1_q.tracked && !s1_live;
+  assign hit = lookup_rsp_i.hit;
+  assign s1_bank = {s1_set[0], s1_q.addr[5:3]};
+  assign s1_row = row_t'(((32'(s1_set) >> 1) << WayBits) | 32'(lookup_rsp_i.way));
+
+  always_comb begin
+    locked = 1'b0;
+    for (int unsigned i = 0; i < LockSlots; i++) begin
+      if ((mshr_lock_i[i].valid && mshr_lock_i[i].addr == s1_line)
+          || (snp_lock_i[i].valid && snp_lock_i[i].addr == s1_line)) begin
+        locked = 1'b1;
+      end
+    end
+  end
+
+  // The store in S2 writes its flops at the end of this cycle, after our
+  // lookup, so it counts as if its W bit were already set.
+  assign sibling_write = (hit && lookup_rsp_i.state.wr[sibling])
+                         || (vb_lookup_rsp_i.hit && !vb_lookup_rsp_i.committed
+                             && vb_lookup_rsp_i.owner == sibling)
+                         || (store_probe_i.valid && store_probe_i.perform
+                             && store_probe_i.tracked && store_probe_i.thread == sibling
+                             && store_probe_i.addr == s1_line);
+  assign own_store_write = store_probe_i.valid && store_probe_i.perform
+                           && store_probe_i.tracked && store_probe_i.thread == s1_q.thread
+                           && store_probe_i.addr == s1_line;
+  assign line_error = lookup_rsp_i.tag_error || lookup_rsp_i.state_error
+                      || (hit && lookup_rsp_i.state.error);
+  assign own_victim = vb_lookup_rsp_i.hit && !vb_lookup_rsp_i.committed
+                      && vb_lookup_rsp_i.owner == s1_q.thread;
+  assign needs_read = !(hit && lookup_rsp_i.state.rd[s1_q.thread]);
+
+  if (Port == 0) begin : gen_no_bank_conflict
+    assign bank_conflict = 1'b0;
+  end else begin : gen_bank_conflict
+    assign bank_conflict = peer_claim_valid_i && peer_claim_bank_i == s1_bank
+                           && peer_claim_addr_i != word_of(
+        s1_q.addr
+    );
+  end
+
+  // A reader doomed after it was accepted still charges the conflict to the
+  // holder, because the load was ordered while its transaction was live. A
+  // woken load is judged by the state it finds now.
+  assign conflict = sibling_write && !s1_q.error && !s1_q.dead && !(s1_q.wake && s1_doomed);
+
+  // Overlaps with performed stores are checked here, before R is set
+  assign sdb_early_query_o.valid = s1_valid_q && hit;
+  assign sdb_early_query_o.set = s1_set;
+  assign sdb_early_query_o.way = lookup_rsp_i.way;
+  assign sdb_early_query_o.word = s1_q.addr[5:3];
+  assign sdb_early_query_o.thread = s1_q.thread;
+  assign sdb_early_query_o.bytes = load_bytes(s1_q.addr, s1_q.size);
+  assign store_overlap = s1_q.queue_overlap
+                         || (hit && (sdb_early_forward_i.multiple || sdb_early_forward_i.own_partial
+                                     || (sdb_early_forward_i.hit && sdb_early_forward_i.poison)));
+
+  always_comb begin
+    if (s1_q.error) begin
+      s1_kind = KIND_ERROR;
+    end else if (s1_doomed) begin
+      s1_kind = KIND_ABORTED;
+    end else if (line_error || locked || conflict || bank_conflict || store_overlap) begin
+      s1_kind = KIND_REPLAY;
+    end else if (!hit) begin
+      s1_kind = KIND_MISS;
+    end else begin
+      s1_kind = KIND_DATA;
+    end
+  end
+
+  assign set_read = s1_valid_q && advance && s1_kind == KIND_DATA && s1_q.tracked
+                    && needs_read && !own_store_write;
+  // An interlocked line is not read, so that a load loop on it cannot keep
+  // its bank from the drain or line read that the lock waits for.
+  assign bank_read = s1_valid_q && advance && hit && !s1_q.error && !s1_doomed && !bank_conflict
+                     && !locked;
+
+  // R bit of a tracked hit, and the abort of a sibling that holds the line.
+  // In a hold cycle the ports carry the error policy of the held response.
+  always_comb begin
+    update_valid_o = 1'b0;
+    update_o = '0;
+    abort_valid_o = 1'b0;
+    abort_o = '0;
+    if (set_read) begin
+      update_valid_o = 1'b1;
+      update_o.kind = UPD_SET_READ;
+      update_o.set = s1_set;
+      update_o.way = lookup_rsp_i.way;
+      update_o.thread = s1_q.thread;
+      update_o.addr = s1_line;
+      update_o.rd = Threads'(1) << s1_q.thread;
+    end
+    if (s1_valid_q && advance && conflict) begin
+      abort_valid_o = 1'b1;
+      abort_o.thread = sibling;
+      abort_o.seq = thread_state_i[sibling].seq;
+      abort_o.cause = CAUSE_CONFLICT_SIB;
+      abort_o.addr_valid = 1'b1;
+      abort_o.addr = s1_line;
+    end
+    if (hold_q) begin
+      update_valid_o = fix_update_valid;
+      update_o = fix_update;
+      abort_valid_o = fix_abort_valid;
+      abort_o = fix_abort;
+    end
+  end
+
+  assign bank_valid_o = bank_read;
+  assign bank_o = s1_bank;
+  assign row_o = s1_row;
+  assign addr_o = s1_q.addr;
+  assign dirty_o = lookup_rsp_i.state.dirty && lookup_rsp_i.state.wr == '0;
+
+  assign early_bank_valid_o = s1_valid_q && advance;
+  assign early_bank_o = s1_bank;
+  assign claim_valid_o = bank_read;
+  assign claim_bank_o = s1_bank;
+  assign claim_addr_o = word_of(s1_q.addr);
+
+  assign probe_t1_o.valid = s1_valid_q && advance && !s1_q.error;
+  assign probe_t1_o.addr = s1_line;
+  assign probe_t1_o.thread = s1_q.thread;
+  assign probe_t1_o.tracked = s1_q.tracked && s1_live;
+  assign probe_t1_o.read_set = needs_read;
+
+  assign inflight_t1_o.valid = s1_valid_q && !s1_q.error;
+  assign inflight_t1_o.addr = s1_line;
+  assign inflight_t1_o.thread = s1_q.thread;
+  assign inflight_t1_o.tracked = s1_q.tracked && s1_live;
+  assign inflight_t1_o.store = 1'b0;
+
+  always_comb begin
+    s2_d = '0;
+    s2_d.kind = s1_kind;
+    s2_d.thread = s1_q.thread;
+    s2_d.id = s1_q.id;
+    s2_d.addr = s1_q.addr;
+    s2_d.size = s1_q.size;
+    s2_d.tracked = s1_q.tracked;
+    s2_d.seq = s1_q.seq;
+    s2_d.set = s1_set;
+    s2_d.way = lookup_rsp_i.way;
+    s2_d.dirty = lookup_rsp_i.state.dirty;
+    s2_d.wr = lookup_rsp_i.state.wr;
+    s2_d.victim_buffer = own_victim;
+    s2_d.read_set = set_read;
+    s2_d.wake = s1_q.wake;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+    end else if (advance) begin
+      s2_valid_q <= s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance && s1_valid_q) begin
+      s2_q <= s2_d;
+    end
+  end
+
+  // ===========================================================================
+  // T+2: bank data, forwarding, miss and response
+  // ===========================================================================
+
+  // Check bits are decoded in the data array, not here
+  // verilator lint_off UNUSEDSIGNAL
+  code_t        code;
+  // verilator lint_on UNUSEDSIGNAL
+  logic         syndrome_nz;
+  byte_mask_t   s2_bytes;
+  byte_mask_t   forward_mask;
+  logic         forward_replay;
+  logic         forward_covers;
+  logic         needs_fix;
+  logic         complete;
+  load_status_e s2_status;
+  word_t        s2_data;
+  logic         s2_respond;
+
+  // A load held in T+2 keeps the forwarding answer of its hold cycle, so
+  // that a store performed during the hold, and ordered after the load,
+  // stays invisible to it.
+  assign forward = s2_held_q ? held_forward_q : sdb_forward_i;
+  assign code = s2_held_q ? held_code_q : code_i;
+  assign syndrome_nz = s2_held_q ? held_nz_q : syndrome_nz_i;
+  assign s2_bytes = load_bytes(s2_q.addr, s2_q.size);
+  assign complete = s2_valid_q && advance;
+
+  assign sdb_query_o.valid = s2_valid_q;
+  assign sdb_query_o.set = s2_q.set;
+  assign sdb_query_o.way = s2_q.way;
+  assign sdb_query_o.word = s2_q.addr[5:3];
+  assign sdb_query_o.thread = s2_q.thread;
+  assign sdb_query_o.bytes = s2_bytes;
+
+  // The bytes of a performed store lie over the bank word. A poisoned entry
+  // is replayed and its poison then read from the bank, so that it is
+  // reported on one path only.
+  assign forward_mask = forward.hit ? forward.mask : '0;
+  assign forward_replay = forward.multiple || forward.own_partial
+                          || (forward.hit && forward.poison);
+  assign forward_covers = (s2_bytes & ~forward_mask) == '0;
+
+  assign miss_valid_o = complete && s2_q.kind == KIND_MISS;
+  assign miss_counted_o = miss_valid_o && miss_accept_i && !s2_q.wake;
+  assign wake_done_o = complete && s2_q.wake && !(miss_valid_o && miss_accept_i);
+
+  always_comb begin
+    miss_o = '0;
+    miss_o.port = Port == 0 ? PORT_LD0 : PORT_LD1;
+    miss_o.thread = s2_q.thread;
+    miss_o.id = s2_q.id;
+    miss_o.addr = s2_q.addr;
+    miss_o.size = s2_q.size;
+    miss_o.victim_buffer = s2_q.victim_buffer;
+    miss_o.tracked = s2_q.tracked;
+    miss_o.seq = s2_q.seq;
+  end
+
+  // A word that needed correction on a held load is replayed unless the
+  // error was a single bit, because the update and abort ports belong to
+  // the T+1 load in that cycle.
+  assign needs_fix = s2_q.kind == KIND_DATA && !forward_replay && !forward_covers && syndrome_nz
+                     && !s2_held_q;
+
+  always_comb begin
+    s2_status = LD_OK;
+    s2_data = '0;
+    s2_respond = 1'b1;
+    unique case (s2_q.kind)
+      KIND_ERROR:   s2_status = LD_ERROR;
+      KIND_ABORTED: s2_status = LD_ABORTED;
+      KIND_REPLAY:  s2_status = LD_REPLAY;
+      KIND_MISS: begin
+        s2_status  = LD_REPLAY;
+        s2_respond = !miss_accept_i;
+      end
+      default: begin
+        if (forward_replay) begin
+          s2_status = LD_REPLAY;
+        end else if (forward_covers) begin
+          s2_data = align_load(forward.data, s2_q.addr, s2_q.size);
+        end else if (s2_held_q && held_nz_q) begin
+          if (fix_uncorrectable_i || fix_poison_i) begin
+            s2_status = LD_REPLAY;
+          end else begin
+            s2_data = align_load(merge_bytes(fix_data_i, forward.data, forward_mask), s2_q.addr,
+                                 s2_q.size);
+          end
+        end else begin
+          s2_data = align_load(merge_bytes(code[WordBits-1:0], forward.data, forward_mask),
+                               s2_q.addr, s2_q.size);
+        end
+      end
+    endcase
+  end
+
+  assign hold_d = complete && needs_fix;
+
+  // A T+1 load that was held runs a cycle late, so a store of its thread
+  // accepted in its own cycle could reach S2 now. That store gives way.
+  assign probe_late_o.valid = s1_valid_q && s2_held_q;
+  assign probe_late_o.addr = s1_line;
+  assign probe_late_o.thread = s1_q.thread;
+  assign probe_late_o.tracked = s1_q.tracked;
+  assign probe_late_o.read_set = 1'b0;
+
+  assign probe_t2_o.valid = s2_valid_q;
+  assign probe_t2_o.addr = line_of(s2_q.addr);
+  assign probe_t2_o.thread = s2_q.thread;
+  assign probe_t2_o.tracked = s2_q.tracked;
+  assign probe_t2_o.read_set = s2_q.read_set;
+
+  assign inflight_t2_o.valid = s2_valid_q && s2_q.kind != KIND_ERROR;
+  assign inflight_t2_o.addr = line_of(s2_q.addr);
+  assign inflight_t2_o.thread = s2_q.thread;
+  assign inflight_t2_o.tracked = s2_q.tracked && s2_q.kind != KIND_ABORTED;
+  assign inflight_t2_o.store = 1'b0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= 1'b0;
+      s2_held_q <= 1'b0;
+    end else begin
+      hold_q <= hold_d;
+      s2_held_q <= hold_q && s2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (hold_q) begin
+      held_code_q <= code_i;
+      held_nz_q <= syndrome_nz_i;
+      held_forward_q <= sdb_forward_i;
+    end
+  end
+
+  // ===========================================================================
+  // T+3: corrected word and error policy
+  // ===========================================================================
+
+  // When another port touches the line in this cycle, the invalidate is
+  // skipped and the error is found again on the replay.
+  assign fix_collision = (peer_probe_i.valid && peer_probe_i.addr == line_of(
+      rsp_ctx_q.addr
+  )) || (store_probe_i.valid && store_probe_i.perform && store_probe_i.addr == line_of(
+      rsp_ctx_q.addr
+  ));
+  assign fix_owner = rsp_ctx_q.wr[1] ? 1'b1 : 1'b0;
+
+  always_comb begin
+    fix_status = LD_OK;
+    fix_data = '0;
+    fix_update_valid = 1'b0;
+    fix_update = '0;
+    fix_abort_valid = 1'b0;
+    fix_abort = '0;
+    fix_abort.cause = CAUSE_ECC;
+    fix_abort.addr_valid = 1'b1;
+    fix_abort.addr = line_of(rsp_ctx_q.addr);
+    fix_abort.thread = rsp_ctx_q.thread;
+    fix_abort.seq = rsp_ctx_q.seq;
+    if (fix_poison_i) begin
+      fix_status = LD_POISON;
+      fix_abort_valid = rsp_ctx_q.tracked;
+    end else if (fix_uncorrectable_i && rsp_ctx_q.wr != '0) begin
+      fix_status = LD_REPLAY;
+      fix_abort_valid = 1'b1;
+      fix_abort.thread = fix_owner;
+      fix_abort.seq = thread_state_i[fix_owner].seq;
+    end else if (fix_uncorrectable_i && rsp_ctx_q.dirty) begin
+      fix_status = LD_POISON;
+      fix_abort_valid = rsp_ctx_q.tracked;
+    end else if (fix_uncorrectable_i) begin
+      fix_status = LD_REPLAY;
+      fix_update_valid = !fix_collision;
+      fix_update.kind = UPD_INVALIDATE;
+      fix_update.set = rsp_ctx_q.set;
+      fix_update.way = rsp_ctx_q.way;
+      fix_update.thread = rsp_ctx_q.thread;
+      fix_update.addr = line_of(rsp_ctx_q.addr);
+    end else begin
+      fix_data = align_load(
+        merge_bytes(
+          fix_data_i, rsp_forward_data_q, rsp_forward_mask_q
+        ),
+        rsp_ctx_q.addr,
+        rsp_ctx_q.size
+      );
+    end
+    if (!(hold_q && rsp_pending_q)) begin
+      fix_update_valid = 1'b0;
+      fix_abort_valid  = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q   <= 1'b0;
+      rsp_pending_q <= 1'b0;
+    end else if (hold_q) begin
+      rsp_pending_q <= 1'b0;
+    end else begin
+      rsp_valid_q   <= complete && s2_respond;
+      rsp_pending_q <= hold_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (hold_q && rsp_pending_q) begin
+      rsp_status_q <= fix_status;
+      rsp_data_q   <= fix_data;
+    end else if (complete) begin
+      rsp_ctx_q <= s2_q;
+      rsp_forward_mask_q <= forward_mask;
+      rsp_forward_data_q <= forward.data;
+      rsp_status_q <= s2_status;
+      rsp_data_q <= s2_data;
+    end
+  end
+
+  // A tracked load answers ABORTED from the cycle in which its abort
+  // notification is valid.
+  logic rsp_aborted;
+  assign rsp_aborted = rsp_ctx_q.tracked && rsp_status_q != LD_ERROR && !seq_live(
+      thread_state_i[rsp_ctx_q.thread], rsp_ctx_q.seq
+  );
+
+  assign ld_rsp_valid_o = rsp_valid_q && !rsp_pending_q;
+  always_comb begin
+    ld_rsp_o = '0;
+    ld_rsp_o.thread = rsp_ctx_q.thread;
+    ld_rsp_o.id = rsp_ctx_q.id;
+    ld_rsp_o.status = rsp_aborted ? LD_ABORTED : rsp_status_q;
+    ld_rsp_o.data = rsp_aborted || rsp_status_q != LD_OK ? '0 : rsp_data_q;
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // The assertions sample rst_ni as a condition, which is not a synchronous reset.
+  // verilator lint_off SYNCASYNCNET
+  a_ready_low_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !ld_req_ready_o);
+
+  a_no_double_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_q |=> !hold_q);
+
+  a_pending_only_in_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_pending_q |-> hold_q);
+
+  a_wake_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wake_valid_i && !wake_ready_o |=> wake_valid_i && $stable(
+      wake_i
+  ));
+
+  a_miss_only_on_complete :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) miss_valid_o |-> advance);
+
+  // Every load that is not taken by an MSHR answers within two cycles of T+2
+  a_hit_responds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      complete && s2_respond |=> ##[0:1] ld_rsp_valid_o);
+
+  a_response_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ld_rsp_valid_o |-> !$isunknown(ld_rsp_o));
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule

@@ -1,0 +1,207 @@
+// =============================================================================
+// stv_req_miss_table.sv : Lines with load misses waiting for their wake
+// =============================================================================
+
+module stv_req_miss_table
+  import stv_pkg::*;
+#(
+    parameter int unsigned Entries = 20
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // A load miss taken by an MSHR, and a woken load that has read its word
+    input logic       [1:0] miss_i,
+    input logic       [1:0] done_i,
+    input thread_t    [1:0] thread_i,
+    input line_addr_t [1:0] line_i,
+
+    // The store in S2 waits while an older load of its thread is pending
+    input  thread_t    query_thread_i,
+    input  line_addr_t query_line_i,
+    output logic       query_hit_o,
+
+    // An entry was freed in this cycle
+    output logic released_o
+);
+
+  localparam int unsigned CountBits = 8;
+
+  typedef logic [Entries-1:0] entry_mask_t;
+  typedef logic [CountBits-1:0] count_t;
+
+  logic        [Entries-1:0] valid_q;
+  thread_t     [Entries-1:0] thread_q;
+  line_addr_t  [Entries-1:0] line_q;
+  count_t      [Entries-1:0] count_q;
+
+  // ===========================================================================
+  // Match and allocation
+  // ===========================================================================
+
+  entry_mask_t [        1:0] match;
+  entry_mask_t [        1:0] alloc;
+  logic        [        1:0] need_alloc;
+  logic                      same_line;
+
+  assign same_line = thread_i[0] == thread_i[1] && line_i[0] == line_i[1];
+
+  always_comb begin
+    for (int unsigned p = 0; p < 2; p++) begin
+      for (int unsigned e = 0; e < Entries; e++) begin
+        match[p][e] = valid_q[e] && thread_q[e] == thread_i[p] && line_q[e] == line_i[p];
+      end
+    end
+    // A second new line in the cycle takes the next free entry
+    need_alloc[0] = miss_i[0] && match[0] == '0;
+    need_alloc[1] = miss_i[1] && match[1] == '0 && !(need_alloc[0] && same_line);
+    alloc = '0;
+    begin
+      entry_mask_t taken;
+      taken = valid_q;
+      for (int unsigned p = 0; p < 2; p++) begin
+        if (need_alloc[p]) begin
+          for (int e = Entries - 1; e >= 0; e--) begin
+            if (!taken[e]) begin
+              alloc[p] = entry_mask_t'(1) << e;
+            end
+          end
+          taken = taken | alloc[p];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Overflow
+  // ===========================================================================
+
+  // A miss that finds no free entry is counted for its whole thread, and
+  // holds every store of that thread until its load has been woken.
+  count_t [Threads-1:0] overflow_q;
+  logic   [        1:0] overflow_miss;
+  logic   [        1:0] overflow_done;
+
+  for (genvar p = 0; p < 2; p++) begin : gen_overflow
+    assign overflow_miss[p] = need_alloc[p] && alloc[p] == '0;
+    assign overflow_done[p] = done_i[p] && match[p] == '0;
+  end
+
+  count_t [Threads-1:0] overflow_next;
+
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      overflow_next[t] = overflow_q[t];
+      for (int unsigned p = 0; p < 2; p++) begin
+        if (thread_i[p] == thread_t'(t)) begin
+          overflow_next[t] = overflow_next[t] + count_t'(overflow_miss[p])
+                             - count_t'(overflow_done[p]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      overflow_q <= '0;
+    end else begin
+      overflow_q <= overflow_next;
+    end
+  end
+
+  // ===========================================================================
+  // Counts
+  // ===========================================================================
+
+  entry_mask_t release_mask;
+
+  count_t [Entries-1:0] count_next;
+
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      count_next[e] = count_q[e];
+      for (int unsigned p = 0; p < 2; p++) begin
+        if (miss_i[p] && (match[p][e] || alloc[p][e] || (p == 1 && same_line && alloc[0][e]))) begin
+          count_next[e] = count_next[e] + 1'b1;
+        end
+        if (done_i[p] && match[p][e]) begin
+          count_next[e] = count_next[e] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      count_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < Entries; e++) begin
+        if (alloc[0][e] || alloc[1][e]) begin
+          valid_q[e] <= 1'b1;
+        end else if (valid_q[e] && count_next[e] == '0) begin
+          valid_q[e] <= 1'b0;
+        end
+      end
+      count_q <= count_next;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      for (int unsigned p = 0; p < 2; p++) begin
+        if (alloc[p][e]) begin
+          thread_q[e] <= thread_i[p];
+          line_q[e]   <= line_i[p];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      release_mask[e] = valid_q[e] && !(alloc[0][e] || alloc[1][e])
+                        && (done_i[0] && match[0][e] || done_i[1] && match[1][e])
+                        && count_q[e] == CountBits'(32'(done_i[0] && match[0][e])
+                                                    + 32'(done_i[1] && match[1][e]));
+    end
+  end
+
+  assign released_o = release_mask != '0 || overflow_done != '0;
+
+  always_comb begin
+    query_hit_o = overflow_q[query_thread_i] != '0;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (valid_q[e] && thread_q[e] == query_thread_i && line_q[e] == query_line_i) begin
+        query_hit_o = 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // The assertions sample rst_ni as a condition, which is not a synchronous reset.
+  // verilator lint_off SYNCASYNCNET
+  for (genvar p = 0; p < 2; p++) begin : gen_assert
+    // A woken load was counted when it missed
+    a_done_counted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        done_i[p] |-> match[p] != '0 || overflow_q[thread_i[p]] != '0);
+  end
+
+  for (genvar t = 0; t < Threads; t++) begin : gen_assert_overflow
+    a_overflow_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) overflow_q[t] != '1);
+  end
+
+  for (genvar e = 0; e < Entries; e++) begin : gen_assert_count
+    a_count_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[e] |-> count_q[e] != '1);
+  end
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule

@@ -1,0 +1,529 @@
+// =============================================================================
+// stv_req_sdb.sv : Store data buffer, merge, forwarding and drain
+// =============================================================================
+
+module stv_req_sdb
+  import stv_pkg::*;
+  import stv_req_pkg::*;
+#(
+    parameter stv_cfg_t Cfg = StvDefaultCfg
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Performed stores from S2
+    input  logic      push_valid_i,
+    input  sdb_push_t push_i,
+    output logic      ready_o,
+
+    // Commit flashes need no action here
+    // verilator lint_off UNUSEDSIGNAL
+    input  flash_t               flash_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic   [Threads-1:0] thread_pending_o,
+
+    // Forwarding, the T+2 queries of both pipes then their T+1 checks
+    input  sdb_query_t [3:0] query_i,
+    output forward_t   [3:0] forward_o,
+
+    // Bank access, away from the banks the T+1 loads may read
+    input  logic  [        Banks-1:0] load_banks_i,
+    output logic                      rd_valid_o,
+    output logic  [     BankBits-1:0] rd_bank_o,
+    output logic  [row_bits(Cfg)-1:0] rd_row_o,
+    input  logic                      rd_grant_i,
+    input  code_t                     rd_code_i,
+    output logic                      wr_valid_o,
+    output logic  [     BankBits-1:0] wr_bank_o,
+    output logic  [row_bits(Cfg)-1:0] wr_row_o,
+    output code_t                     wr_code_o,
+    input  logic                      wr_grant_i,
+
+    // An uncorrectable word under a tracked partial store aborts its owner
+    output logic       ecc_abort_valid_o,
+    output thread_t    ecc_abort_thread_o,
+    output line_addr_t ecc_abort_line_o,
+    input  logic       ecc_abort_taken_i,
+
+    // Whole-line readers
+    output sdb_slot_t [Cfg.StoreBufferEntries-1:0] slot_o,
+    input  sdb_slot_t                              line_drain_i
+);
+
+  localparam int unsigned Entries = Cfg.StoreBufferEntries;
+  localparam int unsigned IndexBits = Entries > 1 ? $clog2(Entries) : 1;
+  localparam int unsigned WayBits = way_bits(Cfg);
+  localparam int unsigned RowBits = row_bits(Cfg);
+
+  typedef logic [IndexBits-1:0] index_t;
+  typedef logic [Entries-1:0] entry_mask_t;
+  typedef logic [RowBits-1:0] row_t;
+
+  typedef struct packed {
+    line_addr_t         line;
+    set_t               set;
+    way_t               way;
+    word_index_t        word;
+    word_t              data;
+    byte_mask_t         mask;
+    logic [Threads-1:0] owners;
+    thread_t            thread;
+    logic               tracked;
+    logic               poison;
+  } entry_t;
+
+  // ===========================================================================
+  // Entry state
+  // ===========================================================================
+
+  // merged: the whole word is known and can be written. reading: a bank read
+  // of the word is in flight. older: entries of the same word that must
+  // reach the bank first.
+  entry_mask_t valid_q;
+  entry_mask_t merged_q;
+  entry_mask_t reading_q;
+  entry_mask_t older_q   [Entries];
+  entry_t      entries_q [Entries];
+
+  // The helpers take a whole entry and read a few of its fields
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic same_word(entry_t entry, set_t set, way_t way, word_index_t word);
+    return entry.set == set && entry.way == way && entry.word == word;
+  endfunction
+
+  function automatic logic [BankBits-1:0] bank_of(entry_t entry);
+    return {entry.set[0], entry.word};
+  endfunction
+
+  function automatic row_t row_of(entry_t entry);
+    return row_t'(((32'(entry.set) >> 1) << WayBits) | 32'(entry.way));
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // ===========================================================================
+  // Push: combine with the youngest entry of the word or allocate
+  // ===========================================================================
+
+  entry_mask_t push_match;
+  entry_mask_t push_combine;
+  entry_mask_t free;
+  entry_mask_t alloc;
+  entry_mask_t dropped;
+
+  // A rollback drops the tracked entries of its thread that are not written
+  always_comb begin
+    for (int unsigned i = 0; i < Entries; i++) begin
+      dropped[i] = valid_q[i] && entries_q[i].tracked && flash_i.rollback[entries_q[i].thread];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < Entries; i++) begin
+      push_match[i] = valid_q[i] && same_word(entries_q[i], push_i.set, push_i.way, push_i.word);
+    end
+    push_combine = '0;
+    for (int unsigned i = 0; i < Entries; i++) begin
+      // The youngest entry of the word is the one no other match waits behind
+      if (push_match[i] && !dropped[i] && entries_q[i].tracked == push_i.tracked
+          && (!push_i.tracked || entries_q[i].thread == push_i.thread)) begin
+        push_combine[i] = 1'b1;
+        for (int unsigned j = 0; j < Entries; j++) begin
+          if (push_match[j] && older_q[j][i]) begin
+            push_combine[i] = 1'b0;
+          end
+        end
+      end
+    end
+    free  = ~valid_q;
+    alloc = '0;
+    if (push_valid_i && push_combine == '0) begin
+      for (int i = Entries - 1; i >= 0; i--) begin
+        if (free[i]) begin
+          alloc = entry_mask_t'(1) << i;
+        end
+      end
+    end
+  end
+
+  assign ready_o = |free;
+
+  // ===========================================================================
+  // Bank read for partial words
+  // ===========================================================================
+
+  entry_mask_t draining;
+  entry_mask_t blocked;
+  entry_mask_t read_eligible;
+  entry_mask_t write_eligible;
+  entry_mask_t read_pick;
+  entry_mask_t write_pick;
+  index_t      read_index;
+  index_t      write_index;
+  logic        merge_valid_q;
+  index_t      merge_index_q;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Entries; i++) begin
+      draining[i] = line_drain_i.valid && entries_q[i].set == line_drain_i.set
+                    && entries_q[i].way == line_drain_i.way;
+      blocked[i] = (older_q[i] & valid_q) != '0;
+    end
+  end
+
+  assign read_eligible  = valid_q & ~merged_q & ~reading_q & ~blocked & ~dropped;
+  assign write_eligible = valid_q & merged_q & ~blocked & ~dropped;
+
+  // Preference: entries a whole-line reader waits for, then entries whose
+  // bank the loads leave free, each round-robin from the last pick.
+  function automatic entry_mask_t pick_first(entry_mask_t eligible, entry_mask_t urgent,
+                                             entry_mask_t bank_free, index_t start);
+    entry_mask_t from;
+    entry_mask_t pick;
+    if ((eligible & urgent & bank_free) != '0) begin
+      from = eligible & urgent & bank_free;
+    end else if ((eligible & bank_free) != '0) begin
+      from = eligible & bank_free;
+    end else if ((eligible & urgent) != '0) begin
+      from = eligible & urgent;
+    end else begin
+      from = eligible;
+    end
+    pick = '0;
+    for (int i = 2 * Entries - 1; i >= 0; i--) begin
+      if (i >= int'(start) && from[i%Entries]) begin
+        pick = entry_mask_t'(1) << (i % Entries);
+      end
+    end
+    return pick;
+  endfunction
+
+  function automatic logic single(entry_mask_t mask);
+    return mask != '0 && (mask & (mask - 1'b1)) == '0;
+  endfunction
+
+  function automatic index_t index_of(entry_mask_t onehot);
+    index_t index;
+    index = '0;
+    for (int unsigned i = 0; i < Entries; i++) begin
+      if (onehot[i]) begin
+        index = index_t'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  entry_mask_t read_bank_free;
+  entry_mask_t write_bank_free;
+  index_t      read_start_q;
+  index_t      write_start_q;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Entries; i++) begin
+      read_bank_free[i] = !load_banks_i[bank_of(entries_q[i])];
+    end
+  end
+
+  assign read_pick  = pick_first(read_eligible, draining, read_bank_free, read_start_q);
+  assign read_index = index_of(read_pick);
+
+  // The write also keeps off the bank of this cycle's read
+  always_comb begin
+    for (int unsigned i = 0; i < Entries; i++) begin
+      write_bank_free[i] = read_bank_free[i] &&
+          !(rd_valid_o && bank_of(entries_q[i]) == bank_of(entries_q[read_index]));
+    end
+  end
+
+  assign write_pick  = pick_first(write_eligible, draining, write_bank_free, write_start_q);
+  assign write_index = index_of(write_pick);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_start_q  <= '0;
+      write_start_q <= '0;
+    end else begin
+      if (rd_valid_o && rd_grant_i) begin
+        read_start_q <= read_index == index_t'(Entries - 1) ? '0 : read_index + 1'b1;
+      end
+      if (wr_valid_o && wr_grant_i) begin
+        write_start_q <= write_index == index_t'(Entries - 1) ? '0 : write_index + 1'b1;
+      end
+    end
+  end
+
+  assign rd_valid_o = read_pick != '0;
+  assign rd_bank_o  = bank_of(entries_q[read_index]);
+  assign rd_row_o   = row_of(entries_q[read_index]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merge_valid_q <= 1'b0;
+      merge_index_q <= '0;
+    end else begin
+      merge_valid_q <= rd_valid_o && rd_grant_i;
+      merge_index_q <= read_index;
+    end
+  end
+
+  // ===========================================================================
+  // Merge: correct the read word and fill the bytes not stored
+  // ===========================================================================
+
+  word_t merge_word;
+  logic  merge_uncorrectable;
+  logic  merge_poison;
+  logic  merge_live;
+
+  logic  merge_nonzero;
+  logic  merge_corrected;
+
+  stv_secded_dec u_merge_dec (
+      .code_i            (rd_code_i),
+      .data_o            (merge_word),
+      .syndrome_nonzero_o(merge_nonzero),
+      .corrected_o       (merge_corrected),
+      .uncorrectable_o   (merge_uncorrectable),
+      .poison_o          (merge_poison)
+  );
+
+  // The merge only lands on the entry that issued the read, which is still
+  // marked reading unless a rollback dropped it.
+  assign merge_live = merge_valid_q && valid_q[merge_index_q] && reading_q[merge_index_q]
+                      && !dropped[merge_index_q];
+
+  // The line of a tracked store is in its write set, so an uncorrectable
+  // word found under it aborts the owner with ECC, and the rollback drops
+  // the entry. One request waits at a time. A second one in the meantime
+  // is dropped, because the first already dooms the transaction.
+  logic       ecc_valid_q;
+  thread_t    ecc_thread_q;
+  line_addr_t ecc_line_q;
+  logic       ecc_found;
+
+  assign ecc_found = merge_live && merge_uncorrectable && entries_q[merge_index_q].tracked;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_valid_q <= 1'b0;
+    end else if (ecc_valid_q) begin
+      if (ecc_abort_taken_i) begin
+        ecc_valid_q <= 1'b0;
+      end
+    end else if (ecc_found) begin
+      ecc_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!ecc_valid_q && ecc_found) begin
+      ecc_thread_q <= entries_q[merge_index_q].thread;
+      ecc_line_q   <= entries_q[merge_index_q].line;
+    end
+  end
+
+  assign ecc_abort_valid_o  = ecc_valid_q;
+  assign ecc_abort_thread_o = ecc_thread_q;
+  assign ecc_abort_line_o   = ecc_line_q;
+
+  // ===========================================================================
+  // Write
+  // ===========================================================================
+
+  code_t write_code;
+  logic  write_done;
+
+  stv_secded_enc u_write_enc (
+      .data_i  (entries_q[write_index].data),
+      .poison_i(entries_q[write_index].poison),
+      .code_o  (write_code)
+  );
+
+  assign wr_valid_o = write_pick != '0;
+  assign wr_bank_o  = bank_of(entries_q[write_index]);
+  assign wr_row_o   = row_of(entries_q[write_index]);
+  assign wr_code_o  = write_code;
+  assign write_done = wr_valid_o && wr_grant_i;
+
+  // ===========================================================================
+  // Entry update
+  // ===========================================================================
+
+  entry_mask_t release_mask;
+
+  // A store that combines into the entry being written keeps it valid for a
+  // second write with the new bytes.
+  always_comb begin
+    release_mask = dropped;
+    if (write_done && !(push_valid_i && push_combine[write_index])) begin
+      release_mask[write_index] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q   <= '0;
+      merged_q  <= '0;
+      reading_q <= '0;
+      for (int unsigned i = 0; i < Entries; i++) begin
+        older_q[i] <= '0;
+      end
+    end else begin
+      for (int unsigned i = 0; i < Entries; i++) begin
+        if (release_mask[i]) begin
+          valid_q[i]   <= 1'b0;
+          reading_q[i] <= 1'b0;
+        end else if (alloc[i]) begin
+          valid_q[i]   <= 1'b1;
+          merged_q[i]  <= push_i.mask == 8'hFF;
+          reading_q[i] <= 1'b0;
+          older_q[i]   <= push_match & ~release_mask;
+        end else begin
+          if (rd_valid_o && rd_grant_i && read_index == index_t'(i)) begin
+            reading_q[i] <= 1'b1;
+          end
+          if (merge_live && merge_index_q == index_t'(i)) begin
+            merged_q[i]  <= 1'b1;
+            reading_q[i] <= 1'b0;
+          end
+          if (push_valid_i && push_combine[i] && push_i.mask == 8'hFF) begin
+            merged_q[i] <= 1'b1;
+          end
+        end
+        // Released entries leave every waiting list
+        for (int unsigned j = 0; j < Entries; j++) begin
+          if (release_mask[j] && !alloc[i]) begin
+            older_q[i][j] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < Entries; i++) begin
+      if (alloc[i]) begin
+        entries_q[i].line <= push_i.line;
+        entries_q[i].set <= push_i.set;
+        entries_q[i].way <= push_i.way;
+        entries_q[i].word <= push_i.word;
+        entries_q[i].data <= push_i.data;
+        entries_q[i].mask <= push_i.mask;
+        entries_q[i].owners <= Threads'(1) << push_i.thread;
+        entries_q[i].thread <= push_i.thread;
+        entries_q[i].tracked <= push_i.tracked;
+        entries_q[i].poison <= 1'b0;
+      end else begin
+        for (int unsigned b = 0; b < 8; b++) begin
+          if (push_valid_i && push_combine[i] && push_i.mask[b]) begin
+            entries_q[i].data[8*b+:8] <= push_i.data[8*b+:8];
+          end else if (merge_live && merge_index_q == index_t'(i) && !entries_q[i].mask[b]) begin
+            entries_q[i].data[8*b+:8] <= merge_word[8*b+:8];
+          end
+        end
+        if (push_valid_i && push_combine[i]) begin
+          entries_q[i].mask   <= entries_q[i].mask | push_i.mask;
+          entries_q[i].owners <= entries_q[i].owners | (Threads'(1) << push_i.thread);
+        end
+        // A partial store keeps a poisoned or uncorrectable word poisoned,
+        // and a full store replaces it with good data.
+        if (push_valid_i && push_combine[i] && push_i.mask == 8'hFF) begin
+          entries_q[i].poison <= 1'b0;
+        end else if (merge_live && merge_index_q == index_t'(i)
+                     && (merge_poison || merge_uncorrectable)
+                     && (entries_q[i].mask | (push_combine[i] ? push_i.mask : 8'h00)) != 8'hFF) begin
+          entries_q[i].poison <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Forwarding
+  // ===========================================================================
+
+  for (genvar q = 0; q < 4; q++) begin : gen_forward
+    entry_mask_t match;
+    index_t      match_index;
+
+    always_comb begin
+      for (int unsigned i = 0; i < Entries; i++) begin
+        match[i] = valid_q[i] &&
+            same_word(entries_q[i], query_i[q].set, query_i[q].way, query_i[q].word) &&
+            (!entries_q[i].tracked || entries_q[i].thread == query_i[q].thread) &&
+            |(entries_q[i].mask & query_i[q].bytes);
+      end
+    end
+
+    assign match_index = index_of(match);
+    assign forward_o[q].hit = single(match);
+    assign forward_o[q].multiple = match != '0 && !single(match);
+    assign forward_o[q].own_partial = single(
+        match
+    ) && entries_q[match_index].owners[query_i[q].thread] &&
+        (query_i[q].bytes & ~entries_q[match_index].mask) != '0;
+    assign forward_o[q].poison = entries_q[match_index].poison;
+    assign forward_o[q].mask = entries_q[match_index].mask;
+    assign forward_o[q].data = entries_q[match_index].data;
+  end
+
+  // ===========================================================================
+  // Slots and thread status
+  // ===========================================================================
+
+  for (genvar i = 0; i < Entries; i++) begin : gen_slot
+    assign slot_o[i].valid = valid_q[i];
+    assign slot_o[i].set   = entries_q[i].set;
+    assign slot_o[i].way   = entries_q[i].way;
+  end
+
+  always_comb begin
+    thread_pending_o = '0;
+    for (int unsigned i = 0; i < Entries; i++) begin
+      if (valid_q[i]) begin
+        thread_pending_o = thread_pending_o | entries_q[i].owners;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // The assertions sample rst_ni as a condition, which is not a synchronous reset.
+  // verilator lint_off SYNCASYNCNET
+  a_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      push_valid_i |-> push_combine != '0 || ready_o);
+
+  a_alloc_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (alloc & valid_q) == '0);
+
+  a_combine_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(push_combine));
+
+  a_read_write_banks_differ :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_valid_o && rd_grant_i && wr_valid_o && wr_grant_i |-> rd_bank_o != wr_bank_o);
+
+  a_write_merged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_valid_o |-> merged_q[write_index] && valid_q[write_index]);
+
+  // Two entries of one word never drain out of age order
+  a_write_oldest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_valid_o |-> (older_q[write_index] & valid_q) == '0);
+
+  a_merge_decode :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      merge_live && merge_corrected |-> merge_nonzero);
+
+  a_rd_stable_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) merge_valid_q |-> !$isunknown(
+      rd_code_i
+  ) || !merge_live);
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule

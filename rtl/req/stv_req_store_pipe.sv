@@ -1,0 +1,668 @@
+// =============================================================================
+// stv_req_store_pipe.sv : Store port, store queues and S0 to S2
+// =============================================================================
+
+module stv_req_store_pipe
+  import stv_pkg::*;
+  import stv_req_pkg::*;
+#(
+    parameter stv_cfg_t Cfg         = StvDefaultCfg,
+    parameter type      store_req_t = stv_pkg::store_req_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Core store port
+    input  logic                     st_req_valid_i,
+    output logic       [Threads-1:0] st_req_ready_o,
+    input  store_req_t               st_req_i,
+
+    // TX operations
+    output logic                        txop_valid_o,
+    output txop_req_t                   txop_o,
+    input  logic                        txop_ready_i,
+    input  logic          [Threads-1:0] txop_done_i,
+    input  thread_state_t [Threads-1:0] thread_state_i,
+    // Commit flashes need no action here
+    // verilator lint_off UNUSEDSIGNAL
+    input  flash_t                      flash_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Lookup, update and abort
+    output logic                         lookup_valid_o,
+    output lookup_req_t                  lookup_req_o,
+    input  lookup_rsp_t                  lookup_rsp_i,
+    input  vb_lookup_rsp_t               vb_lookup_rsp_i,
+    input  logic           [Threads-1:0] sig_hit_i,
+    output logic                         update_valid_o,
+    output line_update_t                 update_o,
+    output logic                         abort_valid_o,
+    output abort_req_t                   abort_o,
+
+    // Miss, wake and clean copy
+    output logic      miss_valid_o,
+    output miss_req_t miss_o,
+    // A store parks after its miss whether or not the MSHR took it
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic      miss_accept_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic      store_wake_i,
+    output logic      copy_valid_o,
+    output copy_req_t copy_o,
+    input  logic      copy_ready_i,
+
+    // Line of S2 against loads waiting for a wake
+    output thread_t    pending_thread_o,
+    output line_addr_t pending_line_o,
+    input  logic       pending_load_i,
+
+    // Interlocks and cross-pipe state
+    input  line_lock_t   [LockSlots-1:0]                          mshr_lock_i,
+    input  line_lock_t   [LockSlots-1:0]                          snp_lock_i,
+    input  load_probe_t  [          1:0]                          load_t1_i,
+    input  load_probe_t  [          1:0]                          load_t2_i,
+    input  load_probe_t  [          1:0]                          load_late_i,
+    output store_probe_t                                          store_probe_o,
+    output queue_view_t  [  Threads-1:0][Cfg.StoreQueueDepth-1:0] queue_view_o,
+    output logic         [  Threads-1:0]                          queue_empty_o,
+    output inflight_t                                             inflight_s1_o,
+    output inflight_t                                             inflight_s2_o,
+
+    // Store data buffer and its ECC abort requests
+    input  logic       ecc_abort_valid_i,
+    input  thread_t    ecc_abort_thread_i,
+    input  line_addr_t ecc_abort_line_i,
+    output logic       ecc_abort_taken_o,
+    output logic       sdb_push_valid_o,
+    output sdb_push_t  sdb_push_o,
+    input  logic       sdb_ready_i
+);
+
+  localparam int unsigned SetBits = set_bits(Cfg);
+  localparam int unsigned QueueDepth = Cfg.StoreQueueDepth;
+
+  typedef struct packed {
+    thread_t      thread;
+    store_entry_t entry;
+  } stage1_t;
+
+  typedef struct packed {
+    thread_t            thread;
+    store_entry_t       entry;
+    logic               hit;
+    way_t               way;
+    line_state_t        state;
+    logic               tag_error;
+    vb_lookup_rsp_t     vb;
+    logic [Threads-1:0] sig;
+    logic               locked;
+  } stage2_t;
+
+  typedef struct packed {
+    logic       constrained;
+    store_op_e  op;
+    logic [7:0] code;
+  } txop_slot_t;
+
+  // ===========================================================================
+  // Core port and queues
+  // ===========================================================================
+
+  logic         [Threads-1:0] queue_full;
+  logic         [Threads-1:0] queue_push;
+  logic         [Threads-1:0] issue_valid;
+  logic         [Threads-1:0] caught_up;
+  store_entry_t [Threads-1:0] issue_entry;
+  logic         [Threads-1:0] issue;
+  logic         [Threads-1:0] pop;
+  logic         [Threads-1:0] rewind;
+  logic         [Threads-1:0] park;
+  logic         [Threads-1:0] flush;
+  logic         [Threads-1:0] queue_tracked_q;
+  txop_slot_t   [Threads-1:0] txop_q;
+  logic         [Threads-1:0] txop_pending_q;
+  logic         [Threads-1:0] txop_sent_q;
+  store_entry_t               push_entry;
+  logic                       accept;
+
+  for (genvar t = 0; t < Threads; t++) begin : gen_ready
+    assign st_req_ready_o[t] = rst_ni && !queue_full[t] && !txop_pending_q[t];
+  end
+
+  assign accept = st_req_valid_i && st_req_ready_o[st_req_i.thread];
+
+  always_comb begin
+    push_entry.addr = st_req_i.addr;
+    push_entry.data = st_req_i.data;
+    push_entry.mask = st_req_i.mask;
+    push_entry.tracked = thread_state_i[st_req_i.thread].active
+                         && !thread_state_i[st_req_i.thread].suspended;
+    push_entry.seq = thread_state_i[st_req_i.thread].seq;
+  end
+
+  for (genvar t = 0; t < Threads; t++) begin : gen_queue
+    assign queue_push[t] = accept && st_req_i.thread == thread_t'(t) && st_req_i.op == OP_ST;
+
+    // A rollback drops the queue when it holds tracked stores
+    assign flush[t] = flash_i.rollback[t] && queue_tracked_q[t] && !queue_empty_o[t];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        queue_tracked_q[t] <= 1'b0;
+      end else if (queue_push[t]) begin
+        queue_tracked_q[t] <= push_entry.tracked;
+      end
+    end
+
+    stv_req_store_queue #(
+        .Depth(QueueDepth)
+    ) u_queue (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .push_i       (queue_push[t]),
+        .push_entry_i (push_entry),
+        .full_o       (queue_full[t]),
+        .empty_o      (queue_empty_o[t]),
+        .issue_valid_o(issue_valid[t]),
+        .caught_up_o  (caught_up[t]),
+        .issue_entry_o(issue_entry[t]),
+        .issue_i      (issue[t]),
+        .pop_i        (pop[t]),
+        .rewind_i     (rewind[t]),
+        .park_i       (park[t]),
+        .wake_i       (store_wake_i),
+        .flush_i      (flush[t]),
+        .view_o       (queue_view_o[t])
+    );
+  end
+
+  // ===========================================================================
+  // TX operations
+  // ===========================================================================
+
+  // A TX operation waits in its slot until every earlier store of its
+  // thread is performed. The thread's ready stays low until the answer.
+  logic    [Threads-1:0] txop_candidate;
+  logic                  txop_current_valid_q;
+  thread_t               txop_current_q;
+  thread_t               txop_pick;
+  logic                  txop_last_q;
+
+  for (genvar t = 0; t < Threads; t++) begin : gen_txop
+    assign txop_candidate[t] = txop_pending_q[t] && !txop_sent_q[t] && queue_empty_o[t];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        txop_pending_q[t] <= 1'b0;
+        txop_sent_q[t] <= 1'b0;
+      end else begin
+        if (accept && st_req_i.thread == thread_t'(t) && st_req_i.op != OP_ST) begin
+          txop_pending_q[t] <= 1'b1;
+        end else if (txop_done_i[t]) begin
+          txop_pending_q[t] <= 1'b0;
+        end
+        if (txop_done_i[t]) begin
+          txop_sent_q[t] <= 1'b0;
+        end else if (txop_valid_o && txop_ready_i && txop_o.thread == thread_t'(t)) begin
+          txop_sent_q[t] <= 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (accept && st_req_i.thread == thread_t'(t) && st_req_i.op != OP_ST) begin
+        txop_q[t].op <= st_req_i.op;
+        txop_q[t].constrained <= st_req_i.constrained;
+        txop_q[t].code <= st_req_i.code;
+      end
+    end
+  end
+
+  always_comb begin
+    if (txop_candidate[0] && txop_candidate[1]) begin
+      txop_pick = !txop_last_q;
+    end else begin
+      txop_pick = txop_candidate[1];
+    end
+  end
+
+  thread_t txop_thread;
+  assign txop_thread = txop_current_valid_q ? txop_current_q : txop_pick;
+  assign txop_valid_o = txop_current_valid_q || |txop_candidate;
+  assign txop_o.thread = txop_thread;
+  assign txop_o.op = txop_q[txop_thread].op;
+  assign txop_o.constrained = txop_q[txop_thread].constrained;
+  assign txop_o.code = txop_q[txop_thread].code;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      txop_current_valid_q <= 1'b0;
+      txop_current_q <= 1'b0;
+      txop_last_q <= 1'b0;
+    end else if (txop_valid_o) begin
+      txop_current_valid_q <= !txop_ready_i;
+      txop_current_q <= txop_thread;
+      if (txop_ready_i) begin
+        txop_last_q <= txop_thread;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // S0: thread choice and tag lookup
+  // ===========================================================================
+
+  logic                       s1_valid_q;
+  stage1_t                    s1_q;
+  logic                       s2_valid_q;
+  stage2_t                    s2_q;
+  logic                       last_q;
+  thread_t                    pick;
+  logic                       issue_any;
+  logic                       bypass;
+  logic                       s0_valid;
+  thread_t                    s0_thread;
+  store_entry_t               s0_entry;
+  logic         [Threads-1:0] kill;
+
+  always_comb begin
+    if (issue_valid[0] && issue_valid[1]) begin
+      pick = !last_q;
+    end else begin
+      pick = issue_valid[1];
+    end
+  end
+
+  // A store whose thread has nothing waiting looks its line up in the cycle
+  // it is accepted, so that it meets a load of the same cycle at the miss
+  // port. Queued stores go first.
+  assign issue_any = |issue_valid;
+  assign bypass = accept && st_req_i.op == OP_ST && !issue_any && caught_up[st_req_i.thread];
+  assign s0_valid = issue_any || bypass;
+  assign s0_thread = issue_any ? pick : st_req_i.thread;
+  assign s0_entry = issue_any ? issue_entry[pick] : push_entry;
+
+  for (genvar t = 0; t < Threads; t++) begin : gen_issue
+    assign issue[t] = s0_valid && s0_thread == thread_t'(t);
+  end
+
+  assign lookup_valid_o = s0_valid;
+  assign lookup_req_o.addr = line_of(s0_entry.addr);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_q <= 1'b0;
+      s1_valid_q <= 1'b0;
+    end else begin
+      if (issue_any) begin
+        last_q <= pick;
+      end
+      s1_valid_q <= s0_valid && !kill[s0_thread];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s0_valid) begin
+      s1_q.thread <= s0_thread;
+      s1_q.entry  <= s0_entry;
+    end
+  end
+
+  // ===========================================================================
+  // S1: compare
+  // ===========================================================================
+
+  // A line locked in S1 may have its flops changed by the end of S1, which
+  // the lookup of S0 does not show, so the store parks in S2 as well.
+  line_addr_t s1_line;
+  logic       s1_locked;
+
+  assign s1_line = line_of(s1_q.entry.addr);
+
+  always_comb begin
+    s1_locked = 1'b0;
+    for (int unsigned i = 0; i < LockSlots; i++) begin
+      if ((mshr_lock_i[i].valid && mshr_lock_i[i].addr == s1_line)
+          || (snp_lock_i[i].valid && snp_lock_i[i].addr == s1_line)) begin
+        s1_locked = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q && !kill[s1_q.thread];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_valid_q) begin
+      s2_q.thread <= s1_q.thread;
+      s2_q.entry <= s1_q.entry;
+      s2_q.hit <= lookup_rsp_i.hit;
+      s2_q.way <= lookup_rsp_i.way;
+      s2_q.state <= lookup_rsp_i.state;
+      s2_q.tag_error <= lookup_rsp_i.tag_error || lookup_rsp_i.state_error;
+      s2_q.vb <= vb_lookup_rsp_i;
+      s2_q.sig <= sig_hit_i;
+      s2_q.locked <= s1_locked;
+    end
+  end
+
+  assign inflight_s1_o.valid = s1_valid_q;
+  assign inflight_s1_o.addr = line_of(s1_q.entry.addr);
+  assign inflight_s1_o.thread = s1_q.thread;
+  assign inflight_s1_o.tracked = s1_q.entry.tracked;
+  assign inflight_s1_o.store = 1'b1;
+
+  // ===========================================================================
+  // S2: conflicts, perform or park
+  // ===========================================================================
+
+  typedef enum logic [2:0] {
+    OUT_DROP,
+    OUT_FLUSHED,
+    OUT_REWIND,
+    OUT_PARK,
+    OUT_PERFORM
+  } outcome_e;
+
+  thread_t    thread;
+  thread_t    sibling;
+  line_addr_t line;
+  set_t       set;
+  logic       live;
+  logic       locked;
+  logic       sibling_load;
+  logic       own_load;
+  logic       sibling_store;
+  logic       own_store;
+  logic       sibling_conflict;
+  logic       self_conflict;
+  logic       held;
+  logic       yield;
+  logic       copy_needed;
+  logic       copy_free;
+  outcome_e   outcome;
+  logic       last_valid_q;
+  line_addr_t last_addr_q;
+  thread_t    last_thread_q;
+  logic       last_tracked_q;
+
+  assign thread = s2_q.thread;
+  assign sibling = !s2_q.thread;
+  assign line = line_of(s2_q.entry.addr);
+  assign set = set_t'(line[SetBits-1:0]);
+  assign live = seq_live(thread_state_i[thread], s2_q.entry.seq);
+
+  always_comb begin
+    locked = 1'b0;
+    for (int unsigned i = 0; i < LockSlots; i++) begin
+      if ((mshr_lock_i[i].valid && mshr_lock_i[i].addr == line)
+          || (snp_lock_i[i].valid && snp_lock_i[i].addr == line)) begin
+        locked = 1'b1;
+      end
+    end
+  end
+
+  // Loads whose R bit and stores whose W bit were written after our lookup
+  always_comb begin
+    sibling_load = 1'b0;
+    own_load = 1'b0;
+    yield = 1'b0;
+    for (int unsigned p = 0; p < 2; p++) begin
+      if (load_t2_i[p].valid && load_t2_i[p].read_set && load_t2_i[p].addr == line) begin
+        if (load_t2_i[p].thread == sibling) begin
+          sibling_load = 1'b1;
+        end else begin
+          own_load = 1'b1;
+        end
+      end
+      // A tracked load in T+1 sets R in this cycle through its own port. The
+      // store gives way and runs again, so that one line never takes two
+      // updates in a cycle.
+      if (load_late_i[p].valid && load_late_i[p].thread == thread
+          && load_late_i[p].addr == line) begin
+        yield = 1'b1;
+      end
+      if (load_t1_i[p].valid && load_t1_i[p].tracked && load_t1_i[p].read_set
+          && load_t1_i[p].addr == line
+          && !(load_t1_i[p].thread == thread && s2_q.entry.tracked)) begin
+        yield = 1'b1;
+      end
+    end
+  end
+
+  assign sibling_store = last_valid_q && last_tracked_q && last_thread_q == sibling
+                         && last_addr_q == line;
+  assign own_store = last_valid_q && last_tracked_q && last_thread_q == thread
+                     && last_addr_q == line;
+
+  assign sibling_conflict = (s2_q.hit && (s2_q.state.rd[sibling] || s2_q.state.wr[sibling]))
+                            || s2_q.sig[sibling]
+                            || (s2_q.vb.hit && !s2_q.vb.committed && s2_q.vb.owner == sibling)
+                            || sibling_load || sibling_store;
+  assign self_conflict = !s2_q.entry.tracked
+                         && ((s2_q.hit && (s2_q.state.rd[thread] || s2_q.state.wr[thread]))
+                             || s2_q.sig[thread]
+                             || (s2_q.vb.hit && !s2_q.vb.committed && s2_q.vb.owner == thread)
+                             || own_load || own_store);
+  assign held = sibling_conflict && thread_state_i[sibling].escalated
+                && !thread_state_i[sibling].window_closed;
+  assign copy_needed = s2_q.entry.tracked && s2_q.hit && s2_q.state.dirty && !s2_q.state.wr[thread];
+
+  always_comb begin
+    if (s2_q.entry.tracked && flash_i.rollback[thread]) begin
+      outcome = OUT_FLUSHED;
+    end else if (s2_q.entry.tracked && !live) begin
+      outcome = OUT_DROP;
+    end else if (s2_q.tag_error || (s2_q.hit && s2_q.state.error)) begin
+      outcome = OUT_REWIND;
+    end else if (sibling_conflict || self_conflict) begin
+      outcome = held ? OUT_PARK : OUT_REWIND;
+    end else if (locked || s2_q.locked) begin
+      outcome = OUT_PARK;
+    end else if (yield) begin
+      outcome = OUT_REWIND;
+    end else if (!s2_q.hit || !s2_q.state.excl || copy_needed) begin
+      outcome = OUT_PARK;
+    end else if (pending_load_i) begin
+      // The store waits until the older loads woken on the line have read it
+      outcome = OUT_PARK;
+    end else if (!sdb_ready_i) begin
+      outcome = OUT_REWIND;
+    end else begin
+      outcome = OUT_PERFORM;
+    end
+  end
+
+  for (genvar t = 0; t < Threads; t++) begin : gen_outcome
+    logic mine;
+    assign mine = s2_valid_q && thread == thread_t'(t);
+    assign pop[t] = mine && (outcome == OUT_DROP || outcome == OUT_PERFORM);
+    assign rewind[t] = mine && outcome == OUT_REWIND;
+    assign park[t] = mine && outcome == OUT_PARK;
+    assign kill[t] = rewind[t] || park[t] || flush[t];
+  end
+
+  // Abort requests. An ECC abort from the store buffer takes the port in a
+  // cycle that S2 leaves free.
+  always_comb begin
+    abort_valid_o = 1'b0;
+    abort_o = '0;
+    abort_o.addr_valid = 1'b1;
+    abort_o.addr = line;
+    if (ecc_abort_valid_i) begin
+      abort_valid_o = 1'b1;
+      abort_o.thread = ecc_abort_thread_i;
+      abort_o.seq = thread_state_i[ecc_abort_thread_i].seq;
+      abort_o.cause = CAUSE_ECC;
+      abort_o.addr = ecc_abort_line_i;
+    end
+    if (s2_valid_q && outcome inside {OUT_REWIND, OUT_PARK}
+        && (sibling_conflict || self_conflict)) begin
+      abort_o.addr = line;
+      if (sibling_conflict) begin
+        abort_valid_o = 1'b1;
+        abort_o.thread = sibling;
+        abort_o.seq = thread_state_i[sibling].seq;
+        abort_o.cause = CAUSE_CONFLICT_SIB;
+        abort_o.signature = s2_q.sig[sibling]
+            && !(s2_q.hit && (s2_q.state.rd[sibling] || s2_q.state.wr[sibling]));
+      end else if (self_conflict) begin
+        abort_valid_o = 1'b1;
+        abort_o.thread = thread;
+        abort_o.seq = thread_state_i[thread].seq;
+        abort_o.cause = CAUSE_CONFLICT_SELF;
+        abort_o.signature = s2_q.sig[thread]
+            && !(s2_q.hit && (s2_q.state.rd[thread] || s2_q.state.wr[thread]));
+      end
+    end
+  end
+
+  assign ecc_abort_taken_o = ecc_abort_valid_i && !(s2_valid_q
+      && outcome inside {OUT_REWIND, OUT_PARK} && (sibling_conflict || self_conflict));
+
+  // Miss or upgrade
+  assign miss_valid_o = s2_valid_q && outcome == OUT_PARK && !locked && !s2_q.locked && !held
+                        && !sibling_conflict && (!s2_q.hit || !s2_q.state.excl);
+  always_comb begin
+    miss_o = '0;
+    miss_o.port = PORT_ST;
+    miss_o.thread = thread;
+    miss_o.addr = s2_q.entry.addr;
+    miss_o.size = SIZE_8;
+    miss_o.store = 1'b1;
+    miss_o.upgrade = s2_q.hit;
+    miss_o.victim_buffer = !s2_q.hit && s2_q.vb.hit && !s2_q.vb.committed
+                           && s2_q.vb.owner == thread;
+    miss_o.tracked = s2_q.entry.tracked;
+    miss_o.seq = s2_q.entry.seq;
+  end
+
+  // The copy request is held in its own register until accepted, while the
+  // store waits parked for the wake that follows the copy.
+  logic      copy_valid_q;
+  copy_req_t copy_q;
+  logic      copy_start;
+
+  assign copy_start = s2_valid_q && outcome == OUT_PARK && copy_needed && !locked && !s2_q.locked
+                      && !sibling_conflict && s2_q.state.excl && copy_free;
+  assign copy_free = !copy_valid_q;
+  assign copy_valid_o = copy_valid_q;
+  assign copy_o = copy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_valid_q <= 1'b0;
+    end else if (copy_valid_q && copy_ready_i) begin
+      copy_valid_q <= 1'b0;
+    end else if (copy_start) begin
+      copy_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (copy_start) begin
+      copy_q.set  <= set;
+      copy_q.way  <= s2_q.way;
+      copy_q.addr <= line;
+    end
+  end
+
+  // Perform
+  assign sdb_push_valid_o = s2_valid_q && outcome == OUT_PERFORM;
+  assign sdb_push_o.line = line;
+  assign sdb_push_o.set = set;
+  assign sdb_push_o.way = s2_q.way;
+  assign sdb_push_o.word = s2_q.entry.addr[5:3];
+  assign sdb_push_o.data = s2_q.entry.data;
+  assign sdb_push_o.mask = s2_q.entry.mask;
+  assign sdb_push_o.thread = thread;
+  assign sdb_push_o.tracked = s2_q.entry.tracked;
+
+  always_comb begin
+    update_valid_o = sdb_push_valid_o;
+    update_o = '0;
+    update_o.kind = UPD_SET_WRITE;
+    update_o.set = set;
+    update_o.way = s2_q.way;
+    update_o.thread = thread;
+    update_o.addr = line;
+    update_o.wr = s2_q.entry.tracked ? Threads'(1) << thread : '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_valid_q <= 1'b0;
+    end else begin
+      last_valid_q <= sdb_push_valid_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sdb_push_valid_o) begin
+      last_addr_q <= line;
+      last_thread_q <= thread;
+      last_tracked_q <= s2_q.entry.tracked;
+    end
+  end
+
+  assign pending_thread_o = thread;
+  assign pending_line_o = line;
+
+  assign store_probe_o.valid = s2_valid_q;
+  assign store_probe_o.perform = sdb_push_valid_o;
+  assign store_probe_o.addr = line;
+  assign store_probe_o.thread = thread;
+  assign store_probe_o.tracked = s2_q.entry.tracked;
+
+  assign inflight_s2_o.valid = s2_valid_q;
+  assign inflight_s2_o.addr = line;
+  assign inflight_s2_o.thread = thread;
+  assign inflight_s2_o.tracked = s2_q.entry.tracked;
+  assign inflight_s2_o.store = 1'b1;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // The assertions sample rst_ni as a condition, which is not a synchronous reset.
+  // verilator lint_off SYNCASYNCNET
+  a_ready_low_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> st_req_ready_o == '0);
+
+  a_txop_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      txop_valid_o && !txop_ready_i |=> txop_valid_o && $stable(
+      txop_o
+  ));
+
+  a_copy_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      copy_valid_o && !copy_ready_i |=> copy_valid_o && $stable(
+      copy_o
+  ));
+
+  a_txop_after_stores :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      txop_valid_o |-> queue_empty_o[txop_o.thread]);
+
+  // Stores leave the queue in program order: S2 only ever pops the head
+  a_pop_is_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s2_valid_q && (pop[thread] || rewind[thread] || park[thread])
+      |-> queue_view_o[thread][0].valid
+          && queue_view_o[thread][0].addr == word_of(
+      s2_q.entry.addr
+  ));
+
+  a_one_update :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) update_valid_o |-> sdb_push_valid_o);
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule

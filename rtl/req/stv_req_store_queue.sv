@@ -1,0 +1,178 @@
+// =============================================================================
+// stv_req_store_queue.sv : Stores of one thread not yet performed
+// =============================================================================
+
+module stv_req_store_queue
+  import stv_pkg::*;
+  import stv_req_pkg::*;
+#(
+    parameter int unsigned Depth = 4
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic         push_i,
+    input  store_entry_t push_entry_i,
+    output logic         full_o,
+    output logic         empty_o,
+
+    // Issue into S0, oldest unissued entry first
+    output logic         issue_valid_o,
+    // Every entry is issued and the queue is not parked
+    output logic         caught_up_o,
+    output store_entry_t issue_entry_o,
+    input  logic         issue_i,
+
+    // S2 outcome for the head entry
+    input logic pop_i,
+    input logic rewind_i,
+    input logic park_i,
+    input logic wake_i,
+    input logic flush_i,
+
+    output queue_view_t [Depth-1:0] view_o
+);
+
+  localparam int unsigned PtrBits = $clog2(Depth);
+  localparam int unsigned CountBits = $clog2(Depth + 1);
+  localparam int unsigned ParkLimit = 63;
+
+  typedef logic [PtrBits-1:0] ptr_t;
+  typedef logic [CountBits-1:0] count_t;
+
+  store_entry_t       entries_q    [Depth];
+  ptr_t               head_q;
+  ptr_t               tail_q;
+  count_t             count_q;
+  count_t             issued_q;
+  logic               parked_q;
+  logic         [5:0] park_timer_q;
+
+  logic               push;
+  logic               pop;
+
+  assign push = push_i && !full_o;
+  assign pop = pop_i && !empty_o;
+  assign full_o = count_q == count_t'(Depth);
+  assign empty_o = count_q == '0;
+
+  // ===========================================================================
+  // Pointers
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q  <= '0;
+      tail_q  <= '0;
+      count_q <= '0;
+    end else if (flush_i) begin
+      head_q  <= '0;
+      tail_q  <= ptr_t'(push);
+      count_q <= count_t'(push);
+    end else begin
+      if (push) begin
+        tail_q <= tail_q + 1'b1;
+      end
+      if (pop) begin
+        head_q <= head_q + 1'b1;
+      end
+      count_q <= count_q + count_t'(push) - count_t'(pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      entries_q[flush_i?'0 : tail_q] <= push_entry_i;
+    end
+  end
+
+  // ===========================================================================
+  // Issue and park
+  // ===========================================================================
+
+  // issued_q counts entries from the head that are in S0 to S2. A rewind
+  // sends the head back through the pipe and drops the younger ones.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_q <= '0;
+    end else if (flush_i || rewind_i || park_i) begin
+      issued_q <= '0;
+    end else begin
+      issued_q <= issued_q + count_t'(issue_i) - count_t'(pop);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parked_q <= 1'b0;
+      park_timer_q <= '0;
+    end else if (flush_i || wake_i) begin
+      parked_q <= 1'b0;
+      park_timer_q <= '0;
+    end else if (park_i) begin
+      parked_q <= 1'b1;
+      park_timer_q <= '0;
+    end else if (parked_q) begin
+      // A parked store also retries after a time-out, so that a wake event
+      // missed by a refused miss or copy cannot stall the thread.
+      park_timer_q <= park_timer_q + 1'b1;
+      if (park_timer_q == 6'(ParkLimit)) begin
+        parked_q <= 1'b0;
+      end
+    end
+  end
+
+  ptr_t issue_ptr;
+  assign issue_ptr = head_q + ptr_t'(issued_q);
+  assign issue_valid_o = issued_q < count_q && !parked_q;
+  assign caught_up_o = issued_q == count_q && !parked_q;
+  assign issue_entry_o = entries_q[issue_ptr];
+
+  // ===========================================================================
+  // Forwarding view, oldest first
+  // ===========================================================================
+
+  always_comb begin
+    for (int unsigned i = 0; i < Depth; i++) begin
+      view_o[i].valid = count_t'(i) < count_q;
+      view_o[i].addr  = word_of(entries_q[head_q+ptr_t'(i)].addr);
+      view_o[i].mask  = entries_q[head_q+ptr_t'(i)].mask;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // The assertions sample rst_ni as a condition, which is not a synchronous reset.
+  // verilator lint_off SYNCASYNCNET
+  if (2 ** PtrBits != Depth) begin : gen_depth_error
+    $error("stv_req_store_queue: Depth must be a power of two");
+  end
+
+  a_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> !full_o);
+
+  a_no_underflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> !empty_o);
+
+  a_issue_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issued_q <= count_q);
+
+  a_issue_when_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_i |-> issue_valid_o || (push_i && caught_up_o));
+
+  a_pop_only_issued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> issued_q != '0);
+
+  // Every entry of a thread shares one tracked flag, because a TX operation
+  // leaves only when the queue is empty.
+  a_one_tracked_flag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      push_i && !empty_o |-> push_entry_i.tracked == entries_q[tail_q-1'b1].tracked);
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
