@@ -33,6 +33,9 @@ UNIT_TESTS  += unit-txs-abt
 include dv/unit/snp/snp.mk
 UNIT_TESTS  += unit-snp
 
+include dv/unit/mshr/mshr.mk
+UNIT_TESTS  += unit-mshr
+
 include dv/dv.mk
 
 # -----------------------------------------------------------------------------
@@ -78,8 +81,9 @@ include syn/syn.mk
 # -----------------------------------------------------------------------------
 
 include formal/abt/abt.mk
+include formal/mshr/mshr.mk
 
-formal: formal-abt
+formal: formal-abt formal-mshr
 
 clean:
 	rm -rf $(BUILD) vstv

@@ -13,73 +13,479 @@ module stv_fab
     parameter type      fab_rsp_t  = stv_pkg::fab_rsp_t,
     parameter type      fab_rdat_t = stv_pkg::fab_rdat_t
 ) (
-    input  logic                                             clk_i,
-    input  logic                                             rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
     // Fabric port
-    output logic                                             fab_reset_o,
-    output logic                                             fab_req_valid_o,
-    output fab_req_t                                         fab_req_o,
-    input  logic                                             fab_req_credit_i,
-    output logic                                             fab_wdat_valid_o,
-    output fab_wdat_t                                        fab_wdat_o,
-    input  logic                                             fab_wdat_credit_i,
-    output logic                                             fab_srsp_valid_o,
-    output fab_srsp_t                                        fab_srsp_o,
-    input  logic                                             fab_srsp_credit_i,
-    input  logic                                             fab_snp_valid_i,
-    input  fab_snp_t                                         fab_snp_i,
-    output logic                                             fab_snp_credit_o,
-    input  logic                                             fab_rsp_valid_i,
-    input  fab_rsp_t                                         fab_rsp_i,
-    input  logic                                             fab_rdat_valid_i,
-    input  fab_rdat_t                                        fab_rdat_i,
+    output logic      fab_reset_o,
+    output logic      fab_req_valid_o,
+    output fab_req_t  fab_req_o,
+    input  logic      fab_req_credit_i,
+    output logic      fab_wdat_valid_o,
+    output fab_wdat_t fab_wdat_o,
+    input  logic      fab_wdat_credit_i,
+    output logic      fab_srsp_valid_o,
+    output fab_srsp_t fab_srsp_o,
+    input  logic      fab_srsp_credit_i,
+    input  logic      fab_snp_valid_i,
+    input  fab_snp_t  fab_snp_i,
+    output logic      fab_snp_credit_o,
+    input  logic      fab_rsp_valid_i,
+    input  fab_rsp_t  fab_rsp_i,
+    input  logic      fab_rdat_valid_i,
+    input  fab_rdat_t fab_rdat_i,
 
     // MSHR requests and answers
-    input  logic                                             mshr_req_valid_i,
-    input  fab_req_t                                         mshr_req_i,
-    output logic                                             mshr_req_ready_o,
-    output logic                                             mshr_rsp_valid_o,
-    output fab_rsp_t                                         mshr_rsp_o,
-    output logic                                             mshr_rdat_valid_o,
-    output fab_rdat_t                                        mshr_rdat_o,
+    input  logic      mshr_req_valid_i,
+    input  fab_req_t  mshr_req_i,
+    output logic      mshr_req_ready_o,
+    output logic      mshr_rsp_valid_o,
+    output fab_rsp_t  mshr_rsp_o,
+    output logic      mshr_rdat_valid_o,
+    output fab_rdat_t mshr_rdat_o,
 
     // Writeback requests, data and completions
-    input  logic                                             wb_req_valid_i,
-    input  fab_req_t                                         wb_req_i,
-    output logic                                             wb_req_ready_o,
-    input  logic                                             wb_wdat_valid_i,
-    input  fab_wdat_t                                        wb_wdat_i,
-    output logic                                             wb_wdat_ready_o,
-    output logic                                             wb_comp_valid_o,
-    output fab_id_t                                          wb_comp_id_o,
+    input  logic      wb_req_valid_i,
+    input  fab_req_t  wb_req_i,
+    output logic      wb_req_ready_o,
+    input  logic      wb_wdat_valid_i,
+    input  fab_wdat_t wb_wdat_i,
+    output logic      wb_wdat_ready_o,
+    output logic      wb_comp_valid_o,
+    output fab_id_t   wb_comp_id_o,
 
     // Escalation token
-    input  logic                                             token_valid_i,
-    input  logic                                             token_release_i,
-    output logic                                             token_ready_o,
-    output logic                                             token_grant_o,
-    output logic                                             token_release_done_o,
+    input  logic token_valid_i,
+    input  logic token_release_i,
+    output logic token_ready_o,
+    output logic token_grant_o,
+    output logic token_release_done_o,
 
     // Snoops, snoop responses and snoop data
-    output logic                                             snp_valid_o,
-    output fab_snp_t                                         snp_o,
-    input  logic                                             snp_credit_return_i,
-    input  logic                                             srsp_valid_i,
-    input  fab_srsp_t                                        srsp_i,
-    output logic                                             srsp_ready_o,
-    input  logic                                             sdat_valid_i,
-    input  fab_wdat_t                                        sdat_i,
-    output logic                                             sdat_ready_o,
+    output logic      snp_valid_o,
+    output fab_snp_t  snp_o,
+    input  logic      snp_credit_return_i,
+    input  logic      srsp_valid_i,
+    input  fab_srsp_t srsp_i,
+    output logic      srsp_ready_o,
+    input  logic      sdat_valid_i,
+    input  fab_wdat_t sdat_i,
+    output logic      sdat_ready_o,
 
     // Second timeouts
-    output logic                                             fatal_valid_o,
-    output fab_id_t                                          fatal_id_o,
+    output logic    fatal_valid_o,
+    output fab_id_t fatal_id_o,
 
-    // RAS
-    input  ras_ctrl_t                                        ras_ctrl_i,
-    output logic                                             err_valid_o,
-    output err_event_t                                       err_o
+    // RAS (only the timeout field is used here)
+    // verilator lint_off UNUSEDSIGNAL
+    input  ras_ctrl_t  ras_ctrl_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic       err_valid_o,
+    output err_event_t err_o
 );
+
+  localparam int unsigned MaxCredits = 16;
+  localparam int unsigned CreditBits = $clog2(MaxCredits + 1);
+  localparam int unsigned SnoopCredits = Cfg.SnoopQueueDepth;
+  localparam int unsigned SnoopCountBits = $clog2(SnoopCredits + 1);
+
+  typedef logic [SnoopCountBits-1:0] snoop_count_t;
+
+  // ===========================================================================
+  // Reset handshake
+  // ===========================================================================
+
+  logic fab_reset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fab_reset_q <= 1'b1;
+    end else begin
+      fab_reset_q <= 1'b0;
+    end
+  end
+
+  assign fab_reset_o = fab_reset_q;
+
+  // ===========================================================================
+  // Snoops and snoop credits
+  // ===========================================================================
+
+  // The initial grant and later returns share one counter, so that a return
+  // during the first grant cycles is never lost.
+  snoop_count_t snoop_credit_q;
+
+  assign fab_snp_credit_o = !fab_reset_q && snoop_credit_q != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snoop_credit_q <= snoop_count_t'(SnoopCredits);
+    end else if (snp_credit_return_i && !fab_snp_credit_o) begin
+      snoop_credit_q <= snoop_credit_q + 1'b1;
+    end else if (fab_snp_credit_o && !snp_credit_return_i) begin
+      snoop_credit_q <= snoop_credit_q - 1'b1;
+    end
+  end
+
+  assign snp_valid_o = fab_snp_valid_i && !fab_reset_q;
+  assign snp_o       = fab_snp_i;
+
+  // ===========================================================================
+  // Credit counters
+  // ===========================================================================
+
+  logic                  req_credit;
+  logic                  wdat_credit;
+  logic                  srsp_credit;
+  logic [CreditBits-1:0] req_credit_count;
+  logic [CreditBits-1:0] wdat_credit_count;
+  logic [CreditBits-1:0] srsp_credit_count;
+
+  stv_credit_counter #(
+      .MaxCredits(MaxCredits)
+  ) u_req_credit (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .credit_return_i   (fab_req_credit_i && !fab_reset_q),
+      .credit_take_i     (fab_req_valid_o),
+      .credit_available_o(req_credit),
+      .count_o           (req_credit_count)
+  );
+
+  stv_credit_counter #(
+      .MaxCredits(MaxCredits)
+  ) u_wdat_credit (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .credit_return_i   (fab_wdat_credit_i && !fab_reset_q),
+      .credit_take_i     (fab_wdat_valid_o),
+      .credit_available_o(wdat_credit),
+      .count_o           (wdat_credit_count)
+  );
+
+  stv_credit_counter #(
+      .MaxCredits(MaxCredits)
+  ) u_srsp_credit (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .credit_return_i   (fab_srsp_credit_i && !fab_reset_q),
+      .credit_take_i     (fab_srsp_valid_o),
+      .credit_available_o(srsp_credit),
+      .count_o           (srsp_credit_count)
+  );
+
+  // ===========================================================================
+  // Request channel
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    SRC_RESEND = 2'd0,
+    SRC_MSHR   = 2'd1,
+    SRC_WB     = 2'd2,
+    SRC_TOKEN  = 2'd3
+  } req_src_e;
+
+  localparam int unsigned ReqSources = 4;
+
+  logic     [  FabIdToken:0] id_busy;
+  logic                      resend_valid;
+  fab_req_t                  resend_req;
+  fab_req_t                  token_req;
+  fab_req_t [ReqSources-1:0] src_req;
+  logic     [ReqSources-1:0] src_eligible;
+  logic     [ReqSources-1:0] src_grant;
+  req_src_e                  rr_q;
+  logic     [  FabIdToken:0] id_gen;
+  logic                      req_send;
+
+  always_comb begin
+    token_req      = '0;
+    token_req.op   = token_release_i ? REQ_TOKEN_REL : REQ_TOKEN_ACQ;
+    token_req.id   = fab_id_t'(FabIdToken);
+    token_req.addr = '0;
+  end
+
+  function automatic logic id_flag(logic [FabIdToken:0] flags, fab_id_t id);
+    return (int'(id) <= FabIdToken) ? flags[id] : 1'b0;
+  endfunction
+
+  // New requests take the generation their id last used. COMP_ACK carries
+  // the generation of the grant it ends, as given by the MSHR.
+  always_comb begin
+    src_req[SRC_RESEND] = resend_req;
+    src_req[SRC_MSHR] = mshr_req_i;
+    src_req[SRC_MSHR].gen = (mshr_req_i.op == REQ_COMP_ACK) ? mshr_req_i.gen :
+        id_flag(id_gen, mshr_req_i.id);
+    src_req[SRC_MSHR].resend = 1'b0;
+    src_req[SRC_WB] = wb_req_i;
+    src_req[SRC_WB].gen = id_flag(id_gen, wb_req_i.id);
+    src_req[SRC_WB].resend = 1'b0;
+    src_req[SRC_TOKEN] = token_req;
+    src_req[SRC_TOKEN].gen = id_gen[FabIdToken];
+  end
+
+  always_comb begin
+    src_eligible[SRC_RESEND] = resend_valid;
+    src_eligible[SRC_MSHR] = mshr_req_valid_i &&
+        (mshr_req_i.op == REQ_COMP_ACK || !id_flag(id_busy, mshr_req_i.id));
+    src_eligible[SRC_WB] = wb_req_valid_i && !id_flag(id_busy, wb_req_i.id);
+    src_eligible[SRC_TOKEN] = token_valid_i && !id_busy[FabIdToken];
+  end
+
+  // Round robin from the source after the last one served
+  logic [1:0] candidate;
+
+  always_comb begin
+    src_grant = '0;
+    candidate = '0;
+    if (req_credit && !fab_reset_q) begin
+      for (int unsigned step = 0; step < ReqSources; step++) begin
+        candidate = 2'(int'(rr_q) + 1 + step);
+        if (src_eligible[candidate] && src_grant == '0) begin
+          src_grant[candidate] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign req_send = |src_grant;
+
+  always_comb begin
+    fab_req_o = '0;
+    for (int unsigned s = 0; s < ReqSources; s++) begin
+      if (src_grant[s]) begin
+        fab_req_o = src_req[s];
+      end
+    end
+  end
+
+  assign fab_req_valid_o  = req_send;
+  assign mshr_req_ready_o = src_grant[SRC_MSHR];
+  assign wb_req_ready_o   = src_grant[SRC_WB];
+  assign token_ready_o    = src_grant[SRC_TOKEN];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rr_q <= SRC_TOKEN;
+    end else begin
+      for (int unsigned s = 0; s < ReqSources; s++) begin
+        if (src_grant[s]) begin
+          rr_q <= req_src_e'(s);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Outstanding requests and answers
+  // ===========================================================================
+
+  logic rsp_take;
+  logic rdat_take;
+
+  stv_fab_track #(
+      .fab_req_t (fab_req_t),
+      .fab_rsp_t (fab_rsp_t),
+      .fab_rdat_t(fab_rdat_t)
+  ) u_track (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .sent_i              (req_send && !src_grant[SRC_RESEND]),
+      .sent_req_i          (fab_req_o),
+      .id_busy_o           (id_busy),
+      .id_gen_o            (id_gen),
+      .resend_valid_o      (resend_valid),
+      .resend_o            (resend_req),
+      .resend_sent_i       (src_grant[SRC_RESEND]),
+      .rsp_valid_i         (fab_rsp_valid_i && !fab_reset_q),
+      .rsp_i               (fab_rsp_i),
+      .rdat_valid_i        (fab_rdat_valid_i && !fab_reset_q),
+      .rdat_i              (fab_rdat_i),
+      .rsp_take_o          (rsp_take),
+      .rdat_take_o         (rdat_take),
+      .token_grant_o       (token_grant_o),
+      .token_release_done_o(token_release_done_o),
+      .timeout_i           (ras_ctrl_i.fab_timeout),
+      .fatal_valid_o       (fatal_valid_o),
+      .fatal_id_o          (fatal_id_o),
+      .err_valid_o         (err_valid_o),
+      .err_o               (err_o)
+  );
+
+  assign mshr_rsp_valid_o = rsp_take && int'(fab_rsp_i.id) < FabIdWbBase;
+  assign mshr_rsp_o = fab_rsp_i;
+  assign mshr_rdat_valid_o = rdat_take && int'(fab_rdat_i.id) < FabIdWbBase;
+  assign mshr_rdat_o = fab_rdat_i;
+  assign wb_comp_valid_o   = rsp_take && int'(fab_rsp_i.id) >= FabIdWbBase &&
+                             int'(fab_rsp_i.id) < FabIdToken && fab_rsp_i.op == RSP_COMP;
+  assign wb_comp_id_o = fab_rsp_i.id;
+
+  // ===========================================================================
+  // Data channel
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    WDAT_FREE  = 2'd0,
+    WDAT_WB    = 2'd1,
+    WDAT_SNOOP = 2'd2
+  } wdat_owner_e;
+
+  wdat_owner_e wdat_owner_q;
+  logic        wdat_last_wb_q;
+  logic        wdat_go;
+  logic        pick_wb;
+  logic        pick_snoop;
+
+  // A line's two beats go in consecutive transfers. Between lines the two
+  // sources alternate.
+  always_comb begin
+    pick_wb    = 1'b0;
+    pick_snoop = 1'b0;
+    unique case (wdat_owner_q)
+      WDAT_WB:    pick_wb = wb_wdat_valid_i;
+      WDAT_SNOOP: pick_snoop = sdat_valid_i;
+      default: begin
+        if (wb_wdat_valid_i && sdat_valid_i) begin
+          pick_wb    = !wdat_last_wb_q;
+          pick_snoop = wdat_last_wb_q;
+        end else begin
+          pick_wb    = wb_wdat_valid_i;
+          pick_snoop = sdat_valid_i;
+        end
+      end
+    endcase
+  end
+
+  assign wdat_go          = wdat_credit && !fab_reset_q;
+  assign wb_wdat_ready_o  = wdat_go && pick_wb;
+  assign sdat_ready_o     = wdat_go && pick_snoop;
+  assign fab_wdat_valid_o = wb_wdat_ready_o || sdat_ready_o;
+  assign fab_wdat_o       = pick_snoop ? sdat_i : wb_wdat_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wdat_owner_q   <= WDAT_FREE;
+      wdat_last_wb_q <= 1'b0;
+    end else if (fab_wdat_valid_o) begin
+      if (!fab_wdat_o.beat) begin
+        wdat_owner_q   <= pick_wb ? WDAT_WB : WDAT_SNOOP;
+        wdat_last_wb_q <= pick_wb;
+      end else begin
+        wdat_owner_q <= WDAT_FREE;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Snoop response channel
+  // ===========================================================================
+
+  assign srsp_ready_o     = srsp_credit && !fab_reset_q;
+  assign fab_srsp_valid_o = srsp_valid_i && srsp_ready_o;
+  assign fab_srsp_o       = srsp_i;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  logic                       wdat_first_snoop_q;
+  fab_id_t                    wdat_first_id_q;
+  logic    [SnoopCountBits:0] snoops_granted_q;
+
+  always_ff @(posedge clk_i) begin
+    if (fab_wdat_valid_o && !fab_wdat_o.beat) begin
+      wdat_first_snoop_q <= fab_wdat_o.snoop;
+      wdat_first_id_q    <= fab_wdat_o.id;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snoops_granted_q <= '0;
+    end else begin
+      snoops_granted_q <= snoops_granted_q + (SnoopCountBits + 1)'(fab_snp_credit_o) -
+          (SnoopCountBits + 1)'(fab_snp_valid_i && !fab_reset_q);
+    end
+  end
+
+  // The assertions sample rst_ni as a condition, which is not a synchronous reset.
+  // verilator lint_off SYNCASYNCNET
+  a_req_needs_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fab_req_valid_o |-> req_credit && req_credit_count != '0);
+
+  a_wdat_needs_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fab_wdat_valid_o |-> wdat_credit);
+
+  a_srsp_needs_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fab_srsp_valid_o |-> srsp_credit);
+
+  a_nothing_sent_in_reset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fab_reset_o |-> !fab_req_valid_o && !fab_wdat_valid_o && !fab_srsp_valid_o &&
+      !fab_snp_credit_o);
+
+  a_credit_counts_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      int'(wdat_credit_count) <= MaxCredits && int'(srsp_credit_count) <= MaxCredits);
+
+  a_snoop_within_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fab_snp_valid_i && !fab_reset_q |-> snoops_granted_q != '0);
+
+  a_snoop_credits_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      int'(snoops_granted_q) + int'(snoop_credit_q) <= SnoopCredits);
+
+  a_one_request_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(src_grant));
+
+  a_mshr_req_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mshr_req_valid_i && !mshr_req_ready_o |=> mshr_req_valid_i && $stable(
+      mshr_req_i
+  ));
+
+  a_wb_req_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wb_req_valid_i && !wb_req_ready_o |=> wb_req_valid_i && $stable(
+      wb_req_i
+  ));
+
+  a_token_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      token_valid_i && !token_ready_o |=> token_valid_i && $stable(
+      token_release_i
+  ));
+
+  a_wb_wdat_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wb_wdat_valid_i && !wb_wdat_ready_o |=> wb_wdat_valid_i && $stable(
+      wb_wdat_i
+  ));
+
+  a_sdat_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sdat_valid_i && !sdat_ready_o |=> sdat_valid_i && $stable(
+      sdat_i
+  ));
+
+  a_srsp_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      srsp_valid_i && !srsp_ready_o |=> srsp_valid_i && $stable(
+      srsp_i
+  ));
+
+  a_wdat_beat_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fab_wdat_valid_o |-> fab_wdat_o.beat == (wdat_owner_q != WDAT_FREE));
+
+  a_wdat_no_interleave :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fab_wdat_valid_o && fab_wdat_o.beat |->
+      fab_wdat_o.snoop == wdat_first_snoop_q && fab_wdat_o.id == wdat_first_id_q);
+  // verilator lint_on SYNCASYNCNET
+`endif
 
 endmodule

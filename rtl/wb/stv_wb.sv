@@ -8,42 +8,582 @@ module stv_wb
     parameter stv_cfg_t Cfg        = StvDefaultCfg,
     parameter type      wb_alloc_t = stv_pkg::wb_alloc_t
 ) (
-    input  logic                                             clk_i,
-    input  logic                                             rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
     // Allocation (0: MSHR evictions and copies, 1: victim-buffer drain)
-    input  logic             [1:0]                           alloc_valid_i,
-    input  wb_alloc_t        [1:0]                           alloc_i,
-    output logic             [1:0]                           alloc_ready_o,
+    input  logic      [1:0] alloc_valid_i,
+    input  wb_alloc_t [1:0] alloc_i,
+    output logic      [1:0] alloc_ready_o,
 
     // Miss search
-    input  line_addr_t                                       search_addr_i,
-    output logic                                             search_hit_o,
+    input  line_addr_t search_addr_i,
+    output logic       search_hit_o,
 
     // Snoop lookup (answered one cycle later) and data read
-    input  logic                                             snp_lookup_valid_i,
-    input  line_addr_t                                       snp_lookup_addr_i,
-    output logic                                             snp_lookup_hit_o,
-    input  logic                                             snp_read_valid_i,
-    input  line_addr_t                                       snp_read_addr_i,
-    output logic                                             snp_read_rsp_valid_o,
-    output wb_search_rsp_t                                   snp_read_rsp_o,
+    input  logic           snp_lookup_valid_i,
+    input  line_addr_t     snp_lookup_addr_i,
+    output logic           snp_lookup_hit_o,
+    input  logic           snp_read_valid_i,
+    input  line_addr_t     snp_read_addr_i,
+    output logic           snp_read_rsp_valid_o,
+    output wb_search_rsp_t snp_read_rsp_o,
 
     // Fabric
-    output logic                                             fab_req_valid_o,
-    output fab_req_t                                         fab_req_o,
-    input  logic                                             fab_req_ready_i,
-    output logic                                             fab_wdat_valid_o,
-    output fab_wdat_t                                        fab_wdat_o,
-    input  logic                                             fab_wdat_ready_i,
-    input  logic                                             fab_comp_valid_i,
-    input  fab_id_t                                          fab_comp_id_i,
-    input  logic                                             fab_fatal_valid_i,
-    input  fab_id_t                                          fab_fatal_id_i,
+    output logic      fab_req_valid_o,
+    output fab_req_t  fab_req_o,
+    input  logic      fab_req_ready_i,
+    output logic      fab_wdat_valid_o,
+    output fab_wdat_t fab_wdat_o,
+    input  logic      fab_wdat_ready_i,
+    input  logic      fab_comp_valid_i,
+    input  fab_id_t   fab_comp_id_i,
+    input  logic      fab_fatal_valid_i,
+    input  fab_id_t   fab_fatal_id_i,
+
+    // Line updates and flashes, for entries that a later store supersedes
+    input logic         [UpdatePorts-1:0] update_all_valid_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input line_update_t [UpdatePorts-1:0] update_all_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input flash_t                         flash_i,
 
     // RAS
-    output logic                                             err_valid_o,
-    output err_event_t                                       err_o
+    output logic       err_valid_o,
+    output err_event_t err_o
 );
+
+  localparam int unsigned Entries = Cfg.WbEntries;
+  localparam int unsigned IndexBits = (Entries > 1) ? $clog2(Entries) : 1;
+  localparam int unsigned StoredBits = LineWords * CodeBits;
+  localparam int unsigned HalfWords = LineWords / 2;
+
+  typedef logic [IndexBits-1:0] index_t;
+
+  typedef enum logic [2:0] {
+    ENTRY_FREE = 3'd0,
+    ENTRY_REQ  = 3'd1,
+    ENTRY_DATA = 3'd2,
+    ENTRY_SEND = 3'd3,
+    ENTRY_COMP = 3'd4
+  } entry_state_e;
+
+  // ===========================================================================
+  // Entries
+  // ===========================================================================
+
+  entry_state_e [Entries-1:0]              state_q;
+  wb_kind_e     [Entries-1:0]              kind_q;
+  line_addr_t   [Entries-1:0]              addr_q;
+  logic         [Entries-1:0]              comp_q;
+  logic         [Entries-1:0]              superseded_q;
+  logic         [Entries-1:0][Threads-1:0] spec_writer_q;
+  logic         [Entries-1:0]              snoopable;
+  logic         [Entries-1:0]              valid;
+
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      valid[e] = state_q[e] != ENTRY_FREE;
+    end
+  end
+
+  function automatic logic [Entries-1:0] match(line_addr_t addr, logic [Entries-1:0] live,
+                                               line_addr_t [Entries-1:0] entry_addr);
+    logic [Entries-1:0] hit;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      hit[e] = live[e] && entry_addr[e] == addr;
+    end
+    return hit;
+  endfunction
+
+  // ===========================================================================
+  // Allocation
+  // ===========================================================================
+
+  logic   [1:0] alloc_line_busy;
+  logic   [1:0] alloc_candidate;
+  logic         alloc_port;
+  logic         alloc_turn_q;
+  logic         alloc;
+  logic         free_any;
+  index_t       free_index;
+
+  always_comb begin
+    free_any   = 1'b0;
+    free_index = '0;
+    for (int e = Entries - 1; e >= 0; e--) begin
+      if (!valid[e]) begin
+        free_any   = 1'b1;
+        free_index = index_t'(e);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned port = 0; port < 2; port++) begin
+      alloc_line_busy[port] = |match(alloc_i[port].addr, valid, addr_q);
+      alloc_candidate[port] = alloc_valid_i[port] && !alloc_line_busy[port];
+    end
+  end
+
+  // Ports take turns when both can go
+  assign alloc_port = (alloc_candidate == 2'b11) ? alloc_turn_q : alloc_candidate[1];
+  assign alloc = |alloc_candidate && free_any;
+
+  always_comb begin
+    alloc_ready_o = '0;
+    alloc_ready_o[alloc_port] = alloc;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_turn_q <= 1'b0;
+    end else if (alloc && alloc_candidate == 2'b11) begin
+      alloc_turn_q <= !alloc_port;
+    end
+  end
+
+  // ===========================================================================
+  // Data storage
+  // ===========================================================================
+
+  wb_alloc_t                  alloc_sel;
+  logic      [StoredBits-1:0] ram_wdata;
+  logic                       ram_rd;
+  index_t                     ram_rd_index;
+  logic      [StoredBits-1:0] ram_rdata;
+
+  assign alloc_sel = alloc_i[alloc_port];
+
+  for (genvar word = 0; word < LineWords; word++) begin : gen_encode
+    stv_secded_enc u_enc (
+        .data_i  (alloc_sel.data[word*WordBits+:WordBits]),
+        .poison_i(alloc_sel.poison[word]),
+        .code_o  (ram_wdata[word*CodeBits+:CodeBits])
+    );
+  end
+
+  stv_ram_1r1w #(
+      .Depth(Entries),
+      .Width(StoredBits)
+  ) u_data (
+      .clk_i    (clk_i),
+      .rd_en_i  (ram_rd),
+      .rd_addr_i(ram_rd_index),
+      .rd_data_o(ram_rdata),
+      .wr_en_i  (alloc),
+      .wr_addr_i(free_index),
+      .wr_data_i(ram_wdata),
+      .wr_mask_i('1)
+  );
+
+  line_data_t read_data;
+  line_mask_t read_poison;
+  line_mask_t read_uncorrectable;
+  line_mask_t read_corrected;
+
+  for (genvar word = 0; word < LineWords; word++) begin : gen_decode
+    // The error classes below carry all the decoder says
+    // verilator lint_off UNUSEDSIGNAL
+    logic unused_nonzero;
+    // verilator lint_on UNUSEDSIGNAL
+    logic poison;
+
+    stv_secded_dec u_dec (
+        .code_i            (ram_rdata[word*CodeBits+:CodeBits]),
+        .data_o            (read_data[word*WordBits+:WordBits]),
+        .syndrome_nonzero_o(unused_nonzero),
+        .corrected_o       (read_corrected[word]),
+        .uncorrectable_o   (read_uncorrectable[word]),
+        .poison_o          (poison)
+    );
+
+    assign read_poison[word] = poison || read_uncorrectable[word];
+  end
+
+  // ===========================================================================
+  // Requests
+  // ===========================================================================
+
+  logic   req_hold_q;
+  index_t req_hold_index_q;
+  logic   req_any;
+  index_t req_index;
+
+  always_comb begin
+    req_any   = 1'b0;
+    req_index = '0;
+    for (int e = Entries - 1; e >= 0; e--) begin
+      if (state_q[e] == ENTRY_REQ) begin
+        req_any   = 1'b1;
+        req_index = index_t'(e);
+      end
+    end
+    if (req_hold_q) begin
+      req_any   = 1'b1;
+      req_index = req_hold_index_q;
+    end
+  end
+
+  function automatic fab_req_op_e kind_op(wb_kind_e kind);
+    unique case (kind)
+      WB_KIND_KEEP_EXCL:   return REQ_WB_KEEP_EXCL;
+      WB_KIND_KEEP_SHARED: return REQ_WB_KEEP_SHARED;
+      default:             return REQ_WB_FULL;
+    endcase
+  endfunction
+
+  always_comb begin
+    fab_req_o      = '0;
+    fab_req_o.op   = kind_op(kind_q[req_index]);
+    fab_req_o.id   = fab_id_t'(FabIdWbBase + int'(req_index));
+    fab_req_o.addr = addr_q[req_index];
+  end
+
+  assign fab_req_valid_o = req_any;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_hold_q       <= 1'b0;
+      req_hold_index_q <= '0;
+    end else begin
+      req_hold_q       <= req_any && !fab_req_ready_i;
+      req_hold_index_q <= req_index;
+    end
+  end
+
+  // ===========================================================================
+  // Data reads: snoop reads first, then outgoing lines
+  // ===========================================================================
+
+  logic       [Entries-1:0] snoop_read_hit;
+  logic                     snoop_read_any;
+  index_t                   snoop_read_index;
+  logic                     send_any;
+  index_t                   send_index;
+  logic                     send_read;
+  logic                     buffer_free_next;
+
+  logic                     snoop_pending_q;
+  logic                     snoop_hit_q;
+  logic                     send_pending_q;
+  index_t                   send_pending_index_q;
+
+  logic                     buffer_valid_q;
+  index_t                   buffer_index_q;
+  logic                     buffer_beat_q;
+  line_data_t               buffer_data_q;
+  line_mask_t               buffer_poison_q;
+
+  assign snoop_read_hit = match(snp_read_addr_i, snoopable, addr_q);
+
+  always_comb begin
+    snoop_read_any   = snp_read_valid_i && |snoop_read_hit;
+    snoop_read_index = '0;
+    for (int e = Entries - 1; e >= 0; e--) begin
+      if (snoop_read_hit[e]) begin
+        snoop_read_index = index_t'(e);
+      end
+    end
+  end
+
+  always_comb begin
+    send_any   = 1'b0;
+    send_index = '0;
+    for (int e = Entries - 1; e >= 0; e--) begin
+      if (state_q[e] == ENTRY_DATA) begin
+        send_any   = 1'b1;
+        send_index = index_t'(e);
+      end
+    end
+  end
+
+  assign buffer_free_next = !buffer_valid_q || (fab_wdat_ready_i && buffer_beat_q);
+  assign send_read = send_any && !snoop_read_any && !send_pending_q && buffer_free_next;
+  assign ram_rd = snoop_read_any || send_read;
+  assign ram_rd_index = snoop_read_any ? snoop_read_index : send_index;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snoop_pending_q      <= 1'b0;
+      snoop_hit_q          <= 1'b0;
+      send_pending_q       <= 1'b0;
+      send_pending_index_q <= '0;
+    end else begin
+      snoop_pending_q      <= snp_read_valid_i;
+      snoop_hit_q          <= snoop_read_any;
+      send_pending_q       <= send_read;
+      send_pending_index_q <= send_index;
+    end
+  end
+
+  assign snp_read_rsp_valid_o      = snoop_pending_q;
+  assign snp_read_rsp_o.hit        = snoop_hit_q;
+  assign snp_read_rsp_o.data_valid = snoop_hit_q;
+  assign snp_read_rsp_o.data       = read_data;
+  assign snp_read_rsp_o.poison     = read_poison;
+
+  // ===========================================================================
+  // Outgoing beats
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buffer_valid_q <= 1'b0;
+      buffer_index_q <= '0;
+      buffer_beat_q  <= 1'b0;
+    end else begin
+      if (fab_wdat_valid_o && fab_wdat_ready_i) begin
+        buffer_beat_q <= !buffer_beat_q;
+        if (buffer_beat_q) begin
+          buffer_valid_q <= 1'b0;
+        end
+      end
+      if (send_pending_q) begin
+        buffer_valid_q <= 1'b1;
+        buffer_index_q <= send_pending_index_q;
+        buffer_beat_q  <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (send_pending_q) begin
+      buffer_data_q   <= read_data;
+      buffer_poison_q <= read_poison;
+    end
+  end
+
+  always_comb begin
+    fab_wdat_o = '0;
+    fab_wdat_o.snoop = 1'b0;
+    fab_wdat_o.id = fab_id_t'(FabIdWbBase + int'(buffer_index_q));
+    fab_wdat_o.beat = buffer_beat_q;
+    fab_wdat_o.data   = buffer_beat_q ? buffer_data_q[LineBits-1:FabDataBits] :
+                                        buffer_data_q[FabDataBits-1:0];
+    fab_wdat_o.poison = buffer_beat_q ? buffer_poison_q[LineWords-1:HalfWords] :
+                                        buffer_poison_q[HalfWords-1:0];
+  end
+
+  assign fab_wdat_valid_o = buffer_valid_q;
+
+  // ===========================================================================
+  // Entry state
+  // ===========================================================================
+
+  logic   comp;
+  index_t comp_index;
+  logic   fatal;
+  index_t fatal_index;
+  logic   last_beat;
+
+  assign comp = fab_comp_valid_i && int'(fab_comp_id_i) >= FabIdWbBase &&
+                int'(fab_comp_id_i) < FabIdWbBase + Entries;
+  assign comp_index = index_t'(int'(fab_comp_id_i) - FabIdWbBase);
+  assign fatal = fab_fatal_valid_i && int'(fab_fatal_id_i) >= FabIdWbBase &&
+                 int'(fab_fatal_id_i) < FabIdWbBase + Entries;
+  assign fatal_index = index_t'(int'(fab_fatal_id_i) - FabIdWbBase);
+  assign last_beat = fab_wdat_valid_o && fab_wdat_ready_i && buffer_beat_q;
+
+  logic [Entries-1:0] done_now;
+
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      done_now[e] = (comp && comp_index == index_t'(e)) || (fatal && fatal_index == index_t'(e));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= '{default: ENTRY_FREE};
+      kind_q  <= '{default: WB_KIND_FULL};
+      addr_q  <= '0;
+      comp_q  <= '0;
+    end else begin
+      if (alloc) begin
+        state_q[free_index] <= ENTRY_REQ;
+        kind_q[free_index]  <= alloc_sel.kind;
+        addr_q[free_index]  <= alloc_sel.addr;
+        comp_q[free_index]  <= 1'b0;
+      end
+
+      if (fab_req_valid_o && fab_req_ready_i) begin
+        state_q[req_index] <= ENTRY_DATA;
+      end
+
+      if (send_read) begin
+        state_q[send_index] <= ENTRY_SEND;
+      end
+
+      // A failed writeback completes like one that got its COMP
+      for (int unsigned e = 0; e < Entries; e++) begin
+        if (last_beat && buffer_index_q == index_t'(e)) begin
+          state_q[e] <= (comp_q[e] || done_now[e]) ? ENTRY_FREE : ENTRY_COMP;
+        end else if (done_now[e]) begin
+          if (state_q[e] == ENTRY_COMP) begin
+            state_q[e] <= ENTRY_FREE;
+          end else if (state_q[e] != ENTRY_FREE) begin
+            comp_q[e] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Searches
+  // ===========================================================================
+
+  logic [1:0] alloc_match_search;
+  logic [1:0] alloc_match_snoop;
+
+  // A line being allocated in this cycle counts as in flight
+  always_comb begin
+    for (int unsigned port = 0; port < 2; port++) begin
+      alloc_match_search[port] = alloc_valid_i[port] && alloc_i[port].addr == search_addr_i;
+      alloc_match_snoop[port]  = alloc_valid_i[port] && alloc_i[port].addr == snp_lookup_addr_i;
+    end
+  end
+
+  assign search_hit_o = |match(search_addr_i, valid, addr_q) || |alloc_match_search;
+
+  // ===========================================================================
+  // Superseded entries
+  // ===========================================================================
+
+  // An entry whose line is stored to again in the L1 no longer holds the
+  // newest copy, so it keeps going to the home node but answers no snoop. A
+  // transactional store supersedes it only when its transaction commits.
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      snoopable[e] = valid[e] && !superseded_q[e];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      superseded_q  <= '0;
+      spec_writer_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < Entries; e++) begin
+        for (int unsigned t = 0; t < Threads; t++) begin
+          if (flash_i.commit[t] && spec_writer_q[e][t]) begin
+            superseded_q[e] <= 1'b1;
+          end
+          if (flash_i.commit[t] || flash_i.rollback[t]) begin
+            spec_writer_q[e][t] <= 1'b0;
+          end
+        end
+        for (int unsigned port = 0; port < UpdatePorts; port++) begin
+          if (update_all_valid_i[port] && update_all_i[port].kind == UPD_SET_WRITE &&
+              valid[e] && update_all_i[port].addr == addr_q[e]) begin
+            if (update_all_i[port].wr == '0) begin
+              superseded_q[e] <= 1'b1;
+            end else begin
+              spec_writer_q[e] <= spec_writer_q[e] | update_all_i[port].wr;
+            end
+          end
+        end
+        if (alloc && free_index == index_t'(e)) begin
+          superseded_q[e]  <= 1'b0;
+          spec_writer_q[e] <= '0;
+        end
+      end
+    end
+  end
+
+  logic snoop_lookup_hit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snoop_lookup_hit_q <= 1'b0;
+    end else begin
+      snoop_lookup_hit_q <= snp_lookup_valid_i &&
+          (|match(snp_lookup_addr_i, snoopable, addr_q) || |alloc_match_snoop);
+    end
+  end
+
+  assign snp_lookup_hit_o = snoop_lookup_hit_q;
+
+  // ===========================================================================
+  // Error events
+  // ===========================================================================
+
+  logic       read_done;
+  line_addr_t read_addr_q;
+
+  always_ff @(posedge clk_i) begin
+    if (ram_rd) begin
+      read_addr_q <= addr_q[ram_rd_index];
+    end
+  end
+
+  assign read_done = send_pending_q || (snoop_pending_q && snoop_hit_q);
+
+  always_comb begin
+    err_valid_o = read_done && (|read_uncorrectable || |read_corrected);
+    err_o       = '0;
+    err_o.cls   = |read_uncorrectable ? ERR_WB_UE : ERR_DATA_CE;
+    err_o.unit  = UNIT_WB;
+    err_o.addr  = {read_addr_q, OffsetBits'(0)};
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  logic [Entries-1:0][Entries-1:0] same_line;
+
+  always_comb begin
+    for (int unsigned a = 0; a < Entries; a++) begin
+      for (int unsigned b = 0; b < Entries; b++) begin
+        same_line[a][b] = a != b && valid[a] && valid[b] && addr_q[a] == addr_q[b];
+      end
+    end
+  end
+
+  // The assertions sample rst_ni as a condition, which is not a synchronous reset.
+  // verilator lint_off SYNCASYNCNET
+  a_one_writeback_per_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) same_line == '0);
+
+  a_req_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fab_req_valid_o && !fab_req_ready_i |=> fab_req_valid_o && $stable(
+      fab_req_o
+  ));
+
+  a_wdat_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fab_wdat_valid_o && !fab_wdat_ready_i |=> fab_wdat_valid_o && $stable(
+      fab_wdat_o
+  ));
+
+  a_wdat_after_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fab_wdat_valid_o |-> state_q[buffer_index_q] == ENTRY_SEND);
+
+  a_wdat_beats_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fab_wdat_valid_o && fab_wdat_ready_i && !buffer_beat_q |=> fab_wdat_valid_o &&
+      buffer_beat_q && $stable(
+      buffer_index_q
+  ));
+
+  a_alloc_one_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(alloc_ready_o));
+
+  a_alloc_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_valid_i[0] && !alloc_ready_o[0] |=> alloc_valid_i[0] && $stable(
+      alloc_i[0]
+  ));
+
+  a_comp_for_live_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      comp |-> state_q[comp_index] != ENTRY_FREE);
+  // verilator lint_on SYNCASYNCNET
+`endif
 
 endmodule

@@ -1,0 +1,66 @@
+# =============================================================================
+# mshr.mk : unit test of the miss unit, writeback buffer and fabric port
+# =============================================================================
+
+MSHR_BUILD     := build/miss/unit
+MSHR_SEED      ?= $(or $(SEED),11)
+MSHR_VERILATOR ?= verilator
+# Package constants serve every unit, so the ones a unit leaves unused are
+# not reported here.
+MSHR_VFLAGS    := --binary --timing --timescale 1ns/1ps --assert -Wall -Wno-fatal \
+                  -Wno-UNUSEDPARAM -j 2 \
+                  --x-assign unique --x-initial unique --output-split 5000 --output-split-cfuncs 500 \
+                  -CFLAGS -O1
+MSHR_RUNFLAGS  := +verilator+seed+$(MSHR_SEED) +verilator+rand+reset+2
+MSHR_TESTS     := coalesce full store_join upgrade_data wb_wait tracked retry resend timeout reset \
+                  random random_tx random_vb random_rate
+MSHR_RANDOM_SEEDS := 11 12 13
+
+MSHR_SRC := rtl/common/stv_pkg.sv \
+            rtl/common/stv_secded_pkg.sv \
+            rtl/common/stv_ram_1r1w.sv \
+            rtl/common/stv_secded_enc.sv \
+            rtl/common/stv_secded_dec.sv \
+            rtl/common/stv_credit_counter.sv \
+            rtl/mshr/stv_mshr_pkg.sv \
+            rtl/mshr/stv_mshr_file.sv \
+            rtl/mshr/stv_mshr_wake.sv \
+            rtl/mshr/stv_mshr_install.sv \
+            rtl/mshr/stv_mshr_copy.sv \
+            rtl/mshr/stv_mshr.sv \
+            rtl/wb/stv_wb.sv \
+            rtl/fab/stv_fab_track.sv \
+            rtl/fab/stv_fab.sv \
+            dv/unit/mshr/tb_mshr.sv
+
+$(MSHR_BUILD)/test_mshr: $(MSHR_SRC) dv/unit/mshr/mshr.mk
+	@mkdir -p $(@D)
+	$(MSHR_VERILATOR) $(MSHR_VFLAGS) --top-module tb_mshr --Mdir $(@D) -o $(@F) $(MSHR_SRC)
+
+.PHONY: unit-mshr
+
+# Each run prints one PASS or FAIL line. An assertion message or a missing
+# PASS line fails the target.
+unit-mshr:
+	@mkdir -p $(MSHR_BUILD)
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(MSHR_BUILD)/test_mshr \
+	  > $(MSHR_BUILD)/build.log 2>&1 \
+	  || { tail -30 $(MSHR_BUILD)/build.log; echo "FAIL unit-mshr (build)"; exit 1; }
+	@status=0; \
+	for test in $(MSHR_TESTS); do \
+	  seeds="$(MSHR_SEED)"; \
+	  case $$test in random*) seeds="$(MSHR_RANDOM_SEEDS)";; esac; \
+	  for seed in $$seeds; do \
+	    log=$(MSHR_BUILD)/$$test.$$seed.log; \
+	    timeout 300 $(MSHR_BUILD)/test_mshr +test=$$test +seed=$$seed $(MSHR_RUNFLAGS) > $$log 2>&1; \
+	    if grep -q '%Error' $$log; then \
+	      echo "FAIL unit-mshr $$test seed $$seed (assertion, see $$log)"; status=1; \
+	    elif grep -q "^PASS tb_mshr" $$log; then \
+	      grep "^PASS tb_mshr" $$log; \
+	    else \
+	      grep "^FAIL tb_mshr" $$log || echo "FAIL unit-mshr $$test seed $$seed (no result, see $$log)"; \
+	      status=1; \
+	    fi; \
+	  done; \
+	done; \
+	exit $$status

@@ -1,0 +1,2231 @@
+// =============================================================================
+// tb_mshr.sv : Miss unit with writeback buffer and fabric port
+// =============================================================================
+
+// The testbench reads only the outputs that it checks, and it indexes its
+// four-set model with seven-bit set numbers whose upper bits are zero.
+// verilator lint_off UNUSEDSIGNAL
+// verilator lint_off WIDTHTRUNC
+// verilator lint_off WIDTHEXPAND
+
+module tb_mshr;
+
+  import stv_pkg::*;
+
+  localparam stv_cfg_t Cfg = StvDefaultCfg;
+  localparam int unsigned Sets = Cfg.Sets;
+  localparam int unsigned Ways = Cfg.Ways;
+  localparam int unsigned Targets = Cfg.MshrTargets;
+  localparam int unsigned SetBits = set_bits(Cfg);
+  localparam int unsigned PoolSets = 4;
+  localparam int unsigned PoolTags = 12;
+  localparam int unsigned MaxCycles = 400000;
+  localparam int unsigned BackoffCycles = 32;
+
+  // ===========================================================================
+  // Clock, reset and knobs
+  // ===========================================================================
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  string test_name;
+  int    seed;
+  int    cycles;
+  int    errors;
+  int    cycle;
+
+  // Per-mille probabilities of the random stimulus
+  int    p_load;
+  int    p_store;
+  int    p_hit_write;
+  int    p_retry;
+  int    p_drop;
+  int    p_flash;
+  int    p_ready;
+  int    p_credit;
+  int    home_latency;
+  int    timeout;
+  bit    stimulus_on;
+
+  function automatic bit chance(int per_mille);
+    return int'($urandom_range(999)) < per_mille;
+  endfunction
+
+  function automatic void fail(string message);
+    if (errors < 20) begin
+      $display("ERROR cycle %0d: %s", cycle, message);
+    end
+    errors++;
+  endfunction
+
+  // ===========================================================================
+  // Units under test
+  // ===========================================================================
+
+  logic            [            2:0] miss_valid;
+  miss_req_t       [            2:0] miss;
+  logic            [            2:0] miss_accept;
+  lookup_rsp_t     [            2:0] lookup_rsp;
+  vb_lookup_rsp_t  [            2:0] vb_lookup_rsp;
+  logic            [            1:0] wake_valid;
+  load_wake_t      [            1:0] wake;
+  logic            [            1:0] wake_ready;
+  logic                              store_wake;
+  logic                              copy_valid;
+  copy_req_t                         copy;
+  logic                              copy_ready;
+  line_lock_t      [  LockSlots-1:0] mshr_lock;
+  set_lock_t       [  LockSlots-1:0] snp_set_lock;
+  logic                              victim_valid;
+  victim_req_t                       victim;
+  logic                              victim_ready;
+  logic                              victim_rsp_valid;
+  victim_rsp_t                       victim_rsp;
+  logic                              update_valid;
+  line_update_t                      update;
+  logic            [UpdatePorts-1:0] update_all_valid;
+  line_update_t    [UpdatePorts-1:0] update_all;
+  logic                              line_rd_valid;
+  line_read_req_t                    line_rd;
+  logic                              line_rd_ready;
+  logic                              line_rd_rsp_valid;
+  line_read_rsp_t                    line_rd_rsp;
+  logic                              line_wr_valid;
+  line_write_req_t                   line_wr;
+  logic                              line_wr_ready;
+  logic                              line_wr_done;
+  logic            [            1:0] wb_alloc_valid;
+  wb_alloc_t       [            1:0] wb_alloc;
+  logic            [            1:0] wb_alloc_ready;
+  line_addr_t                        wb_search_addr;
+  logic                              wb_search_hit;
+  logic                              sig_insert_valid;
+  sig_insert_t                       sig_insert;
+  logic                              vb_insert_valid;
+  vb_insert_t                        vb_insert;
+  logic                              vb_insert_ready;
+  logic                              vb_read_valid;
+  line_addr_t                        vb_read_addr;
+  logic                              vb_read_ready;
+  logic                              vb_read_rsp_valid;
+  line_read_rsp_t                    vb_read_rsp;
+  logic                              mshr_req_valid;
+  fab_req_t                          mshr_req;
+  logic                              mshr_req_ready;
+  logic                              mshr_rsp_valid;
+  fab_rsp_t                          mshr_rsp;
+  logic                              mshr_rdat_valid;
+  fab_rdat_t                         mshr_rdat;
+  logic                              fatal_valid;
+  fab_id_t                           fatal_id;
+  thread_state_t   [    Threads-1:0] thread_state;
+  flash_t                            flash;
+  logic                              abort_valid;
+  abort_req_t                        abort_req;
+  logic                              mshr_err_valid;
+  err_event_t                        mshr_err;
+
+  logic                              wb_req_valid;
+  fab_req_t                          wb_req;
+  logic                              wb_req_ready;
+  logic                              wb_wdat_valid;
+  fab_wdat_t                         wb_wdat;
+  logic                              wb_wdat_ready;
+  logic                              wb_comp_valid;
+  fab_id_t                           wb_comp_id;
+  logic                              wb_err_valid;
+  err_event_t                        wb_err;
+  logic                              snp_read_rsp_valid;
+  wb_search_rsp_t                    snp_read_rsp;
+  logic                              snp_lookup_hit;
+  logic                              snp_lookup_valid;
+  line_addr_t                        snp_lookup_addr;
+  logic                              snp_read_valid;
+  line_addr_t                        snp_read_addr;
+  logic                              sdat_valid;
+  fab_wdat_t                         sdat;
+  logic                              token_valid;
+  logic                              token_release;
+  logic                              srsp_valid;
+  fab_srsp_t                         srsp;
+  logic                              fab_srsp_credit;
+
+  logic                              fab_reset;
+  logic                              fab_req_valid;
+  fab_req_t                          fab_req;
+  logic                              fab_req_credit;
+  logic                              fab_wdat_valid;
+  fab_wdat_t                         fab_wdat;
+  logic                              fab_wdat_credit;
+  logic                              fab_srsp_valid;
+  fab_srsp_t                         fab_srsp;
+  logic                              fab_snp_credit;
+  logic                              fab_rsp_valid;
+  fab_rsp_t                          fab_rsp;
+  logic                              fab_rdat_valid;
+  fab_rdat_t                         fab_rdat;
+  logic                              token_ready;
+  logic                              token_grant;
+  logic                              token_release_done;
+  logic                              snp_valid;
+  fab_snp_t                          snp;
+  logic                              srsp_ready;
+  logic                              sdat_ready;
+  logic                              fab_err_valid;
+  err_event_t                        fab_err;
+  ras_ctrl_t                         ras_ctrl;
+
+  stv_mshr #(
+      .Cfg(Cfg)
+  ) u_mshr (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .miss_valid_i       (miss_valid),
+      .miss_i             (miss),
+      .miss_accept_o      (miss_accept),
+      .lookup_rsp_i       (lookup_rsp),
+      .vb_lookup_rsp_i    (vb_lookup_rsp),
+      .wake_valid_o       (wake_valid),
+      .wake_o             (wake),
+      .wake_ready_i       (wake_ready),
+      .store_wake_o       (store_wake),
+      .copy_valid_i       (copy_valid),
+      .copy_i             (copy),
+      .copy_ready_o       (copy_ready),
+      .lock_o             (mshr_lock),
+      .snp_set_lock_i     (snp_set_lock),
+      .victim_valid_o     (victim_valid),
+      .victim_o           (victim),
+      .victim_ready_i     (victim_ready),
+      .victim_rsp_valid_i (victim_rsp_valid),
+      .victim_rsp_i       (victim_rsp),
+      .update_valid_o     (update_valid),
+      .update_o           (update),
+      .update_all_valid_i (update_all_valid),
+      .update_all_i       (update_all),
+      .line_rd_valid_o    (line_rd_valid),
+      .line_rd_o          (line_rd),
+      .line_rd_ready_i    (line_rd_ready),
+      .line_rd_rsp_valid_i(line_rd_rsp_valid),
+      .line_rd_rsp_i      (line_rd_rsp),
+      .line_wr_valid_o    (line_wr_valid),
+      .line_wr_o          (line_wr),
+      .line_wr_ready_i    (line_wr_ready),
+      .line_wr_done_i     (line_wr_done),
+      .wb_alloc_valid_o   (wb_alloc_valid[0]),
+      .wb_alloc_o         (wb_alloc[0]),
+      .wb_alloc_ready_i   (wb_alloc_ready[0]),
+      .wb_search_addr_o   (wb_search_addr),
+      .wb_search_hit_i    (wb_search_hit),
+      .sig_insert_valid_o (sig_insert_valid),
+      .sig_insert_o       (sig_insert),
+      .vb_insert_valid_o  (vb_insert_valid),
+      .vb_insert_o        (vb_insert),
+      .vb_insert_ready_i  (vb_insert_ready),
+      .vb_read_valid_o    (vb_read_valid),
+      .vb_read_addr_o     (vb_read_addr),
+      .vb_read_ready_i    (vb_read_ready),
+      .vb_read_rsp_valid_i(vb_read_rsp_valid),
+      .vb_read_rsp_i      (vb_read_rsp),
+      .fab_req_valid_o    (mshr_req_valid),
+      .fab_req_o          (mshr_req),
+      .fab_req_ready_i    (mshr_req_ready),
+      .fab_rsp_valid_i    (mshr_rsp_valid),
+      .fab_rsp_i          (mshr_rsp),
+      .fab_rdat_valid_i   (mshr_rdat_valid),
+      .fab_rdat_i         (mshr_rdat),
+      .fab_fatal_valid_i  (fatal_valid),
+      .fab_fatal_id_i     (fatal_id),
+      .thread_state_i     (thread_state),
+      .flash_i            (flash),
+      .abort_valid_o      (abort_valid),
+      .abort_o            (abort_req),
+      .err_valid_o        (mshr_err_valid),
+      .err_o              (mshr_err)
+  );
+
+  stv_wb #(
+      .Cfg(Cfg)
+  ) u_wb (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .alloc_valid_i       (wb_alloc_valid),
+      .alloc_i             (wb_alloc),
+      .alloc_ready_o       (wb_alloc_ready),
+      .search_addr_i       (wb_search_addr),
+      .search_hit_o        (wb_search_hit),
+      .snp_lookup_valid_i  (snp_lookup_valid),
+      .snp_lookup_addr_i   (snp_lookup_addr),
+      .snp_lookup_hit_o    (snp_lookup_hit),
+      .snp_read_valid_i    (snp_read_valid),
+      .snp_read_addr_i     (snp_read_addr),
+      .snp_read_rsp_valid_o(snp_read_rsp_valid),
+      .snp_read_rsp_o      (snp_read_rsp),
+      .fab_req_valid_o     (wb_req_valid),
+      .fab_req_o           (wb_req),
+      .fab_req_ready_i     (wb_req_ready),
+      .fab_wdat_valid_o    (wb_wdat_valid),
+      .fab_wdat_o          (wb_wdat),
+      .fab_wdat_ready_i    (wb_wdat_ready),
+      .fab_comp_valid_i    (wb_comp_valid),
+      .fab_comp_id_i       (wb_comp_id),
+      .fab_fatal_valid_i   (fatal_valid),
+      .fab_fatal_id_i      (fatal_id),
+      .update_all_valid_i  (update_all_valid),
+      .update_all_i        (update_all),
+      .flash_i             (flash),
+      .err_valid_o         (wb_err_valid),
+      .err_o               (wb_err)
+  );
+
+  stv_fab #(
+      .Cfg(Cfg)
+  ) u_fab (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .fab_reset_o         (fab_reset),
+      .fab_req_valid_o     (fab_req_valid),
+      .fab_req_o           (fab_req),
+      .fab_req_credit_i    (fab_req_credit),
+      .fab_wdat_valid_o    (fab_wdat_valid),
+      .fab_wdat_o          (fab_wdat),
+      .fab_wdat_credit_i   (fab_wdat_credit),
+      .fab_srsp_valid_o    (fab_srsp_valid),
+      .fab_srsp_o          (fab_srsp),
+      .fab_srsp_credit_i   (fab_srsp_credit),
+      .fab_snp_valid_i     (1'b0),
+      .fab_snp_i           ('0),
+      .fab_snp_credit_o    (fab_snp_credit),
+      .fab_rsp_valid_i     (fab_rsp_valid),
+      .fab_rsp_i           (fab_rsp),
+      .fab_rdat_valid_i    (fab_rdat_valid),
+      .fab_rdat_i          (fab_rdat),
+      .mshr_req_valid_i    (mshr_req_valid),
+      .mshr_req_i          (mshr_req),
+      .mshr_req_ready_o    (mshr_req_ready),
+      .mshr_rsp_valid_o    (mshr_rsp_valid),
+      .mshr_rsp_o          (mshr_rsp),
+      .mshr_rdat_valid_o   (mshr_rdat_valid),
+      .mshr_rdat_o         (mshr_rdat),
+      .wb_req_valid_i      (wb_req_valid),
+      .wb_req_i            (wb_req),
+      .wb_req_ready_o      (wb_req_ready),
+      .wb_wdat_valid_i     (wb_wdat_valid),
+      .wb_wdat_i           (wb_wdat),
+      .wb_wdat_ready_o     (wb_wdat_ready),
+      .wb_comp_valid_o     (wb_comp_valid),
+      .wb_comp_id_o        (wb_comp_id),
+      .token_valid_i       (token_valid),
+      .token_release_i     (token_release),
+      .token_ready_o       (token_ready),
+      .token_grant_o       (token_grant),
+      .token_release_done_o(token_release_done),
+      .snp_valid_o         (snp_valid),
+      .snp_o               (snp),
+      .snp_credit_return_i (1'b0),
+      .srsp_valid_i        (srsp_valid),
+      .srsp_i              (srsp),
+      .srsp_ready_o        (srsp_ready),
+      .sdat_valid_i        (sdat_valid),
+      .sdat_i              (sdat),
+      .sdat_ready_o        (sdat_ready),
+      .fatal_valid_o       (fatal_valid),
+      .fatal_id_o          (fatal_id),
+      .ras_ctrl_i          (ras_ctrl),
+      .err_valid_o         (fab_err_valid),
+      .err_o               (fab_err)
+  );
+
+  // The victim-buffer drain port is idle here
+  assign wb_alloc_valid[1] = 1'b0;
+  assign wb_alloc[1]       = '0;
+
+  // ===========================================================================
+  // Reference state
+  // ===========================================================================
+
+  // Cache lines as the tag, state and data arrays hold them
+  typedef struct {
+    bit               valid;
+    bit               dirty;
+    bit               excl;
+    bit [Threads-1:0] rd;
+    bit [Threads-1:0] wr;
+    line_addr_t       addr;
+    line_data_t       data;
+    bit               read_out;
+  } cache_line_t;
+
+  // Only the pool's sets are modelled
+  cache_line_t cache[PoolSets][Ways];
+
+  // Memory behind the home node
+  line_data_t mem[line_addr_t];
+
+  function automatic line_data_t mem_get(line_addr_t addr);
+    line_data_t data;
+    if (mem.exists(addr)) begin
+      return mem[addr];
+    end
+    for (int unsigned word = 0; word < LineWords; word++) begin
+      data[word*64+:64] = {addr[31:0], 24'(word), 8'hA5} ^ {32'h9E37_79B9, 32'(addr[37:32])};
+    end
+    return data;
+  endfunction
+
+  function automatic line_data_t random_line();
+    line_data_t data;
+    for (int unsigned word = 0; word < LineWords * 2; word++) begin
+      data[word*32+:32] = $urandom;
+    end
+    return data;
+  endfunction
+
+  function automatic int find_way(line_addr_t addr);
+    int unsigned set = int'(addr[1:0]);
+    for (int unsigned way = 0; way < Ways; way++) begin
+      if (cache[set][way].valid && cache[set][way].addr == addr) begin
+        return int'(way);
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic line_addr_t pool_line(int unsigned pick);
+    line_addr_t addr;
+    addr = '0;
+    addr[SetBits-1:0] = SetBits'(pick % PoolSets);
+    addr[SetBits+:16] = 16'(pick / PoolSets + 1);
+    return addr;
+  endfunction
+
+  function automatic bit locked(line_addr_t addr);
+    for (int unsigned slot = 0; slot < LockSlots; slot++) begin
+      if (mshr_lock[slot].valid && mshr_lock[slot].addr == addr) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Loads waiting for a wake
+  typedef struct {
+    line_addr_t   line;
+    logic [5:0]   offset;
+    access_size_e size;
+    logic         port;
+    logic         tracked;
+    seq_t         seq;
+    int           accepted;
+    bit           error;
+    bit           cached;
+    int           last_install;
+    bit           rolled;
+  } pending_load_t;
+
+  pending_load_t loads          [int];
+  int            loads_accepted;
+  int            loads_woken;
+
+  // Stores parked on a miss
+  typedef struct {
+    thread_t    thread;
+    line_addr_t line;
+    bit         tracked;
+    seq_t       seq;
+  } parked_store_t;
+
+  parked_store_t parked      [$];
+  int            stores_done;
+
+  // Victim buffer entries and clean copies
+  typedef struct {
+    thread_t    owner;
+    line_data_t data;
+    bit         committed;
+    int         drain;
+    bit         rolled;
+  } vb_entry_t;
+
+  vb_entry_t                   vb              [line_addr_t];
+  vb_entry_t                   swap            [line_addr_t];
+  bit                          copy_pending;
+  bit                          copy_busy;
+  copy_req_t                   copy_next;
+  int                          copies_started;
+  int                          copies_done;
+  int                          swaps_done;
+  int                          ecc_aborts;
+  int                          vb_read_due;
+  line_addr_t                  vb_read_line;
+  bit                          vb_read_pending;
+  int                          p_tracked_store;
+  int                          p_poison;
+
+  // Transactions of the two threads
+  thread_state_t [Threads-1:0] ts;
+  int                          install_cycle   [line_addr_t];
+
+  // Home node
+  typedef struct {
+    int          due;
+    bit          data;
+    fab_rsp_op_e op;
+    fab_id_t     id;
+    logic        gen;
+    logic        excl;
+    logic        beat;
+    line_addr_t  addr;
+    line_mask_t  poison;
+  } answer_t;
+
+  answer_t          answers              [          $];
+  int               line_busy            [line_addr_t];
+  int               wb_open              [line_addr_t];
+  fab_req_t         last_req             [int];
+  int               retry_at             [int];
+  int               req_credits;
+  int               wdat_credits;
+  line_addr_t       wb_expect_addr       [int];
+  wb_kind_e         wb_expect_kind       [int];
+  int               wb_beats             [int];
+  line_data_t       wb_data              [int];
+  int               requests_sent;
+  int               retries_sent;
+  int               upgrades_sent;
+  int               writebacks;
+  int               evictions_dirty;
+  int               evictions_written;
+  int               drops_left;
+  int               fatal_seen;
+  int               fabric_aborts;
+  int               resends_seen;
+  int               p_excl;
+  int               install_busy_cycles;
+  int               p_victim_drop;
+  int               state_cycles         [         16];
+  int               line_latency;
+  int               installs_done;
+
+  // Snoop side of the writeback buffer and snoop data on WDAT
+  line_data_t       wb_live              [line_addr_t];
+  bit               wb_super             [line_addr_t];
+  bit         [1:0] wb_spec              [line_addr_t];
+  bit               snoop_read_super;
+  bit               snoop_lookup_pending;
+  bit               snoop_lookup_expect;
+  bit               snoop_lookup_maybe;
+  bit               snoop_read_pending;
+  line_addr_t       snoop_read_line;
+  bit               snoop_read_known;
+  line_data_t       snoop_read_data;
+  int               sdat_beat;
+  int               sdat_id;
+  int               snoop_lookups;
+  int               snoop_reads;
+  int               snoop_beats;
+  int               snoop_set_hold;
+  int               snoop_set;
+  line_mask_t       fill_poison          [line_addr_t];
+  int               p_fill_poison;
+
+  // Escalation token requests and snoop responses
+  typedef enum int {
+    TOKEN_IDLE,
+    TOKEN_ASK,
+    TOKEN_WAIT,
+    TOKEN_HELD,
+    TOKEN_RELEASE,
+    TOKEN_RELEASE_WAIT
+  } token_step_e;
+
+  token_step_e token_step;
+  int          token_hold;
+  int          tokens_granted;
+  int          tokens_released;
+  int          srsp_credits;
+  int          srsp_pending;
+  int          srsp_sent;
+  snoop_id_t   srsp_id;
+  int          credit_hold;
+  int          snoop_credits;
+  int          reset_release;
+  bit          granted         [line_addr_t];
+  bit          dataless_grant  [line_addr_t];
+  int          dropped         [line_addr_t];
+  bit          wb_allocated    [line_addr_t];
+  bit          fab_rdat_busy;
+
+  // ===========================================================================
+  // Stimulus and checks, one pass per cycle
+  // ===========================================================================
+
+  typedef struct {
+    bit        valid;
+    miss_req_t req;
+    int        way;
+  } plan_t;
+
+  // A plan is made from the state after cycle c, looked up in c+1 (locks and
+  // the hit way) and presented as a miss in c+2
+  plan_t plan_next[3];
+  plan_t plan_stage[3];
+  plan_t plan[3];
+  int    victim_rsp_due;
+  victim_rsp_t victim_rsp_next;
+  int unsigned victim_rsp_set;
+  int    line_rd_due;
+  line_read_req_t line_rd_req;
+  int    line_wr_due;
+  line_write_req_t line_wr_req;
+  bit    line_wr_pending;
+  bit    line_rd_pending;
+  int    load_id_next[Threads];
+  int    directed_step;
+
+  function automatic void drive_cycle();
+    // Pipes: misses planned in the previous cycle
+    for (int unsigned p = 0; p < 3; p++) begin
+      miss_valid[p] = plan[p].valid;
+      miss[p]       = plan[p].req;
+    end
+
+    wake_ready[0] = chance(p_ready);
+    wake_ready[1] = chance(p_ready);
+    copy_valid    = copy_pending && !copy_busy;
+    copy          = copy_next;
+    // A snoop holds one set now and then
+    snp_set_lock  = '0;
+    if (snoop_set_hold > 0) begin
+      snoop_set_hold--;
+      snp_set_lock[0].valid = 1'b1;
+      snp_set_lock[0].set   = set_t'(snoop_set);
+    end else if (stimulus_on && chance(20)) begin
+      snoop_set_hold = 2 + int'($urandom_range(6));
+      snoop_set      = int'($urandom_range(PoolSets - 1));
+    end
+
+    // Tag array
+    victim_ready     = chance(p_ready);
+    victim_rsp_valid = victim_rsp_due == cycle;
+    victim_rsp       = victim_rsp_next;
+    // The answer shows every update up to the edge that ended the request cycle
+    if (victim_rsp_valid) begin
+      int unsigned set = victim_rsp_set;
+      int unsigned way = int'(victim_rsp_next.way);
+      victim_rsp.state.valid = cache[set][way].valid;
+      victim_rsp.state.dirty = cache[set][way].dirty;
+      victim_rsp.state.excl  = cache[set][way].excl;
+      victim_rsp.state.rd    = cache[set][way].rd;
+      victim_rsp.state.wr    = cache[set][way].wr;
+      victim_rsp.addr        = cache[set][way].addr;
+    end
+
+    // Data array
+    line_rd_ready     = !line_rd_pending && chance(p_ready);
+    line_rd_rsp_valid = line_rd_pending && line_rd_due == cycle;
+    line_rd_rsp       = '0;
+    if (line_rd_rsp_valid) begin
+      int way = int'(line_rd_req.way);
+      line_rd_rsp.data = cache[line_rd_req.set][way].data;
+      if (cache[line_rd_req.set][way].wr != 0 && chance(p_poison)) begin
+        line_rd_rsp.poison = 8'h04;
+      end
+    end
+    line_wr_ready     = !line_wr_pending && chance(p_ready);
+    line_wr_done      = line_wr_pending && line_wr_due == cycle;
+
+    // Victim buffer
+    vb_insert_ready   = vb.size() < Cfg.VictimEntries && chance(p_ready);
+    vb_read_ready     = !vb_read_pending && chance(p_ready);
+    vb_read_rsp_valid = vb_read_pending && vb_read_due == cycle;
+    vb_read_rsp       = '0;
+    if (vb_read_rsp_valid) begin
+      vb_read_rsp.data = swap.exists(vb_read_line) ? swap[vb_read_line].data : '0;
+    end
+
+    // Fabric credits
+    // The fabric returns credits only after the reset clean-up
+    fab_req_credit  = req_credits < 16 && chance(p_credit) && rst_n && cycle >= credit_hold;
+    fab_wdat_credit = wdat_credits < 16 && chance(p_credit) && rst_n && cycle >= credit_hold;
+
+    // Fabric answers due in this cycle, one RSP and one RDAT beat at most
+    fab_rsp_valid   = 1'b0;
+    fab_rsp         = '0;
+    fab_rdat_valid  = 1'b0;
+    fab_rdat        = '0;
+    foreach (answers[i]) begin
+      if (answers[i].due <= cycle) begin
+        if (answers[i].data && !fab_rdat_valid) begin
+          line_data_t data = mem_get(answers[i].addr);
+          fab_rdat_valid     = 1'b1;
+          fab_rdat.id        = answers[i].id;
+          fab_rdat.gen       = answers[i].gen;
+          fab_rdat.exclusive = answers[i].excl;
+          fab_rdat.beat      = answers[i].beat;
+          fab_rdat.data      = answers[i].beat ? data[511:256] : data[255:0];
+          fab_rdat.poison    = answers[i].beat ? answers[i].poison[7:4] : answers[i].poison[3:0];
+          dataless_grant.delete(answers[i].addr);
+          answers[i].due = -1;
+        end else if (!answers[i].data && !fab_rsp_valid) begin
+          fab_rsp_valid = 1'b1;
+          if (answers[i].op == RSP_RETRY) retry_at[int'(answers[i].id)] = cycle;
+          if (answers[i].op == RSP_GRANT_E) dataless_grant[answers[i].addr] = 1'b1;
+          fab_rsp.op    = answers[i].op;
+          fab_rsp.id    = answers[i].id;
+          fab_rsp.gen   = answers[i].gen;
+          answers[i].due = -1;
+        end
+      end
+    end
+    for (int i = answers.size() - 1; i >= 0; i--) begin
+      if (answers[i].due == -1) begin
+        answers.delete(i);
+      end
+    end
+
+    thread_state = ts;
+
+    // Snoop lookups and reads of the writeback buffer at random
+    snp_lookup_valid = stimulus_on && chance(100);
+    snp_lookup_addr  = pool_line($urandom_range(PoolSets * PoolTags - 1));
+    snp_read_valid   = stimulus_on && chance(30);
+    snp_read_addr    = pool_line($urandom_range(PoolSets * PoolTags - 1));
+    if (snp_read_valid && wb_live.size() != 0 && chance(700)) begin
+      int pick = int'($urandom_range(wb_live.size() - 1));
+      foreach (wb_live[addr]) begin
+        if (pick == 0) snp_read_addr = addr;
+        pick--;
+      end
+    end
+
+    // Token requests of the abort unit
+    token_valid   = token_step inside {TOKEN_ASK, TOKEN_RELEASE};
+    token_release = token_step == TOKEN_RELEASE;
+    if (token_step == TOKEN_IDLE && stimulus_on && chance(5)) token_step = TOKEN_ASK;
+    if (token_step == TOKEN_HELD) begin
+      token_hold--;
+      if (token_hold <= 0) token_step = TOKEN_RELEASE;
+    end
+    token_valid   = token_step inside {TOKEN_ASK, TOKEN_RELEASE};
+    token_release = token_step == TOKEN_RELEASE;
+
+    // Snoop responses
+    if (srsp_pending == 0 && stimulus_on && chance(30)) begin
+      srsp_pending = 1;
+      srsp_id      = snoop_id_t'($urandom_range(63));
+    end
+    srsp_valid      = srsp_pending != 0;
+    srsp            = '0;
+    srsp.op         = SRSP_ACK;
+    srsp.id         = srsp_id;
+    fab_srsp_credit = srsp_credits < 16 && chance(p_credit) && rst_n && cycle >= credit_hold;
+
+    // Snoop data, two beats of one snoop id
+    if (sdat_beat == 0 && stimulus_on && chance(20)) begin
+      sdat_beat = 1;
+      sdat_id   = int'($urandom_range(63));
+    end
+    sdat_valid = sdat_beat != 0;
+    sdat       = '0;
+    sdat.snoop = 1'b1;
+    sdat.id    = fab_id_t'(sdat_id);
+    sdat.beat  = sdat_beat == 2;
+    sdat.data  = {8{32'(sdat_id)}};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Home node: requests, data and completion acknowledgements
+  // ---------------------------------------------------------------------------
+
+  function automatic void home_request(fab_req_t req);
+    int id = int'(req.id);
+    requests_sent++;
+    unique case (req.op)
+      REQ_RD_SHARED, REQ_RD_UNIQUE, REQ_UPGRADE: begin
+        if (line_busy.exists(req.addr)) begin
+          fail($sformatf("second request for busy line %h", req.addr));
+        end
+        if (wb_open.exists(req.addr)) begin
+          fail($sformatf("read of line %h before its writeback completed", req.addr));
+        end
+        if (retry_at.exists(id) && !req.resend) begin
+          if (cycle - retry_at[id] < BackoffCycles) begin
+            fail($sformatf("request of id %0d %0d cycles after RETRY", id, cycle - retry_at[id]));
+          end
+          if (last_req[id].op != req.op || last_req[id].addr != req.addr) begin
+            fail($sformatf("request after RETRY of id %0d changed", id));
+          end
+          retry_at.delete(id);
+        end
+        if (req.resend && last_req.exists(id) && last_req[id].gen == req.gen) begin
+          fail($sformatf("resend of id %0d kept its generation", id));
+        end
+        last_req[id] = req;
+        if (req.op == REQ_UPGRADE) begin
+          upgrades_sent++;
+        end
+        if (req.resend) begin
+          resends_seen++;
+          if (!last_req.exists(
+                  id
+              ) || last_req[id].addr != req.addr || last_req[id].op != req.op) begin
+            fail($sformatf("resend of id %0d differs from its request", id));
+          end
+        end
+        if (drops_left > 0) begin
+          drops_left--;
+          last_req[id] = req;
+          return;
+        end
+        if (!req.resend && chance(p_retry)) begin
+          answer_t answer;
+          answer.due  = cycle + 2 + int'($urandom_range(home_latency));
+          answer.data = 1'b0;
+          answer.op   = RSP_RETRY;
+          answer.id   = req.id;
+          answer.gen  = req.gen;
+          answer.addr = req.addr;
+          answers.push_back(answer);
+          retry_at[id] = answer.due;
+          retries_sent++;
+          return;
+        end
+        line_busy[req.addr] = id;
+        if (req.op == REQ_UPGRADE && find_way(req.addr) >= 0) begin
+          answer_t answer;
+          answer.due  = cycle + 2 + int'($urandom_range(home_latency));
+          answer.data = 1'b0;
+          answer.op   = RSP_GRANT_E;
+          answer.id   = req.id;
+          answer.gen  = req.gen;
+          answer.addr = req.addr;
+          answers.push_back(answer);
+        end else begin
+          answer_t answer;
+          int first = int'($urandom_range(1));
+          answer.data = 1'b1;
+          answer.id = req.id;
+          answer.gen = req.gen;
+          answer.addr = req.addr;
+          answer.excl = req.op != REQ_RD_SHARED || chance(p_excl);
+          answer.poison = chance(p_fill_poison) ? line_mask_t'(1 << $urandom_range(7)) : '0;
+          fill_poison[req.addr] = answer.poison;
+          answer.op = RSP_COMP;
+          answer.due = cycle + 2 + int'($urandom_range(home_latency));
+          answer.beat = first[0];
+          answers.push_back(answer);
+          answer.due  = answer.due + int'($urandom_range(4));
+          answer.beat = !first[0];
+          answers.push_back(answer);
+        end
+      end
+
+      REQ_WB_FULL, REQ_WB_KEEP_EXCL, REQ_WB_KEEP_SHARED: begin
+        if (wb_expect_addr.exists(id) && !req.resend) begin
+          fail($sformatf("writeback id %0d reused before its COMP", id));
+        end
+        wb_expect_addr[id] = req.addr;
+        wb_beats[id]       = 0;
+        wb_open[req.addr]  = id;
+        writebacks++;
+      end
+
+      REQ_TOKEN_ACQ, REQ_TOKEN_REL: begin
+        answer_t answer;
+        if (req.resend && req.op == REQ_TOKEN_ACQ) fail("TOKEN_ACQ sent again");
+        if (id != FabIdToken) fail("token request with another id");
+        answer.due = cycle + 2 +
+            int'($urandom_range(req.op == REQ_TOKEN_ACQ ? 3 * home_latency : home_latency));
+        answer.data = 1'b0;
+        answer.op = RSP_COMP;
+        answer.id = req.id;
+        answer.gen = req.gen;
+        answer.addr = '0;
+        if (!req.resend) answers.push_back(answer);
+      end
+
+      REQ_COMP_ACK: begin
+        if (!line_busy.exists(req.addr)) begin
+          fail($sformatf("COMP_ACK for line %h that is not busy", req.addr));
+        end else if (!granted.exists(req.addr) && find_way(req.addr) >= 0) begin
+          fail($sformatf("COMP_ACK for line %h before its install", req.addr));
+        end
+        line_busy.delete(req.addr);
+        granted.delete(req.addr);
+      end
+
+      default: fail($sformatf("unexpected request op %0d", req.op));
+    endcase
+  endfunction
+
+  function automatic void home_data(fab_wdat_t beat);
+    int id = int'(beat.id);
+    if (beat.snoop) begin
+      fail("snoop data without a snoop");
+      return;
+    end
+    if (!wb_expect_addr.exists(id)) begin
+      fail($sformatf("data beat for id %0d without a writeback", id));
+      return;
+    end
+    if (int'(beat.beat) != wb_beats[id]) begin
+      fail($sformatf("writeback beat %0d out of order for id %0d", beat.beat, id));
+    end
+    if (beat.beat) begin
+      wb_data[id][511:256] = beat.data;
+    end else begin
+      wb_data[id][255:0] = beat.data;
+    end
+    wb_beats[id]++;
+    if (wb_beats[id] == 2) begin
+      answer_t answer;
+      mem[wb_expect_addr[id]] = wb_data[id];
+      answer.due = cycle + 2 + int'($urandom_range(home_latency));
+      answer.data = 1'b0;
+      answer.op = RSP_COMP;
+      answer.id = beat.id;
+      answer.gen = 1'b0;
+      answer.addr = wb_expect_addr[id];
+      answers.push_back(answer);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Outputs of one cycle, seen after the inputs have settled
+  // ---------------------------------------------------------------------------
+
+  line_addr_t debug_line;
+  int         debug_from;
+  bit         debug_on;
+
+  function automatic void trace_line();
+    if (!debug_on) return;
+    if (fab_req_valid && fab_req.addr == debug_line)
+      $display("%0d REQ op %0d id %0d resend %0d", cycle, fab_req.op, fab_req.id, fab_req.resend);
+    if (fab_rdat_valid && u_fab.u_track.addr_q[fab_rdat.id] == debug_line)
+      $display(
+          "%0d RDAT id %0d beat %0d take %0d", cycle, fab_rdat.id, fab_rdat.beat, mshr_rdat_valid
+      );
+    if (fab_rsp_valid && u_fab.u_track.addr_q[fab_rsp.id] == debug_line)
+      $display("%0d RSP op %0d id %0d", cycle, fab_rsp.op, fab_rsp.id);
+    for (int p = 0; p < 3; p++)
+    if (miss_valid[p] && miss[p].addr[PaddrBits-1:OffsetBits] == debug_line)
+      $display(
+          "%0d MISS port %0d thread %0d id %0d store %0d accept %0d",
+          cycle,
+          p,
+          miss[p].thread,
+          miss[p].id,
+          miss[p].store,
+          miss_accept[p]
+      );
+    for (int p = 0; p < 2; p++)
+    if (wake_valid[p] && wake_ready[p] && wake[p].addr[PaddrBits-1:OffsetBits] == debug_line)
+      $display("%0d WAKE port %0d thread %0d id %0d", cycle, p, wake[p].thread, wake[p].id);
+    if (update_valid && (update.addr == debug_line))
+      $display("%0d UPDATE kind %0d way %0d", cycle, update.kind, update.way);
+    if (victim_rsp_valid && victim_rsp.addr == debug_line)
+      $display(
+          "%0d VICTIM way %0d valid %0d rd %b lock %0d",
+          cycle,
+          victim_rsp.way,
+          victim_rsp.state.valid,
+          victim_rsp.state.rd,
+          locked(
+              debug_line
+          )
+      );
+    if (sig_insert_valid && sig_insert.addr == debug_line)
+      $display("%0d SIG %b", cycle, sig_insert.thread);
+    if (flash != 0) $display("%0d FLASH %b", cycle, flash);
+    if (debug_on && cycle > debug_from && cycle < debug_from + 40)
+      $display(
+          "%0d SEQ state %0d cur %0d valid %b installed %b rec0 %h rec1 %h upd %0d kind %0d addr %h",
+          cycle,
+          u_mshr.u_install.state_q,
+          u_mshr.u_install.cur_q,
+          u_mshr.u_install.valid_q,
+          u_mshr.u_install.installed_q,
+          u_mshr.u_install.rec_q[0].addr,
+          u_mshr.u_install.rec_q[1].addr,
+          update_valid,
+          update.kind,
+          update.addr
+      );
+    if (debug_on && cycle > debug_from && cycle < debug_from + 40)
+      $display(
+          "%0d MV valid %0d ready %0d addr %h id %0d kind %0d ready_any %0d bypass %0d idx %0d",
+          cycle,
+          u_mshr.move_valid,
+          u_mshr.move_ready,
+          u_mshr.move.addr,
+          u_mshr.move.id,
+          u_mshr.move.kind,
+          u_mshr.u_file.ready_any,
+          u_mshr.u_file.move_bypass,
+          u_mshr.u_file.move_index
+      );
+    if (u_mshr.move_valid && u_mshr.move.addr == debug_line)
+      $display("%0d MOVE kind %0d id %0d", cycle, u_mshr.move.kind, u_mshr.move.id);
+  endfunction
+
+  function automatic void sample_cycle();
+    trace_line();
+    // Snoop lookup answered one cycle later
+    if (snoop_lookup_pending) begin
+      if (snp_lookup_hit != snoop_lookup_expect && !snoop_lookup_maybe) begin
+        fail($sformatf(
+             "writeback snoop lookup hit %0d, expected %0d", snp_lookup_hit, snoop_lookup_expect));
+      end
+      snoop_lookups++;
+    end
+    snoop_lookup_pending = snp_lookup_valid;
+    snoop_lookup_expect  = wb_live.exists(snp_lookup_addr) && !wb_super.exists(snp_lookup_addr);
+    snoop_lookup_maybe   = (wb_alloc_valid[0] && wb_alloc[0].addr == snp_lookup_addr);
+
+    if (snoop_read_pending) begin
+      if (!snp_read_rsp_valid) fail("no answer to a writeback snoop read");
+      if (snoop_read_known && (!snp_read_rsp.hit || snp_read_rsp.data != snoop_read_data)) begin
+        fail($sformatf("writeback snoop read of %h returned the wrong line", snoop_read_line));
+      end
+      if (snoop_read_super && snp_read_rsp.hit) begin
+        fail($sformatf("superseded writeback of %h answered a snoop", snoop_read_line));
+      end
+      if (snp_read_rsp.hit) snoop_reads++;
+    end
+    snoop_read_pending = snp_read_valid;
+    snoop_read_line    = snp_read_addr;
+    snoop_read_super   = wb_super.exists(snp_read_addr);
+    snoop_read_known   = wb_live.exists(snp_read_addr) && !snoop_read_super;
+    if (snoop_read_known) snoop_read_data = wb_live[snp_read_addr];
+
+    // Reset handshake
+    if (!rst_n) begin
+      if (!fab_reset) fail("fab_reset_o low in reset");
+      if (fab_req_valid || fab_wdat_valid || fab_srsp_valid || fab_snp_credit) begin
+        fail("fabric output active in reset");
+      end
+      if (miss_accept != 0 || wake_valid != 0) fail("miss port active in reset");
+    end else if (cycle > reset_release && fab_reset) begin
+      fail("fab_reset_o high after reset ended");
+    end
+    if (fab_snp_credit) begin
+      snoop_credits++;
+      if (cycle > reset_release + int'(Cfg.SnoopQueueDepth)) fail("snoop credit without a return");
+    end
+    // Fabric port
+    if (fab_req_credit) req_credits++;
+    if (fab_wdat_credit) wdat_credits++;
+    if (fab_req_valid) begin
+      if (req_credits == 0) fail("request without credit");
+      req_credits--;
+      home_request(fab_req);
+    end
+    if (fab_wdat_valid) begin
+      if (wdat_credits == 0) fail("data beat without credit");
+      wdat_credits--;
+      if (fab_wdat.snoop) begin
+        if (int'(fab_wdat.id) != sdat_id || fab_wdat.beat != (sdat_beat == 2)) begin
+          fail("snoop data beat out of order");
+        end
+        snoop_beats++;
+      end else begin
+        home_data(fab_wdat);
+      end
+    end
+    if (fab_srsp_credit) srsp_credits++;
+    if (fab_srsp_valid) begin
+      if (srsp_credits == 0) fail("snoop response without credit");
+      srsp_credits--;
+      if (!(srsp_valid && srsp_ready) || fab_srsp != srsp)
+        fail("snoop response changed on its way");
+      srsp_sent++;
+    end
+    if (srsp_valid && srsp_ready) srsp_pending = 0;
+
+    if (token_valid && token_ready) begin
+      token_step = token_release ? TOKEN_RELEASE_WAIT : TOKEN_WAIT;
+    end
+    if (token_grant) begin
+      if (token_step != TOKEN_WAIT) fail("token granted without a request");
+      token_step = TOKEN_HELD;
+      token_hold = 20 + int'($urandom_range(200));
+      tokens_granted++;
+    end
+    if (token_release_done) begin
+      if (token_step != TOKEN_RELEASE_WAIT) fail("token release done without a release");
+      token_step = TOKEN_IDLE;
+      tokens_released++;
+    end
+
+    if (sdat_valid && sdat_ready) begin
+      sdat_beat = sdat_beat == 1 ? 2 : 0;
+    end
+
+    if (fab_rsp_valid && fab_rsp.op == RSP_COMP && int'(fab_rsp.id) >= FabIdWbBase) begin
+      int id = int'(fab_rsp.id);
+      if (wb_expect_addr.exists(id)) begin
+        wb_open.delete(wb_expect_addr[id]);
+        wb_live.delete(wb_expect_addr[id]);
+        wb_super.delete(wb_expect_addr[id]);
+        wb_spec.delete(wb_expect_addr[id]);
+        wb_expect_addr.delete(id);
+      end
+    end
+    if (wb_alloc_valid[0] && wb_alloc_ready[0]) begin
+      wb_live[wb_alloc[0].addr] = wb_alloc[0].data;
+      wb_super.delete(wb_alloc[0].addr);
+      wb_spec.delete(wb_alloc[0].addr);
+    end
+    if (fatal_valid) begin
+      fatal_seen++;
+    end
+
+    // Misses
+    for (int unsigned p = 0; p < 3; p++) begin
+      if (miss_valid[p] && miss_accept[p] && !miss[p].store) begin
+        pending_load_t load;
+        int key = int'({miss[p].thread, miss[p].id});
+        if (loads.exists(key)) fail($sformatf("load id %0d reused while waiting", key));
+        load.line         = miss[p].addr[PaddrBits-1:OffsetBits];
+        load.offset       = miss[p].addr[OffsetBits-1:0];
+        load.size         = miss[p].size;
+        load.port         = p == 1;
+        load.tracked      = miss[p].tracked;
+        load.seq          = miss[p].seq;
+        load.accepted     = cycle;
+        load.error        = 1'b0;
+        load.cached       = find_way(load.line) >= 0;
+        load.rolled       = 1'b0;
+        load.last_install = install_cycle.exists(load.line) ? install_cycle[load.line] : -1;
+        loads[key]        = load;
+        loads_accepted++;
+      end else if (miss_valid[p] && miss_accept[p]) begin
+        parked_store_t store;
+        store.thread  = miss[p].thread;
+        store.line    = miss[p].addr[PaddrBits-1:OffsetBits];
+        store.tracked = miss[p].tracked;
+        store.seq     = miss[p].seq;
+        parked.push_back(store);
+      end
+    end
+
+    // Wakes, after the install of their line
+    for (int unsigned p = 0; p < 2; p++) begin
+      if (wake_valid[p] && wake_ready[p]) begin
+        int key = int'({wake[p].thread, wake[p].id});
+        if (!loads.exists(key)) begin
+          fail($sformatf("wake of load %0d that is not waiting", key));
+        end else begin
+          pending_load_t load = loads[key];
+          if (load.line != wake[p].addr[PaddrBits-1:OffsetBits] ||
+              load.offset != wake[p].addr[OffsetBits-1:0] || load.size != wake[p].size) begin
+            fail($sformatf("wake of load %0d with the wrong address", key));
+          end
+          if (load.port != p[0]) fail($sformatf("wake of load %0d on the wrong port", key));
+          if (load.seq != wake[p].seq) fail($sformatf("wake of load %0d with the wrong seq", key));
+          if (wake[p].tracked && !load.tracked && !load.rolled) begin
+            fail("wake tracked for an untracked load");
+          end
+          // A load that joined an upgrade whose shared line was evicted wakes
+          // without its line and misses again
+          if (!wake[p].error && find_way(
+                  load.line
+              ) < 0 && !load.cached && fatal_seen == 0 && !dataless_grant.exists(
+                  load.line
+              ) && !(dropped.exists(
+                  load.line
+              ) && (!install_cycle.exists(
+                  load.line
+              ) || install_cycle[load.line] <= dropped[load.line])) && !(install_cycle.exists(
+                  load.line
+              ) && install_cycle[load.line] != load.last_install)) begin
+            fail($sformatf("wake of load %0d before line %h is installed", key, load.line));
+          end
+          if (wake[p].error && fatal_seen == 0) fail("error wake without a fatal timeout");
+          loads.delete(key);
+          loads_woken++;
+        end
+      end
+    end
+
+    // Victim choice
+    if (victim_valid && victim_ready) begin
+      int unsigned set = int'(victim.set);
+      int way = -1;
+      for (int unsigned w = 0; w < Ways; w++) begin
+        if (way < 0 && !cache[set][w].valid) way = int'(w);
+      end
+      if (way < 0) way = int'($urandom_range(Ways - 1));
+      victim_rsp_due = chance(p_victim_drop) ? -1 : cycle + 1;
+      victim_rsp_set = set;
+      victim_rsp_next = '0;
+      victim_rsp_next.way = way_t'(way);
+      victim_rsp_next.state.valid = cache[set][way].valid;
+      victim_rsp_next.state.dirty = cache[set][way].dirty;
+      victim_rsp_next.state.excl = cache[set][way].excl;
+      victim_rsp_next.state.rd = cache[set][way].rd;
+      victim_rsp_next.state.wr = cache[set][way].wr;
+      victim_rsp_next.addr = cache[set][way].addr;
+    end
+
+    // Whole-line reads and writes
+    if (line_rd_valid && line_rd_ready) begin
+      line_rd_pending = 1'b1;
+      line_rd_due     = cycle + (line_latency > 0 ? line_latency : 1 + int'($urandom_range(6)));
+      line_rd_req     = line_rd;
+      if (cache[line_rd.set][line_rd.way].valid &&
+          cache[line_rd.set][line_rd.way].addr != line_rd.addr) begin
+        fail($sformatf("line read of %h which is not at its way", line_rd.addr));
+      end
+      cache[line_rd.set][line_rd.way].read_out = 1'b1;
+    end
+    if (line_rd_rsp_valid) begin
+      line_rd_pending = 1'b0;
+    end
+    if (line_wr_valid && line_wr_ready) begin
+      cache_line_t old = cache[line_wr.set][line_wr.way];
+      line_wr_pending = 1'b1;
+      line_wr_due     = cycle + (line_latency > 0 ? line_latency : 1 + int'($urandom_range(6)));
+      line_wr_req     = line_wr;
+      if (old.valid && (old.dirty || old.wr != 0) && !old.read_out) begin
+        fail($sformatf("line %h overwritten before its read-out", old.addr));
+      end
+    end
+    if (line_wr_done) begin
+      line_wr_pending = 1'b0;
+    end
+
+    // Writeback allocation of a victim
+    if (wb_alloc_valid[0] && wb_alloc_ready[0] && wb_alloc[0].kind == WB_KIND_KEEP_EXCL) begin
+      int way = find_way(wb_alloc[0].addr);
+      if (!copy_busy || wb_alloc[0].addr != copy_next.addr) fail("clean copy without a request");
+      if (way < 0 || wb_alloc[0].data != cache[wb_alloc[0].addr[1:0]][way].data) begin
+        fail($sformatf("clean copy of %h with the wrong data", wb_alloc[0].addr));
+      end
+    end else if (wb_alloc_valid[0] && wb_alloc_ready[0]) begin
+      int way = find_way(wb_alloc[0].addr);
+      if (way < 0) begin
+        fail($sformatf("writeback of %h which is not cached", wb_alloc[0].addr));
+      end else begin
+        int unsigned set = int'(wb_alloc[0].addr[1:0]);
+        if (wb_alloc[0].data != cache[set][way].data) begin
+          fail($sformatf("writeback data of %h differs from the line", wb_alloc[0].addr));
+        end
+        // A flash after the victim was read may clear R, so only a full
+        // writeback of a line that holds R is wrong
+        if (wb_alloc[0].kind == WB_KIND_FULL && cache[set][way].rd != 0) begin
+          fail($sformatf("writeback kind of %h does not follow its R bits", wb_alloc[0].addr));
+        end
+      end
+      evictions_dirty++;
+      wb_allocated[wb_alloc[0].addr] = 1'b1;
+    end
+
+    if (vb_insert_valid && vb_insert_ready) begin
+      vb_entry_t entry;
+      entry.owner = vb_insert.owner;
+      entry.data = vb_insert.data;
+      entry.committed = 1'b0;
+      entry.drain = 0;
+      entry.rolled = 1'b0;
+      if (vb.exists(vb_insert.addr)) fail($sformatf("line %h inserted twice", vb_insert.addr));
+      vb[vb_insert.addr] = entry;
+      evictions_written++;
+    end
+
+    if (copy_valid && copy_ready) begin
+      int unsigned set = int'(copy.set);
+      copy_busy = 1'b1;
+      // A copy whose line left its way is skipped, and only its store wakes
+      if (!(cache[set][copy.way].valid && cache[set][copy.way].addr == copy.addr)) begin
+        copy_busy    = 1'b0;
+        copy_pending = 1'b0;
+      end
+    end
+    if (copy_busy && u_mshr.u_copy.state_q == u_mshr.u_copy.C_SKIP) begin
+      copy_busy    = 1'b0;
+      copy_pending = 1'b0;
+    end
+
+    if (vb_read_valid && vb_read_ready) begin
+      if (!vb.exists(vb_read_addr)) begin
+        fail($sformatf("victim-buffer read of %h which it does not hold", vb_read_addr));
+      end
+      vb_read_pending = 1'b1;
+      vb_read_line    = vb_read_addr;
+      vb_read_due     = cycle + 1 + int'($urandom_range(5));
+      if (vb.exists(vb_read_addr)) begin
+        swap[vb_read_addr] = vb[vb_read_addr];
+        vb.delete(vb_read_addr);
+      end
+    end
+    if (vb_read_rsp_valid) begin
+      vb_read_pending = 1'b0;
+    end
+
+    // Time the install sequencer spends per line
+    if (u_mshr.u_install.state_q != 0) install_busy_cycles++;
+    state_cycles[int'(u_mshr.u_install.state_q)]++;
+    if (update_valid && update.kind == UPD_INSTALL) installs_done++;
+
+    // A dropped swap-back installs nothing
+    if (u_mshr.move_valid && u_mshr.move.kind == stv_mshr_pkg::INSTALL_DROP) begin
+      swap.delete(u_mshr.move.addr);
+      dropped[u_mshr.move.addr] = cycle;
+    end
+    if (update_valid && update.kind == UPD_INVALIDATE) begin
+      dropped[update.addr] = cycle;
+    end
+
+    // Line state updates
+    if (update_valid) begin
+      apply_update(update);
+    end
+
+    // Aborts
+    if (abort_valid) begin
+      if (abort_req.cause == CAUSE_FABRIC) begin
+        fabric_aborts++;
+      end else if (abort_req.cause == CAUSE_ECC) begin
+        ecc_aborts++;
+      end else begin
+        fail("abort with an unexpected cause");
+      end
+      // The abort unit flashes in the next cycle
+      if (abort_req.seq == ts[abort_req.thread].seq && ts[abort_req.thread].active &&
+          !ts[abort_req.thread].doomed) begin
+        flash_request.rollback[abort_req.thread] = 1'b1;
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Line state updates, checked against the eviction rules
+  // ---------------------------------------------------------------------------
+
+  function automatic void apply_update(line_update_t upd);
+    int unsigned set = int'(upd.set);
+    int unsigned way = int'(upd.way);
+    cache_line_t old = cache[set][way];
+    if ((upd.kind == UPD_INSTALL || upd.kind == UPD_CLEAN) && snp_set_lock[0].valid &&
+        snp_set_lock[0].set == upd.set) begin
+      fail($sformatf("line %h changed in a set held by a snoop", upd.addr));
+    end
+    unique case (upd.kind)
+      UPD_INSTALL: begin
+        logic [Threads-1:0] readers;
+        if (line_wr_req.set != upd.set || line_wr_req.way != upd.way) begin
+          fail("install into a way that was not written");
+        end
+        if (find_way(upd.addr) >= 0) fail($sformatf("line %h installed twice", upd.addr));
+        if (swap.exists(upd.addr) && swap[upd.addr].rolled) begin
+          swap.delete(upd.addr);
+        end else if (swap.exists(upd.addr)) begin
+          if (line_wr_req.data != swap[upd.addr].data) begin
+            fail($sformatf("line %h swapped back with the wrong data", upd.addr));
+          end
+          if (!upd.excl) fail("swap-back installed without exclusive");
+          if (upd.wr != 0 && upd.wr != (Threads'(1) << swap[upd.addr].owner)) begin
+            fail("swap-back installed with W of another thread");
+          end
+          swap.delete(upd.addr);
+          swaps_done++;
+        end else if (line_wr_req.poison != (fill_poison.exists(
+                upd.addr
+            ) ? fill_poison[upd.addr] : '0)) begin
+          fail($sformatf("line %h installed with the wrong poison mask", upd.addr));
+        end else if (line_wr_req.data != mem_get(upd.addr)) begin
+          fail($sformatf("line %h installed with data that differs from memory", upd.addr));
+        end else if (upd.wr != 0) begin
+          fail("fill install sets W");
+        end
+
+        // The victim leaves by its kind
+        if (old.valid) begin
+          if ((old.wr & ~flash.rollback) != 0) begin
+            if (!(vb_insert_valid && vb_insert_ready) || vb_insert.addr != old.addr ||
+                vb_insert.data != old.data) begin
+              fail($sformatf("written line %h left without its victim-buffer insert", old.addr));
+            end
+          end else if (old.wr == 0 && old.dirty && !wb_allocated.exists(old.addr)) begin
+            fail($sformatf("dirty line %h left without a writeback", old.addr));
+          end
+          wb_allocated.delete(old.addr);
+          if ((old.rd & ~(flash.commit | flash.rollback)) != 0 &&
+              !(sig_insert_valid && sig_insert.addr == old.addr &&
+                sig_insert.thread == (old.rd & ~(flash.commit | flash.rollback)))) begin
+            fail($sformatf("read-set line %h left without its signature insert", old.addr));
+          end
+        end
+
+        // R bits only for current, undoomed tracked targets
+        readers = '0;
+        foreach (loads[key]) begin
+          if (loads[key].line == upd.addr && loads[key].accepted < cycle && loads[key].tracked &&
+              !loads[key].rolled &&
+              loads[key].seq == ts[key[6]].seq && ts[key[6]].active && !ts[key[6]].doomed &&
+              !flash.rollback[key[6]] && !flash.commit[key[6]]) begin
+            readers[key[6]] = 1'b1;
+          end
+        end
+        if (upd.rd != readers && upd.wr == 0 && upd.excl == 0) begin
+          fail($sformatf("install of %h sets R %b, expected %b", upd.addr, upd.rd, readers));
+        end
+
+        cache[set][way].valid    = 1'b1;
+        cache[set][way].dirty    = 1'b0;
+        cache[set][way].excl     = upd.excl;
+        cache[set][way].rd       = upd.rd;
+        cache[set][way].wr       = upd.wr;
+        cache[set][way].addr     = upd.addr;
+        cache[set][way].data     = line_wr_req.data;
+        cache[set][way].read_out = 1'b0;
+        install_cycle[upd.addr]  = cycle;
+        granted[upd.addr]        = 1'b1;
+      end
+      UPD_UPGRADE: begin
+        if (!old.valid || old.addr != upd.addr) begin
+          fail($sformatf("upgrade of %h at a way that does not hold it", upd.addr));
+        end
+        cache[set][way].excl = 1'b1;
+        granted[upd.addr]    = 1'b1;
+      end
+      UPD_SET_WRITE: begin
+        cache[set][way].dirty = 1'b1;
+        cache[set][way].wr |= upd.wr;
+      end
+      UPD_INVALIDATE: begin
+        cache[set][way].valid = 1'b0;
+        cache[set][way].rd    = '0;
+        cache[set][way].wr    = '0;
+      end
+      UPD_CLEAN: begin
+        if (!copy_busy || upd.addr != copy_next.addr || !old.valid || old.addr != upd.addr) begin
+          fail($sformatf("CLEAN of %h without its copy", upd.addr));
+        end
+        cache[set][way].dirty = 1'b0;
+        copy_busy    = 1'b0;
+        copy_pending = 1'b0;
+        copies_done++;
+      end
+      default: fail("unexpected update kind");
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Random pipes: plan misses one cycle ahead, as the lookup would
+  // ---------------------------------------------------------------------------
+
+  function automatic int free_load_id(thread_t thread);
+    for (int step = 0; step < 64; step++) begin
+      int id = (load_id_next[thread] + step) % 64;
+      if (!loads.exists(int'({thread, 6'(id)}))) begin
+        load_id_next[thread] = (id + 1) % 64;
+        return id;
+      end
+    end
+    return -1;
+  endfunction
+
+  // The pipes' own line updates, seen by the unit at the same edge as the model
+  function automatic void pipe_update(int unsigned port, line_update_e kind, line_addr_t line,
+                                      int way, thread_t thread, bit mark);
+    update_all_valid[port]  = 1'b1;
+    update_all[port]        = '0;
+    update_all[port].kind   = kind;
+    update_all[port].set    = set_t'(line[1:0]);
+    update_all[port].way    = way_t'(way);
+    update_all[port].thread = thread;
+    update_all[port].addr   = line;
+    if (kind == UPD_SET_READ) update_all[port].rd[thread] = mark;
+    if (kind == UPD_SET_WRITE) update_all[port].wr[thread] = mark;
+    // A store to a line with a writeback in flight supersedes that entry
+    if (kind == UPD_SET_WRITE && wb_live.exists(line)) begin
+      if (!mark) begin
+        wb_super[line] = 1'b1;
+      end else begin
+        if (!wb_spec.exists(line)) wb_spec[line] = '0;
+        wb_spec[line][thread] = 1'b1;
+      end
+    end
+  endfunction
+
+  function automatic void plan_random();
+    for (int unsigned p = 0; p < 3; p++) begin
+      if (!(p == 2 && plan_next[2].valid)) begin
+        plan_next[p].valid = 1'b0;
+        plan_next[p].req   = '0;
+      end
+    end
+
+    for (int unsigned p = 0; p < 2; p++) begin
+      if (chance(p_load)) begin
+        line_addr_t line = pool_line($urandom_range(PoolSets * PoolTags - 1));
+        thread_t thread = 1'($urandom_range(1));
+        int id = free_load_id(thread);
+        int way = find_way(line);
+        int unsigned set = int'(line[1:0]);
+        bit in_vb = vb.exists(line);
+        if (locked(line) || (in_vb && vb[line].owner != thread)) begin
+          // Replayed, or a conflict that the pipes resolve
+        end else if (id >= 0 && way < 0) begin
+          plan_next[p].valid             = 1'b1;
+          plan_next[p].req.port          = p == 0 ? PORT_LD0 : PORT_LD1;
+          plan_next[p].req.thread        = thread;
+          plan_next[p].req.id            = 6'(id);
+          plan_next[p].req.addr          = {line, 3'($urandom_range(7)), 3'b000};
+          plan_next[p].req.size          = SIZE_8;
+          plan_next[p].req.tracked       = ts[thread].active && chance(700);
+          plan_next[p].req.seq           = ts[thread].seq;
+          plan_next[p].req.victim_buffer = in_vb;
+        end else if (way >= 0 && ts[thread].active && !ts[thread].doomed &&
+                     cache[set][way].wr[!thread] == 1'b0 && chance(
+                p_hit_write
+            )) begin
+          // A tracked load hit sets R
+          cache[set][way].rd[thread] = 1'b1;
+          pipe_update(p, UPD_SET_READ, line, way, thread, 1'b1);
+        end
+      end
+    end
+
+    if (!plan_next[2].valid && chance(p_store)) begin
+      line_addr_t line = pool_line($urandom_range(PoolSets * PoolTags - 1));
+      thread_t thread = 1'($urandom_range(1));
+      int way = find_way(line);
+      int unsigned set = int'(line[1:0]);
+      bit tracked = ts[thread].active && !ts[thread].doomed && chance(p_tracked_store);
+      bit in_vb = vb.exists(line);
+      if (locked(line) || (in_vb && vb[line].owner != thread)) begin
+        // Parked behind an interlock or a conflict
+      end else if (way >= 0 && cache[set][way].excl) begin
+        if (cache[set][way].wr[!thread] || (tracked && cache[set][way].rd[!thread])) begin
+          // A conflict, left to the pipes
+        end else if (tracked && cache[set][way].dirty && !cache[set][way].wr[thread]) begin
+          // The first tracked store to a dirty line copies it first
+          if (!copy_pending && chance(p_hit_write)) begin
+            copy_pending   = 1'b1;
+            copy_next      = '0;
+            copy_next.set  = set_t'(set);
+            copy_next.way  = way_t'(way);
+            copy_next.addr = line;
+            copies_started++;
+          end
+        end else if (chance(p_hit_write)) begin
+          cache[set][way].dirty = 1'b1;
+          cache[set][way].data  = random_line();
+          if (tracked) cache[set][way].wr[thread] = 1'b1;
+          pipe_update(UpdateSt, UPD_SET_WRITE, line, way, thread, tracked);
+        end
+      end else begin
+        plan_next[2].valid             = 1'b1;
+        plan_next[2].req.port          = PORT_ST;
+        plan_next[2].req.thread        = thread;
+        plan_next[2].req.addr          = {line, 6'b0};
+        plan_next[2].req.size          = SIZE_8;
+        plan_next[2].req.store         = 1'b1;
+        plan_next[2].req.upgrade       = way >= 0;
+        plan_next[2].req.victim_buffer = in_vb;
+        plan_next[2].req.tracked       = tracked;
+        plan_next[2].req.seq           = ts[thread].seq;
+        plan_next[2].way               = way;
+      end
+    end
+  endfunction
+
+  // Parked stores retry after a store wake
+  function automatic void retry_stores();
+    int count = parked.size();
+    for (int i = 0; i < count; i++) begin
+      parked_store_t store = parked.pop_front();
+      int way = find_way(store.line);
+      if (way >= 0 && cache[store.line[1:0]][way].excl) begin
+        stores_done++;
+      end else if (!plan_next[2].valid) begin
+        plan_next[2].valid = 1'b1;
+        plan_next[2].req = '0;
+        plan_next[2].req.port = PORT_ST;
+        plan_next[2].req.thread = store.thread;
+        plan_next[2].req.addr = {store.line, 6'b0};
+        plan_next[2].req.size = SIZE_8;
+        plan_next[2].req.store = 1'b1;
+        plan_next[2].req.upgrade = way >= 0;
+        plan_next[2].req.victim_buffer = vb.exists(store.line) &&
+            vb[store.line].owner == store.thread;
+        plan_next[2].req.seq = store.seq;
+        plan_next[2].way = way;
+      end else begin
+        parked.push_back(store);
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Transactions: begin, abort and commit at random
+  // ---------------------------------------------------------------------------
+
+  function automatic void random_flash();
+    flash = '0;
+    for (int unsigned t = 0; t < Threads; t++) begin
+      if (!ts[t].active) begin
+        if (chance(p_flash * 4)) begin
+          ts[t].active = 1'b1;
+          ts[t].doomed = 1'b0;
+          ts[t].seq    = ts[t].seq + 1'b1;
+        end
+      end else if (ts[t].doomed) begin
+        if (chance(p_flash * 4)) ts[t].active = 1'b0;
+      end else if (chance(p_flash)) begin
+        flash.rollback[t] = 1'b1;
+      end else if (chance(p_flash)) begin
+        flash.commit[t] = 1'b1;
+      end
+    end
+  endfunction
+
+  function automatic void apply_flash();
+    foreach (wb_spec[line]) begin
+      for (int unsigned t = 0; t < Threads; t++) begin
+        if (flash.commit[t] && wb_spec[line][t]) wb_super[line] = 1'b1;
+        if (flash.commit[t] || flash.rollback[t]) wb_spec[line][t] = 1'b0;
+      end
+    end
+    for (int unsigned t = 0; t < Threads; t++) begin
+      if (flash.rollback[t] || flash.commit[t]) begin
+        for (int unsigned set = 0; set < PoolSets; set++) begin
+          for (int unsigned way = 0; way < Ways; way++) begin
+            if (flash.rollback[t] && cache[set][way].wr[t]) cache[set][way].valid = 1'b0;
+            cache[set][way].rd[t] = 1'b0;
+            cache[set][way].wr[t] = 1'b0;
+          end
+        end
+        foreach (loads[key]) begin
+          if (key[6] == t && flash.rollback[t]) loads[key].rolled = 1'b1;
+        end
+      end
+      foreach (swap[addr]) begin
+        if (swap[addr].owner == t && flash.rollback[t]) swap[addr].rolled = 1'b1;
+      end
+      foreach (vb[addr]) begin
+        if (vb[addr].owner == t && flash.rollback[t]) begin
+          vb.delete(addr);
+        end else if (vb[addr].owner == t && flash.commit[t]) begin
+          vb[addr].committed = 1'b1;
+          vb[addr].drain     = cycle + 20;
+        end
+      end
+      if (flash.rollback[t]) begin
+        ts[t].doomed = 1'b1;
+      end else if (flash.commit[t]) begin
+        ts[t].active = 1'b0;
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Directed sequences
+  // ===========================================================================
+
+  function automatic void plan_load(int p, thread_t thread, line_addr_t line, bit tracked);
+    int id = free_load_id(thread);
+    plan_next[p].valid       = 1'b1;
+    plan_next[p].req         = '0;
+    plan_next[p].req.port    = p == 0 ? PORT_LD0 : PORT_LD1;
+    plan_next[p].req.thread  = thread;
+    plan_next[p].req.id      = 6'(id);
+    plan_next[p].req.addr    = {line, 6'(8 * p)};
+    plan_next[p].req.size    = SIZE_8;
+    plan_next[p].req.tracked = tracked;
+    plan_next[p].req.seq     = ts[thread].seq;
+  endfunction
+
+  function automatic void plan_store(thread_t thread, line_addr_t line);
+    int way = find_way(line);
+    plan_next[2].valid       = 1'b1;
+    plan_next[2].req         = '0;
+    plan_next[2].req.port    = PORT_ST;
+    plan_next[2].req.thread  = thread;
+    plan_next[2].req.addr    = {line, 6'b0};
+    plan_next[2].req.size    = SIZE_8;
+    plan_next[2].req.store   = 1'b1;
+    plan_next[2].req.upgrade = way >= 0;
+    plan_next[2].req.seq     = ts[thread].seq;
+    plan_next[2].way         = way;
+  endfunction
+
+  // Counts of the directed checks
+  int accepted_in_cycle;
+  int requests_before;
+
+  task automatic run_cycles(int count);
+    repeat (count) begin
+      one_cycle();
+    end
+  endtask
+
+  function automatic bit line_planned(line_addr_t addr);
+    for (int unsigned p = 0; p < 3; p++) begin
+      if ((plan_next[p].valid && plan_next[p].req.addr[PaddrBits-1:OffsetBits] == addr) ||
+          (plan_stage[p].valid && plan_stage[p].req.addr[PaddrBits-1:OffsetBits] == addr) ||
+          (plan[p].valid && plan[p].req.addr[PaddrBits-1:OffsetBits] == addr)) begin
+        return 1'b1;
+      end
+    end
+    foreach (parked[i]) begin
+      if (parked[i].line == addr) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit plans_in_flight();
+    for (int unsigned p = 0; p < 3; p++) begin
+      if (plan_next[p].valid || plan_stage[p].valid || plan[p].valid) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic wait_idle(int limit);
+    int start = cycle;
+    while ((loads.size() != 0 || parked.size() != 0 || answers.size() != 0 ||
+            line_busy.size() != 0 || wb_expect_addr.size() != 0 || plans_in_flight() ||
+            u_mshr.u_file.valid != 0 || u_mshr.u_install.valid_q != 0) &&
+           cycle - start < limit) begin
+      one_cycle();
+    end
+    run_cycles(50);
+  endtask
+
+  // All stimulus and checking runs in this one process, so that the test
+  // sequences below only wait for it.
+  event cycle_done;
+  bit   running;
+
+  always @(negedge clk) begin
+    if (running) begin
+      cycle_work();
+      #1;
+      cycle_check();
+      ->cycle_done;
+    end
+  end
+
+  task automatic one_cycle();
+    @(cycle_done);
+  endtask
+
+  flash_t flash_request;
+
+  function automatic void cycle_work();
+    cycle++;
+    update_all_valid = '0;
+    update_all       = '0;
+    // Flashes take effect in the cycle that presents them
+    if (stimulus_on && p_flash > 0) begin
+      random_flash();
+    end else begin
+      flash = '0;
+    end
+    flash = flash | flash_request;
+    flash_request = '0;
+    for (int unsigned p = 0; p < 3; p++) begin
+      plan[p]            = plan_stage[p];
+      plan_stage[p]      = plan_next[p];
+      plan_next[p].valid = 1'b0;
+      // A load that meets an interlock in its lookup is replayed
+      if (plan_stage[p].valid && locked(plan_stage[p].req.addr[PaddrBits-1:OffsetBits])) begin
+        plan_stage[p].valid = 1'b0;
+        if (plan_stage[p].req.store) parked.push_back(store_of(plan_stage[p].req));
+      end
+    end
+    lookup_rsp    = '0;
+    vb_lookup_rsp = '0;
+    for (int unsigned p = 0; p < 3; p++) begin
+      line_addr_t line = plan_stage[p].req.addr[PaddrBits-1:OffsetBits];
+      if (plan_stage[p].valid && vb.exists(line)) begin
+        vb_lookup_rsp[p].hit       = 1'b1;
+        vb_lookup_rsp[p].owner     = vb[line].owner;
+        vb_lookup_rsp[p].committed = vb[line].committed;
+      end
+    end
+
+    // Committed entries drain to memory after a while
+    foreach (vb[addr]) begin
+      // An entry with a swap-back on its way is not drained
+      if (vb[addr].committed && vb[addr].drain <= cycle && !line_planned(
+              addr
+          ) && !locked(
+              addr
+          )) begin
+        mem[addr] = vb[addr].data;
+        vb.delete(addr);
+      end
+    end
+    if (plan_stage[2].valid && plan_stage[2].way >= 0) begin
+      lookup_rsp[2].hit = 1'b1;
+      lookup_rsp[2].way = way_t'(plan_stage[2].way);
+    end
+    drive_cycle();
+  endfunction
+
+  function automatic void cycle_check();
+    sample_cycle();
+    for (int unsigned p = 0; p < 3; p++) begin
+      if (plan[p].valid && plan[p].req.store && !miss_accept[p]) begin
+        parked.push_back(store_of(plan[p].req));
+      end
+    end
+    if (store_wake) retry_stores();
+    apply_flash();
+    if (stimulus_on) plan_random();
+  endfunction
+
+  function automatic parked_store_t store_of(miss_req_t req);
+    parked_store_t store;
+    store.thread  = req.thread;
+    store.line    = req.addr[PaddrBits-1:OffsetBits];
+    store.tracked = req.tracked;
+    store.seq     = req.seq;
+    return store;
+  endfunction
+
+  // A directed miss is presented two cycles after it is planned
+  task automatic issue();
+    one_cycle();
+    one_cycle();
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+  task automatic reset_all();
+    rst_n = 1'b0;
+    miss_valid = '0;
+    miss = '0;
+    errors = 0;
+    cycle = 0;
+    ts = '0;
+    copy_pending = 1'b0;
+    copy_busy = 1'b0;
+    vb_read_pending = 1'b0;
+    vb.delete();
+    swap.delete();
+    flash = '0;
+    flash_request = '0;
+    ras_ctrl = '0;
+    ras_ctrl.fab_timeout = 16'(timeout);
+    req_credits = 0;
+    wdat_credits = 0;
+    victim_rsp_due = -1;
+    line_rd_pending = 1'b0;
+    line_wr_pending = 1'b0;
+    foreach (plan_next[p]) begin
+      plan_next[p].valid  = 1'b0;
+      plan_stage[p].valid = 1'b0;
+      plan[p].valid       = 1'b0;
+    end
+    for (int unsigned set = 0; set < PoolSets; set++) begin
+      for (int unsigned way = 0; way < Ways; way++) begin
+        cache[set][way] = '{default: '0};
+      end
+    end
+    credit_hold = 0;
+    snoop_credits = 0;
+    sdat_beat = 0;
+    snoop_lookup_pending = 1'b0;
+    snoop_read_pending = 1'b0;
+    token_step = TOKEN_IDLE;
+    srsp_pending = 0;
+    srsp_credits = 0;
+    snoop_set_hold = 0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    running = 1'b1;
+    reset_release = 1;
+  endtask
+
+  task automatic test_random();
+    stimulus_on = 1'b1;
+    for (int c = 0; c < cycles; c++) begin
+      one_cycle();
+    end
+    stimulus_on = 1'b0;
+    wait_idle(20000);
+  endtask
+
+  task automatic test_coalesce();
+    line_addr_t line = pool_line(1);
+    int requests_start;
+
+    // Four loads to one line share an MSHR, the fifth is refused
+    requests_start = requests_sent;
+    home_latency   = 100;
+    plan_load(0, 0, line, 1'b0);
+    plan_load(1, 1, line, 1'b0);
+    issue();
+    if (!(miss_accept[0] && miss_accept[1])) fail("same-cycle loads to one line refused");
+    plan_load(0, 0, line, 1'b0);
+    plan_load(1, 1, line, 1'b0);
+    issue();
+    if (!(miss_accept[0] && miss_accept[1])) fail("third and fourth loads refused");
+    plan_load(0, 0, line, 1'b0);
+    issue();
+    if (miss_accept[0]) fail("fifth load to one line accepted");
+    run_cycles(5);
+    home_latency = 40;
+    if (requests_sent - requests_start != 1)
+      fail($sformatf("%0d requests for one line", requests_sent - requests_start));
+    wait_idle(5000);
+  endtask
+
+  task automatic test_full();
+    // Every MSHR busy, then one more line is refused
+    p_credit = 0;
+    for (int unsigned m = 0; m < Cfg.Mshrs; m++) begin
+      plan_load(0, 0, pool_line(64 + m), 1'b0);
+      issue();
+      if (!miss_accept[0]) fail($sformatf("miss %0d refused with MSHRs free", m));
+    end
+    plan_load(0, 0, pool_line(200), 1'b0);
+    issue();
+    if (miss_accept[0]) fail("miss accepted with every MSHR busy");
+    p_credit = 500;
+    wait_idle(20000);
+  endtask
+
+  task automatic test_store_join();
+    line_addr_t line = pool_line(3);
+    int upgrades = upgrades_sent;
+
+    // A load misses, a store joins after the request left, the fill comes
+    // shared, and the MSHR upgrades after the install.
+    p_ready = 1000;
+    p_excl = 0;
+    home_latency = 60;
+    plan_load(0, 0, line, 1'b1);
+    issue();
+    run_cycles(3);
+    plan_store(1, line);
+    issue();
+    if (!miss_accept[2]) fail("store joining a read miss refused");
+    home_latency = 40;
+    wait_idle(5000);
+    if (upgrades_sent == upgrades) fail("no UPGRADE after a store joined a shared fill");
+    if (find_way(line) < 0 || !cache[line[1:0]][find_way(line)].excl) begin
+      fail("line not exclusive after the upgrade");
+    end
+    if (stores_done == 0) fail("store not woken after the upgrade");
+  endtask
+
+  task automatic test_upgrade_data();
+    line_addr_t line = pool_line(5);
+    int way;
+
+    // A shared line, then a store upgrade, while the line is lost before the
+    // home answers, so the answer carries data.
+    plan_load(0, 0, line, 1'b0);
+    issue();
+    wait_idle(5000);
+    way = find_way(line);
+    if (way < 0) begin
+      fail("line not installed");
+      return;
+    end
+    cache[line[1:0]][way].excl = 1'b0;
+    plan_store(0, line);
+    one_cycle();
+    // A snoop takes the shared line after the store's lookup, before the
+    // home takes the upgrade
+    cache[line[1:0]][way].valid = 1'b0;
+    one_cycle();
+    if (!miss_accept[2]) fail("upgrade refused");
+    wait_idle(5000);
+    if (find_way(line) < 0) fail("upgrade answered with data did not install");
+  endtask
+
+  task automatic test_wb_wait();
+    line_addr_t line = pool_line(7);
+    int way;
+    int unsigned set = int'(line[1:0]);
+
+    // A dirty line leaves, and a miss to it waits for its writeback's COMP
+    plan_load(0, 0, line, 1'b0);
+    issue();
+    wait_idle(5000);
+    way = find_way(line);
+    cache[set][way].dirty = 1'b1;
+    cache[set][way].data = random_line();
+    home_latency = 200;
+    for (int unsigned t = 1; t < 200 && find_way(line) >= 0; t++) begin
+      plan_load(0, 0, pool_line(7 + 4 * 16 * t), 1'b0);
+      issue();
+      run_cycles(20);
+    end
+    plan_load(0, 1, line, 1'b0);
+    issue();
+    if (!miss_accept[0]) fail("miss after the eviction refused");
+    home_latency = 40;
+    wait_idle(20000);
+    if (evictions_dirty == 0) fail("no dirty eviction");
+  endtask
+
+  task automatic test_tracked();
+    line_addr_t line_a = pool_line(9);
+    line_addr_t line_b = pool_line(10);
+
+    // Tracked misses of a transaction that aborts before its fills must not
+    // set R, those of the live transaction must.
+    ts[0].active = 1'b1;
+    ts[0].seq    = 8'd3;
+    ts[1].active = 1'b1;
+    ts[1].seq    = 8'd7;
+    home_latency = 100;
+    plan_load(0, 0, line_a, 1'b1);
+    plan_load(1, 1, line_b, 1'b1);
+    issue();
+    run_cycles(5);
+    flash_request.rollback[0] = 1'b1;
+    one_cycle();
+    home_latency = 40;
+    wait_idle(5000);
+    if (cache[line_a[1:0]][find_way(line_a)].rd != 0) fail("R set for an aborted load");
+    if (cache[line_b[1:0]][find_way(line_b)].rd != 2'b10) fail("R missing for a live load");
+  endtask
+
+  task automatic test_retry();
+    // Every first request is answered RETRY and comes again after the backoff
+    p_retry = 1000;
+    for (int unsigned i = 0; i < 4; i++) begin
+      plan_load(0, 0, pool_line(20 + i), 1'b0);
+      issue();
+    end
+    run_cycles(300);
+    p_retry = 0;
+    wait_idle(5000);
+    if (retries_sent == 0) fail("no RETRY was sent");
+  endtask
+
+  task automatic test_resend();
+    // The home drops the first request, so it is sent again with the other
+    // generation and that answer completes the miss
+    drops_left = 1;
+    plan_load(0, 0, pool_line(31), 1'b0);
+    issue();
+    wait_idle(4 * timeout);
+    if (resends_seen != 1) fail($sformatf("%0d resends, expected 1", resends_seen));
+    if (fatal_seen != 0) fail("fatal timeout after an answered resend");
+  endtask
+
+  // Reset of the models, as the home node does when the L1 signals reset
+  function automatic void clear_models();
+    for (int unsigned set = 0; set < PoolSets; set++) begin
+      for (int unsigned way = 0; way < Ways; way++) begin
+        cache[set][way] = '{default: '0};
+      end
+    end
+    loads.delete();
+    parked.delete();
+    vb.delete();
+    swap.delete();
+    answers.delete();
+    line_busy.delete();
+    wb_open.delete();
+    wb_expect_addr.delete();
+    wb_beats.delete();
+    retry_at.delete();
+    last_req.delete();
+    granted.delete();
+    dataless_grant.delete();
+    dropped.delete();
+    wb_allocated.delete();
+    install_cycle.delete();
+    wb_live.delete();
+    wb_super.delete();
+    wb_spec.delete();
+    sdat_beat = 0;
+    snoop_lookup_pending = 1'b0;
+    snoop_read_pending = 1'b0;
+    token_step = TOKEN_IDLE;
+    srsp_pending = 0;
+    srsp_credits = 0;
+    snoop_set_hold = 0;
+    copy_pending = 1'b0;
+    copy_busy = 1'b0;
+    vb_read_pending = 1'b0;
+    line_rd_pending = 1'b0;
+    line_wr_pending = 1'b0;
+    victim_rsp_due = -1;
+    req_credits = 0;
+    wdat_credits = 0;
+    ts = '0;
+    foreach (plan_next[p]) begin
+      plan_next[p].valid  = 1'b0;
+      plan_stage[p].valid = 1'b0;
+      plan[p].valid       = 1'b0;
+    end
+  endfunction
+
+  task automatic test_reset();
+    bit accepted_first;
+
+    // Reset in the middle of random traffic, a miss in the first cycle after
+    // it, and random traffic again
+    p_flash = 2;
+    p_tracked_store = 500;
+    stimulus_on = 1'b1;
+    run_cycles(3000);
+    stimulus_on = 1'b0;
+    rst_n = 1'b0;
+    clear_models();
+    snoop_credits = 0;
+    run_cycles(3);
+    plan_load(0, 1, pool_line(40), 1'b0);
+    one_cycle();
+    rst_n = 1'b1;
+    reset_release = cycle + 1;
+    credit_hold = cycle + 12;
+    one_cycle();
+    accepted_first = miss_valid[0] && miss_accept[0];
+    if (!accepted_first) fail("miss in the first cycle after reset refused");
+    run_cycles(8);
+    if (snoop_credits != int'(Cfg.SnoopQueueDepth)) begin
+      fail($sformatf("%0d snoop credits after reset", snoop_credits));
+    end
+    stimulus_on = 1'b1;
+    run_cycles(3000);
+    stimulus_on = 1'b0;
+    wait_idle(20000);
+  endtask
+
+  task automatic test_timeout();
+    // The home drops a request and then its resend, so the MSHR fails and its
+    // loads return ERROR with the transaction aborted
+    ts[0].active = 1'b1;
+    ts[0].seq    = 8'd1;
+    drops_left = 2;
+    plan_load(0, 0, pool_line(30), 1'b1);
+    issue();
+    run_cycles(4 * timeout + 50);
+    if (fatal_seen == 0) fail("no fatal timeout");
+    if (fabric_aborts == 0) fail("no FABRIC abort for the failed miss");
+    wait_idle(5000);
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 11;
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
+    debug_on = $value$plusargs("debug_line=%h", debug_line);
+    if (!$value$plusargs("debug_from=%d", debug_from)) debug_from = 0;
+    void'($urandom(seed));
+
+    p_load = 300;
+    p_store = 100;
+    p_hit_write = 300;
+    p_tracked_store = 0;
+    p_poison = 0;
+    p_excl = 300;
+    p_fill_poison = 20;
+    p_victim_drop = 50;
+    line_latency = 0;
+    p_retry = 50;
+    p_drop = 0;
+    p_flash = 0;
+    p_ready = 800;
+    p_credit = 500;
+    home_latency = 40;
+    timeout = 4000;
+    drops_left = 0;
+    stimulus_on = 1'b0;
+
+    if (test_name == "timeout") timeout = 200;
+    if (test_name == "random_tx") begin
+      p_flash = 5;
+      p_tracked_store = 500;
+      p_poison = 30;
+    end
+    // Install rate with ready neighbours and an 8-cycle line read and write
+    if (test_name == "random_rate") begin
+      p_load = 600;
+      p_retry = 0;
+      p_ready = 1000;
+      p_credit = 1000;
+      p_victim_drop = 0;
+      line_latency = 8;
+    end
+    if (test_name == "random_vb") begin
+      p_flash = 1;
+      p_store = 400;
+      p_tracked_store = 900;
+      p_poison = 100;
+    end
+
+    reset_all();
+
+    unique case (test_name)
+      "random", "random_tx", "random_vb", "random_rate": test_random();
+      "coalesce": test_coalesce();
+      "full": test_full();
+      "store_join": test_store_join();
+      "upgrade_data": test_upgrade_data();
+      "wb_wait": test_wb_wait();
+      "tracked": test_tracked();
+      "retry": test_retry();
+      "timeout": test_timeout();
+      "resend": test_resend();
+      "reset": test_reset();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    if (loads.size() != 0) fail($sformatf("%0d loads never woken", loads.size()));
+    if (parked.size() != 0) fail($sformatf("%0d stores still parked", parked.size()));
+    if (line_busy.size() != 0) fail($sformatf("%0d lines without COMP_ACK", line_busy.size()));
+    foreach (line_busy[addr]) $display("busy line %h id %0d", addr, line_busy[addr]);
+    foreach (parked[i])
+    $display("parked store thread %0d line %h", parked[i].thread, parked[i].line);
+    foreach (wb_expect_addr[id])
+    $display("open writeback id %0d line %h beats %0d", id, wb_expect_addr[id], wb_beats[id]);
+    if (wb_expect_addr.size() != 0) fail("writebacks without COMP");
+    if (copy_pending) fail("clean copy never finished");
+    if (stimulus_on == 1'b0 && cycles > 0 && test_name.substr(
+            0, 5
+        ) == "random" && (snoop_lookups == 0 || snoop_beats == 0)) begin
+      fail("no snoop traffic");
+    end
+    $display("%s: %0d snoop lookups, %0d snoop reads, %0d snoop data beats", test_name,
+             snoop_lookups, snoop_reads, snoop_beats);
+    $display("%s: %0d tokens granted, %0d released, %0d snoop responses", test_name,
+             tokens_granted, tokens_released, srsp_sent);
+    $display("%s: %0d copies, %0d swap-backs, %0d ECC aborts", test_name, copies_done, swaps_done,
+             ecc_aborts);
+    if (debug_on) foreach (state_cycles[i]) $display("state %0d: %0d", i, state_cycles[i]);
+    if (installs_done != 0) begin
+      $display("%s: %0d installs, %0d sequencer cycles per install", test_name, installs_done,
+               install_busy_cycles / installs_done);
+    end
+
+    $display(
+        "%s: %0d loads, %0d requests, %0d retries, %0d writebacks, %0d dirty and %0d written evictions",
+        test_name, loads_accepted, requests_sent, retries_sent, writebacks, evictions_dirty,
+        evictions_written);
+    if (errors == 0) begin
+      $display("PASS tb_mshr %s seed %0d", test_name, seed);
+    end else begin
+      $display("FAIL tb_mshr %s seed %0d: %0d errors", test_name, seed, errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,347 @@
+// =============================================================================
+// stv_fab_track.sv : Outstanding requests, timers and answer routing
+// =============================================================================
+
+module stv_fab_track
+  import stv_pkg::*;
+#(
+    parameter type fab_req_t  = stv_pkg::fab_req_t,
+    parameter type fab_rsp_t  = stv_pkg::fab_rsp_t,
+    parameter type fab_rdat_t = stv_pkg::fab_rdat_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Requests leaving on REQ
+    input  logic                    sent_i,
+    // The generation is kept here, so the sent copy of it is not read
+    // verilator lint_off UNUSEDSIGNAL
+    input  fab_req_t                sent_req_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic     [FabIdToken:0] id_busy_o,
+    output logic     [FabIdToken:0] id_gen_o,
+
+    // Timeout resends
+    output logic     resend_valid_o,
+    output fab_req_t resend_o,
+    input  logic     resend_sent_i,
+
+    // Answers from the fabric
+    input logic      rsp_valid_i,
+    input fab_rsp_t  rsp_i,
+    input logic      rdat_valid_i,
+    // Data beats pass around this module, only their header is read
+    // verilator lint_off UNUSEDSIGNAL
+    input fab_rdat_t rdat_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Routed answers
+    output logic rsp_take_o,
+    output logic rdat_take_o,
+    output logic token_grant_o,
+    output logic token_release_done_o,
+
+    // Timeouts
+    input  logic       [15:0] timeout_i,
+    output logic              fatal_valid_o,
+    output fab_id_t           fatal_id_o,
+    output logic              err_valid_o,
+    output err_event_t        err_o
+);
+
+  localparam int unsigned Ids = FabIdToken + 1;
+
+  typedef logic [15:0] timer_t;
+
+  // ===========================================================================
+  // Per-id state
+  // ===========================================================================
+
+  logic        [Ids-1:0]      out_q;
+  logic        [Ids-1:0]      timed_q;
+  logic        [Ids-1:0]      resent_q;
+  logic        [Ids-1:0]      resend_pend_q;
+  logic        [Ids-1:0]      gen_q;
+  logic        [Ids-1:0]      data_q;
+  logic        [Ids-1:0]      take_gen_q;
+  logic        [Ids-1:0]      take_beat_q;
+  logic        [Ids-1:0]      quar_q;
+  logic        [Ids-1:0]      quar_gen_q;
+  logic        [Ids-1:0][1:0] quar_beats_q;
+  fab_req_op_e [Ids-1:0]      op_q;
+  line_addr_t  [Ids-1:0]      addr_q;
+  timer_t      [Ids-1:0]      timer_q;
+
+  assign id_busy_o = out_q | data_q | quar_q | resend_pend_q;
+  assign id_gen_o  = gen_q;
+
+  // ===========================================================================
+  // Answer acceptance
+  // ===========================================================================
+
+  logic rsp_known;
+  logic rdat_known;
+  int unsigned rsp_id;
+  int unsigned rdat_id;
+
+  assign rsp_known  = rsp_valid_i && int'(rsp_i.id) < Ids;
+  assign rdat_known = rdat_valid_i && int'(rdat_i.id) < Ids;
+  assign rsp_id     = rsp_known ? int'(rsp_i.id) : 0;
+  assign rdat_id    = rdat_known ? int'(rdat_i.id) : 0;
+
+  logic rdat_first;
+  logic rdat_second;
+  logic rdat_quar;
+  logic rsp_first;
+  logic rsp_quar;
+
+  // An RDAT beat and an RSP for one id in one cycle are two answers to one
+  // request. The data beat is taken, and the RSP counts as the other answer.
+  always_comb begin
+    rdat_first  = 1'b0;
+    rdat_second = 1'b0;
+    rdat_quar   = 1'b0;
+    rsp_first   = 1'b0;
+    rsp_quar    = 1'b0;
+
+    if (rdat_known) begin
+      if (out_q[rdat_id] && (resent_q[rdat_id] || rdat_i.gen == gen_q[rdat_id])) begin
+        rdat_first = 1'b1;
+      end else if (data_q[rdat_id] && rdat_i.gen == take_gen_q[rdat_id] &&
+                   rdat_i.beat != take_beat_q[rdat_id]) begin
+        rdat_second = 1'b1;
+      end else if (quar_q[rdat_id] && rdat_i.gen == quar_gen_q[rdat_id]) begin
+        rdat_quar = 1'b1;
+      end
+    end
+
+    if (rsp_known) begin
+      if (out_q[rsp_id] && (resent_q[rsp_id] || rsp_i.gen == gen_q[rsp_id]) &&
+          !(rdat_first && rdat_id == rsp_id)) begin
+        rsp_first = 1'b1;
+      end else if (quar_q[rsp_id] && rsp_i.gen == quar_gen_q[rsp_id]) begin
+        rsp_quar = 1'b1;
+      end
+    end
+  end
+
+  assign rdat_take_o = rdat_first || rdat_second;
+  assign rsp_take_o = rsp_first;
+
+  assign token_grant_o = rsp_first && rsp_id == FabIdToken && rsp_i.op == RSP_COMP &&
+                         op_q[FabIdToken] == REQ_TOKEN_ACQ;
+
+  // ===========================================================================
+  // Timers
+  // ===========================================================================
+
+  logic        [Ids-1:0] expire;
+  logic        [Ids-1:0] quar_expire;
+  logic                  expire_any;
+  int unsigned           expire_id;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Ids; i++) begin
+      expire[i] = out_q[i] && timed_q[i] && !resend_pend_q[i] && timeout_i != '0 &&
+                  timer_q[i] + 16'd1 >= timeout_i &&
+                  !(rsp_first && rsp_id == i) && !(rdat_first && rdat_id == i);
+      quar_expire[i] = quar_q[i] && timeout_i != '0 && timer_q[i] + 16'd1 >= timeout_i;
+    end
+  end
+
+  // One expiry is handled per cycle, so that the error port and the fatal
+  // port never carry two events. The others wait a cycle.
+  always_comb begin
+    expire_any = 1'b0;
+    expire_id  = 0;
+    for (int i = Ids - 1; i >= 0; i--) begin
+      if (expire[i]) begin
+        expire_any = 1'b1;
+        expire_id  = unsigned'(i);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Resend selection
+  // ===========================================================================
+
+  int unsigned resend_id;
+
+  always_comb begin
+    resend_valid_o = 1'b0;
+    resend_id      = 0;
+    for (int i = Ids - 1; i >= 0; i--) begin
+      if (resend_pend_q[i]) begin
+        resend_valid_o = 1'b1;
+        resend_id      = unsigned'(i);
+      end
+    end
+  end
+
+  always_comb begin
+    resend_o        = '0;
+    resend_o.op     = op_q[resend_id];
+    resend_o.id     = fab_id_t'(resend_id);
+    resend_o.gen    = gen_q[resend_id];
+    resend_o.resend = 1'b1;
+    resend_o.addr   = addr_q[resend_id];
+  end
+
+  // ===========================================================================
+  // State update
+  // ===========================================================================
+
+  logic        sent_tracked;
+  int unsigned sent_id;
+
+  assign sent_tracked = sent_i && sent_req_i.op != REQ_COMP_ACK && int'(sent_req_i.id) < Ids;
+  assign sent_id      = sent_tracked ? int'(sent_req_i.id) : 0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_q         <= '0;
+      timed_q       <= '0;
+      resent_q      <= '0;
+      resend_pend_q <= '0;
+      gen_q         <= '0;
+      data_q        <= '0;
+      take_gen_q    <= '0;
+      take_beat_q   <= '0;
+      quar_q        <= '0;
+      quar_gen_q    <= '0;
+      quar_beats_q  <= '0;
+      op_q          <= '{default: REQ_RD_SHARED};
+      addr_q        <= '0;
+      timer_q       <= '0;
+    end else begin
+
+      // Timers run while waiting for an answer and during quarantine
+      for (int unsigned i = 0; i < Ids; i++) begin
+        if ((out_q[i] && !resend_pend_q[i]) || quar_q[i]) begin
+          timer_q[i] <= timer_q[i] + 16'd1;
+        end
+        if (quar_expire[i]) begin
+          quar_q[i] <= 1'b0;
+        end
+      end
+
+      // New request
+      if (sent_tracked) begin
+        out_q[sent_id]    <= 1'b1;
+        timed_q[sent_id]  <= sent_req_i.op != REQ_TOKEN_ACQ;
+        resent_q[sent_id] <= 1'b0;
+        op_q[sent_id]     <= sent_req_i.op;
+        addr_q[sent_id]   <= sent_req_i.addr;
+        timer_q[sent_id]  <= '0;
+      end
+
+      // Resend sent
+      if (resend_sent_i) begin
+        resend_pend_q[resend_id] <= 1'b0;
+        timer_q[resend_id]       <= '0;
+      end
+
+      // Expiry: first one resends, second one fails
+      if (expire_any) begin
+        if (!resent_q[expire_id]) begin
+          resent_q[expire_id]      <= 1'b1;
+          resend_pend_q[expire_id] <= 1'b1;
+          gen_q[expire_id]         <= !gen_q[expire_id];
+          timer_q[expire_id]       <= '0;
+        end else begin
+          out_q[expire_id] <= 1'b0;
+        end
+      end
+
+      // First answer on RDAT
+      if (rdat_first) begin
+        out_q[rdat_id]       <= 1'b0;
+        data_q[rdat_id]      <= 1'b1;
+        take_gen_q[rdat_id]  <= rdat_i.gen;
+        take_beat_q[rdat_id] <= rdat_i.beat;
+        if (resent_q[rdat_id]) begin
+          quar_q[rdat_id]       <= !(rsp_known && rsp_id == rdat_id);
+          quar_gen_q[rdat_id]   <= !rdat_i.gen;
+          quar_beats_q[rdat_id] <= '0;
+          timer_q[rdat_id]      <= '0;
+        end
+      end
+
+      if (rdat_second) begin
+        data_q[rdat_id] <= 1'b0;
+      end
+
+      // The other answer ends the quarantine
+      if (rdat_quar) begin
+        quar_beats_q[rdat_id][rdat_i.beat] <= 1'b1;
+        if (quar_beats_q[rdat_id][!rdat_i.beat]) begin
+          quar_q[rdat_id] <= 1'b0;
+        end
+      end
+
+      // First answer on RSP
+      if (rsp_first) begin
+        out_q[rsp_id] <= 1'b0;
+        if (resent_q[rsp_id]) begin
+          quar_q[rsp_id]       <= 1'b1;
+          quar_gen_q[rsp_id]   <= !rsp_i.gen;
+          quar_beats_q[rsp_id] <= '0;
+          timer_q[rsp_id]      <= '0;
+        end
+      end
+
+      if (rsp_quar) begin
+        quar_q[rsp_id] <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Fatal timeouts and error events
+  // ===========================================================================
+
+  logic fatal;
+
+  assign fatal = expire_any && resent_q[expire_id];
+  assign fatal_valid_o = fatal;
+  assign fatal_id_o = fab_id_t'(expire_id);
+
+  // A TOKEN_REL that fails leaves the token released
+  assign token_release_done_o = (rsp_first && rsp_id == FabIdToken && rsp_i.op == RSP_COMP &&
+                                 op_q[FabIdToken] == REQ_TOKEN_REL) ||
+                                (fatal && expire_id == FabIdToken &&
+                                 op_q[FabIdToken] == REQ_TOKEN_REL);
+
+  always_comb begin
+    err_valid_o    = expire_any;
+    err_o          = '0;
+    err_o.cls      = fatal ? ERR_FAB_FATAL : ERR_FAB_TIMEOUT;
+    err_o.unit     = UNIT_FAB;
+    err_o.addr     = {addr_q[expire_id], OffsetBits'(0)};
+    err_o.syndrome = 8'(expire_id);
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // The assertions sample rst_ni as a condition, which is not a synchronous reset.
+  // verilator lint_off SYNCASYNCNET
+  a_new_request_on_free_id :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sent_tracked |-> !id_busy_o[sent_id]);
+
+  a_resend_only_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) resend_sent_i |-> resent_q[resend_id]);
+
+  a_one_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (out_q & data_q) == '0);
+
+  a_fatal_after_resend :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fatal_valid_o |-> resent_q[fatal_id_o] && out_q[fatal_id_o]);
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule

@@ -1,0 +1,200 @@
+// =============================================================================
+// stv_mshr_copy.sv : Clean copy of a dirty line before speculation
+// =============================================================================
+
+module stv_mshr_copy
+  import stv_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Copy requests from the store pipe
+    input  logic                       copy_valid_i,
+    input  copy_req_t                  copy_i,
+    input  logic                       copy_allowed_i,
+    input  logic                       copy_stale_i,
+    output logic                       copy_ready_o,
+    output line_lock_t                 lock_o,
+    input  set_lock_t  [LockSlots-1:0] snp_set_lock_i,
+
+    // Data array
+    output logic           line_rd_valid_o,
+    output line_read_req_t line_rd_o,
+    input  logic           line_rd_ready_i,
+    input  logic           line_rd_rsp_valid_i,
+    // The corrected mask is for the data unit's own counters
+    // verilator lint_off UNUSEDSIGNAL
+    input  line_read_rsp_t line_rd_rsp_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Writeback buffer and line state
+    output logic         wb_alloc_valid_o,
+    output wb_alloc_t    wb_alloc_o,
+    input  logic         wb_alloc_ready_i,
+    output logic         clean_valid_o,
+    output line_update_t clean_o,
+    input  logic         clean_ready_i,
+    output logic         store_wake_o
+);
+
+  localparam int unsigned SettleCycles = 1;
+
+  typedef enum logic [2:0] {
+    C_IDLE   = 3'd0,
+    C_SETTLE = 3'd1,
+    C_READ   = 3'd2,
+    C_WAIT   = 3'd3,
+    C_ALLOC  = 3'd4,
+    C_CLEAN  = 3'd5,
+    C_SKIP   = 3'd6
+  } copy_state_e;
+
+  copy_state_e       state_q;
+  copy_req_t         copy_q;
+  logic        [1:0] settle_q;
+  line_data_t        data_q;
+  line_mask_t        poison_q;
+  logic              set_locked;
+
+  always_comb begin
+    set_locked = 1'b0;
+    for (int unsigned slot = 0; slot < LockSlots; slot++) begin
+      set_locked |= snp_set_lock_i[slot].valid && snp_set_lock_i[slot].set == copy_q.set;
+    end
+  end
+
+  assign copy_ready_o = state_q == C_IDLE && copy_allowed_i;
+  assign lock_o.valid = !(state_q inside {C_IDLE, C_SKIP});
+  assign lock_o.addr = copy_q.addr;
+
+  // Line read
+  assign line_rd_valid_o = state_q == C_READ;
+
+  always_comb begin
+    line_rd_o      = '0;
+    line_rd_o.kind = LINE_RD_COPY;
+    line_rd_o.set  = copy_q.set;
+    line_rd_o.way  = copy_q.way;
+    line_rd_o.addr = copy_q.addr;
+  end
+
+  // Writeback entry that keeps the line exclusive
+  assign wb_alloc_valid_o = state_q == C_ALLOC;
+
+  always_comb begin
+    wb_alloc_o        = '0;
+    wb_alloc_o.kind   = WB_KIND_KEEP_EXCL;
+    wb_alloc_o.addr   = copy_q.addr;
+    wb_alloc_o.data   = data_q;
+    wb_alloc_o.poison = poison_q;
+  end
+
+  // Line becomes clean
+  assign clean_valid_o = state_q == C_CLEAN && !set_locked;
+
+  always_comb begin
+    clean_o      = '0;
+    clean_o.kind = UPD_CLEAN;
+    clean_o.set  = copy_q.set;
+    clean_o.way  = copy_q.way;
+    clean_o.addr = copy_q.addr;
+  end
+
+  assign store_wake_o = (clean_valid_o && clean_ready_i) || state_q == C_SKIP;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q  <= C_IDLE;
+      copy_q   <= '0;
+      settle_q <= '0;
+    end else begin
+      unique case (state_q)
+        C_IDLE: begin
+          if (copy_valid_i && copy_ready_o) begin
+            copy_q   <= copy_i;
+            settle_q <= 2'(SettleCycles);
+            // A line replaced while its copy waited is not copied, and its
+            // store is woken to look it up again
+            state_q  <= copy_stale_i ? C_SKIP : C_SETTLE;
+          end
+        end
+
+        // Lookups already in flight finish before the read is asked for
+        C_SETTLE: begin
+          settle_q <= settle_q - 1'b1;
+          if (settle_q == 2'd1) begin
+            state_q <= C_READ;
+          end
+        end
+
+        C_READ: begin
+          if (line_rd_ready_i) begin
+            state_q <= C_WAIT;
+          end
+        end
+
+        C_WAIT: begin
+          if (line_rd_rsp_valid_i) begin
+            state_q <= C_ALLOC;
+          end
+        end
+
+        C_ALLOC: begin
+          if (wb_alloc_ready_i) begin
+            state_q <= C_CLEAN;
+          end
+        end
+
+        C_CLEAN: begin
+          if (clean_valid_o && clean_ready_i) begin
+            state_q <= C_IDLE;
+          end
+        end
+
+        C_SKIP: state_q <= C_IDLE;
+
+        default: state_q <= C_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == C_WAIT && line_rd_rsp_valid_i) begin
+      data_q   <= line_rd_rsp_i.data;
+      poison_q <= line_rd_rsp_i.poison;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // The assertions sample rst_ni as a condition, which is not a synchronous reset.
+  // verilator lint_off SYNCASYNCNET
+  // A request may be withdrawn when its transaction aborts
+  a_copy_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      copy_valid_i && !copy_ready_o && state_q == C_IDLE |=> !copy_valid_i || $stable(
+      copy_i
+  ));
+
+  a_line_rd_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      line_rd_valid_o && !line_rd_ready_i |=> line_rd_valid_o && $stable(
+      line_rd_o
+  ));
+
+  a_wb_alloc_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wb_alloc_valid_o && !wb_alloc_ready_i |=> wb_alloc_valid_o && $stable(
+      wb_alloc_o
+  ));
+
+  a_lock_until_clean :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(state_q inside {C_IDLE, C_SKIP}) && !(clean_valid_o && clean_ready_i) |=> lock_o.valid);
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule

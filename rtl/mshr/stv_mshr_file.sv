@@ -1,0 +1,891 @@
+// =============================================================================
+// stv_mshr_file.sv : MSHR entries, allocation and fabric requests
+// =============================================================================
+
+module stv_mshr_file
+  import stv_pkg::*;
+  import stv_mshr_pkg::*;
+#(
+    parameter stv_cfg_t Cfg = StvDefaultCfg,
+    localparam int unsigned Installs = Cfg.InstallEntries,
+    localparam int unsigned Targets = Cfg.MshrTargets,
+    localparam int unsigned InstallIndexBits = (Installs > 1) ? $clog2(Installs) : 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Misses
+    input  logic      [2:0] miss_valid_i,
+    input  miss_req_t [2:0] miss_i,
+    output logic      [2:0] miss_accept_o,
+    output logic            store_retry_o,
+    input  way_t            st_way_i,
+    input  logic      [2:0] vb_committed_i,
+
+    // Install entries seen by misses
+    input  logic       [Installs-1:0]                       inst_valid_i,
+    input  logic       [Installs-1:0]                       inst_open_i,
+    input  line_addr_t [Installs-1:0]                       inst_addr_i,
+    input  logic       [Installs-1:0][         Targets-1:0] inst_target_valid_i,
+    output logic       [         2:0]                       inst_join_o,
+    output logic       [         2:0][InstallIndexBits-1:0] inst_join_index_o,
+    output target_t    [         2:0]                       join_target_o,
+
+    // Hand-over to the install buffer
+    input  logic                     move_ready_i,
+    input  slot_t                    move_spare_slot_i,
+    output logic                     move_valid_o,
+    output install_t                 move_o,
+    output logic       [Targets-1:0] move_target_valid_o,
+    output target_t    [Targets-1:0] move_target_o,
+    input  logic                     keep_done_i,
+    // MSHR ids fit the low bits of the fabric id
+    // verilator lint_off UNUSEDSIGNAL
+    input  fab_id_t                  keep_done_id_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  way_t                     keep_done_way_i,
+    input  logic                     evict_i,
+    input  line_addr_t               evict_addr_i,
+    input  logic                     vb_install_busy_i,
+
+    // Writeback buffer search
+    output line_addr_t wb_search_addr_o,
+    input  logic       wb_search_hit_i,
+
+    // Fabric
+    output logic      fab_req_valid_o,
+    output fab_req_t  fab_req_o,
+    input  logic      fab_req_ready_i,
+    input  logic      ack_valid_i,
+    input  fab_req_t  ack_i,
+    output logic      ack_ready_o,
+    input  logic      fab_rsp_valid_i,
+    input  fab_rsp_t  fab_rsp_i,
+    input  logic      fab_rdat_valid_i,
+    // Beat data goes straight to the fill buffer
+    // verilator lint_off UNUSEDSIGNAL
+    input  fab_rdat_t fab_rdat_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic      fab_fatal_valid_i,
+    input  fab_id_t   fab_fatal_id_i,
+    output slot_t     rdat_slot_o,
+
+    // Victim buffer swap-back
+    output logic       vb_read_valid_o,
+    output line_addr_t vb_read_addr_o,
+    input  logic       vb_read_ready_i,
+    input  logic       vb_read_rsp_valid_i,
+    output logic       vb_hold_load_o,
+    output logic       vb_hold_write_o,
+    output slot_t      vb_hold_slot_o,
+    output line_lock_t vb_lock_o,
+
+    // Transactional state
+    input thread_state_t [Threads-1:0] thread_state_i,
+    input flash_t                      flash_i
+);
+
+  localparam int unsigned Mshrs = Cfg.Mshrs;
+  localparam int unsigned IndexBits = (Mshrs > 1) ? $clog2(Mshrs) : 1;
+  localparam int unsigned CountBits = $clog2(Targets + 1);
+  localparam int unsigned BackoffCycles = 32;
+  localparam int unsigned BackoffBits = $clog2(BackoffCycles + 1);
+
+  // The rotating pick wraps by truncation
+  if ((Mshrs & (Mshrs - 1)) != 0) begin : gen_mshrs_error
+    $error("stv_mshr_file: Mshrs must be a power of two");
+  end
+
+  typedef logic [IndexBits-1:0] index_t;
+  typedef logic [CountBits-1:0] count_t;
+  typedef logic [InstallIndexBits-1:0] install_index_t;
+
+  typedef enum logic [3:0] {
+    M_FREE    = 4'd0,
+    M_WAIT_WB = 4'd1,
+    M_SEND    = 4'd2,
+    M_OUT     = 4'd3,
+    M_BACKOFF = 4'd4,
+    M_DATA    = 4'd5,
+    M_READY   = 4'd6,
+    M_VB_READ = 4'd7,
+    M_VB_WAIT = 4'd8,
+    M_VB_HOLD = 4'd9,
+    M_KEEP    = 4'd10
+  } mshr_state_e;
+
+  // ===========================================================================
+  // Entries
+  // ===========================================================================
+
+  mshr_state_e   [Mshrs-1:0]                  state_q;
+  line_addr_t    [Mshrs-1:0]                  addr_q;
+  fab_req_op_e   [Mshrs-1:0]                  op_q;
+  way_t          [Mshrs-1:0]                  way_q;
+  slot_t         [Mshrs-1:0]                  slot_q;
+  logic          [Mshrs-1:0]                  store_q;
+  logic          [Mshrs-1:0]                  lost_q;
+  logic          [Mshrs-1:0]                  vb_q;
+  thread_t       [Mshrs-1:0]                  owner_q;
+  logic          [Mshrs-1:0]                  owner_write_q;
+  logic          [Mshrs-1:0]                  cancel_q;
+  logic          [Mshrs-1:0]                  retried_q;
+  logic          [Mshrs-1:0][            1:0] beats_q;
+  logic          [Mshrs-1:0]                  excl_q;
+  logic          [Mshrs-1:0]                  gen_q;
+  install_kind_e [Mshrs-1:0]                  kind_q;
+  logic          [Mshrs-1:0]                  error_q;
+  logic          [Mshrs-1:0][BackoffBits-1:0] backoff_q;
+  logic          [Mshrs-1:0][    Targets-1:0] target_valid_q;
+  target_t       [Mshrs-1:0][    Targets-1:0] target_q;
+
+  logic          [Mshrs-1:0]                  valid;
+  logic          [Mshrs-1:0]                  vb_active;
+
+  always_comb begin
+    for (int unsigned m = 0; m < Mshrs; m++) begin
+      valid[m] = state_q[m] != M_FREE;
+      vb_active[m] = state_q[m] inside {M_VB_READ, M_VB_WAIT, M_VB_HOLD} ||
+                     (state_q[m] == M_READY && vb_q[m]);
+    end
+  end
+
+  // ===========================================================================
+  // Allocation
+  // ===========================================================================
+
+  line_addr_t [      2:0]               line;
+  logic       [      2:0]               swap_back;
+  logic       [      2:0][   Mshrs-1:0] mshr_hit;
+  logic       [      2:0][Installs-1:0] inst_hit;
+  logic       [      2:0]               new_alloc;
+  logic       [      2:0]               join_mshr;
+  index_t     [      2:0]               join_index;
+  index_t     [      2:0]               new_index;
+  logic       [      2:0]               group_store;
+  logic       [Mshrs-1:0]               to_unique;
+  logic                                 vb_busy;
+
+  // Oldest request waiting to be sent
+  logic                                 pending_any;
+  index_t                               pending_index;
+
+  // Held request, kept stable until the fabric takes it
+  logic                                 hold_q;
+  logic                                 hold_ack_q;
+  index_t                               hold_index_q;
+  fab_req_t                             hold_req_q;
+
+  assign vb_busy = |vb_active || vb_install_busy_i;
+
+  function automatic count_t target_count(logic [Targets-1:0] targets);
+    count_t count;
+    count = '0;
+    for (int unsigned t = 0; t < Targets; t++) begin
+      count += count_t'(targets[t]);
+    end
+    return count;
+  endfunction
+
+  always_comb begin
+    logic [   Mshrs-1:0] free_left;
+    logic [   Mshrs-1:0] joins_load;
+    logic [Installs-1:0] inst_joins_load;
+    logic                vb_taken;
+
+    free_left         = '0;
+    joins_load        = '0;
+    inst_joins_load   = '0;
+    vb_taken          = vb_busy;
+    miss_accept_o     = '0;
+    new_alloc         = '0;
+    join_mshr         = '0;
+    join_index        = '0;
+    new_index         = '0;
+    inst_join_o       = '0;
+    inst_join_index_o = '0;
+    group_store       = '0;
+    to_unique         = '0;
+
+    for (int unsigned m = 0; m < Mshrs; m++) begin
+      free_left[m] = !valid[m];
+    end
+
+    for (int unsigned p = 0; p < 3; p++) begin
+      line[p] = line_of(miss_i[p].addr);
+      // An abort frees the thread's speculative victim-buffer entries, so a
+      // swap-back that meets one fetches the line from the fabric instead.
+      // Committed entries stay until they drain or are swapped back.
+      swap_back[p] = miss_i[p].victim_buffer && (vb_committed_i[p] ||
+                     (!thread_state_i[miss_i[p].thread].doomed &&
+                      !flash_i.rollback[miss_i[p].thread]));
+      join_target_o[p] = miss_target(miss_i[p]);
+      for (int unsigned m = 0; m < Mshrs; m++) begin
+        mshr_hit[p][m] = valid[m] && addr_q[m] == line[p];
+      end
+      for (int unsigned e = 0; e < Installs; e++) begin
+        inst_hit[p][e] = inst_valid_i[e] && inst_addr_i[e] == line[p];
+      end
+    end
+
+    for (int unsigned p = 0; p < 3; p++) begin
+      logic follow;
+      logic is_store;
+      int unsigned leader;
+
+      follow   = 1'b0;
+      leader   = 0;
+      is_store = miss_i[p].store;
+
+      // An earlier port of this cycle already placed the same line
+      for (int unsigned q = 0; q < p; q++) begin
+        if (!follow && miss_valid_i[q] && miss_accept_o[q] && line[q] == line[p]) begin
+          follow = 1'b1;
+          leader = q;
+        end
+      end
+
+      if (miss_valid_i[p]) begin
+        if (follow && new_alloc[leader]) begin
+          // Share the MSHR allocated this cycle
+          miss_accept_o[p] = 1'b1;
+          join_mshr[p]     = 1'b1;
+          join_index[p]    = new_index[leader];
+          if (is_store) begin
+            group_store[leader] = 1'b1;
+          end
+        end else if (|mshr_hit[p]) begin
+          for (int unsigned m = 0; m < Mshrs; m++) begin
+            if (mshr_hit[p][m]) begin
+              join_index[p] = index_t'(m);
+            end
+          end
+          if (is_store) begin
+            miss_accept_o[p] = 1'b1;
+            join_mshr[p]     = 1'b1;
+            if (op_q[join_index[p]] == REQ_RD_SHARED &&
+                state_q[join_index[p]] inside {M_WAIT_WB, M_SEND} &&
+                !(hold_q && !hold_ack_q && hold_index_q == join_index[p]) &&
+                !(pending_any && pending_index == join_index[p]) &&
+                !retried_q[join_index[p]]) begin
+              to_unique[join_index[p]] = 1'b1;
+            end
+          end else if (state_q[join_index[p]] != M_KEEP && 32'(target_count(
+                  target_valid_q[join_index[p]]
+              )) + 32'(joins_load[join_index[p]]) < Targets) begin
+            miss_accept_o[p]          = 1'b1;
+            join_mshr[p]              = 1'b1;
+            joins_load[join_index[p]] = 1'b1;
+          end
+        end else if (|inst_hit[p]) begin
+          for (int unsigned e = 0; e < Installs; e++) begin
+            if (inst_hit[p][e]) begin
+              inst_join_index_o[p] = install_index_t'(e);
+            end
+          end
+          // Once installed, an entry only finishes its wakes, and a miss to its
+          // line is replayed
+          if (inst_open_i[inst_join_index_o[p]] && (is_store || 32'(target_count(
+                  inst_target_valid_i[inst_join_index_o[p]]
+              )) + 32'(inst_joins_load[inst_join_index_o[p]]) < Targets)) begin
+            miss_accept_o[p] = 1'b1;
+            inst_join_o[p]   = 1'b1;
+            if (!is_store) begin
+              inst_joins_load[inst_join_index_o[p]] = 1'b1;
+            end
+          end
+        end else if (|free_left && !(swap_back[p] && vb_taken)) begin
+          for (int m = Mshrs - 1; m >= 0; m--) begin
+            if (free_left[m]) begin
+              new_index[p] = index_t'(m);
+            end
+          end
+          free_left[new_index[p]] = 1'b0;
+          miss_accept_o[p]        = 1'b1;
+          new_alloc[p]            = 1'b1;
+          group_store[p]          = is_store;
+          if (swap_back[p]) begin
+            vb_taken = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Retry of refused stores
+  // ===========================================================================
+
+  // A refused store stays parked with no install to wake it, so it is woken
+  // once an MSHR is free again.
+  logic store_refused_q;
+
+  assign store_retry_o = store_refused_q && !(&valid) && !vb_busy;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_refused_q <= 1'b0;
+    end else if (miss_valid_i[2] && miss_i[2].store && !miss_accept_o[2]) begin
+      store_refused_q <= 1'b1;
+    end else if (store_retry_o) begin
+      store_refused_q <= 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Writeback search: the first miss of the cycle, else a waiting MSHR
+  // ===========================================================================
+
+  logic               search_for_miss;
+  logic   [      1:0] search_port;
+  logic               search_clear;
+  logic               poll;
+  index_t             poll_index;
+  index_t             poll_ptr_q;
+  logic   [Mshrs-1:0] waiting;
+
+  always_comb begin
+    search_for_miss = |miss_valid_i;
+    search_port = miss_valid_i[0] ? 2'd0 : (miss_valid_i[1] ? 2'd1 : 2'd2);
+  end
+
+  always_comb begin
+    for (int unsigned m = 0; m < Mshrs; m++) begin
+      waiting[m] = state_q[m] == M_WAIT_WB;
+    end
+  end
+
+  // Rotating pick, so that one long wait does not block the others
+  always_comb begin
+    poll       = 1'b0;
+    poll_index = '0;
+    for (int unsigned step = 0; step < Mshrs; step++) begin
+      index_t candidate;
+      candidate = index_t'(int'(poll_ptr_q) + step);
+      if (!poll && waiting[candidate]) begin
+        poll       = 1'b1;
+        poll_index = candidate;
+      end
+    end
+    poll = poll && !search_for_miss;
+  end
+
+  assign wb_search_addr_o = search_for_miss ? line[search_port] : addr_q[poll_index];
+  assign search_clear = !wb_search_hit_i;
+
+  // ===========================================================================
+  // Fabric requests
+  // ===========================================================================
+
+  logic     alloc_send;
+  fab_req_t alloc_req;
+  fab_req_t pending_req;
+  logic     pick_alloc;
+  logic     pick_ack;
+  logic     pick_pending;
+  logic     req_accept;
+
+  function automatic fab_req_t mshr_req(fab_req_op_e op, int unsigned index, line_addr_t addr);
+    fab_req_t req;
+    req      = '0;
+    req.op   = op;
+    req.id   = fab_id_t'(FabIdMshrBase + index);
+    req.addr = addr;
+    return req;
+  endfunction
+
+  // A new miss goes out in its allocation cycle when it needs no writeback wait
+  assign alloc_send = new_alloc[search_port] && !swap_back[search_port] && search_clear;
+
+  always_comb begin
+    fab_req_op_e op;
+    if (miss_i[search_port].store || group_store[search_port]) begin
+      op = miss_i[search_port].upgrade && miss_i[search_port].store ? REQ_UPGRADE : REQ_RD_UNIQUE;
+    end else begin
+      op = REQ_RD_SHARED;
+    end
+    alloc_req = mshr_req(op, int'(new_index[search_port]), line[search_port]);
+  end
+
+  always_comb begin
+    pending_any   = 1'b0;
+    pending_index = '0;
+    for (int m = Mshrs - 1; m >= 0; m--) begin
+      if (state_q[m] == M_SEND && !(hold_q && !hold_ack_q && hold_index_q == index_t'(m))) begin
+        pending_any   = 1'b1;
+        pending_index = index_t'(m);
+      end
+    end
+    pending_req = mshr_req(op_q[pending_index], int'(pending_index), addr_q[pending_index]);
+  end
+
+  always_comb begin
+    pick_alloc   = 1'b0;
+    pick_ack     = 1'b0;
+    pick_pending = 1'b0;
+    if (!hold_q) begin
+      if (alloc_send) begin
+        pick_alloc = 1'b1;
+      end else if (ack_valid_i) begin
+        pick_ack = 1'b1;
+      end else if (pending_any) begin
+        pick_pending = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    fab_req_valid_o = hold_q || pick_alloc || pick_ack || pick_pending;
+    if (hold_q) begin
+      fab_req_o = hold_req_q;
+    end else if (pick_alloc) begin
+      fab_req_o = alloc_req;
+    end else if (pick_ack) begin
+      fab_req_o = ack_i;
+    end else begin
+      fab_req_o = pending_req;
+    end
+  end
+
+  assign req_accept  = fab_req_valid_o && fab_req_ready_i;
+  assign ack_ready_o = req_accept && (hold_q ? hold_ack_q : pick_ack);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q       <= 1'b0;
+      hold_ack_q   <= 1'b0;
+      hold_index_q <= '0;
+      hold_req_q   <= '0;
+    end else if (fab_req_valid_o && !fab_req_ready_i && !hold_q) begin
+      hold_q       <= 1'b1;
+      hold_ack_q   <= pick_ack;
+      hold_index_q <= pick_alloc ? new_index[search_port] : pending_index;
+      hold_req_q   <= fab_req_o;
+    end else if (req_accept) begin
+      hold_q <= 1'b0;
+    end
+  end
+
+  // MSHR whose request left in this cycle
+  logic   sent;
+  index_t sent_index;
+
+  always_comb begin
+    sent       = req_accept && !(hold_q ? hold_ack_q : pick_ack);
+    sent_index = hold_q ? hold_index_q : (pick_alloc ? new_index[search_port] : pending_index);
+  end
+
+  // ===========================================================================
+  // Answers
+  // ===========================================================================
+
+  logic   rsp_hit;
+  index_t rsp_index;
+  logic   rdat_hit;
+  index_t rdat_index;
+  logic   fatal_hit;
+  index_t fatal_index;
+  logic   rdat_last;
+
+  assign rsp_hit     = fab_rsp_valid_i && int'(fab_rsp_i.id) < FabIdMshrBase + Mshrs;
+  assign rsp_index   = index_t'(fab_rsp_i.id);
+  assign rdat_hit    = fab_rdat_valid_i && int'(fab_rdat_i.id) < FabIdMshrBase + Mshrs;
+  assign rdat_index  = index_t'(fab_rdat_i.id);
+  assign fatal_hit   = fab_fatal_valid_i && int'(fab_fatal_id_i) < FabIdMshrBase + Mshrs;
+  assign fatal_index = index_t'(fab_fatal_id_i);
+  assign rdat_slot_o = slot_q[rdat_index];
+  assign rdat_last   = rdat_hit && beats_q[rdat_index][!fab_rdat_i.beat];
+
+  // ===========================================================================
+  // Targets, with this cycle's joins and rollbacks applied
+  // ===========================================================================
+
+  logic    [Mshrs-1:0][Targets-1:0] target_valid_d;
+  target_t [Mshrs-1:0][Targets-1:0] target_d;
+  logic    [Mshrs-1:0]              store_d;
+
+  always_comb begin
+    target_valid_d = target_valid_q;
+    target_d       = target_q;
+    store_d        = store_q;
+
+    for (int unsigned m = 0; m < Mshrs; m++) begin
+      if (!valid[m]) begin
+        target_valid_d[m] = '0;
+        store_d[m]        = 1'b0;
+      end
+      for (int unsigned t = 0; t < Targets; t++) begin
+        if (flash_i.rollback[target_q[m][t].thread]) begin
+          target_d[m][t].tracked = 1'b0;
+        end
+      end
+    end
+
+    for (int unsigned p = 0; p < 3; p++) begin
+      index_t dest;
+      logic   placed;
+      dest   = new_alloc[p] ? new_index[p] : join_index[p];
+      placed = 1'b0;
+      if (new_alloc[p] || join_mshr[p]) begin
+        if (miss_i[p].store) begin
+          store_d[dest] = 1'b1;
+        end else begin
+          for (int unsigned t = 0; t < Targets; t++) begin
+            if (!placed && !target_valid_d[dest][t]) begin
+              placed                  = 1'b1;
+              target_valid_d[dest][t] = 1'b1;
+              target_d[dest][t]       = join_target_o[p];
+              if (flash_i.rollback[miss_i[p].thread]) begin
+                target_d[dest][t].tracked = 1'b0;
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Hand-over to the install buffer
+  // ===========================================================================
+
+  logic   ready_any;
+  index_t ready_index;
+  logic   move_bypass;
+  index_t move_index;
+  logic   move;
+  logic   move_keep;
+
+  always_comb begin
+    ready_any   = 1'b0;
+    ready_index = '0;
+    for (int m = Mshrs - 1; m >= 0; m--) begin
+      if (state_q[m] == M_READY) begin
+        ready_any   = 1'b1;
+        ready_index = index_t'(m);
+      end
+    end
+  end
+
+  // The last data beat moves its line at once when nothing older waits
+  assign move_bypass  = rdat_last && !ready_any && state_q[rdat_index] inside {M_OUT, M_DATA};
+  assign move         = move_ready_i && (ready_any || move_bypass);
+  assign move_index   = ready_any ? ready_index : rdat_index;
+  assign move_valid_o = move;
+
+  always_comb begin
+    logic excl;
+    excl                = ready_any ? excl_q[move_index] : fab_rdat_i.exclusive;
+
+    move_o              = '0;
+    move_o.kind         = ready_any ? kind_q[move_index] : INSTALL_FILL;
+    move_o.addr         = addr_q[move_index];
+    move_o.slot         = slot_q[move_index];
+    move_o.id           = fab_id_t'(FabIdMshrBase + int'(move_index));
+    move_o.gen          = ready_any ? gen_q[move_index] : fab_rdat_i.gen;
+    move_o.excl         = excl;
+    // An eviction in the hand-over cycle reaches the record directly
+    move_o.lost         = lost_q[move_index] || (evict_i && evict_addr_i == addr_q[move_index]);
+    move_o.error        = ready_any && error_q[move_index];
+    move_o.way          = way_q[move_index];
+    move_o.owner        = owner_q[move_index];
+    move_o.owner_write  = owner_write_q[move_index];
+    move_o.keep         = move_o.kind == INSTALL_FILL && store_d[move_index] && !excl;
+    move_o.store        = store_d[move_index] && !move_o.keep;
+    move_target_valid_o = target_valid_d[move_index];
+    move_target_o       = target_d[move_index];
+  end
+
+  assign move_keep = move && move_o.keep;
+
+  // ===========================================================================
+  // Victim buffer swap-back
+  // ===========================================================================
+
+  logic   vb_any;
+  index_t vb_index;
+
+  always_comb begin
+    vb_any   = 1'b0;
+    vb_index = '0;
+    for (int m = Mshrs - 1; m >= 0; m--) begin
+      if (state_q[m] inside {M_VB_READ, M_VB_WAIT, M_VB_HOLD}) begin
+        vb_any   = 1'b1;
+        vb_index = index_t'(m);
+      end
+    end
+  end
+
+  assign vb_read_valid_o  = vb_any && state_q[vb_index] == M_VB_READ &&
+                            !flash_i.rollback[owner_q[vb_index]];
+  assign vb_read_addr_o = addr_q[vb_index];
+  assign vb_hold_load_o = vb_read_rsp_valid_i;
+  assign vb_hold_write_o  = vb_any && state_q[vb_index] == M_VB_HOLD && !cancel_q[vb_index] &&
+                            !flash_i.rollback[owner_q[vb_index]] && !rdat_hit;
+  assign vb_hold_slot_o = slot_q[vb_index];
+  assign vb_lock_o.valid = vb_any;
+  assign vb_lock_o.addr = addr_q[vb_index];
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q        <= '{default: M_FREE};
+      addr_q         <= '0;
+      op_q           <= '{default: REQ_RD_SHARED};
+      way_q          <= '0;
+      store_q        <= '0;
+      lost_q         <= '0;
+      vb_q           <= '0;
+      owner_q        <= '0;
+      owner_write_q  <= '0;
+      cancel_q       <= '0;
+      retried_q      <= '0;
+      beats_q        <= '0;
+      excl_q         <= '0;
+      gen_q          <= '0;
+      kind_q         <= '{default: INSTALL_FILL};
+      error_q        <= '0;
+      backoff_q      <= '0;
+      target_valid_q <= '0;
+      target_q       <= '0;
+      poll_ptr_q     <= '0;
+      for (int unsigned m = 0; m < Mshrs; m++) begin
+        slot_q[m] <= slot_t'(m);
+      end
+    end else begin
+      target_valid_q <= target_valid_d;
+      target_q       <= target_d;
+      store_q        <= store_d;
+
+      if (poll) begin
+        poll_ptr_q <= (int'(poll_index) == Mshrs - 1) ? '0 : poll_index + 1'b1;
+      end
+
+      // New MSHRs
+      for (int unsigned p = 0; p < 3; p++) begin
+        if (new_alloc[p]) begin
+          addr_q[new_index[p]] <= line[p];
+          lost_q[new_index[p]] <= 1'b0;
+          beats_q[new_index[p]] <= '0;
+          cancel_q[new_index[p]] <= 1'b0;
+          retried_q[new_index[p]] <= 1'b0;
+          error_q[new_index[p]] <= 1'b0;
+          vb_q[new_index[p]] <= swap_back[p];
+          owner_q[new_index[p]] <= miss_i[p].thread;
+          way_q[new_index[p]] <= st_way_i;
+          owner_write_q[new_index[p]] <= !vb_committed_i[p] &&
+              thread_state_i[miss_i[p].thread].active && !flash_i.commit[miss_i[p].thread];
+          if (miss_i[p].store || group_store[p]) begin
+            op_q[new_index[p]] <= (miss_i[p].upgrade && miss_i[p].store) ? REQ_UPGRADE :
+                                                                          REQ_RD_UNIQUE;
+          end else begin
+            op_q[new_index[p]] <= REQ_RD_SHARED;
+          end
+          if (swap_back[p]) begin
+            state_q[new_index[p]] <= M_VB_READ;
+          end else if (p == int'(search_port) && search_clear) begin
+            state_q[new_index[p]] <= M_SEND;
+          end else begin
+            state_q[new_index[p]] <= M_WAIT_WB;
+          end
+        end
+      end
+
+      for (int unsigned m = 0; m < Mshrs; m++) begin
+        if (to_unique[m]) begin
+          op_q[m] <= REQ_RD_UNIQUE;
+        end
+      end
+
+      // Writeback wait over
+      if (poll && search_clear) begin
+        state_q[poll_index] <= M_SEND;
+      end
+
+      // Request sent
+      if (sent && (state_q[sent_index] == M_SEND || (!hold_q && pick_alloc))) begin
+        state_q[sent_index] <= M_OUT;
+      end
+
+      // Backoff after RETRY
+      for (int unsigned m = 0; m < Mshrs; m++) begin
+        if (state_q[m] == M_BACKOFF) begin
+          backoff_q[m] <= backoff_q[m] + 1'b1;
+          if (int'(backoff_q[m]) == BackoffCycles - 1) begin
+            state_q[m] <= M_SEND;
+          end
+        end
+      end
+
+      // Dataless answers
+      if (rsp_hit && state_q[rsp_index] == M_OUT) begin
+        if (fab_rsp_i.op == RSP_RETRY) begin
+          // The request goes again unchanged after the backoff
+          state_q[rsp_index]   <= M_BACKOFF;
+          backoff_q[rsp_index] <= '0;
+          retried_q[rsp_index] <= 1'b1;
+        end else if (fab_rsp_i.op != RSP_RETRY && op_q[rsp_index] == REQ_UPGRADE) begin
+          // A sharer's upgrade is granted without data, as GRANT_E or COMP
+          state_q[rsp_index] <= M_READY;
+          kind_q[rsp_index]  <= INSTALL_UPGRADE;
+          excl_q[rsp_index]  <= 1'b1;
+          gen_q[rsp_index]   <= fab_rsp_i.gen;
+        end
+      end
+
+      // Data beats
+      if (rdat_hit && state_q[rdat_index] inside {M_OUT, M_DATA}) begin
+        beats_q[rdat_index][fab_rdat_i.beat] <= 1'b1;
+        excl_q[rdat_index]                   <= fab_rdat_i.exclusive;
+        gen_q[rdat_index]                    <= fab_rdat_i.gen;
+        kind_q[rdat_index]                   <= INSTALL_FILL;
+        state_q[rdat_index]                  <= rdat_last ? M_READY : M_DATA;
+      end
+
+      // Second timeout
+      if (fatal_hit && state_q[fatal_index] == M_OUT) begin
+        state_q[fatal_index] <= M_READY;
+        kind_q[fatal_index]  <= INSTALL_DROP;
+        error_q[fatal_index] <= 1'b1;
+      end
+
+      // Swap-back from the victim buffer
+      for (int unsigned m = 0; m < Mshrs; m++) begin
+        if (vb_q[m] && valid[m]) begin
+          if (flash_i.commit[owner_q[m]]) begin
+            owner_write_q[m] <= 1'b0;
+          end
+          if (flash_i.rollback[owner_q[m]]) begin
+            owner_write_q[m] <= 1'b0;
+            if (state_q[m] inside {M_VB_READ, M_VB_HOLD} ||
+                (state_q[m] == M_READY && kind_q[m] == INSTALL_VB)) begin
+              state_q[m] <= M_READY;
+              kind_q[m]  <= INSTALL_DROP;
+            end else if (state_q[m] == M_VB_WAIT) begin
+              cancel_q[m] <= 1'b1;
+            end
+          end
+        end
+      end
+
+      if (vb_read_valid_o && vb_read_ready_i) begin
+        state_q[vb_index] <= M_VB_WAIT;
+      end
+
+      if (vb_read_rsp_valid_i && vb_any && state_q[vb_index] == M_VB_WAIT) begin
+        if (cancel_q[vb_index] || flash_i.rollback[owner_q[vb_index]]) begin
+          state_q[vb_index] <= M_READY;
+          kind_q[vb_index]  <= INSTALL_DROP;
+        end else begin
+          state_q[vb_index] <= M_VB_HOLD;
+        end
+      end
+
+      if (vb_hold_write_o) begin
+        state_q[vb_index] <= M_READY;
+        kind_q[vb_index]  <= INSTALL_VB;
+        excl_q[vb_index]  <= 1'b1;
+      end
+
+      // Lines evicted while an upgrade of them is pending
+      for (int unsigned m = 0; m < Mshrs; m++) begin
+        if (evict_i && valid[m] && addr_q[m] == evict_addr_i &&
+            (op_q[m] == REQ_UPGRADE || state_q[m] == M_KEEP)) begin
+          lost_q[m] <= 1'b1;
+        end
+      end
+
+      // Hand-over. A store that joined a shared fill keeps its MSHR for the
+      // upgrade that follows the install.
+      if (move) begin
+        slot_q[move_index]         <= move_spare_slot_i;
+        target_valid_q[move_index] <= '0;
+        if (move_keep) begin
+          state_q[move_index] <= M_KEEP;
+          beats_q[move_index] <= '0;
+        end else begin
+          state_q[move_index] <= M_FREE;
+          store_q[move_index] <= 1'b0;
+        end
+      end
+
+      if (keep_done_i && state_q[index_t'(keep_done_id_i)] == M_KEEP) begin
+        state_q[index_t'(keep_done_id_i)] <= M_SEND;
+        op_q[index_t'(keep_done_id_i)]    <= REQ_UPGRADE;
+        way_q[index_t'(keep_done_id_i)]   <= keep_done_way_i;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifdef FORMAL
+  logic [Mshrs-1:0][Mshrs-1:0] formal_same_line;
+
+  always_comb begin
+    for (int unsigned a = 0; a < Mshrs; a++) begin
+      for (int unsigned b = 0; b < Mshrs; b++) begin
+        formal_same_line[a][b] = a < b && valid[a] && valid[b] && addr_q[a] == addr_q[b];
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      f_no_two_mshrs_for_one_line : assert (formal_same_line == '0);
+      f_every_mshr_busy : cover (&valid);
+    end
+  end
+`endif
+
+`ifndef SYNTHESIS
+  logic [Mshrs-1:0][Mshrs-1:0] same_line;
+
+  always_comb begin
+    for (int unsigned a = 0; a < Mshrs; a++) begin
+      for (int unsigned b = 0; b < Mshrs; b++) begin
+        same_line[a][b] = a < b && valid[a] && valid[b] && addr_q[a] == addr_q[b];
+      end
+    end
+  end
+
+  // The assertions sample rst_ni as a condition, which is not a synchronous reset.
+  // verilator lint_off SYNCASYNCNET
+  a_no_two_mshrs_for_one_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) same_line == '0);
+
+  a_req_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fab_req_valid_o && !fab_req_ready_i |=> fab_req_valid_o && $stable(
+      fab_req_o
+  ));
+
+  a_alloc_on_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) new_alloc[0] |-> !valid[new_index[0]]);
+
+  a_answer_for_live_mshr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rdat_hit |-> state_q[rdat_index] inside {M_OUT, M_DATA});
+
+  a_freed_at_last_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rdat_last && !ready_any && move_ready_i && !store_d[rdat_index] |=>
+      state_q[$past(
+      rdat_index
+  )] != M_READY);
+
+  a_vb_one_at_a_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(vb_active));
+
+  a_keep_done_for_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      keep_done_i |-> state_q[index_t'(keep_done_id_i)] == M_KEEP);
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
