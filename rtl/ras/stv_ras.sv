@@ -99,7 +99,6 @@ module stv_ras
   // APB access
   // ===========================================================================
 
-  logic                         pready_q;
   logic                         access;
   logic                         write;
   word_addr_t                   word_addr;
@@ -110,15 +109,9 @@ module stv_ras
   logic       [           31:0] read_data;
   logic       [           31:0] counter_data;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pready_q <= 1'b0;
-    end else begin
-      pready_q <= 1'b1;
-    end
-  end
-
-  assign access = pready_q && apb_req_i.psel && apb_req_i.penable;
+  // PREADY is the synchronized reset itself. It comes from a flop and rises
+  // at the edge that ends reset, which makes the first cycle after it usable.
+  assign access = rst_ni && apb_req_i.psel && apb_req_i.penable;
   assign word_addr = apb_req_i.paddr[ApbAddrBits-1:2];
   assign aligned = apb_req_i.paddr[1:0] == 2'b00;
 
@@ -444,7 +437,7 @@ module stv_ras
     endcase
   end
 
-  assign apb_rsp_o.pready  = pready_q;
+  assign apb_rsp_o.pready  = rst_ni;
   assign apb_rsp_o.prdata  = (access && mapped && !apb_req_i.pwrite) ? read_data : '0;
   assign apb_rsp_o.pslverr = access && !mapped;
 
@@ -468,8 +461,9 @@ module stv_ras
       apb_req_i.pwrite
   ));
 
-  a_apb_no_wait_state :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pready_q |=> apb_rsp_o.pready);
+  a_apb_low_in_reset :
+  assert property (@(posedge clk_i)
+      !rst_ni |-> !apb_rsp_o.pready && apb_rsp_o.prdata == '0 && !apb_rsp_o.pslverr);
 
   a_apb_error_only_in_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -58,11 +58,12 @@ module stv_txs
   // Bit positions of a state word, as numbered by the STATE injection target
   localparam int unsigned PosW0 = 0;
   localparam int unsigned PosR0 = 2;
-  localparam int unsigned PosExcl = 4;
-  localparam int unsigned PosDirty = 5;
-  localparam int unsigned PosValid = 6;
-  localparam int unsigned PosParity = 7;
-  localparam int unsigned StateBits = 8;
+  localparam int unsigned PosError = 4;
+  localparam int unsigned PosExcl = 5;
+  localparam int unsigned PosDirty = 6;
+  localparam int unsigned PosValid = 7;
+  localparam int unsigned PosParity = 8;
+  localparam int unsigned StateBits = 9;
 
   typedef logic [LineIndexBits-1:0] line_index_t;
   typedef logic [Lines-1:0] plane_t;
@@ -123,7 +124,7 @@ module stv_txs
 
   // Even parity over the whole word
   always_comb begin
-    bad = valid_q ^ dirty_q ^ excl_q ^ parity_q;
+    bad = valid_q ^ dirty_q ^ excl_q ^ error_q ^ parity_q;
     for (int thread = 0; thread < Threads; thread++) begin
       bad = bad ^ rd_q[thread] ^ wr_q[thread];
     end
@@ -264,7 +265,7 @@ module stv_txs
       end
     end
 
-    parity_sum = valid_d ^ dirty_d ^ excl_d;
+    parity_sum = valid_d ^ dirty_d ^ excl_d ^ error_d;
     for (int thread = 0; thread < Threads; thread++) begin
       parity_sum = parity_sum ^ rd_d[thread] ^ wr_d[thread];
     end
@@ -275,6 +276,7 @@ module stv_txs
         wr_d[thread][inject_line] = wr_d[thread][inject_line] ^ inject_flip[PosW0+thread];
         rd_d[thread][inject_line] = rd_d[thread][inject_line] ^ inject_flip[PosR0+thread];
       end
+      error_d[inject_line]  = error_d[inject_line] ^ inject_flip[PosError];
       excl_d[inject_line]   = excl_d[inject_line] ^ inject_flip[PosExcl];
       dirty_d[inject_line]  = dirty_d[inject_line] ^ inject_flip[PosDirty];
       valid_d[inject_line]  = valid_d[inject_line] ^ inject_flip[PosValid];
