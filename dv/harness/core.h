@@ -1,0 +1,105 @@
+// =============================================================================
+// core.h : two-thread core model on the load and store ports
+// =============================================================================
+#pragma once
+
+#include <deque>
+#include <functional>
+#include <memory>
+#include <vector>
+
+#include "dut.h"
+
+namespace stv {
+
+struct Op {
+  enum Kind { LOAD, STORE_PORT };
+  Kind kind = LOAD;
+  int thread = 0;
+  int port = -1;  // load port wanted, -1 for either
+  LoadReq ld;
+  StoreReq st;
+  uint64_t not_before = 0;
+
+  // Progress, filled by the core model
+  bool presented = false;
+  bool accepted = false;
+  uint64_t first_accept = 0;
+  uint64_t accept_cycle = 0;
+  int issue_port = -1;
+  int replays = 0;
+  bool done = false;
+  uint64_t done_cycle = 0;
+  LoadRsp ld_rsp;
+  TxRsp tx_rsp;
+
+  // Filled by the reference model
+  bool tracked = false;
+  uint64_t tx_serial = 0;
+  uint8_t spec_mask = 0;
+  uint64_t spec_value = 0;
+  bool checked = false;
+};
+using OpP = std::shared_ptr<Op>;
+
+class Core {
+ public:
+  Core();
+
+  OpP load(int thread, uint64_t addr, int size = SIZE_8, int port = -1);
+  OpP store(int thread, uint64_t addr, uint64_t data, uint8_t mask = 0xff);
+  OpP txop(int thread, int op, bool constrained = false, uint8_t code = 0);
+  OpP push(const OpP& op);
+
+  // Drop the ops of a thread that are not yet presented
+  void flush_program(int thread);
+  // Reset in the core: everything outstanding is forgotten
+  void reset();
+
+  bool idle(int thread) const;
+  bool idle() const { return idle(0) && idle(1); }
+  size_t queued(int thread) const { return prog_[thread].size(); }
+  size_t loads_in_flight(int thread) const { return loads_[thread].size(); }
+  size_t tx_in_flight(int thread) const { return txs_[thread].size(); }
+
+  // Per cycle: choose requests, then finalize them once readies are known
+  void present(DutInputs& in, uint64_t cycle);
+  void finalize(DutInputs& in, const DutOutputs& ready_sample);
+  void observe(const DutOutputs& out, uint64_t cycle);
+
+  // Observers (reference model)
+  std::function<void(uint64_t, const OpP&)> on_accept;
+  std::function<void(uint64_t, const OpP&)> on_load_rsp;
+  std::function<void(uint64_t, const OpP&)> on_tx_rsp;
+  std::function<void(uint64_t, const AbortNote&)> on_abort;
+
+  bool enabled = true;
+  bool loads_bypass_stores = false;  // loads may pass older plain stores not yet accepted
+  int replay_limit = 2000;
+  uint64_t loads_ok = 0;
+  uint64_t loads_replayed = 0;
+  uint64_t stores_accepted = 0;
+  uint64_t load_stalls = 0;   // presented loads not accepted
+  uint64_t load_slots_idle = 0;  // load ports left without a request
+  uint64_t store_stalls = 0;  // presented store-port ops not accepted
+
+ private:
+  int alloc_id(int thread);
+  bool load_gated(int thread) const;
+  bool final_loads_pending(int thread) const;
+
+  std::deque<OpP> prog_[2];
+  std::deque<OpP> replay_[2];
+  std::vector<OpP> loads_[2];
+  std::deque<OpP> txs_[2];
+  bool id_used_[2][64];
+  int next_id_[2] = {0, 0};
+
+  // This cycle's presentation
+  OpP ld_slot_[2];
+  OpP st_slot_;
+  std::vector<OpP> presented_[2];
+  int rr_ = 0;
+};
+
+}  // namespace stv

@@ -1,0 +1,467 @@
+// =============================================================================
+// tm.cpp : nesting, suspend, doom, conflicts, evictions and escalation
+// =============================================================================
+#include "env.h"
+#include "regs.h"
+
+using namespace stv;
+
+namespace {
+
+constexpr uint64_t kBase = 0x80001000ull;
+constexpr uint64_t kSetStride = uint64_t(kSets) * kLineBytes;  // next line of one set
+
+void bring_up(Env& env) {
+  env.reset(8);
+  env.run(40);
+}
+
+bool wait_doomed(Env& env, int t, uint64_t limit = 400) {
+  return env.run_until([&] { return env.ref.thread(t).doomed; }, limit, "an abort note");
+}
+
+OpP close_tx(Env& env, int t) {
+  OpP last;
+  while (env.ref.thread(t).depth > 0 && !Log::get().stopped()) last = env.do_tx(t, OP_TXEND);
+  return last;
+}
+
+}  // namespace
+
+// =============================================================================
+// Nesting
+// =============================================================================
+STV_TEST(nest_depth_15) {
+  bring_up(env);
+  for (int d = 1; d <= kMaxDepth; ++d) {
+    OpP b = env.do_tx(0, OP_TXBEGIN);
+    EXPECT(env, b->tx_rsp.status == TX_OK && b->tx_rsp.depth == d, "TXBEGIN %d answered status %d depth %d", d,
+           b->tx_rsp.status, b->tx_rsp.depth);
+  }
+  env.do_store(0, kBase, 0xabcdef0100000000ull);
+  for (int d = kMaxDepth - 1; d >= 0; --d) {
+    OpP e = env.do_tx(0, OP_TXEND);
+    EXPECT(env, e->tx_rsp.status == TX_OK && e->tx_rsp.depth == d, "TXEND to depth %d answered status %d depth %d",
+           d, e->tx_rsp.status, e->tx_rsp.depth);
+  }
+  env.do_load(1, kBase);
+}
+
+STV_TEST(nest_overflow) {
+  bring_up(env);
+  for (int d = 1; d <= kMaxDepth; ++d) env.do_tx(0, OP_TXBEGIN);
+  env.do_store(0, kBase + 0x80, 0x77);
+  OpP b = env.do_tx(0, OP_TXBEGIN);
+  EXPECT(env, b->tx_rsp.status == TX_ABORTED && b->tx_rsp.cause == CAUSE_NEST_OVERFLOW,
+         "16th TXBEGIN answered status %d cause %s", b->tx_rsp.status, cause_name(b->tx_rsp.cause));
+  close_tx(env, 0);
+  env.do_load(0, kBase + 0x80);
+}
+
+STV_TEST(nest_overflow_suspended) {
+  bring_up(env);
+  for (int d = 1; d <= kMaxDepth; ++d) env.do_tx(0, OP_TXBEGIN);
+  env.do_tx(0, OP_TXSUSPEND);
+  OpP b = env.do_tx(0, OP_TXBEGIN);
+  EXPECT(env, b->tx_rsp.status == TX_ABORTED && b->tx_rsp.cause == CAUSE_NEST_OVERFLOW,
+         "TXBEGIN at depth 15 while suspended answered status %d cause %s", b->tx_rsp.status,
+         cause_name(b->tx_rsp.cause));
+  env.do_tx(0, OP_TXRESUME);
+  close_tx(env, 0);
+}
+
+// =============================================================================
+// Suspend and resume
+// =============================================================================
+STV_TEST(suspend_resume) {
+  bring_up(env);
+  env.do_load(0, kBase);
+  env.do_tx(0, OP_TXBEGIN);
+  env.do_store(0, kBase + 0x40, 0x1111);
+  env.do_tx(0, OP_TXSUSPEND);
+  // Untracked: a store to another line is performed at once
+  env.do_store(0, kBase + 0x1000, 0x2222);
+  OpP own = env.do_load(0, kBase + 0x40);  // own speculative data, untracked
+  env.do_tx(0, OP_TXRESUME);
+  // The sibling reads the untracked store but never the speculative one
+  OpP sib = env.do_load(1, kBase + 0x1000);
+  EXPECT(env, own->ld_rsp.status == LD_OK && sib->ld_rsp.status == LD_OK, "loads across suspend failed");
+  OpP e = env.do_tx(0, OP_TXEND);
+  EXPECT(env, e->tx_rsp.status == TX_OK, "TXEND after suspend and resume returned %d", e->tx_rsp.status);
+}
+
+// =============================================================================
+// Requirement example
+// =============================================================================
+STV_TEST(requirement_example) {
+  bring_up(env);
+  OpP b = env.do_tx(0, OP_TXBEGIN, false);
+  EXPECT(env, b->tx_rsp.depth == 1, "TXBEGIN depth %d", b->tx_rsp.depth);
+  OpP l = env.do_load(0, 0x80001040ull, SIZE_8);
+  env.do_store(0, 0x80002000ull, 0x0102030405060708ull, 0xff);
+  env.home.send_snoop_to_l1(SNP_INV, line_of(0x80001040ull), env.cycle());
+  wait_doomed(env, 0);
+  OpP s = env.do_tx(0, OP_TXSTAT);
+  EXPECT(env, s->tx_rsp.cause == CAUSE_CONFLICT_EXT, "TXSTAT cause %s", cause_name(s->tx_rsp.cause));
+  EXPECT(env, s->tx_rsp.conflict_valid && s->tx_rsp.conflict_addr == 0x80001040ull,
+         "TXSTAT conflict address 0x%llx valid %d", (unsigned long long)s->tx_rsp.conflict_addr,
+         s->tx_rsp.conflict_valid);
+  EXPECT(env, s->tx_rsp.retry == RETRY_NOW, "TXSTAT retry %d", s->tx_rsp.retry);
+  OpP e = env.do_tx(0, OP_TXEND);
+  EXPECT(env, e->tx_rsp.status == TX_ABORTED, "TXEND after the conflict returned %d", e->tx_rsp.status);
+  // The transactional store never left the cache
+  env.do_load(1, 0x80002000ull);
+  (void)l;
+}
+
+// =============================================================================
+// Doomed loads and stores
+// =============================================================================
+STV_TEST(doomed_access) {
+  bring_up(env);
+  env.do_load(0, kBase + 0x100);
+  env.do_tx(0, OP_TXBEGIN);
+  env.do_load(0, kBase);
+  env.home.send_snoop_to_l1(SNP_INV, line_of(kBase), env.cycle());
+  wait_doomed(env, 0);
+  OpP l = env.do_load(0, kBase + 0x100);
+  EXPECT(env, l->ld_rsp.status == LD_ABORTED, "tracked load of a doomed transaction returned %s",
+         status_name(l->ld_rsp.status));
+  env.do_store(0, kBase + 0x100, 0xdeadbeefull);
+  env.do_tx(0, OP_TXSUSPEND);
+  OpP u = env.do_load(0, kBase + 0x100);
+  EXPECT(env, u->ld_rsp.status == LD_OK, "untracked load of a doomed thread returned %s",
+         status_name(u->ld_rsp.status));
+  env.do_tx(0, OP_TXRESUME);
+  OpP e = env.do_tx(0, OP_TXEND);
+  EXPECT(env, e->tx_rsp.status == TX_ABORTED, "TXEND of a doomed transaction returned %d", e->tx_rsp.status);
+  env.do_load(1, kBase + 0x100);
+}
+
+STV_TEST(txstat_fields) {
+  bring_up(env);
+  OpP s0 = env.do_tx(1, OP_TXSTAT);
+  EXPECT(env, s0->tx_rsp.status == TX_OK && s0->tx_rsp.depth == 0 && s0->tx_rsp.cause == CAUSE_NONE,
+         "TXSTAT after reset: status %d depth %d cause %s", s0->tx_rsp.status, s0->tx_rsp.depth,
+         cause_name(s0->tx_rsp.cause));
+  env.do_tx(1, OP_TXBEGIN);
+  env.do_tx(1, OP_TXBEGIN);
+  OpP s1 = env.do_tx(1, OP_TXSTAT);
+  EXPECT(env, s1->tx_rsp.depth == 2 && s1->tx_rsp.status == TX_OK, "TXSTAT at depth 2: depth %d status %d",
+         s1->tx_rsp.depth, s1->tx_rsp.status);
+  env.do_tx(1, OP_TXABORT, false, 0xc3);
+  OpP s2 = env.do_tx(1, OP_TXSTAT);
+  EXPECT(env, s2->tx_rsp.cause == CAUSE_EXPLICIT && s2->tx_rsp.code == 0xc3 && s2->tx_rsp.depth == 0,
+         "TXSTAT after TXABORT: cause %s code 0x%x depth %d", cause_name(s2->tx_rsp.cause), s2->tx_rsp.code,
+         s2->tx_rsp.depth);
+  // The other thread's record is its own
+  OpP s3 = env.do_tx(0, OP_TXSTAT);
+  EXPECT(env, s3->tx_rsp.cause == CAUSE_NONE, "thread 0 sees thread 1's abort cause %s", cause_name(s3->tx_rsp.cause));
+}
+
+// =============================================================================
+// Sibling and self conflicts
+// =============================================================================
+STV_TEST(sibling_store_hits_read_set) {
+  bring_up(env);
+  env.do_load(0, kBase);
+  env.do_tx(0, OP_TXBEGIN);
+  env.do_load(0, kBase);
+  env.do_store(1, kBase + 8, 0x4242);
+  wait_doomed(env, 0);
+  OpP e = env.do_tx(0, OP_TXEND);
+  EXPECT(env, e->tx_rsp.status == TX_ABORTED && e->tx_rsp.cause == CAUSE_CONFLICT_SIB,
+         "sibling store to the read set: TXEND %d cause %s", e->tx_rsp.status, cause_name(e->tx_rsp.cause));
+}
+
+STV_TEST(sibling_load_hits_write_set) {
+  bring_up(env);
+  env.do_store(0, kBase, 0x1);
+  env.do_tx(0, OP_TXBEGIN);
+  env.do_store(0, kBase, 0x5151);
+  // A TX operation waits until the earlier store is performed (a parked store
+  // is invisible to the sibling)
+  env.do_tx(0, OP_TXSTAT);
+  OpP l = env.do_load(1, kBase);
+  EXPECT(env, l->ld_rsp.status == LD_OK, "sibling load ended %s", status_name(l->ld_rsp.status));
+  EXPECT(env, l->replays >= 1, "a sibling load that aborts the writer was not replayed");
+  wait_doomed(env, 0);
+  OpP e = env.do_tx(0, OP_TXEND);
+  EXPECT(env, e->tx_rsp.status == TX_ABORTED && e->tx_rsp.cause == CAUSE_CONFLICT_SIB,
+         "sibling load of the write set: TXEND %d cause %s", e->tx_rsp.status, cause_name(e->tx_rsp.cause));
+}
+
+STV_TEST(sibling_read_read_no_conflict) {
+  bring_up(env);
+  env.do_load(0, kBase);
+  env.do_tx(0, OP_TXBEGIN);
+  env.do_tx(1, OP_TXBEGIN);
+  env.do_load(0, kBase);
+  env.do_load(1, kBase);
+  OpP e0 = env.do_tx(0, OP_TXEND);
+  OpP e1 = env.do_tx(1, OP_TXEND);
+  EXPECT(env, e0->tx_rsp.status == TX_OK && e1->tx_rsp.status == TX_OK, "two readers of one line aborted");
+}
+
+// Both threads meet on one line in the same cycle and in adjacent cycles. At
+// most one can win, and the serial replay decides whether the outcome is legal.
+STV_TEST(sibling_same_cycle) {
+  bring_up(env);
+  for (int skew = -2; skew <= 2 && !Log::get().stopped(); ++skew) {
+    uint64_t a = kBase + 0x4000 + uint64_t(skew + 2) * 0x40;
+    env.do_store(0, a, 0x10 + uint64_t(skew + 2));
+    env.do_load(1, a);
+    env.do_tx(0, OP_TXBEGIN);
+    env.do_tx(1, OP_TXBEGIN);
+    uint64_t when = env.cycle() + 4;
+    OpP ld = env.core.load(0, a, SIZE_8, 0);
+    OpP st = env.core.store(1, a, 0x900 + uint64_t(skew + 2));
+    ld->not_before = when + uint64_t(skew < 0 ? -skew : 0);
+    st->not_before = when + uint64_t(skew > 0 ? skew : 0);
+    env.wait(ld);
+    env.wait(st);
+    env.run(20);
+    OpP e1 = close_tx(env, 1);
+    OpP l2 = env.do_load(0, a + 8);
+    OpP e0 = close_tx(env, 0);
+    if (e0 && e1)
+      EXPECT(env, e0->tx_rsp.status == TX_ABORTED || e1->tx_rsp.status == TX_ABORTED || skew != 0,
+             "skew %d: both transactions committed", skew);
+    (void)l2;
+  }
+}
+
+STV_TEST(self_conflict) {
+  bring_up(env);
+  env.do_load(0, kBase);
+  env.do_tx(0, OP_TXBEGIN);
+  env.do_load(0, kBase);
+  env.do_tx(0, OP_TXSUSPEND);
+  env.do_store(0, kBase + 16, 0x5e1f);
+  env.do_tx(0, OP_TXRESUME);
+  OpP e = env.do_tx(0, OP_TXEND);
+  EXPECT(env, e->tx_rsp.status == TX_ABORTED && e->tx_rsp.cause == CAUSE_CONFLICT_SELF,
+         "own untracked store to the read set: TXEND %d cause %s", e->tx_rsp.status, cause_name(e->tx_rsp.cause));
+  OpP l = env.do_load(1, kBase + 16);
+  EXPECT(env, l->ld_rsp.status == LD_OK, "the untracked store was lost");
+}
+
+STV_TEST(own_untracked_load_sees_speculative) {
+  bring_up(env);
+  env.do_store(0, kBase, 0x1);
+  env.do_tx(0, OP_TXBEGIN);
+  env.do_store(0, kBase, 0x5eedull);
+  env.do_tx(0, OP_TXSUSPEND);
+  OpP l = env.do_load(0, kBase);
+  env.do_tx(0, OP_TXRESUME);
+  OpP e = env.do_tx(0, OP_TXEND);
+  EXPECT(env, l->ld_rsp.status == LD_OK && e->tx_rsp.status == TX_OK,
+         "own untracked load of the write set: load %s, TXEND %d", status_name(l->ld_rsp.status), e->tx_rsp.status);
+}
+
+// =============================================================================
+// Snoops that meet the transaction
+// =============================================================================
+STV_TEST(snoop_shared_read_set) {
+  bring_up(env);
+  env.do_tx(0, OP_TXBEGIN);
+  env.do_load(0, kBase);
+  env.home.send_snoop_to_l1(SNP_SHARED, line_of(kBase), env.cycle());
+  env.run(200);
+  OpP e = env.do_tx(0, OP_TXEND);
+  EXPECT(env, e->tx_rsp.status == TX_OK, "SNP_SHARED on the read set aborted the transaction");
+}
+
+STV_TEST(snoop_shared_write_set) {
+  bring_up(env);
+  env.do_store(0, kBase, 0x1);
+  env.do_tx(0, OP_TXBEGIN);
+  env.do_store(0, kBase, 0x77aa);
+  env.do_tx(0, OP_TXSTAT);
+  env.home.send_snoop_to_l1(SNP_SHARED, line_of(kBase), env.cycle());
+  wait_doomed(env, 0);
+  OpP e = env.do_tx(0, OP_TXEND);
+  EXPECT(env, e->tx_rsp.status == TX_ABORTED && e->tx_rsp.cause == CAUSE_CONFLICT_EXT,
+         "SNP_SHARED on the write set: TXEND %d cause %s", e->tx_rsp.status, cause_name(e->tx_rsp.cause));
+}
+
+STV_TEST(snoop_inv_write_set) {
+  bring_up(env);
+  env.do_store(0, kBase, 0x1);
+  env.do_tx(0, OP_TXBEGIN);
+  env.do_store(0, kBase, 0x88bb);
+  env.do_tx(0, OP_TXSTAT);
+  env.home.send_snoop_to_l1(SNP_INV, line_of(kBase), env.cycle());
+  wait_doomed(env, 0);
+  OpP e = env.do_tx(0, OP_TXEND);
+  EXPECT(env, e->tx_rsp.status == TX_ABORTED && e->tx_rsp.cause == CAUSE_CONFLICT_EXT,
+         "SNP_INV on the write set: TXEND %d cause %s", e->tx_rsp.status, cause_name(e->tx_rsp.cause));
+  env.do_load(0, kBase);
+}
+
+// =============================================================================
+// Evictions
+// =============================================================================
+STV_TEST(evict_read_set_signature) {
+  bring_up(env);
+  env.do_tx(0, OP_TXBEGIN);
+  for (int i = 0; i < kWays + 4; ++i) env.do_load(0, kBase + kSetStride * uint64_t(i));
+  // Every read line gets a snoop; one that left the L1 must hit the signature
+  for (int i = 0; i < kWays + 4; ++i) env.home.send_snoop_to_l1(SNP_INV, line_of(kBase + kSetStride * uint64_t(i)), env.cycle());
+  wait_doomed(env, 0, 2000);
+  OpP e = env.do_tx(0, OP_TXEND);
+  EXPECT(env, e->tx_rsp.status == TX_ABORTED && e->tx_rsp.cause == CAUSE_CONFLICT_EXT,
+         "read set evicted then snooped: TXEND %d cause %s", e->tx_rsp.status, cause_name(e->tx_rsp.cause));
+}
+
+STV_TEST(evict_read_set_snoop_evicted_line) {
+  bring_up(env);
+  env.do_tx(0, OP_TXBEGIN);
+  for (int i = 0; i < 3 * kWays; ++i) env.do_load(0, kBase + kSetStride * uint64_t(i));
+  // The first line read has surely left the set: snoop only that one
+  env.home.send_snoop_to_l1(SNP_INV, line_of(kBase), env.cycle());
+  env.run(400);
+  OpP e = env.do_tx(0, OP_TXEND);
+  EXPECT(env, e->tx_rsp.status == TX_ABORTED && e->tx_rsp.cause == CAUSE_CONFLICT_EXT,
+         "snoop of an evicted read line missed the signature: TXEND %d cause %s", e->tx_rsp.status,
+         cause_name(e->tx_rsp.cause));
+  uint32_t hits = 0;
+  env.apb_read(reg::kCntSigHit0, &hits);
+  EXPECT(env, hits == 1, "CNT_SIG_HIT0 reads %u after one abort found only in the signature", hits);
+}
+
+STV_TEST(evict_write_set_victim_buffer) {
+  bring_up(env);
+  env.do_tx(0, OP_TXBEGIN);
+  for (int i = 0; i < kWays + 8; ++i) env.do_store(0, kBase + kSetStride * uint64_t(i), 0xb000 + uint64_t(i));
+  for (int i = 0; i < kWays + 8; ++i) env.do_load(0, kBase + kSetStride * uint64_t(i));
+  OpP e = env.do_tx(0, OP_TXEND);
+  EXPECT(env, e->tx_rsp.status == TX_OK, "16 written lines in one set did not commit: %d cause %s",
+         e->tx_rsp.status, cause_name(e->tx_rsp.cause));
+  for (int i = 0; i < kWays + 8; ++i) env.do_load(1, kBase + kSetStride * uint64_t(i));
+}
+
+STV_TEST(evict_write_set_capacity) {
+  bring_up(env);
+  env.do_tx(0, OP_TXBEGIN);
+  int lines = kWays + kVictimEntries + 2;
+  for (int i = 0; i < lines && !env.ref.thread(0).doomed && !Log::get().stopped(); ++i)
+    env.do_store(0, kBase + kSetStride * uint64_t(i), 0xc000 + uint64_t(i));
+  wait_doomed(env, 0, 2000);
+  OpP e = env.do_tx(0, OP_TXEND);
+  EXPECT(env, e->tx_rsp.status == TX_ABORTED && e->tx_rsp.cause == CAUSE_CAPACITY,
+         "%d written lines in one set: TXEND %d cause %s", lines, e->tx_rsp.status, cause_name(e->tx_rsp.cause));
+  for (int i = 0; i < 4; ++i) env.do_load(1, kBase + kSetStride * uint64_t(i));
+}
+
+STV_TEST(constrained_33rd_line) {
+  bring_up(env);
+  env.do_tx(0, OP_TXBEGIN, true);
+  for (int i = 0; i < kConstrainedLines; ++i) env.do_load(0, kBase + 0x40 * uint64_t(i));
+  EXPECT(env, !env.ref.thread(0).doomed, "a constrained transaction aborted within 32 lines");
+  env.do_load(0, kBase + 0x40 * uint64_t(kConstrainedLines));
+  wait_doomed(env, 0);
+  OpP e = env.do_tx(0, OP_TXEND);
+  EXPECT(env, e->tx_rsp.status == TX_ABORTED && e->tx_rsp.cause == CAUSE_CAPACITY,
+         "33rd line of a constrained transaction: TXEND %d cause %s", e->tx_rsp.status, cause_name(e->tx_rsp.cause));
+  EXPECT(env, e->tx_rsp.retry == RETRY_NONE, "CAPACITY retry hint %d", e->tx_rsp.retry);
+}
+
+STV_TEST(constrained_32_lines_commit) {
+  bring_up(env);
+  env.do_tx(0, OP_TXBEGIN, true);
+  for (int i = 0; i < kConstrainedLines; ++i) {
+    if (i & 1)
+      env.do_store(0, kBase + 0x40 * uint64_t(i), 0xd000 + uint64_t(i));
+    else
+      env.do_load(0, kBase + 0x40 * uint64_t(i));
+  }
+  OpP e = env.do_tx(0, OP_TXEND);
+  EXPECT(env, e->tx_rsp.status == TX_OK, "constrained transaction of 32 lines: TXEND %d cause %s", e->tx_rsp.status,
+         cause_name(e->tx_rsp.cause));
+}
+
+// =============================================================================
+// Escalation
+// =============================================================================
+STV_TEST(escalation_token) {
+  bring_up(env);
+  uint64_t a = kBase + 0x6000;
+  for (int attempt = 0; attempt < kEscalateAborts && !Log::get().stopped(); ++attempt) {
+    env.do_tx(0, OP_TXBEGIN, true);
+    env.do_load(0, a);
+    env.home.send_snoop_to_l1(SNP_INV, line_of(a), env.cycle());
+    wait_doomed(env, 0);
+    OpP e = env.do_tx(0, OP_TXEND);
+    int want = attempt + 1 >= kEscalateAborts ? RETRY_TOKEN : RETRY_NOW;
+    EXPECT(env, e->tx_rsp.status == TX_ABORTED && e->tx_rsp.retry == want, "abort %d: status %d retry %d",
+           attempt + 1, e->tx_rsp.status, e->tx_rsp.retry);
+  }
+  uint64_t acq_before = env.home.stats().l1_reqs[REQ_TOKEN_ACQ];
+  OpP b = env.do_tx(0, OP_TXBEGIN, true);
+  EXPECT(env, env.home.stats().l1_reqs[REQ_TOKEN_ACQ] == acq_before + 1, "fifth constrained TXBEGIN sent no TOKEN_ACQ");
+  EXPECT(env, env.home.token_holder() == kL1, "the L1 does not hold the token");
+  env.do_load(0, a);
+  // Conflicting snoops now get RETRY, and the transaction survives them
+  uint64_t retries = env.home.stats().srsp[SRSP_RETRY];
+  env.home.send_snoop_to_l1(SNP_INV, line_of(a), env.cycle());
+  env.run(300);
+  EXPECT(env, env.home.stats().srsp[SRSP_RETRY] > retries, "a snoop to the escalated read set was not answered RETRY");
+  OpP e = env.do_tx(0, OP_TXEND);
+  EXPECT(env, e->tx_rsp.status == TX_OK, "escalated transaction did not commit: cause %s", cause_name(e->tx_rsp.cause));
+  env.run(200);
+  EXPECT(env, env.home.stats().l1_reqs[REQ_TOKEN_REL] >= 1, "the token was not released");
+  EXPECT(env, env.home.token_holder() != kL1, "the L1 still holds the token after commit");
+  uint32_t tokens = 0, sent = 0;
+  env.apb_read(reg::kCntTokenAcq, &tokens);
+  env.apb_read(reg::kCntRetrySent, &sent);
+  EXPECT(env, tokens == 1, "CNT_TOKEN_ACQ reads %u after one token grant", tokens);
+  EXPECT(env, sent == env.home.stats().srsp[SRSP_RETRY], "CNT_RETRY_SENT reads %u, %llu SRSP_RETRY were seen", sent,
+         (unsigned long long)env.home.stats().srsp[SRSP_RETRY]);
+}
+
+STV_TEST(escalation_retry_window) {
+  bring_up(env);
+  uint64_t a = kBase + 0x7000;
+  for (int attempt = 0; attempt < kEscalateAborts && !Log::get().stopped(); ++attempt) {
+    env.do_tx(0, OP_TXBEGIN, true);
+    env.do_load(0, a);
+    env.home.send_snoop_to_l1(SNP_INV, line_of(a), env.cycle());
+    wait_doomed(env, 0);
+    env.do_tx(0, OP_TXEND);
+  }
+  env.do_tx(0, OP_TXBEGIN, true);
+  env.do_load(0, a);
+  // Keep asking for the line: RETRY for the window, then the abort
+  uint64_t first = env.cycle();
+  env.home.send_snoop_to_l1(SNP_INV, line_of(a), env.cycle());
+  env.run_until([&] { return env.ref.thread(0).doomed; }, uint64_t(kRetryWindow) + 4000, "the RETRY window to close");
+  uint64_t span = env.cycle() - first;
+  EXPECT(env, span >= uint64_t(kRetryWindow) - 16, "escalated transaction aborted %llu cycles after its first conflict",
+         (unsigned long long)span);
+  OpP e = env.do_tx(0, OP_TXEND);
+  EXPECT(env, e->tx_rsp.status == TX_ABORTED && e->tx_rsp.cause == CAUSE_CONFLICT_EXT,
+         "after the window: TXEND %d cause %s", e->tx_rsp.status, cause_name(e->tx_rsp.cause));
+}
+
+STV_TEST(escalation_sibling_held) {
+  bring_up(env);
+  uint64_t a = kBase + 0x7400;
+  for (int attempt = 0; attempt < kEscalateAborts && !Log::get().stopped(); ++attempt) {
+    env.do_tx(0, OP_TXBEGIN, true);
+    env.do_load(0, a);
+    env.home.send_snoop_to_l1(SNP_INV, line_of(a), env.cycle());
+    wait_doomed(env, 0);
+    env.do_tx(0, OP_TXEND);
+  }
+  env.do_tx(0, OP_TXBEGIN, true);
+  env.do_load(0, a);
+  // A sibling store to the escalated read set is held, not a conflict
+  OpP st = env.core.store(1, a, 0x51b);
+  env.run(200);
+  EXPECT(env, !env.ref.thread(0).doomed, "a sibling store aborted the escalated transaction");
+  OpP e = env.do_tx(0, OP_TXEND);
+  EXPECT(env, e->tx_rsp.status == TX_OK, "escalated transaction with a held sibling store: TXEND %d", e->tx_rsp.status);
+  env.wait(st);
+  env.do_load(0, a);
+}
