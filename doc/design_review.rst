@@ -18,8 +18,8 @@ fixed in the plan before the RTL was started, and the fix is stated in the
 terms of the interface specification (Silverton-HTM L1 Data Cache Interface).
 
 The findings of the plan review are listed in the following table. The
-"Covered by" column names the directed test or model run that exercises the
-failing case. None of them has been run yet.
+"Covered by" column names the test or model run that exercises the failing
+case. The results of those runs are given in the README.
 
 .. list-table::
    :header-rows: 1
@@ -41,7 +41,7 @@ failing case. None of them has been run yet.
        and a match counts as an R or W bit already set. A load never takes
        data from a sibling's tracked store, and a load that requests a sibling
        abort returns LD_REPLAY (interface sections 5.3 and 8).
-     - ``tx_sibling_race``, not yet run
+     - ``sibling_same_cycle``, ``sibling_store_hits_read_set``, random tests
    * - 2
      - A performed store still in the store data buffer is missed by a clean
        copy, a victim read-out or a snoop data read. The store is lost, or is
@@ -50,7 +50,7 @@ failing case. None of them has been run yet.
      - A whole-line read waits until no buffer entry matches the line, and
        matching entries drain first. A way with a pending entry is never
        chosen as a victim.
-     - ``sdb_line_read_drain``, not yet run
+     - ``unit-core`` (clean copies), random tests; no directed top-level test
    * - 3
      - A snoop finds no conflict at lookup, and a tracked load or store hits
        the line before the snoop's action invalidates it. The conflict is
@@ -59,7 +59,7 @@ failing case. None of them has been run yet.
      - The snoop lookup compares against core accesses in flight. From lookup
        to action the line is interlocked, so loads return LD_REPLAY and stores
        park.
-     - ``snoop_lookup_action_window``, not yet run
+     - ``meet_snoop_commit``, ``unit-snp``
    * - 4
      - A miss to a line whose writeback is still queued sends RD_SHARED. The
        home node serves it from stale memory because this cache is still the
@@ -67,7 +67,7 @@ failing case. None of them has been run yet.
      - high
      - A miss to a line with a writeback in flight holds its request until
        that writeback's RSP_COMP.
-     - ``miss_behind_writeback``, not yet run
+     - ``unit-mshr`` (writeback wait), ``eviction_writeback``
    * - 5
      - A fill for a tracked store arrives after its transaction aborted and
        sets W. A later plain store to the line is then invalidated by the next
@@ -76,7 +76,7 @@ failing case. None of them has been run yet.
      - MSHR targets carry the transaction sequence number. An abort clears its
        thread's tracked targets, and an install sets R or W only for the
        current undoomed transaction.
-     - ``late_fill_after_abort``, not yet run
+     - ``unit-mshr`` (tracked targets), random tests
    * - 6
      - After a commit, a snoop takes the pre-transaction value from the clean
        copy in the writeback buffer instead of the committed line, and the
@@ -85,14 +85,14 @@ failing case. None of them has been run yet.
      - The snoop answers from the newest copy: the L1 line outside every
        write set, then a committed victim buffer entry, then the writeback
        buffer. At most one writeback per line is in flight.
-     - ``snoop_after_commit_newest``, not yet run
+     - ``meet_snoop_writeback_in_flight``, ``unit-snp``, message model (PM1)
    * - 7
      - A poisoned word in a clean line decodes as uncorrectable, so the line
        is invalidated and refetched with the same poison without end.
      - high
      - Poison has its own decode result (syndrome 0xFF). It returns LD_POISON
        in every line state and is never refetched, logged again or scrubbed.
-     - ``poison_clean_line``, not yet run
+     - ``poison_fill``
    * - 8
      - A slow answer to a request that timed out and was resent is dropped as
        late. The token is then never released, or a line stays busy at the
@@ -101,7 +101,7 @@ failing case. None of them has been run yet.
      - The first answer of either generation is taken. The home node never
        acts twice on a resend and ignores a TOKEN_REL from an agent that does
        not hold the token. TOKEN_ACQ has no timer.
-     - ``fabric_timeout_late_answer`` and the message model, not yet run
+     - ``fabric_timeout_resend``, ``fabric_timeout_fatal``, ``unit-mshr``, message model run ``timeout``
    * - 9
      - A reset in mid-traffic reuses transaction ids while old answers are in
        flight, abandons half-sent writebacks and pending snoops, and keeps the
@@ -109,7 +109,7 @@ failing case. None of them has been run yet.
      - high
      - ``fab_reset_o`` tells the home node, which cancels, discards,
        completes and releases, and returns credits only afterwards.
-     - ``reset_mid_traffic``, not yet run
+     - ``reset_mid_traffic``, ``reset_first_cycle_access``, message model run ``reset``
    * - 10
      - The RETRY window opened only with the first RETRY, so a sibling
        conflict aborted the token holder. A store parked by a hold had no
@@ -118,7 +118,7 @@ failing case. None of them has been run yet.
      - The window opens at the first conflict from a snoop or the sibling.
        Held stores are replayed when the window closes or the transaction
        ends.
-     - ``escalation_sibling_hold`` and the message model, not yet run
+     - ``escalation_sibling_held``, ``escalation_retry_window``, message model run ``escalation``
    * - 11
      - Every first store to a line left dirty by the previous transaction
        needs a clean copy. If copies held an MSHR for a round trip, stores
@@ -127,14 +127,14 @@ failing case. None of them has been run yet.
      - Copies use writeback buffer entries, not MSHRs. The throughput run
        states its stores per copied line and reports copies per store. The
        copy itself is required.
-     - ``throughput_hits``, not yet run
+     - ``perf_hit_throughput``
    * - 12
      - Bank select, full SECDED correction, alignment and forwarding in T+2
        do not fit the 2.35 ns cycle together with the SRAM access.
      - high
      - Only the syndrome's non-zero flag is on the T+2 path. A corrected word
        returns in T+4 and the pipe holds for one cycle.
-     - ``load_correction_timing`` and ``make synth``, not yet run
+     - ``inject_single_bit``, ``unit-core``; ``make synth`` has not finished at full size
    * - 13
      - An escalated attempt with 20 serial misses after its first conflict
        outlives the 2,048-cycle window and aborts a fifth time.
@@ -142,14 +142,14 @@ failing case. None of them has been run yet.
      - The window opens at the first conflict and covers about 15 serial
        misses. The bound is stated in the specification, and the progress
        run uses the required workload of one hammered line.
-     - ``progress_one_line``, not yet run
+     - ``progress_one_line``
    * - 14
      - An MSHR lives 131 cycles (send, latency, second beat, install), which
        gives 7.8 B per cycle instead of 8.
      - medium
      - The request is sent in the allocation cycle, the MSHR is freed at the
        last beat, and a two-line install buffer takes the line.
-     - ``miss_bandwidth``, not yet run
+     - not measured yet (listed in the README known issues)
    * - 15
      - A partial store needs a bank read and a bank write, but the store data
        buffer had one bank slot per cycle, so stores were limited to about
@@ -157,7 +157,7 @@ failing case. None of them has been run yet.
      - medium
      - The buffer gets one read and one write per cycle on free banks, its own
        decoder and encoder, and combines stores to the same word.
-     - ``throughput_hits``, not yet run
+     - ``perf_hit_throughput``
 
 2 Second review
 ===============
@@ -185,7 +185,7 @@ rules. The cases found are listed in the following table with their fixes.
      - For every clean copy and eviction the line is interlocked from before
        the buffer drain check until its flops change. Stores to it park,
        loads return LD_REPLAY, and lookups already in flight finish first.
-     - ``copy_evict_interlock``, not yet run
+     - ``unit-core``, random tests, pipeline model (PP5); no directed top-level test
    * - 2
      - An agent holding a read-set line answers SNP_SHARED with ACK, and the
        home node drops it from the sharers. A later RD_UNIQUE by another
@@ -194,7 +194,7 @@ rules. The cases found are listed in the following table with their fixes.
      - An agent that answers SNP_SHARED stays recorded as a sharer whatever
        its answer, and the requester gets GRANT_S. Only SNP_INV, WB_FULL or a
        reset of the agent removes it.
-     - message model and ``snoop_shared_sharer``, not yet run
+     - message model run ``case_a_without_rule`` (counterexample without the rule) and ``data``
    * - 3
      - A load corrects a single-bit error and queues the corrected word for
        write-back. A store writes the word first, or the way is reallocated,
@@ -202,7 +202,7 @@ rules. The cases found are listed in the following table with their fixes.
      - high
      - A correction or scrub write-back is cancelled if its word was written,
        or its way reallocated, since the read.
-     - ``correction_writeback_race``, not yet run
+     - ``meet_correction_store``
    * - 4
      - A particle flips a W bit. An abort then invalidates a committed dirty
        line that was never speculative, or keeps a speculative line whose W
@@ -212,7 +212,7 @@ rules. The cases found are listed in the following table with their fixes.
        clears. A line that fails keeps its valid bit with a sticky error mark,
        both threads abort with TXS_PARITY, and the line is later written back
        poisoned.
-     - ``flash_state_parity``, not yet run
+     - ``inject_state_parity``, ``inject_state_parity_abort``
    * - 5
      - The L1 writes back a line that the home node is busy on while it waits
        for the L1's snoop answer. If the home node holds the writeback until
@@ -223,7 +223,7 @@ rules. The cases found are listed in the following table with their fixes.
      - The home node accepts a writeback to a busy line and returns RSP_COMP
        at once. It keeps the data until the snoop answers, and newer snoop
        data replaces it.
-     - message model and ``snoop_writeback_in_flight``, not yet run
+     - hand trace only (the message model did not reach two lines), ``meet_snoop_writeback_in_flight``
    * - 6
      - A WB_FULL times out and is resent after the home node had already
        applied it. The home node applies the resend again after another agent
@@ -233,4 +233,4 @@ rules. The cases found are listed in the following table with their fixes.
        answer until the id carries a new request, repeats that answer to a
        resend without acting, and drops a resend whose original it is still
        processing.
-     - message model and ``fabric_resend_once``, not yet run
+     - message model run ``case_c_without_rule``, ``fabric_timeout_resend``

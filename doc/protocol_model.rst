@@ -14,9 +14,9 @@ paths with their tables.
 
 Both are checked with rumur. ``make model`` generates the C verifier of each
 run, compiles it with ``cc -O2 -mcx16``, runs it under a time limit of 300 s
-and fails on any error, deadlock, liveness failure or time-out. It is not part
-of CI. The make fragment is ``model/model.mk`` and also runs alone as
-``make -f model/model.mk model`` from the repository root.
+and fails on any error, deadlock, liveness failure, unreached cover point or
+time-out. It is not part of CI. The make fragment is ``model/model.mk`` and
+also runs alone as ``make -f model/model.mk model`` from the repository root.
 
 A message that a state does not expect stops the check with an assertion or an
 ``error`` statement. Nothing is dropped silently except an answer that the
@@ -41,7 +41,9 @@ Thread 0                    transactions with tracked loads and stores, commit,
 Token-only threads          TOKEN_ACQ and TOKEN_REL without line accesses:
                             thread 1, and thread 0 as well in the timeout run
 MSHR                        one per line, one outstanding per cache (the core
-                            waits on a miss), generation bit, resend flag
+                            waits on a miss), generation bit, resend flag,
+                            abstract victim of another set on a load or store
+                            miss
 Writeback buffer            one entry per cache: WB_FULL, WB_KEEP_EXCL (clean
                             copy), WB_KEEP_SHARED (dirty read-set eviction),
                             and an abstract victim of another set
@@ -58,12 +60,14 @@ Home node                   directory (owner, sharers), one transaction per
 Fabric                      one slot per message that a resource can have in
                             flight; answers unordered, requests of one id in
                             order
-Faults                      one timeout with a resend and one lost answer per
-                            run, or one L1 reset per run
+Faults                      one timeout with a resend per run, which a lost
+                            answer spends on its own request, or one L1 reset
+                            per run
 ==========================  ===================================================
 
-Every field that an idle record does not use is undefined, so that idle entries
-add no states.
+Every field that an idle record does not use is undefined, and a transaction
+id with no message in flight restarts at generation 0, so that idle entries add
+no states.
 
 2.2 Properties
 --------------
@@ -92,45 +96,70 @@ Progress                             rumur liveness: from every state, a state
                                      with every cache idle and every line free
                                      is reachable
 Deadlock                             rumur stuttering deadlock detection
+Timeout coverage                     four cover points, each of which the
+                                     timeout run must reach (an unreached
+                                     cover point is an error)
 ===================================  ==========================================
+
+The cover points of the timeout run are listed in the following table.
+
+=====================================================  ========================
+Cover point                                            Case shown
+=====================================================  ========================
+repeated grant after a lost answer                     lost grant recovered by
+                                                       the repeated answer (H7)
+late original answer after the resend                  late answer racing the
+                                                       resend (L3)
+second answer in flight after the first was taken      second answer dropped
+                                                       (L3)
+resent TOKEN_REL while the sibling holds the token     resend must not release
+                                                       the token (H8)
+=====================================================  ========================
 
 2.3 Runs
 --------
 
-Three caches and two lines with every part enabled did not finish within five
-minutes (more than 8 million states after 290 s, even without writebacks and
-data), so the model is run in five configurations. Each fixes the cache count,
+The requirement of three caches and two lines has not been reached. Three
+caches with two lines and every part enabled ran past five minutes (more than
+8 million states after 290 s, even without writebacks and data). The largest
+size that completes is two caches and two lines, in the writeback run, and
+only with tracked loads removed: with them that run had explored more than
+8.8 million states when it was stopped at 290 s.
+
+The model is therefore run in seven configurations. Each fixes the cache count,
 the line count and a scenario constant. A cache that is idle may start new work
 only while fewer than two caches are busy, so the third cache of a three-cache
 run holds lines and answers snoops while two others collide.
 
 The runs are listed in the following table.
 
-=================  ======  =====  ===========================================
-Run                Caches  Lines  Enabled
-=================  ======  =====  ===========================================
-escalation         3       1      transactions, token, RETRY window; no
-                                  writebacks, stores keep the value
-data               3       1      transactions, all writeback kinds, clean
-                                  copies, data values; no token
-escalation_data    2       1      transactions, token, RETRY, writebacks, data
-timeout            2       1      one timeout with resend, one lost answer,
-                                  token-only threads (two per cache), data;
-                                  no writebacks
-reset              2       1      one L1 reset in mid-traffic, writebacks, data
-=================  ======  =====  ===========================================
+===============  ======  =====  ==================================  ================================
+Run              Caches  Lines  Enabled                             Left out
+===============  ======  =====  ==================================  ================================
+escalation       3       1      transactions, token, RETRY window   writebacks, data values (stores
+                                                                    keep the value), faults
+data             3       1      transactions, all writeback kinds,  token, RETRY, faults
+                                clean copies, data values
+escalation_data  2       1      transactions, token, RETRY,         third cache, faults
+                                writebacks, data values
+timeout          2       1      one timeout with resend, one lost   writebacks, escalated TXBEGIN,
+                                answer, token-only threads (two     RETRY, token traffic during line
+                                per cache), data values             traffic
+writeback        2       2      transactions with stores only,      tracked loads and read sets,
+                                WB_FULL, abstract victims that      UPGRADE, clean copies,
+                                need the one writeback entry        WB_KEEP_SHARED, data values,
+                                                                    token, faults
+reset            2       1      one L1 reset in mid-traffic,        token, RETRY, timeouts
+                                writebacks, data values
+===============  ======  =====  ==================================  ================================
 
 2.4 Left out
 ------------
 
-The protocol model leaves out the following:
+Every protocol run also leaves out the following:
 
-* Two lines in any run. Three caches with two lines, and two caches with two
-  lines, each ran past five minutes (more than 8 million and 4 million states).
-  Every run therefore has one line, and the cross-line cases are left to the
-  pipeline model and to directed tests. The model keeps the two-line run as
-  scenario 3 (abstract victims that need the one writeback entry), which was
-  run for review case b and cut for time.
+* Three caches with two lines (section 2.3). Cross-line cases other than full
+  writeback buffers are left to the pipeline model and to directed tests.
 * The victim buffer. A W line stays in its way, which the home node cannot
   tell apart from a victim buffer entry. The pipeline model covers the buffer.
 * Suspended accesses, nesting, explicit aborts and capacity aborts.
@@ -140,6 +169,9 @@ The protocol model leaves out the following:
 * More than one fault per run, and a lost request. Only answers are lost.
 * A second timeout. A request that can never be answered shows up as a
   liveness failure instead of the fatal log.
+* Abstract victims outside the writeback run.
+* A lost or repeated RETRY answer, because RETRY and timeouts are never
+  enabled in the same run.
 
 3. Pipeline Model
 =================
@@ -360,9 +392,19 @@ The following decisions were made while writing the models.
 * The core waits on a miss, so a cache has one request outstanding. Requests
   for two lines from one cache meet only through the writeback buffer, which is
   where they interact in the design.
-* Loss is limited to one answer of a timed request per run, and only while its
-  request can still time out. A lost TOKEN_ACQ grant is not modelled, because
-  TOKEN_ACQ has no timer and could not recover by design.
+* Loss is limited to one answer of a timed request per run, and the request
+  whose answer is lost times out in the same step. With a separate timeout
+  step, another request could spend the one timeout first and leave the loser
+  without an answer, a liveness failure that a per-request timer cannot
+  produce. A lost TOKEN_ACQ grant is not modelled, because TOKEN_ACQ has no
+  timer and could not recover by design.
+* In the timeout run a token-only thread starts only while no line traffic is
+  in progress, and a transaction starts only while no token message is in
+  flight. Apart from the RETRY window, which the escalation runs check, token
+  and line traffic share only the timeout, so this keeps every timeout case of
+  each while removing their product.
+* A store miss can choose an abstract victim as a load miss can, so the
+  writeback run builds full writeback buffers without tracked loads.
 * The abstract victim of another set is decided when the miss is sent, so that
   a full writeback buffer cannot be dodged by a later choice.
 * In the pipeline model a store that misses parks and the MSHR installs the
@@ -390,33 +432,33 @@ a       held     Without H5 the model finds it in the data run at two caches
                  GRANT_E, writes X silently and commits, and A commits on a
                  stale read. With H5 B gets GRANT_S, its UPGRADE snoops A and
                  A aborts. Rule H5 adopted.
-b       held     Not settled by a completed run. The cycle needs two caches,
-                 two lines and a dirty victim in each set, and scenario 3 at
-                 that size reached its time limit (300 s without H6, 200 s
-                 with H6) without finding an error. Traced by hand through the plan's rules, the
-                 cycle is real: each full writeback buffer waits on a line
-                 that the other cache holds busy until it installs, and each
-                 install waits for a writeback entry. Rule H6 adopted, with
-                 the owner check of plan rule 5, because it removes the only
-                 wait of a writeback on a busy line. PM3 tests it.
+b       held     Without H6 the writeback run at two caches and two lines
+                 finds the cycle as a liveness failure: A and B each evict a
+                 dirty line (P and Q) into their one writeback entry, and the
+                 home node holds both writebacks because the lines are busy.
+                 A misses on Q and B on P, each with a victim that needs the
+                 writeback entry. Each snoop is answered from the writeback
+                 entry and each grant arrives, then each install waits for
+                 its own writeback entry and each writeback waits for the
+                 other busy line. With H6 the writeback run passes. Rule H6
+                 adopted, with the owner check of plan rule 5. PM3 tests it.
 c       held     Without H7 the timeout run at two caches finds the TOKEN_REL
                  failure first: thread 0 of A releases, its COMP is late, the
                  timeout resends TOKEN_REL, the sibling thread of A gets the
                  token, and the resend is acted on and releases it, so the
                  home node no longer records the holder. The check stops at
                  this first error, so the lost grant is not shown as a
-                 counterexample. With H7 the timeout run explored more than
-                 16 million states with one lost answer and one resend
-                 without an error, but did not finish within five minutes
-                 (section 7), so the liveness check of the lost grant has not
-                 completed. Rule H7 adopted, with H10 and L3.
+                 counterexample. With H7 the timeout run passes, including
+                 the liveness check, and reaches every timeout cover point
+                 of section 2.2. Rule H7 adopted, with H10 and L3.
 ======  =======  ===========================================================
 
 The design review findings 8, 9 and 10 are covered as follows. Retry
 idempotence and the single retry (finding 8) are explored by the timeout run,
-with a slow or a lost answer and one resend of a read, a writeback or a
-TOKEN_REL, which found no error before its time limit. A reset in mid-traffic (finding 9) is checked by the reset run,
-in which either L1 can reset in any state, with the home node clean-up of H9.
+with a slow or a lost answer and one resend of a read or a TOKEN_REL. A resent
+writeback is in the model but is not enabled in any run. A reset in
+mid-traffic (finding 9) is checked by the reset run, in which either L1 can
+reset in any state, with the home node clean-up of H9.
 The RETRY window and the held sibling accesses (finding 10) are checked by the
 escalation runs for snoops and by the pipeline run for sibling loads and
 stores, whose held stores must replay for the liveness check to pass.
@@ -426,29 +468,26 @@ stores, whose held stores must replay for the liveness check to pass.
 
 The results of ``make model`` are given in the following table. States are
 those explored after symmetry reduction over caches and lines, and times are
-the checker's run time with two threads.
+the checker's run time with two threads on a shared host.
 
-====================  =========  ========  =====================================
-Run                   States     Time (s)  Result
-====================  =========  ========  =====================================
-case_a_without_rule   4,223      0         counterexample, as required
-                                           (stale read committed)
-case_c_without_rule   17,068     0         counterexample, as required
-                                           (token holder lost)
-escalation            975,782    166       pass
-data                  399,972    47        pass
-escalation_data       971,972    61        pass
-timeout               over 16 M  300       fail, time limit
-reset                 293,736    20        pass
-pipeline              1,618,202  94        pass
-====================  =========  ========  =====================================
-
-The timeout run did not finish: it had explored more than 16 million states
-without an error when the limit stopped it, so ``make model`` fails on it and
-H7 is checked only up to that depth. It must be cut further (for example one
-token-only thread per cache, or no data values) before ``make model`` can pass.
-The escalation run shared the machine with a second checker, which is why it
-took longer than the larger escalation_data run.
+====================  ======  =====  =========  ========  ===========================
+Run                   Caches  Lines  States     Time (s)  Result
+====================  ======  =====  =========  ========  ===========================
+case_a_without_rule   2       1      2,520      0         counterexample, as required
+                                                          (stale read committed)
+case_b_without_rule   2       2      242,791    24        counterexample, as required
+                                                          (liveness, writeback cycle)
+case_c_without_rule   2       1      1,089      0         counterexample, as required
+                                                          (token holder lost)
+escalation            3       1      975,782    109       pass
+data                  3       1      93,960     10        pass
+escalation_data       2       1      971,972    63        pass
+timeout               2       1      724,419    44        pass, every cover point
+                                                          reached
+writeback             2       2      337,558    35        pass
+reset                 2       1      145,764    10        pass
+pipeline              1       1      1,618,202  104       pass
+====================  ======  =====  =========  ========  ===========================
 
 8. Directed Tests
 =================

@@ -20,11 +20,13 @@ MODEL_LIMIT ?= 300
 # home node without one of the adopted rules.
 MODEL_RUNS := \
   case_a_without_rule:stv_protocol:2:1:1:RULE_SHARER_KEPT \
+  case_b_without_rule:stv_protocol:2:2:3:RULE_WB_BUSY \
   case_c_without_rule:stv_protocol:2:1:4:RULE_REPEAT \
   escalation:stv_protocol:3:1:0:pass \
   data:stv_protocol:3:1:1:pass \
   escalation_data:stv_protocol:2:1:2:pass \
   timeout:stv_protocol:2:1:4:pass \
+  writeback:stv_protocol:2:2:3:pass \
   reset:stv_protocol:2:1:5:pass \
   pipeline:stv_pipeline:0:1:0:pass
 

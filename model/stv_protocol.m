@@ -22,7 +22,7 @@ const
   RULE_REPEAT      : true;
 
   -- Run: 0 escalation, 1 data, 2 escalation with data, 3 full writeback
-  -- buffers, 4 timeout and lost answer, 5 reset
+  -- buffers with stores only, 4 timeout and lost answer, 5 reset
   SCENARIO : 1;
 
   ESCALATION     : SCENARIO = 0 | SCENARIO = 2;
@@ -30,11 +30,13 @@ const
   DATA_TOGGLE    : SCENARIO != 0 & SCENARIO != 3;
   VICTIMS        : SCENARIO = 3;
   UPGRADES       : SCENARIO != 3;
+  TRACKED_LOADS  : SCENARIO != 3;
   ACTIVE_LIMIT   : 2;
   SIBLING_BUDGET : SCENARIO = 4 ? 2 : 0;
   TIMEOUT_BUDGET : SCENARIO = 4 ? 1 : 0;
   LOSS_BUDGET    : SCENARIO = 4 ? 1 : 0;
   RESET_BUDGET   : SCENARIO = 5 ? 1 : 0;
+  TOKENS_APART   : SCENARIO = 4;
 
 type
   cache_t  : scalarset(CACHE_COUNT);
@@ -237,6 +239,30 @@ begin
   return n < ACTIVE_LIMIT;
 end;
 
+-- No token thread busy and no token message in flight
+function tokens_idle() : boolean;
+begin
+  return forall c : cache_t do forall t : thread_t do
+    cache[c].tok[t].state = TOK_NONE
+    & !(exists g : gen_t do tokq_net[c][t][g].valid | toka_net[c][t][g].valid end)
+  end end;
+end;
+
+-- No transaction, request, writeback or line message anywhere
+function lines_idle() : boolean;
+begin
+  return forall c : cache_t do
+    cache[c].tx = TX_IDLE & !cache[c].wb.valid
+    & !(exists g : gen_t do wb_net[c][g].valid | comp_net[c][g] end)
+    & forall l : line_t do
+      !cache[c].mshr[l].busy & !ack_net[c][l] & !snp_net[c][l].valid
+      & !srsp_net[c][l].valid
+      & !(exists g : gen_t do req_net[c][l][g].valid | rsp_net[c][l][g].valid end)
+    end
+  end
+  & forall l : line_t do !home[l].busy end;
+end;
+
 function wb_holds(c : cache_t; l : line_t) : boolean;
 begin
   return cache[c].wb.valid & cache[c].wb.kind != WB_OTHER & cache[c].wb.line = l;
@@ -336,6 +362,24 @@ begin
   a.valid := false;
   undefine a.op;
   undefine a.data;
+end;
+
+-- An id with no message in flight restarts at generation 0, so that an old
+-- generation bit adds no states
+procedure settle_mshr(c : cache_t; l : line_t);
+begin
+  if !cache[c].mshr[l].busy
+     & !(exists g : gen_t do req_net[c][l][g].valid | rsp_net[c][l][g].valid end) then
+    cache[c].mshr[l].gen := 0;
+  end;
+end;
+
+procedure settle_tok(c : cache_t; t : thread_t);
+begin
+  if cache[c].tok[t].state = TOK_NONE
+     & !(exists g : gen_t do tokq_net[c][t][g].valid | toka_net[c][t][g].valid end) then
+    cache[c].tok[t].gen := 0;
+  end;
 end;
 
 procedure end_transaction(l : line_t);
@@ -439,6 +483,31 @@ begin
   send_req(c, l, op, false);
 end;
 
+-- Resend after a timeout, generation bit flipped
+procedure resend_req(c : cache_t; l : line_t);
+begin
+  timeouts_left := timeouts_left - 1;
+  cache[c].mshr[l].resent := true;
+  cache[c].mshr[l].gen := 1 - cache[c].mshr[l].gen;
+  send_req(c, l, cache[c].mshr[l].op, true);
+end;
+
+procedure resend_wb(c : cache_t);
+begin
+  timeouts_left := timeouts_left - 1;
+  cache[c].wb.resent := true;
+  cache[c].wb.gen := 1 - cache[c].wb.gen;
+  send_wb(c, true);
+end;
+
+procedure resend_tok(c : cache_t; t : thread_t);
+begin
+  timeouts_left := timeouts_left - 1;
+  cache[c].tok[t].resent := true;
+  cache[c].tok[t].gen := 1 - cache[c].tok[t].gen;
+  send_tok(c, t, TOKEN_REL, true);
+end;
+
 -- Home answer to requester r, repeated to the resend's generation as well
 procedure home_answer(l : line_t; r : cache_t; op : rsp_op_t; v : value_t);
 var g : gen_t;
@@ -454,7 +523,10 @@ begin
     assert !rsp_net[r][l][1-g].valid "response slot busy";
     rsp_net[r][l][1-g] := rsp_net[r][l][g];
   end;
-  if RULE_REPEAT then
+  -- Model only: a kept answer that no resend can use is not kept
+  if RULE_REPEAT & home[l].dup then
+    clear_last(home[l].last[r]);
+  elsif RULE_REPEAT then
     home[l].last[r].valid := true;
     home[l].last[r].op := op;
     if op = GRANT_S | op = GRANT_E then
@@ -589,6 +661,7 @@ ruleset c : cache_t do
 
   rule "txbegin"
     !cache[c].in_reset & cache[c].tx = TX_IDLE & may_start(c)
+    & (!TOKENS_APART | tokens_idle())
   ==>
   begin
     cache[c].tx := TX_ACTIVE;
@@ -644,7 +717,7 @@ ruleset c : cache_t do
   ==>
   begin
     cache[c].tx := TX_IDLE;
-    cache[c].aborted := true;
+    cache[c].aborted := ESCALATION;
     if cache[c].tok[0].state = TOK_HELD then
       release_token(c, 0);
     end;
@@ -655,7 +728,7 @@ ruleset c : cache_t do
   ruleset l : line_t do
 
     rule "tracked load hit"
-      !cache[c].in_reset & cache[c].tx = TX_ACTIVE & line_valid(c, l)
+      TRACKED_LOADS & !cache[c].in_reset & cache[c].tx = TX_ACTIVE & line_valid(c, l)
       & !cache[c].line[l].r & !cache[c].line[l].w
     ==>
     begin
@@ -666,26 +739,26 @@ ruleset c : cache_t do
 
     ruleset victim : boolean do
       rule "tracked load miss"
-        core_free(c) & cache[c].tx = TX_ACTIVE & !line_valid(c, l) & !wb_holds(c, l)
-        & (VICTIMS | !victim)
+        TRACKED_LOADS & core_free(c) & cache[c].tx = TX_ACTIVE & !line_valid(c, l)
+        & !wb_holds(c, l) & (VICTIMS | !victim)
       ==>
       begin
         alloc_mshr(c, l, RD_SHARED, victim);
       end;
 
-    end;
-
-    rule "tracked store miss"
-      core_free(c) & cache[c].tx = TX_ACTIVE
-      & (cache[c].line[l].state = L1_I | (UPGRADES & cache[c].line[l].state = L1_S))
-      & !wb_holds(c, l)
-    ==>
-    begin
-      if cache[c].line[l].state = L1_S then
-        alloc_mshr(c, l, UPGRADE, false);
-      else
-        alloc_mshr(c, l, RD_UNIQUE, false);
+      rule "tracked store miss"
+        core_free(c) & cache[c].tx = TX_ACTIVE
+        & (cache[c].line[l].state = L1_I | (UPGRADES & cache[c].line[l].state = L1_S))
+        & !wb_holds(c, l) & (VICTIMS | !victim)
+      ==>
+      begin
+        if cache[c].line[l].state = L1_S then
+          alloc_mshr(c, l, UPGRADE, false);
+        else
+          alloc_mshr(c, l, RD_UNIQUE, victim);
+        end;
       end;
+
     end;
 
     rule "tracked store hit"
@@ -782,6 +855,7 @@ ruleset c : cache_t; l : line_t; g : gen_t do
         end;
       end;
     end;
+    settle_mshr(c, l);
   end;
 end;
 
@@ -812,6 +886,7 @@ ruleset c : cache_t; l : line_t do
     assert !ack_net[c][l] "ack slot busy";
     ack_net[c][l] := true;
     clear_mshr(cache[c].mshr[l]);
+    settle_mshr(c, l);
   end;
 
   rule "l1 request timeout"
@@ -819,10 +894,7 @@ ruleset c : cache_t; l : line_t do
     & !cache[c].mshr[l].resent & timeouts_left > 0 & resets_left = RESET_BUDGET
   ==>
   begin
-    timeouts_left := timeouts_left - 1;
-    cache[c].mshr[l].resent := true;
-    cache[c].mshr[l].gen := 1 - cache[c].mshr[l].gen;
-    send_req(c, l, cache[c].mshr[l].op, true);
+    resend_req(c, l);
   end;
 
   -- Snoop: conflict decision, RETRY or abort, then action on the line
@@ -918,10 +990,7 @@ ruleset c : cache_t do
     !cache[c].in_reset & cache[c].wb.valid & !cache[c].wb.resent & timeouts_left > 0 & resets_left = RESET_BUDGET
   ==>
   begin
-    timeouts_left := timeouts_left - 1;
-    cache[c].wb.resent := true;
-    cache[c].wb.gen := 1 - cache[c].wb.gen;
-    send_wb(c, true);
+    resend_wb(c);
   end;
 end;
 
@@ -937,6 +1006,7 @@ ruleset c : cache_t; t : thread_t do
     !cache[c].in_reset & (t = 1 | !ESCALATION) & cache[c].tok[t].state = TOK_NONE
     & sibling_left > 0
     & may_start(c)
+    & (!TOKENS_APART | lines_idle())
   ==>
   begin
     sibling_left := sibling_left - 1;
@@ -957,10 +1027,7 @@ ruleset c : cache_t; t : thread_t do
     & timeouts_left > 0 & resets_left = RESET_BUDGET
   ==>
   begin
-    timeouts_left := timeouts_left - 1;
-    cache[c].tok[t].resent := true;
-    cache[c].tok[t].gen := 1 - cache[c].tok[t].gen;
-    send_tok(c, t, TOKEN_REL, true);
+    resend_tok(c, t);
   end;
 
   ruleset g : gen_t do
@@ -991,6 +1058,7 @@ ruleset c : cache_t; t : thread_t do
         cache[c].tok[t].gen := g;
         cache[c].tok[t].resent := false;
       end;
+      settle_tok(c, t);
     end;
   end;
 end;
@@ -1040,6 +1108,7 @@ ruleset c : cache_t; l : line_t; g : gen_t do
         home_start(l, c, m.op, g);
       end;
     end;
+    settle_mshr(c, l);
   end;
 end;
 
@@ -1194,6 +1263,7 @@ ruleset c : cache_t; t : thread_t; g : gen_t do
     assert !toka_net[c][t][g].valid "token answer slot busy";
     toka_net[c][t][g].valid := true;
     toka_net[c][t][g].op := m.op;
+    settle_tok(c, t);
   end;
 end;
 
@@ -1201,7 +1271,9 @@ end;
 -- Faults: one lost answer, one L1 reset
 -- ----------------------------------------------------------------------------
 
--- An answer is lost only while its request can still time out
+-- A lost answer spends the one timeout on its own request, which times out in
+-- the same step. Otherwise another request could take the timeout and leave
+-- the loser waiting forever, which no per-request timer allows.
 ruleset c : cache_t; l : line_t; g : gen_t do
   rule "lose response"
     losses_left > 0 & timeouts_left > 0 & resets_left = RESET_BUDGET & rsp_net[c][l][g].valid
@@ -1210,6 +1282,7 @@ ruleset c : cache_t; l : line_t; g : gen_t do
   begin
     losses_left := losses_left - 1;
     clear_rsp(rsp_net[c][l][g]);
+    resend_req(c, l);
   end;
 end;
 
@@ -1221,6 +1294,7 @@ ruleset c : cache_t; g : gen_t do
   begin
     losses_left := losses_left - 1;
     comp_net[c][g] := false;
+    resend_wb(c);
   end;
 end;
 
@@ -1233,6 +1307,7 @@ ruleset c : cache_t; t : thread_t; g : gen_t do
   begin
     losses_left := losses_left - 1;
     clear_tok_msg(toka_net[c][t][g]);
+    resend_tok(c, t);
   end;
 end;
 
@@ -1366,3 +1441,38 @@ liveness "every request completes"
     & (forall t : thread_t do cache[c].tok[t].state = TOK_NONE end)
   end
   & forall l : line_t do !home[l].busy end;
+
+-- ----------------------------------------------------------------------------
+-- Timeout cover points
+-- ----------------------------------------------------------------------------
+
+-- Each holds trivially in a run without timeouts. An unreached cover point is
+-- reported as an error.
+cover "repeated grant after a lost answer"
+  TIMEOUT_BUDGET = 0
+  | exists c : cache_t do exists l : line_t do
+      cache[c].mshr[l].busy & cache[c].mshr[l].resent & losses_left = 0
+      & rsp_net[c][l][cache[c].mshr[l].gen].valid
+      & (rsp_net[c][l][cache[c].mshr[l].gen].op = GRANT_S
+         | rsp_net[c][l][cache[c].mshr[l].gen].op = GRANT_E)
+    end end;
+
+cover "late original answer after the resend"
+  TIMEOUT_BUDGET = 0
+  | exists c : cache_t do exists l : line_t do
+      cache[c].mshr[l].busy & cache[c].mshr[l].resent & !cache[c].mshr[l].got
+      & rsp_net[c][l][1-cache[c].mshr[l].gen].valid
+    end end;
+
+cover "second answer in flight after the first was taken"
+  TIMEOUT_BUDGET = 0
+  | exists c : cache_t do exists l : line_t do exists g : gen_t do
+      rsp_net[c][l][g].valid & (!cache[c].mshr[l].busy | cache[c].mshr[l].got)
+    end end end;
+
+cover "resent TOKEN_REL while the sibling holds the token"
+  TIMEOUT_BUDGET = 0
+  | exists c : cache_t do exists t : thread_t do exists g : gen_t do
+      tokq_net[c][t][g].valid & tokq_net[c][t][g].resend
+      & cache[c].tok[1-t].state = TOK_HELD
+    end end end;
