@@ -223,7 +223,7 @@ rules. The cases found are listed in the following table with their fixes.
      - The home node accepts a writeback to a busy line and returns RSP_COMP
        at once. It keeps the data until the snoop answers, and newer snoop
        data replaces it.
-     - hand trace only (the message model did not reach two lines), ``meet_snoop_writeback_in_flight``
+     - message model runs ``case_b_without_rule`` (deadlock without the rule) and ``writeback``, ``meet_snoop_writeback_in_flight``
    * - 6
      - A WB_FULL times out and is resent after the home node had already
        applied it. The home node applies the resend again after another agent
