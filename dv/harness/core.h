@@ -39,6 +39,7 @@ struct Op {
   uint8_t spec_mask = 0;
   uint64_t spec_value = 0;
   bool checked = false;
+  uint64_t holder_serial = 0;  // sibling transaction whose write set the load met
 };
 using OpP = std::shared_ptr<Op>;
 

@@ -272,14 +272,12 @@ void RefModel::accept(uint64_t cycle, const OpP& op) {
     note_touch(t, line, cycle);
     // The load's conflict is decided in the next cycle, which may be the
     // cycle in which the writer's commit takes effect
-    // A tracked load of a doomed thread returns LD_ABORTED and reads nothing.
+    // Judged at the load's response: a tracked load whose own thread is
+    // aborted by then returns LD_ABORTED and reads nothing.
     RefThread& other = th_[1 - t];
-    bool reads = !op->tracked || !th.doomed;
-    if (reads && other.depth > 0 && !other.doomed && !other.escalated && other.written.count(line))
-      require_abort(1 - t, CAUSE_CONFLICT_SIB,
-                    "a sibling load of line 0x" + hexs(line) + " was accepted at cycle " + std::to_string(cycle) +
-                        " while the line was in its write set",
-                    cycle + 1);
+    op->holder_serial = 0;
+    if (other.depth > 0 && !other.doomed && !other.escalated && other.written.count(line))
+      op->holder_serial = other.serial;
     return;
   }
   th.pending.push_back(op);
@@ -343,6 +341,15 @@ void RefModel::load_response(uint64_t cycle, const OpP& op) {
   if (rsp.status != LD_OK && rsp.data != 0)
     STV_FAIL(cycle, "ref: load 0x%llx returned %s with data 0x%016llx, zero expected",
              (unsigned long long)op->ld.addr, status_name(rsp.status), (unsigned long long)rsp.data);
+
+  RefThread& holder = th_[1 - t];
+  if (op->holder_serial && rsp.status != LD_ABORTED && holder.serial == op->holder_serial && holder.depth > 0 &&
+      !holder.doomed)
+    require_abort(1 - t, CAUSE_CONFLICT_SIB,
+                  "a sibling load of line 0x" + hexs(line_of(op->ld.addr)) + " was accepted at cycle " +
+                      std::to_string(op->accept_cycle) + " while the line was in its write set",
+                  op->accept_cycle + 1);
+  op->holder_serial = 0;
 
   switch (rsp.status) {
     case LD_REPLAY:

@@ -358,7 +358,7 @@ STV_TEST(progress_one_line) {
     int t = op->thread;
     if (op->st.op == OP_TXBEGIN && op->tx_rsp.depth == 1) {
       ++attempts[t];
-      escalated[t] = env.home.token_holder() == kL1;
+      escalated[t] = env.ref.thread(t).escalated;
     }
     if (op->st.op == OP_TXEND || op->st.op == OP_TXABORT) {
       if (op->tx_rsp.status == TX_OK) {
