@@ -37,6 +37,7 @@ include dv/unit/mshr/mshr.mk
 UNIT_TESTS  += unit-mshr
 
 include dv/dv.mk
+include dv/signoff.mk
 
 # -----------------------------------------------------------------------------
 # Lint of each shipped build

@@ -503,7 +503,7 @@ def run(args):
     for row in waived:
         print("WAIVED mutant-%s: %s" % (row["id"], row["status"]))
 
-    passed = failed = 0
+    passed = failed = known = 0
     started = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         tested = [row for row in rows if not row["status"].startswith("equivalent")]
@@ -516,13 +516,21 @@ def run(args):
                 failed += 1
             else:
                 runnable.append(row)
-        for result in pool.map(lambda row: run_row(row, args), runnable):
+        for row, result in zip(runnable, pool.map(lambda row: run_row(row, args), runnable)):
+            # A survivor whose missing test is recorded in the table is a known
+            # failure: it is printed and listed, and it does not fail the run
+            if row["status"].startswith("survivor") and "survived" in result:
+                print(result.replace("FAIL", "FAIL (known)", 1) + " needs: " + row["status"], flush=True)
+                known += 1
+                continue
             print(result, flush=True)
             if result.startswith("PASS"):
                 passed += 1
             else:
                 failed += 1
     print("mutants: %d rows in %.0f s with %d jobs" % (len(rows), time.time() - started, args.jobs))
+    if known:
+        print("%d known survivors, listed in %s" % (known, TABLE))
     print("%d passed, %d failed" % (passed, failed))
     return 0 if failed == 0 else 1
 

@@ -322,4 +322,64 @@ module stv_tb
       !fab_req_valid_o && !fab_wdat_valid_o && !fab_srsp_valid_o)
   else $error("fabric transfer during reset");
 
+
+  // ===========================================================================
+  // Test plan cover points
+  // ===========================================================================
+
+  logic [1:0] commit_point;
+  logic [1:0] load_status_seen[5];
+
+  assign commit_point[0] = tx_rsp_valid_o[0] && tx_rsp_op0_o == 3'd2 && !tx_rsp_status_o[0];
+  assign commit_point[1] = tx_rsp_valid_o[1] && tx_rsp_op1_o == 3'd2 && !tx_rsp_status_o[1];
+
+  for (genvar status = 1; status < 5; status++) begin : gen_load_status
+    assign load_status_seen[status][0] = ld_rsp_valid_o[0] && ld_rsp_status0_o == 3'(status);
+    assign load_status_seen[status][1] = ld_rsp_valid_o[1] && ld_rsp_status1_o == 3'(status);
+
+    c_load_status :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) |load_status_seen[status]);
+  end
+
+  for (genvar cause = 1; cause < 10; cause++) begin : gen_abort_cause
+    c_abort_cause :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        (abort_valid_o[0] && abort_cause0_o == 4'(cause)) ||
+        (abort_valid_o[1] && abort_cause1_o == 4'(cause)));
+  end
+
+  c_snoop_at_commit :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fab_snp_valid_i && |commit_point);
+
+  c_both_threads_abort :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_valid_o == 2'b11);
+
+  c_both_ports_hit :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      ld_rsp_valid_o == 2'b11 && ld_rsp_status0_o == 3'd0 && ld_rsp_status1_o == 3'd0);
+
+  c_snoop_retry :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fab_srsp_valid_o && fab_srsp_op_o == 2'd2);
+
+  c_snoop_data :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fab_wdat_valid_o && fab_wdat_snoop_o);
+
+  c_writeback_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fab_req_valid_o && fab_req_op_o == 4'd3);
+
+  c_clean_copy :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fab_req_valid_o && fab_req_op_o == 4'd4);
+
+  c_keep_shared :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fab_req_valid_o && fab_req_op_o == 4'd5);
+
+  c_token_acquire :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fab_req_valid_o && fab_req_op_o == 4'd6);
+
+  c_resend :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fab_req_valid_o && fab_req_resend_o);
+
+  c_poison_out :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fab_wdat_valid_o && |fab_wdat_poison_o);
+
 endmodule

@@ -277,6 +277,7 @@ STV_TEST(perf_hit_throughput) {
          lpc, spc, (unsigned long long)used, (unsigned long long)copies,
          (env.core.stores_accepted - stores0) ? double(copies) / double(env.core.stores_accepted - stores0) : 0.0);
   EXPECT(env, lpc >= 1.9, "hit throughput %.3f loads/cycle, target 1.9", lpc);
+  EXPECT(env, spc >= 1.0, "store throughput %.3f stores/cycle, target 1", spc);
   for (int t = 0; t < 2; ++t) env.core.flush_program(t);
   for (int t = 0; t < 2; ++t) {
     env.run_until([&] { return env.core.tx_in_flight(t) == 0 && env.core.loads_in_flight(t) == 0; }, 20000, "drain");
