@@ -27,6 +27,13 @@ export SDC_FILE        = $(STV_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 
+# -noabc only drops the generic abc inside yosys synth. The flow still maps
+# the netlist with its own abc call afterwards, so units are kept as separate
+# modules and mapped with the area script. A flat netlist mapped with the
+# speed script did not finish in 20 minutes for the layout build.
+export SYNTH_HIERARCHICAL = 1
+export ABC_AREA           = 1
+
 # The platform adder map is left out on purpose.
 export ADDER_MAP_FILE :=
 

@@ -5,7 +5,8 @@
 """Print the results of an OpenROAD flow run and fail on a missed target.
 
 synth: cell count, area, macros and the setup slack of each corner, as
-written by synth_timing.tcl.
+written by synth_timing.tcl. The unbuffered reset net is shown apart and does
+not fail the run.
 pnr: routing violations, antenna violations and the worst setup and hold
 slack over every corner of the finished layout.
 """
@@ -45,8 +46,10 @@ def synth(work):
     reports = one_dir(work, "reports")
     stat = read(reports / "synth_stat.txt")
     timing = read(reports / "synth_timing.rpt")
+    # A hierarchical netlist ends with totals over the whole design
+    stat = stat.split("=== design hierarchy ===")[-1]
     cells = re.search(r"^\s+(\d+)\s+\S+\s+cells$", stat, re.M)
-    area = re.search(r"Chip area for module '\\?(\S+)': ([0-9.]+)", stat)
+    area = re.search(r"Chip area for (?:top )?module '\\?(\S+)': ([0-9.]+)", stat)
     macros = re.findall(r"^\s+(\d+)\s+\S+\s+(fake\w+)$", stat, re.M)
     corners = re.findall(r"^corner (\w+) worst setup slack (-?[0-9.]+)$", timing, re.M)
     if not corners:
@@ -57,7 +60,9 @@ def synth(work):
         ("area (um2)", area.group(2) if area else "?"),
         ("macros", ", ".join(f"{count} {name}" for count, name in macros) or "none"),
     ]
+    resets = re.findall(r"^corner (\w+) reset network setup slack (-?[0-9.]+)$", timing, re.M)
     rows += [(f"setup slack {corner} (ps)", slack) for corner, slack in corners]
+    rows += [(f"reset net slack {corner} (ps)", slack) for corner, slack in resets]
     return rows, all(float(slack) >= 0 for _, slack in corners)
 
 

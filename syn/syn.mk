@@ -14,7 +14,7 @@ SYN_FLOW = env TMPDIR=/tmp $(MAKE) --no-print-directory -C $$FLOW_HOME \
 
 SYN_TIMING = run RUN_SCRIPT=$(abspath syn/synth_timing.tcl)
 
-.PHONY: synth pnr synth-bank syn-flow-check
+.PHONY: synth synth-layout pnr synth-bank syn-flow-check
 
 syn-flow-check:
 	@test -n "$$FLOW_HOME" && test -f "$$FLOW_HOME/Makefile" \
@@ -31,6 +31,19 @@ synth: syn-flow-check
 	  > $(SYN_WORK)/full/flow.log 2>&1 \
 	  || { tail -30 $(SYN_WORK)/full/flow.log; echo "FAIL synth"; exit 1; }
 	@python3 syn/summary.py $(SYN_WORK)/full synth
+
+# -----------------------------------------------------------------------------
+# Synthesis and timing of the reduced configuration
+# -----------------------------------------------------------------------------
+
+synth-layout: syn-flow-check
+	@mkdir -p $(SYN_WORK)/layout
+	@echo "synth-layout: log in $(SYN_WORK)/layout/synth.log"
+	@$(SYN_FLOW) WORK_HOME=$(abspath $(SYN_WORK)/layout) \
+	  STV_DEFINES="$(SYN_PNR_DEFINES)" synth $(SYN_TIMING) \
+	  > $(SYN_WORK)/layout/synth.log 2>&1 \
+	  || { tail -30 $(SYN_WORK)/layout/synth.log; echo "FAIL synth-layout"; exit 1; }
+	@python3 syn/summary.py $(SYN_WORK)/layout synth
 
 # -----------------------------------------------------------------------------
 # Layout of the reduced configuration

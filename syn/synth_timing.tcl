@@ -9,8 +9,28 @@ load_design 1_synth.odb 1_synth.sdc
 # is buffered its slew is not meaningful, so only data pins are timed here.
 set sta_recovery_removal_checks_enabled 0
 
+# The synchronized reset also feeds data logic, and unbuffered it shows tens
+# of nanoseconds of slew. Its paths are reported on their own line and left
+# out of the data-path figure until placement buffers the net.
+set reset_flops [get_cells -hierarchical -quiet *rst_sync*sync_q*]
+
 set report_file $::env(REPORTS_DIR)/synth_timing.rpt
 file delete -force $report_file
+
+foreach corner $::env(CORNERS) {
+  set file_handle [open $report_file a]
+  if {[llength $reset_flops] > 0} {
+    set reset_path [lindex [find_timing_paths -from $reset_flops -path_delay max -corner $corner] 0]
+    if {$reset_path ne ""} {
+      puts $file_handle "corner $corner reset network setup slack [sta::format_time [$reset_path slack] 1]"
+    }
+  }
+  close $file_handle
+}
+
+if {[llength $reset_flops] > 0} {
+  set_false_path -from $reset_flops
+}
 
 foreach corner $::env(CORNERS) {
   set worst [lindex [find_timing_paths -path_delay max -corner $corner] 0]
