@@ -497,7 +497,12 @@ package stv_pkg;
     logic [Threads-1:0] wr;
   } line_update_t;
 
-  typedef struct packed {set_t set;} victim_req_t;
+  // A forced request names its way, for the flush of an error-marked line
+  typedef struct packed {
+    set_t set;
+    way_t way;
+    logic forced;
+  } victim_req_t;
 
   typedef struct packed {
     way_t        way;

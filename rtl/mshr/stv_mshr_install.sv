@@ -57,6 +57,9 @@ module stv_mshr_install
     input  logic                           victim_ready_i,
     input  logic                           victim_rsp_valid_i,
     input  victim_rsp_t                    victim_rsp_i,
+    input  logic                           flush_valid_i,
+    input  set_t                           flush_set_i,
+    input  way_t                           flush_way_i,
     input  logic         [UpdatePorts-1:0] update_all_valid_i,
     input  line_update_t [UpdatePorts-1:0] update_all_i,
     output logic                           update_valid_o,
@@ -221,6 +224,9 @@ module stv_mshr_install
   logic                          wb_poison_all_q;
   line_data_t                    hold_data_q;
   line_mask_t                    hold_poison_q;
+  logic                          flush_q;
+  set_t                          flush_set_q;
+  way_t                          flush_way_q;
 
   // Not every field of the current record is read
   // verilator lint_off UNUSEDSIGNAL
@@ -229,10 +235,12 @@ module stv_mshr_install
   set_t                          cur_set;
   logic           [Installs-1:0] pending;
   logic                          start;
+  logic                          flush_start;
   entry_t                        start_index;
 
+  // A flush works on the set of its request and has no install entry
   assign cur     = rec_q[cur_q];
-  assign cur_set = set_of(cur.addr);
+  assign cur_set = flush_q ? flush_set_q : set_of(cur.addr);
 
   always_comb begin
     for (int unsigned e = 0; e < Installs; e++) begin
@@ -240,7 +248,10 @@ module stv_mshr_install
     end
   end
 
-  assign start               = state_q == I_IDLE && |pending;
+  // A flush goes ahead of installs. It ends with the line invalid, so the
+  // installs wait for at most one flush per marked line.
+  assign flush_start         = state_q == I_IDLE && flush_valid_i;
+  assign start               = state_q == I_IDLE && |pending && !flush_valid_i;
   assign start_index         = first_of(oldest(pending, older_q));
 
   assign victim_lock_o.valid = lock_valid_q;
@@ -253,6 +264,8 @@ module stv_mshr_install
   // Victim request
   assign victim_valid_o      = state_q == I_VREQ && !set_locked(cur_set, snp_set_lock_i);
   assign victim_o.set        = cur_set;
+  assign victim_o.way        = flush_way_q;
+  assign victim_o.forced     = flush_q;
 
   // ===========================================================================
   // Victim state, followed from its answer until the install
@@ -306,11 +319,12 @@ module stv_mshr_install
   logic                  victim_bad_tag;
   logic    [Threads-1:0] readers_left;
 
-  assign victim_valid   = victim_q.state.valid;
+  assign victim_valid = victim_q.state.valid;
   assign victim_writers = victim_q.state.wr;
-  assign victim_owner   = victim_writers[1];
-  assign victim_bad_tag = victim_q.tag_error && (victim_q.state.dirty || |victim_writers);
-  assign readers_left   = victim_q.state.rd & ~(flash_i.commit | flash_i.rollback);
+  assign victim_owner = victim_writers[1];
+  assign victim_bad_tag = victim_q.tag_error &&
+                          (victim_q.state.dirty || |victim_writers || victim_q.state.error);
+  assign readers_left = victim_q.state.rd & ~(flash_i.commit | flash_i.rollback);
 
   logic need_vb;
   logic need_late_wb;
@@ -319,15 +333,14 @@ module stv_mshr_install
 
   // A written victim goes to the victim buffer. When its owner commits first,
   // it is a dirty line and is written back instead.
-  // A line with the error mark of a failed flash leaves poisoned as WB_FULL
-  // unless it is shared, and never to the victim buffer.
+  // A line with the error mark of a failed flash leaves poisoned as WB_FULL,
+  // clean or shared alike, and never to the victim buffer.
   logic victim_marked;
   logic victim_flush;
 
   assign victim_marked = victim_valid && victim_q.state.error;
   assign victim_flush  = victim_valid && !victim_bad_tag &&
-                         ((victim_q.state.dirty && !(|victim_writers)) ||
-                          (victim_marked && victim_q.state.excl));
+                         ((victim_q.state.dirty && !(|victim_writers)) || victim_marked);
   assign need_vb = victim_valid && |victim_writers && !victim_bad_tag && !victim_marked;
   assign need_late_wb = victim_flush && !wb_done_q;
   // The install skips cycles with a commit or abort flash, so that the line
@@ -426,7 +439,11 @@ module stv_mshr_install
     update_o.way    = victim_q.way;
     update_o.addr   = cur.addr;
     update_o.thread = cur.owner;
-    if (fire) begin
+    if (fire && flush_q) begin
+      update_valid_o = 1'b1;
+      update_o.kind  = UPD_INVALIDATE;
+      update_o.addr  = victim_q.addr;
+    end else if (fire) begin
       update_valid_o = 1'b1;
       update_o.kind  = UPD_INSTALL;
       update_o.excl  = cur.excl || cur.kind == INSTALL_VB;
@@ -456,7 +473,8 @@ module stv_mshr_install
   logic copy_conflict;
   logic fresh_victim;
 
-  assign install_done = (fire && cur.kind != INSTALL_VB) || set_write_fire || upgrade_fire;
+  assign install_done = (fire && !flush_q && cur.kind != INSTALL_VB) || set_write_fire ||
+                        upgrade_fire;
   // A line with a clean copy under way or asked for is not evicted meanwhile
   assign copy_conflict = victim_rsp_i.state.valid &&
                          ((copy_lock_i.valid && copy_lock_i.addr == victim_rsp_i.addr) ||
@@ -486,12 +504,22 @@ module stv_mshr_install
       written_q       <= 1'b0;
       wb_kind_q       <= WB_KIND_FULL;
       wb_poison_all_q <= 1'b0;
+      flush_q         <= 1'b0;
+      flush_set_q     <= '0;
+      flush_way_q     <= '0;
     end else begin
       victim_q.state <= victim_next;
 
       unique case (state_q)
         I_IDLE: begin
-          if (start) begin
+          if (flush_start) begin
+            flush_q     <= 1'b1;
+            flush_set_q <= flush_set_i;
+            flush_way_q <= flush_way_i;
+            wb_done_q   <= 1'b0;
+            written_q   <= 1'b0;
+            state_q     <= I_VREQ;
+          end else if (start) begin
             cur_q     <= start_index;
             wb_done_q <= 1'b0;
             written_q <= 1'b0;
@@ -519,6 +547,15 @@ module stv_mshr_install
           if (!victim_rsp_valid_i || copy_conflict || fresh_victim) begin
             // No way, or the clean copy or a pending wake holds this line
             state_q <= I_VREQ;
+          end else if (flush_q && !(victim_rsp_i.state.valid && victim_rsp_i.state.error)) begin
+            flush_q <= 1'b0;
+            state_q <= I_IDLE;
+          end else if (flush_q) begin
+            // Loads and stores have not updated a marked line since its mark
+            // was set, so the flush needs no settling time
+            lock_valid_q <= 1'b1;
+            lock_addr_q  <= victim_rsp_i.addr;
+            state_q      <= victim_rsp_i.tag_error ? I_DECIDE : I_READ;
           end else if (!victim_rsp_i.state.valid) begin
             state_q <= I_WRITE;
           end else begin
@@ -542,7 +579,7 @@ module stv_mshr_install
               (victim_q.state.dirty || |victim_writers || victim_flush)) begin
             state_q <= I_READ;
           end else begin
-            state_q <= I_WRITE;
+            state_q <= flush_q ? I_COMMIT : I_WRITE;
           end
         end
 
@@ -564,7 +601,7 @@ module stv_mshr_install
             end else if (victim_flush) begin
               state_q <= I_WB_ALLOC;
             end else begin
-              state_q <= I_WRITE;
+              state_q <= flush_q ? I_COMMIT : I_WRITE;
             end
           end
         end
@@ -572,7 +609,7 @@ module stv_mshr_install
         I_WB_ALLOC: begin
           if (wb_alloc_ready_i) begin
             wb_done_q <= 1'b1;
-            state_q   <= written_q ? I_COMMIT : I_WRITE;
+            state_q   <= (written_q || flush_q) ? I_COMMIT : I_WRITE;
           end
         end
 
@@ -597,7 +634,8 @@ module stv_mshr_install
             state_q <= I_WB_ALLOC;
           end else if (fire) begin
             lock_valid_q <= 1'b0;
-            state_q      <= cur.kind == INSTALL_VB ? I_SET_WRITE : I_IDLE;
+            flush_q      <= 1'b0;
+            state_q      <= (cur.kind == INSTALL_VB && !flush_q) ? I_SET_WRITE : I_IDLE;
           end
         end
 
@@ -949,6 +987,23 @@ module stv_mshr_install
   a_vb_insert_with_install :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       vb_insert_valid_o && vb_insert_ready_i |-> update_valid_o && update_o.kind == UPD_INSTALL);
+
+  // Error-marked lines
+  a_marked_written_back :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fire && victim_marked && !victim_bad_tag |-> wb_done_q);
+
+  a_marked_wb_poisoned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wb_alloc_valid_o && (flush_q || victim_marked) |->
+      wb_alloc_o.kind == WB_KIND_FULL && wb_alloc_o.poison == '1);
+
+  a_marked_not_in_vb :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) vb_insert_valid_o |-> !victim_marked);
+
+  a_flush_invalidates :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      update_valid_o && flush_q |-> update_o.kind == UPD_INVALIDATE);
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -224,6 +224,8 @@ module stv_tag
 
   logic                      victim_accept_q;
   set_index_t                victim_set_q;
+  logic                      victim_forced_q;
+  logic       [ WayBits-1:0] victim_forced_way_q;
   way_mask_t                 victim_blocked;
   way_mask_t                 victim_bad;
   logic       [Cfg.Ways-2:0] victim_plru;
@@ -232,12 +234,16 @@ module stv_tag
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      victim_accept_q <= 1'b0;
-      victim_set_q    <= '0;
+      victim_accept_q     <= 1'b0;
+      victim_set_q        <= '0;
+      victim_forced_q     <= 1'b0;
+      victim_forced_way_q <= '0;
     end else begin
       victim_accept_q <= victim_accept;
       if (victim_accept) begin
-        victim_set_q <= victim_i.set[SetBits-1:0];
+        victim_set_q        <= victim_i.set[SetBits-1:0];
+        victim_forced_q     <= victim_i.forced;
+        victim_forced_way_q <= victim_i.way[WayBits-1:0];
       end
     end
   end
@@ -267,14 +273,21 @@ module stv_tag
       .way_o    (victim_way)
   );
 
-  assign victim_rsp_valid_o = victim_accept_q && victim_found;
+  logic [WayBits-1:0] victim_pick;
+
+  assign victim_pick = victim_forced_q ? victim_forced_way_q : victim_way;
+  // A forced request is answered for its own way, whatever its class, once no
+  // store data waits for that way
+  assign victim_rsp_valid_o = victim_accept_q &&
+                              (victim_forced_q ? !victim_blocked[victim_forced_way_q] :
+                                                 victim_found);
 
   always_comb begin
     victim_rsp_o           = '0;
-    victim_rsp_o.way       = way_t'(victim_way);
-    victim_rsp_o.state     = victim_state_i[victim_way];
-    victim_rsp_o.addr      = {copy_rd_data[LookupSnp][victim_way][TagBits-1:0], victim_set_q};
-    victim_rsp_o.tag_error = victim_bad[victim_way];
+    victim_rsp_o.way       = way_t'(victim_pick);
+    victim_rsp_o.state     = victim_state_i[victim_pick];
+    victim_rsp_o.addr      = {copy_rd_data[LookupSnp][victim_pick][TagBits-1:0], victim_set_q};
+    victim_rsp_o.tag_error = victim_bad[victim_pick];
   end
 
   // ===========================================================================

@@ -179,6 +179,9 @@ module stv_top
   logic                                            victim_ready;
   logic                                            victim_rsp_valid;
   victim_rsp_t                                     victim_rsp;
+  logic                                            flush_valid;
+  set_t                                            flush_set;
+  way_t                                            flush_way;
   set_t             [LookupPorts-1:0]              state_set;
   line_state_t      [LookupPorts-1:0][Cfg.Ways-1:0] state_word;
   logic             [LookupPorts-1:0]              state_error;
@@ -449,6 +452,9 @@ module stv_top
       .thread_state_i(thread_state),
       .abort_valid_o (txs_abort_valid),
       .abort_o       (txs_abort),
+      .flush_valid_o (flush_valid),
+      .flush_set_o   (flush_set),
+      .flush_way_o   (flush_way),
       .inject_valid_i(inject_valid),
       .inject_i      (inject),
       .inject_done_o (inject_done[INJ_STATE]),
@@ -547,6 +553,9 @@ module stv_top
       .victim_ready_i     (victim_ready),
       .victim_rsp_valid_i (victim_rsp_valid),
       .victim_rsp_i       (victim_rsp),
+      .flush_valid_i      (flush_valid),
+      .flush_set_i        (flush_set),
+      .flush_way_i        (flush_way),
       .update_valid_o     (update_valid[UpdateMshr]),
       .update_o           (update[UpdateMshr]),
       .update_all_valid_i (update_valid),

@@ -35,6 +35,11 @@ module stv_txs
     output logic          [Threads-1:0] abort_valid_o,
     output abort_req_t    [Threads-1:0] abort_o,
 
+    // Flush of an error-marked line
+    output logic flush_valid_o,
+    output set_t flush_set_o,
+    output way_t flush_way_o,
+
     // RAS
     input  logic        inject_valid_i,
     // The tag copy select of the command does not apply to state words
@@ -348,6 +353,43 @@ module stv_txs
       .thread_state_i(thread_state_i),
       .capacity_o    (capacity)
   );
+
+  // ===========================================================================
+  // Flush request
+  // ===========================================================================
+
+  // The lowest valid line with the error mark, found per set and then per way
+  logic [Cfg.Sets-1:0]               set_marked;
+  logic [Cfg.Sets-1:0][Cfg.Ways-1:0] way_marked;
+  logic [ SetBits-1:0]               flush_set;
+  logic [ WayBits-1:0]               flush_way;
+
+  always_comb begin
+    for (int set = 0; set < Cfg.Sets; set++) begin
+      for (int way = 0; way < Cfg.Ways; way++) begin
+        way_marked[set][way] = valid_q[set*Cfg.Ways+way] && error_q[set*Cfg.Ways+way];
+      end
+      set_marked[set] = |way_marked[set];
+    end
+
+    flush_set = '0;
+    for (int set = Cfg.Sets - 1; set >= 0; set--) begin
+      if (set_marked[set]) begin
+        flush_set = SetBits'(set);
+      end
+    end
+
+    flush_way = '0;
+    for (int way = Cfg.Ways - 1; way >= 0; way--) begin
+      if (way_marked[flush_set][way]) begin
+        flush_way = WayBits'(way);
+      end
+    end
+  end
+
+  assign flush_valid_o = |set_marked;
+  assign flush_set_o   = set_t'(flush_set);
+  assign flush_way_o   = way_t'(flush_way);
 
   // ===========================================================================
   // Abort requests and error events
