@@ -73,7 +73,7 @@ read_slang, SymbiYosys, eqy) are expected on the PATH. One random run of the har
 | `make coverage` | line, branch and cover-point coverage of the RTL over the top-level tests |
 | `make mutants` | the 30 one-line deliberate test faults of `dv/mutants/mutants.tsv`, each on a copy of the tree |
 | `make model` | the two Murphi models in rumur (outside CI; apt package `rumur`) |
-| `make synth`, `make pnr` | the OpenROAD flow on ASAP7 (outside CI) |
+| `make synth`, `make synth-layout`, `make pnr` | the OpenROAD flow on ASAP7 at full size, at the layout configuration, and through layout (outside CI; `doc/synthesis.rst`) |
 
 ## Features
 
@@ -99,6 +99,7 @@ The figures below come from one run of each make target on the current main.
 | Progress, 8 agents on one line | every escalated constrained transaction commits within 5 attempts | worst 5 attempts | `make test` (`progress_one_line`) |
 | Line and branch coverage of `rtl/` | 90% | 96.7% of lines, 92.7% of branches | `make coverage` |
 | Test-plan cover points | all hit | 12 of 13 (`c_poison_out` not hit) | `make coverage` |
+| Mutants, 30 one-line faults across the units | every one killed, proved equivalent or waived (at most two) | 21 killed, 2 proved equivalent by eqy, 7 survive (known issue) | `make mutants` |
 | Commit atomicity, 2 sets and 2 ways | proved | proved unbounded (abc pdr) | `make formal` (`formal-abt`) |
 | No two MSHRs for one line, 2 sets and 2 ways | proved | proved unbounded (k-induction, depth 4) | `make formal` (`formal-mshr`) |
 | Protocol models | checked at three caches by two lines | every run of `make model` passes; the largest sizes reached are three caches by one line and two caches by two lines | `make model` |
