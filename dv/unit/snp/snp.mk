@@ -34,12 +34,12 @@ $(SNP_BUILD)/test_snp: $(SNP_SRC) dv/unit/snp/snp.mk
 
 # The same test at the formal configuration: 2 snoop entries, 2 victim
 # entries and a 64-bit signature
-$(SNP_BUILD)/small/test_snp: $(SNP_SRC) dv/unit/snp/snp.mk
+$(SNP_BUILD)-small/test_snp: $(SNP_SRC) dv/unit/snp/snp.mk
 	@mkdir -p $(@D)
 	$(SNP_VERILATOR) $(SNP_VFLAGS) -DTB_SNP_FORMAL_CFG --top-module tb_snp --Mdir $(@D) \
 	  -o $(@F) $(SNP_SRC)
 
-$(SNP_BUILD)/ras/test_ras: $(SNP_RAS_SRC) dv/unit/snp/snp.mk
+$(SNP_BUILD)-ras/test_ras: $(SNP_RAS_SRC) dv/unit/snp/snp.mk
 	@mkdir -p $(@D)
 	$(SNP_VERILATOR) $(SNP_VFLAGS) --top-module tb_ras --Mdir $(@D) -o $(@F) $(SNP_RAS_SRC)
 
@@ -47,16 +47,16 @@ $(SNP_BUILD)/ras/test_ras: $(SNP_RAS_SRC) dv/unit/snp/snp.mk
 
 unit-snp:
 	@mkdir -p $(SNP_BUILD)
-	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(SNP_BUILD)/test_snp \
-	  $(SNP_BUILD)/small/test_snp $(SNP_BUILD)/ras/test_ras \
+	@$(MAKE) --no-print-directory -j1 -f $(firstword $(MAKEFILE_LIST)) $(SNP_BUILD)/test_snp \
+	  $(SNP_BUILD)-small/test_snp $(SNP_BUILD)-ras/test_ras \
 	  > $(SNP_BUILD)/build.log 2>&1 \
 	  || { tail -30 $(SNP_BUILD)/build.log; echo "FAIL unit-snp (build)"; exit 1; }
 	@$(SNP_BUILD)/test_snp $(SNP_RUNFLAGS) | tee $(SNP_BUILD)/run.log
 	@! grep -q '%Error' $(SNP_BUILD)/run.log || { echo "FAIL unit-snp (assertion)"; exit 1; }
 	@grep -q '^PASS tb_snp' $(SNP_BUILD)/run.log
-	@$(SNP_BUILD)/small/test_snp $(SNP_RUNFLAGS) | tee $(SNP_BUILD)/small.log
+	@$(SNP_BUILD)-small/test_snp $(SNP_RUNFLAGS) | tee $(SNP_BUILD)/small.log
 	@! grep -q '%Error' $(SNP_BUILD)/small.log || { echo "FAIL unit-snp (small assertion)"; exit 1; }
 	@grep -q '^PASS tb_snp' $(SNP_BUILD)/small.log
-	@$(SNP_BUILD)/ras/test_ras $(SNP_RUNFLAGS) | tee $(SNP_BUILD)/ras.log
+	@$(SNP_BUILD)-ras/test_ras $(SNP_RUNFLAGS) | tee $(SNP_BUILD)/ras.log
 	@! grep -q '%Error' $(SNP_BUILD)/ras.log || { echo "FAIL unit-snp (ras assertion)"; exit 1; }
 	@grep -q '^PASS tb_ras' $(SNP_BUILD)/ras.log
