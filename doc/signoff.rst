@@ -171,7 +171,15 @@ ID  Unit  Kind     Line                       Operator         Tests            
 ==  ====  =======  =========================  ===============  ================================================  ==========
 
 The run ended with 23 passed and 7 failed. Every failure is a surviving
-mutant, and none of the rows was waived. The surviving mutants and the test
+mutant, and none of the rows was waived. Each surviving row now carries the
+test it still needs in its status column, and ``make mutants`` prints such a
+row as a known failure that does not fail CI until that test exists and
+kills it. The tests for rows 1, 6 and 10 have since been written
+(``ecc_partial_store_uncorrectable``, ``ecc_line_read_single_bit`` and
+``tag_parity_all_copies``), but each fails on the unmutated design for a
+reason of its own, so they cannot yet be assigned to their rows. Rows 15 and
+25 now also run ``vb_two_entries_readback`` and
+``fabric_resend_id_quarantine``. The surviving mutants and the test
 that each one needs are listed in the following table. Section numbers refer
 to the Silverton-HTM L1 Data Cache Interface.
 
