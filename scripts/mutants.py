@@ -295,8 +295,8 @@ UNIT_TARGETS = {
     "unit-txs-abt": ("dv/unit/txs_abt/txs_abt.mk", ["build/unit/txs_abt/tb_txs_abt"]),
     "unit-mshr": ("dv/unit/mshr/mshr.mk", ["build/miss/unit/test_mshr"]),
     "unit-snp": ("dv/unit/snp/snp.mk", ["build/snoop/unit/test_snp",
-                                         "build/snoop/unit/small/test_snp",
-                                         "build/snoop/unit/ras/test_ras"]),
+                                         "build/snoop/unit-small/test_snp",
+                                         "build/snoop/unit-ras/test_ras"]),
     "unit-core": ("dv/unit/core/core.mk", ["build/core/obj/tb_core"]),
 }
 HARNESS = "build/dv/vstv"
