@@ -14,6 +14,7 @@ COV_EXCLUSIONS   := dv/coverage/exclusions.txt
 
 MUTANT_UNITS     ?= req data tag txs abt sig mshr wb fab snp ras
 MUTANT_JOBS      ?= 2
+MUTANT_BUILD     ?= 1
 MUTANT_WORK      := $(SIGNOFF_BUILD)/mutants
 
 # =============================================================================
@@ -60,6 +61,7 @@ coverage: $(COV_DIR)/vstv-cov
 # The rows of the units in MUTANT_UNITS, each on its own copy of the tree
 mutants:
 	python3 scripts/mutants.py run --units "$(MUTANT_UNITS)" --jobs $(MUTANT_JOBS) \
+	  --build-jobs $(MUTANT_BUILD) \
 	  --work $(CURDIR)/$(MUTANT_WORK)
 
 .PHONY: coverage mutants
