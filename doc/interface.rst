@@ -366,9 +366,11 @@ A load returns LD_REPLAY in exactly these cases:
    be fetched again.
 6. The load requested an abort of the sibling thread (section 5.3).
 7. The line is interlocked by a snoop between its lookup and its action, or by
-   a clean copy or an eviction in progress (section 8).
+   a clean copy, an eviction or a scrub action in progress (section 8).
 8. The load conflicts with the sibling while the sibling holds the escalation
    token inside its RETRY window (section 5.7).
+9. The load hits, and its bank is taken in that cycle for a whole-line read
+   that has waited (section 8).
 
 A replayed load sets no R bit and adds no line to the constrained count,
 except in case 5, where an R bit set by the load moves into the signatures
@@ -851,6 +853,14 @@ checker must accept either.
    * - Two loads to one bank in one cycle
      - Loads of the same 8-byte word both proceed. For different words, port 0
        proceeds and port 1 returns LD_REPLAY in its normal response slot.
+   * - A whole-line read and loads on its banks
+     - Loads go first. A whole-line read (clean copy, eviction, snoop data,
+       move to the victim buffer) that still lacks words 8 cycles after its
+       first bank request takes the banks of those words in the next cycle,
+       and a load hit on one of them in that cycle returns LD_REPLAY. Every
+       word of the line is therefore read within 16 cycles of the first
+       request, even with two loads per cycle on its banks. The drain of the
+       line's store data buffer entries comes before the first request.
    * - A load and a sibling store to one line in one cycle
      - The load is ordered first. A tracked load puts the line in its read
        set, and the store then aborts the load's thread (CONFLICT_SIB). The
@@ -896,6 +906,15 @@ checker must accept either.
        until its flops change. Stores to it park, loads return LD_REPLAY, and
        lookups already in flight finish first. The store is then performed
        against the new state.
+   * - A scrub action and accesses to the line
+     - Before the scrubber rewrites a word, invalidates a line or asks for an
+       ECC abort, it reads the line's tag and interlocks the line for 3
+       cycles, so that lookups already in flight finish first. Stores to the
+       line park, loads return LD_REPLAY and a snoop action waits. The word is
+       left alone if another unit holds the line or the word was written
+       meanwhile. The lock is released 2 cycles after the action, and a
+       corrected word still waiting for its bank is dropped if the word is
+       written first.
    * - A corrected-word write-back racing a store
      - The write-back is cancelled if its word was written, or its way
        reallocated, since the read. The store's data stays.
@@ -1008,7 +1027,7 @@ cycles (a value of 0 acts as 1), visiting line indices set x Ways + way in
 increasing order and wrapping. An invalid line is skipped without bank
 accesses. The words of a valid line are read in bank cycles that no access
 needs and are handled by the policy of section 9.2, except that poisoned words
-are skipped.
+are skipped. A word in error is acted on under the line interlock of section 8.
 
 9.5 Error log and counters
 --------------------------

@@ -145,7 +145,43 @@ Hash    Bits set       HashBits
 3       768 to 1023    8
 ======  =============  ===========
 
-3 Verification
+3 Error event addresses
+=======================
+
+Every error event that concerns a line carries its address to the first-error
+log, which shows it in ERR_ADDR_LO and ERR_ADDR_HI with ERR_STATUS.ADDR_VALID
+set. ADDR_VALID is set whenever the line of the event is known to the unit
+that raises it. A data error carries the address of the 8-byte word in error,
+and any other event carries the line address with its offset bits zero. An
+event without an address carries ADDR_VALID low and reads as address zero.
+
+The address each source gives is listed in the following table.
+
+========================================  ====  =========================================================
+Event                                     Unit  Address
+========================================  ====  =========================================================
+DATA_CE or DATA_UE found by a load        DATA  word read by the load
+DATA_CE or DATA_UE under a store merge    DATA  word the store data buffer read for the merge
+DATA_CE or DATA_UE in a whole-line read   DATA  each word in error, one event per word
+DATA_CE or DATA_UE found by the scrubber  DATA  word in error, with the line read from the snoop tag copy
+DATA_POISON from a fill                   DATA  each poisoned word of the installed line
+DATA_CE or VB_UE in the victim buffer     SIG   word in error
+DATA_CE or WB_UE in a writeback entry     WB    lowest word in error of the entry
+TAG_PARITY, one copy repaired             TAG   line of the repaired entry
+TAG_PARITY or TAG_FATAL, every copy       TAG   line named by the tag bits of copy 0
+TAG_FATAL of an install victim            MSHR  line named by the victim's tag bits
+STATE_PARITY                              TXS   none
+SIG_PARITY                                SIG   none
+FAB_TIMEOUT or FAB_FATAL                  FAB   line of the request, none for TOKEN_ACQ and TOKEN_REL
+========================================  ====  =========================================================
+
+A tag that fails parity in every copy cannot be corrected, so the address is
+taken from its tag bits as stored. It is exact when the parity bit itself
+flipped, and it differs from the true line in one tag bit when a tag bit
+flipped. The ECC abort of a thread with R or W on such a line carries the
+same address as its conflict address.
+
+4 Verification
 ==============
 
 Both codes are checked against reference models in C++ that are written from

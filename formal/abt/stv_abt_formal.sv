@@ -99,6 +99,7 @@ module stv_abt_formal
       .kill_valid_i  (kill_valid_i),
       .kill_set_i    (kill_set_i),
       .kill_way_i    (kill_way_i),
+      .kill_addr_i   ('0),
       .state_set_i   (state_set),
       .state_o       (state_word),
       .state_error_o (state_error),

@@ -537,6 +537,7 @@ package stv_pkg;
   typedef struct packed {
     set_t       set;
     way_t       way;
+    line_addr_t addr;
     line_data_t data;
     line_mask_t poison;
   } line_write_req_t;

@@ -14,32 +14,34 @@ module stv_data
     input logic rst_ni,
 
     // Load bank reads
-    input  logic   [1:0]                    ld_bank_valid_i,
-    input  logic   [1:0][     BankBits-1:0] ld_bank_i,
-    input  logic   [1:0][row_bits(Cfg)-1:0] ld_row_i,
-    input  logic   [1:0]                    ld_dirty_i,
-    input  paddr_t [1:0]                    ld_addr_i,
-    output code_t  [1:0]                    ld_code_o,
-    output logic   [1:0]                    ld_syndrome_nz_o,
-    output logic   [1:0]                    ld_fix_valid_o,
-    output word_t  [1:0]                    ld_fix_data_o,
-    output logic   [1:0]                    ld_fix_corrected_o,
-    output logic   [1:0]                    ld_fix_uncorrectable_o,
-    output logic   [1:0]                    ld_fix_poison_o,
+    input  logic   [      1:0]                    ld_bank_valid_i,
+    input  logic   [      1:0][     BankBits-1:0] ld_bank_i,
+    input  logic   [      1:0][row_bits(Cfg)-1:0] ld_row_i,
+    input  logic   [      1:0]                    ld_dirty_i,
+    input  paddr_t [      1:0]                    ld_addr_i,
+    output code_t  [      1:0]                    ld_code_o,
+    output logic   [      1:0]                    ld_syndrome_nz_o,
+    output logic   [      1:0]                    ld_fix_valid_o,
+    output word_t  [      1:0]                    ld_fix_data_o,
+    output logic   [      1:0]                    ld_fix_corrected_o,
+    output logic   [      1:0]                    ld_fix_uncorrectable_o,
+    output logic   [      1:0]                    ld_fix_poison_o,
+    output logic   [Banks-1:0]                    ld_bank_steal_o,
 
     // Store data buffer bank access
-    input  logic                                   sdb_rd_valid_i,
-    input  logic      [              BankBits-1:0] sdb_rd_bank_i,
-    input  logic      [         row_bits(Cfg)-1:0] sdb_rd_row_i,
-    output logic                                   sdb_rd_grant_o,
-    output code_t                                  sdb_rd_code_o,
-    input  logic                                   sdb_wr_valid_i,
-    input  logic      [              BankBits-1:0] sdb_wr_bank_i,
-    input  logic      [         row_bits(Cfg)-1:0] sdb_wr_row_i,
-    input  code_t                                  sdb_wr_code_i,
-    output logic                                   sdb_wr_grant_o,
-    input  sdb_slot_t [Cfg.StoreBufferEntries-1:0] sdb_slot_i,
-    output sdb_slot_t                              line_drain_o,
+    input  logic                                    sdb_rd_valid_i,
+    input  line_addr_t                              sdb_rd_line_i,
+    input  logic       [              BankBits-1:0] sdb_rd_bank_i,
+    input  logic       [         row_bits(Cfg)-1:0] sdb_rd_row_i,
+    output logic                                    sdb_rd_grant_o,
+    output code_t                                   sdb_rd_code_o,
+    input  logic                                    sdb_wr_valid_i,
+    input  logic       [              BankBits-1:0] sdb_wr_bank_i,
+    input  logic       [         row_bits(Cfg)-1:0] sdb_wr_row_i,
+    input  code_t                                   sdb_wr_code_i,
+    output logic                                    sdb_wr_grant_o,
+    input  sdb_slot_t  [Cfg.StoreBufferEntries-1:0] sdb_slot_i,
+    output sdb_slot_t                               line_drain_o,
 
     // Whole-line reads (MSHR, snoop)
     input  logic           [LineReadPorts-1:0] line_rd_valid_i,
@@ -55,14 +57,23 @@ module stv_data
     output logic            line_wr_done_o,
 
     // Scrubber
-    output set_t                        scrub_set_o,
-    output way_t                        scrub_way_o,
-    input  line_state_t                 scrub_state_i,
-    output logic                        update_valid_o,
-    output line_update_t                update_o,
-    output logic                        abort_valid_o,
-    output abort_req_t                  abort_o,
-    input  thread_state_t [Threads-1:0] thread_state_i,
+    output set_t                          scrub_set_o,
+    output way_t                          scrub_way_o,
+    input  line_state_t                   scrub_state_i,
+    output logic                          scrub_tag_valid_o,
+    input  logic                          scrub_tag_ready_i,
+    input  logic                          scrub_tag_rsp_valid_i,
+    input  line_addr_t                    scrub_tag_addr_i,
+    input  logic                          scrub_tag_error_i,
+    output line_lock_t                    scrub_lock_o,
+    output logic                          scrub_store_wake_o,
+    input  line_lock_t    [LockSlots-1:0] mshr_lock_i,
+    input  line_lock_t    [LockSlots-1:0] snp_lock_i,
+    output logic                          update_valid_o,
+    output line_update_t                  update_o,
+    output logic                          abort_valid_o,
+    output abort_req_t                    abort_o,
+    input  thread_state_t [  Threads-1:0] thread_state_i,
 
     // RAS
     input  ras_ctrl_t   ras_ctrl_i,
@@ -147,6 +158,7 @@ module stv_data
       .ld_valid_i     (ld_bank_valid_i),
       .ld_bank_i      (ld_bank_i),
       .ld_row_i       (ld_row_i),
+      .ld_steal_o     (ld_bank_steal_o),
       .sdb_rd_valid_i (sdb_rd_valid_i),
       .sdb_rd_bank_i  (sdb_rd_bank_i),
       .sdb_rd_row_i   (sdb_rd_row_i),
@@ -181,12 +193,14 @@ module stv_data
   );
 
   // Store data buffer read data, the cycle after its grant
-  logic [BankBits-1:0] sdb_rd_bank_q;
-  logic                sdb_rd_valid_q;
+  logic       [BankBits-1:0] sdb_rd_bank_q;
+  line_addr_t                sdb_rd_line_q;
+  logic                      sdb_rd_valid_q;
 
   always_ff @(posedge clk_i) begin
     if (sdb_rd_valid_i && sdb_rd_grant_o) begin
       sdb_rd_bank_q <= sdb_rd_bank_i;
+      sdb_rd_line_q <= sdb_rd_line_i;
     end
   end
 
@@ -239,8 +253,8 @@ module stv_data
     );
   end
 
-  // The store buffer corrects the word it merges into with its own decoder.
-  // The error is logged from here, without an address.
+  // The store buffer corrects the word it merges into with its own decoder,
+  // and the error is logged from here
   word_t merge_data;
   logic  merge_nonzero;
   logic  merge_corrected;
@@ -261,6 +275,8 @@ module stv_data
     event_data[EventMerge] = '0;
     event_data[EventMerge].cls = merge_corrected ? ERR_DATA_CE : ERR_DATA_UE;
     event_data[EventMerge].unit = UNIT_DATA;
+    event_data[EventMerge].addr_valid = 1'b1;
+    event_data[EventMerge].addr = {sdb_rd_line_q, sdb_rd_bank_q[BankBits-2:0], 3'b000};
     event_data[EventMerge].syndrome = stv_secded_pkg::check_bits(sdb_rd_code_o[WordBits-1:0]) ^
         sdb_rd_code_o[CodeBits-1:WordBits];
   end
@@ -339,32 +355,41 @@ module stv_data
   stv_data_scrub #(
       .Cfg(Cfg)
   ) u_scrub (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .ras_ctrl_i    (ras_ctrl_i),
-      .set_o         (scrub_set_o),
-      .way_o         (scrub_way_o),
-      .state_i       (scrub_state_i),
-      .thread_state_i(thread_state_i),
-      .rd_valid_o    (scrub_rd_valid),
-      .rd_bank_o     (scrub_rd_bank),
-      .rd_row_o      (scrub_rd_row),
-      .rd_grant_i    (scrub_rd_grant),
-      .bank_rdata_i  (bank_rdata),
-      .bank_we_i     (bank_written),
-      .bank_row_i    (bank_row),
-      .wb_valid_o    (slot_push[SlotScrub]),
-      .wb_bank_o     (slot_push_bank[SlotScrub]),
-      .wb_row_o      (slot_push_row[SlotScrub]),
-      .wb_code_o     (slot_push_code[SlotScrub]),
-      .wb_ready_i    (slot_ready[SlotScrub]),
-      .update_valid_o(update_valid_o),
-      .update_o      (update_o),
-      .abort_valid_o (abort_valid_o),
-      .abort_o       (abort_o),
-      .event_valid_o (event_valid[2+SlotScrub]),
-      .event_o       (event_data[2+SlotScrub]),
-      .event_ready_i (event_ready[2+SlotScrub])
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ras_ctrl_i     (ras_ctrl_i),
+      .set_o          (scrub_set_o),
+      .way_o          (scrub_way_o),
+      .state_i        (scrub_state_i),
+      .thread_state_i (thread_state_i),
+      .tag_valid_o    (scrub_tag_valid_o),
+      .tag_ready_i    (scrub_tag_ready_i),
+      .tag_rsp_valid_i(scrub_tag_rsp_valid_i),
+      .tag_addr_i     (scrub_tag_addr_i),
+      .tag_error_i    (scrub_tag_error_i),
+      .lock_o         (scrub_lock_o),
+      .store_wake_o   (scrub_store_wake_o),
+      .mshr_lock_i    (mshr_lock_i),
+      .snp_lock_i     (snp_lock_i),
+      .rd_valid_o     (scrub_rd_valid),
+      .rd_bank_o      (scrub_rd_bank),
+      .rd_row_o       (scrub_rd_row),
+      .rd_grant_i     (scrub_rd_grant),
+      .bank_rdata_i   (bank_rdata),
+      .bank_we_i      (bank_written),
+      .bank_row_i     (bank_row),
+      .wb_valid_o     (slot_push[SlotScrub]),
+      .wb_bank_o      (slot_push_bank[SlotScrub]),
+      .wb_row_o       (slot_push_row[SlotScrub]),
+      .wb_code_o      (slot_push_code[SlotScrub]),
+      .wb_ready_i     (slot_ready[SlotScrub]),
+      .update_valid_o (update_valid_o),
+      .update_o       (update_o),
+      .abort_valid_o  (abort_valid_o),
+      .abort_o        (abort_o),
+      .event_valid_o  (event_valid[2+SlotScrub]),
+      .event_o        (event_data[2+SlotScrub]),
+      .event_ready_i  (event_ready[2+SlotScrub])
   );
 
   // ===========================================================================

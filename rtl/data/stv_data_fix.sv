@@ -198,6 +198,7 @@ module stv_data_fix
     event_o = '0;
     event_o.cls = b_corrected ? ERR_DATA_CE : ERR_DATA_UE;
     event_o.unit = UNIT_DATA;
+    event_o.addr_valid = 1'b1;
     event_o.addr = b_addr_q;
     event_o.syndrome = b_syndrome_q;
   end

@@ -184,6 +184,7 @@ module stv_data_line_rd
     event_o = '0;
     event_o.cls = error_ue_q[report_word] ? ERR_DATA_UE : ERR_DATA_CE;
     event_o.unit = UNIT_DATA;
+    event_o.addr_valid = 1'b1;
     event_o.addr = {req_q.addr, WordIndexBits'(report_word), 3'b000};
     event_o.syndrome = check_bits(codes_q[report_word][WordBits-1:0]) ^
         codes_q[report_word][CodeBits-1:WordBits];

@@ -38,6 +38,7 @@ module stv_data_line_wr
   words_t pending_q;
   set_t set_q;
   way_t way_q;
+  line_addr_t addr_q;
   code_t [LineWords-1:0] codes_q;
   code_t [LineWords-1:0] codes;
 
@@ -77,6 +78,7 @@ module stv_data_line_wr
     if (req_valid_i && req_ready_o) begin
       set_q   <= req_i.set;
       way_q   <= req_i.way;
+      addr_q  <= req_i.addr;
       codes_q <= codes;
     end
   end
@@ -106,12 +108,14 @@ module stv_data_line_wr
     end
   end
 
-  // The install carries no address, and the error log skips this class
+  // The error log skips this class, and the counters take it
   assign event_valid_o = poison_q != '0;
   always_comb begin
     event_o = '0;
     event_o.cls = ERR_DATA_POISON;
     event_o.unit = UNIT_DATA;
+    event_o.addr_valid = 1'b1;
+    event_o.addr = {addr_q, poison_word, 3'b000};
   end
 
   // ===========================================================================

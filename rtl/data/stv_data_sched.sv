@@ -11,10 +11,11 @@ module stv_data_sched
     input logic clk_i,
     input logic rst_ni,
 
-    // Load pipes, always first
-    input logic [1:0]                    ld_valid_i,
-    input logic [1:0][     BankBits-1:0] ld_bank_i,
-    input logic [1:0][row_bits(Cfg)-1:0] ld_row_i,
+    // Load pipes, first except on banks taken for a starved line read
+    input  logic [      1:0]                    ld_valid_i,
+    input  logic [      1:0][     BankBits-1:0] ld_bank_i,
+    input  logic [      1:0][row_bits(Cfg)-1:0] ld_row_i,
+    output logic [Banks-1:0]                    ld_steal_o,
 
     // Store data buffer
     input  logic                      sdb_rd_valid_i,
@@ -75,6 +76,10 @@ module stv_data_sched
   // A requester that has waited this long goes ahead of the others
   localparam int unsigned UrgentWait = 8;
   localparam int unsigned WaitBits = 4;
+
+  // A line read still short of words this long after its first request
+  // takes their banks from the loads in the next cycle
+  localparam int unsigned StealAge = 8;
 
   typedef logic [Banks-1:0] bank_mask_t;
   typedef logic [RowBits-1:0] row_t;
@@ -148,16 +153,49 @@ module stv_data_sched
     assign urgent[r] = wait_q[r] >= WaitBits'(UrgentWait);
   end
 
+  // Line read starvation: the banks a line read still lacks after StealAge
+  // cycles are taken from the loads one cycle later, so that the load pipes
+  // see a registered mask and replay the loads on them.
+  logic       [LineReadPorts-1:0][WaitBits-1:0] line_age_q;
+  bank_mask_t [LineReadPorts-1:0]               steal_q;
+  bank_mask_t [LineReadPorts-1:0]               steal_d;
+  bank_mask_t                                   stolen;
+
+  always_comb begin
+    stolen = '0;
+    for (int unsigned e = 0; e < LineReadPorts; e++) begin
+      stolen = stolen | steal_q[e];
+    end
+  end
+
+  assign ld_steal_o = stolen;
+
   always_comb begin
     bank_mask_t busy;
-    busy  = load_busy;
+    busy  = load_busy & ~stolen;
     grant = '0;
+    for (int unsigned e = 0; e < LineReadPorts; e++) begin
+      grant[ReqLineRd+e] = request[ReqLineRd+e] & steal_q[e] & ~busy;
+      busy = busy | grant[ReqLineRd+e];
+    end
     for (int unsigned pass = 0; pass < 2; pass++) begin
       for (int unsigned r = 0; r < Requesters; r++) begin
         if (urgent[r] == (pass == 0)) begin
-          grant[r] = request[r] & ~busy;
+          grant[r] = grant[r] | (request[r] & ~busy);
           busy = busy | grant[r];
         end
+      end
+    end
+  end
+
+  always_comb begin
+    bank_mask_t taken;
+    taken   = '0;
+    steal_d = '0;
+    for (int unsigned e = 0; e < LineReadPorts; e++) begin
+      if (line_age_q[e] >= WaitBits'(StealAge - 1)) begin
+        steal_d[e] = request[ReqLineRd+e] & ~grant[ReqLineRd+e] & ~taken;
+        taken = taken | steal_d[e];
       end
     end
   end
@@ -165,6 +203,8 @@ module stv_data_sched
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_q <= '0;
+      line_age_q <= '0;
+      steal_q <= '0;
     end else begin
       for (int unsigned r = 0; r < Requesters; r++) begin
         if (request[r] == '0 || grant[r] != '0) begin
@@ -173,6 +213,14 @@ module stv_data_sched
           wait_q[r] <= wait_q[r] + 1'b1;
         end
       end
+      for (int unsigned e = 0; e < LineReadPorts; e++) begin
+        if ((request[ReqLineRd+e] & ~grant[ReqLineRd+e]) == '0) begin
+          line_age_q[e] <= '0;
+        end else if (!(&line_age_q[e])) begin
+          line_age_q[e] <= line_age_q[e] + 1'b1;
+        end
+      end
+      steal_q <= steal_d;
     end
   end
 
@@ -245,6 +293,10 @@ module stv_data_sched
       seen = seen | grant[r];
     end
   end
+
+  // The load pipes keep off the banks taken for a line read
+  a_steal_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (load_busy & stolen) == '0);
 
   // Two loads share a bank only for one word
   a_load_share :

@@ -23,6 +23,19 @@ module stv_data_scrub
     // verilator lint_on UNUSEDSIGNAL
     input  thread_state_t [Threads-1:0] thread_state_i,
 
+    // Tag read of the line under scrub
+    output logic       tag_valid_o,
+    input  logic       tag_ready_i,
+    input  logic       tag_rsp_valid_i,
+    input  line_addr_t tag_addr_i,
+    input  logic       tag_error_i,
+
+    // Interlock of the line while it is acted on
+    output line_lock_t                 lock_o,
+    output logic                       store_wake_o,
+    input  line_lock_t [LockSlots-1:0] mshr_lock_i,
+    input  line_lock_t [LockSlots-1:0] snp_lock_i,
+
     // Bank read, one word at a time
     output logic                                         rd_valid_o,
     output logic  [     BankBits-1:0]                    rd_bank_o,
@@ -52,26 +65,41 @@ module stv_data_scrub
   localparam int unsigned RowBits = row_bits(Cfg);
   localparam int unsigned WordIndexBits = $clog2(LineWords);
 
+  // A load past its lock check in T+1 reads in T+2 and applies its own error
+  // policy by T+4, so the action waits three cycles behind the lock.
+  localparam int unsigned SettleCycles = 3;
+  localparam int unsigned ReleaseCycles = 2;
+  localparam int unsigned CountBits = 2;
+
   typedef logic [RowBits-1:0] row_t;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     WAIT,
     CHECK,
     READ,
     CAPTURE,
-    ACT
+    DECIDE,
+    TAG,
+    TAG_WAIT,
+    SETTLE,
+    ACT,
+    RELEASE
   } state_e;
 
-  state_e                     state_q;
-  logic   [             15:0] timer_q;
-  logic   [      SetBits-1:0] set_q;
-  logic   [      WayBits-1:0] way_q;
-  logic   [WordIndexBits-1:0] word_q;
-  code_t                      code_q;
-  logic                       cancel_q;
-  logic   [     BankBits-1:0] bank;
-  row_t                       row;
-  logic                       written_now;
+  state_e                         state_q;
+  logic       [             15:0] timer_q;
+  logic       [      SetBits-1:0] set_q;
+  logic       [      WayBits-1:0] way_q;
+  logic       [WordIndexBits-1:0] word_q;
+  code_t                          code_q;
+  logic                           cancel_q;
+  logic                           gone_q;
+  line_addr_t                     addr_q;
+  logic       [    CountBits-1:0] count_q;
+  logic                           invalidated_q;
+  logic       [     BankBits-1:0] bank;
+  row_t                           row;
+  logic                           written_now;
 
   assign set_o = set_t'(set_q);
   assign way_o = way_t'(way_q);
@@ -108,16 +136,43 @@ module stv_data_scrub
 
   assign owner = state_i.wr[1] ? 1'b1 : 1'b0;
 
+  // ===========================================================================
+  // Interlock
+  // ===========================================================================
+
+  // The line is left alone when another unit holds it, because a snoop
+  // action or an eviction waits for this lock and must not wait in turn.
+  logic held_elsewhere;
+
+  always_comb begin
+    held_elsewhere = 1'b0;
+    for (int unsigned slot = 0; slot < LockSlots; slot++) begin
+      if ((mshr_lock_i[slot].valid && mshr_lock_i[slot].addr == addr_q)
+          || (snp_lock_i[slot].valid && snp_lock_i[slot].addr == addr_q)) begin
+        held_elsewhere = 1'b1;
+      end
+    end
+  end
+
+  assign lock_o.valid = state_q inside {SETTLE, ACT, RELEASE};
+  assign lock_o.addr  = addr_q;
+
+  // ===========================================================================
+  // Action
+  // ===========================================================================
+
   // Poisoned words and words written since their read are left alone
+  logic found;
+  logic line_gone;
+  logic act_report;
   logic act_fix;
   logic act_abort;
   logic act_invalidate;
-  logic act_report;
   logic act_done;
-  logic line_gone;
 
-  assign line_gone = !state_i.valid;
-  assign act_report = state_q == ACT && !cancel_q && !line_gone && (corrected || uncorrectable);
+  assign line_gone = gone_q || !state_i.valid;
+  assign found = !cancel_q && !line_gone && (corrected || uncorrectable);
+  assign act_report = state_q == ACT && found && !held_elsewhere;
   assign act_abort = act_report && uncorrectable && state_i.wr != '0;
   assign act_fix = act_report && (corrected || (uncorrectable && state_i.dirty && !act_abort));
   assign act_invalidate = act_report && uncorrectable && !state_i.dirty && !act_abort;
@@ -126,6 +181,8 @@ module stv_data_scrub
   assign rd_valid_o = state_q == READ;
   assign rd_bank_o = bank;
   assign rd_row_o = row;
+
+  assign tag_valid_o = state_q == TAG;
 
   assign wb_valid_o = act_fix && event_ready_i;
   assign wb_bank_o = bank;
@@ -137,6 +194,8 @@ module stv_data_scrub
     event_o = '0;
     event_o.cls = corrected ? ERR_DATA_CE : ERR_DATA_UE;
     event_o.unit = UNIT_DATA;
+    event_o.addr_valid = 1'b1;
+    event_o.addr = {addr_q, word_q, 3'b000};
     event_o.syndrome = check_bits(code_q[WordBits-1:0]) ^ code_q[CodeBits-1:WordBits];
   end
 
@@ -146,6 +205,7 @@ module stv_data_scrub
     update_o.kind = UPD_INVALIDATE;
     update_o.set = set_o;
     update_o.way = way_o;
+    update_o.addr = addr_q;
   end
 
   always_comb begin
@@ -154,6 +214,8 @@ module stv_data_scrub
     abort_o.thread = owner;
     abort_o.seq = thread_state_i[owner].seq;
     abort_o.cause = CAUSE_ECC;
+    abort_o.addr_valid = 1'b1;
+    abort_o.addr = addr_q;
   end
 
   // ===========================================================================
@@ -173,6 +235,28 @@ module stv_data_scrub
   assign start = state_q == WAIT && (tick || due_q);
   assign last_word = word_q == '1;
 
+  // A word is left without action, or after its action and release
+  logic leave;
+  logic leave_line;
+
+  always_comb begin
+    leave = 1'b0;
+    leave_line = last_word || line_gone;
+    unique case (state_q)
+      DECIDE:   leave = !found;
+      TAG_WAIT: leave = tag_rsp_valid_i && tag_error_i;
+      ACT:      leave = act_done && !act_report;
+      RELEASE: begin
+        leave = count_q == '0;
+        leave_line = last_word || invalidated_q || !state_i.valid;
+      end
+      default:  leave = 1'b0;
+    endcase
+  end
+
+  // Stores parked on the lock retry as it drops
+  assign store_wake_o = lock_o.valid && leave;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= WAIT;
@@ -182,6 +266,10 @@ module stv_data_scrub
       way_q <= '0;
       word_q <= '0;
       cancel_q <= 1'b0;
+      gone_q <= 1'b0;
+      addr_q <= '0;
+      count_q <= '0;
+      invalidated_q <= 1'b0;
     end else begin
       if (!ras_ctrl_i.scrub_enable) begin
         timer_q <= '0;
@@ -189,6 +277,10 @@ module stv_data_scrub
       end else begin
         timer_q <= tick ? '0 : timer_q + 1'b1;
         due_q   <= (due_q || tick) && !start;
+      end
+      if (state_q inside {DECIDE, TAG, TAG_WAIT, SETTLE, ACT}) begin
+        cancel_q <= cancel_q || written_now;
+        gone_q   <= gone_q || !state_i.valid;
       end
       unique case (state_q)
         WAIT: begin
@@ -212,21 +304,56 @@ module stv_data_scrub
         end
         CAPTURE: begin
           cancel_q <= written_now;
-          state_q  <= ACT;
+          gone_q   <= !state_i.valid;
+          state_q  <= DECIDE;
+        end
+        DECIDE: begin
+          if (found) begin
+            state_q <= TAG;
+          end
+        end
+        TAG: begin
+          if (tag_ready_i) begin
+            state_q <= TAG_WAIT;
+          end
+        end
+        TAG_WAIT: begin
+          if (tag_rsp_valid_i) begin
+            addr_q  <= tag_addr_i;
+            count_q <= CountBits'(SettleCycles - 1);
+            state_q <= SETTLE;
+          end
+        end
+        SETTLE: begin
+          count_q <= count_q - 1'b1;
+          if (count_q == '0) begin
+            state_q <= ACT;
+          end
+        end
+        ACT: begin
+          if (act_done && act_report) begin
+            invalidated_q <= act_invalidate;
+            count_q <= CountBits'(ReleaseCycles - 1);
+            state_q <= RELEASE;
+          end
         end
         default: begin
-          cancel_q <= cancel_q || written_now;
-          if (act_done) begin
-            word_q <= word_q + 1'b1;
-            if (last_word || line_gone || act_invalidate) begin
-              state_q <= WAIT;
-              {set_q, way_q} <= {set_q, way_q} + 1'b1;
-            end else begin
-              state_q <= READ;
-            end
+          if (count_q != '0) begin
+            count_q <= count_q - 1'b1;
           end
         end
       endcase
+
+      if (leave) begin
+        word_q <= word_q + 1'b1;
+        invalidated_q <= 1'b0;
+        if (leave_line) begin
+          state_q <= WAIT;
+          {set_q, way_q} <= {set_q, way_q} + 1'b1;
+        end else begin
+          state_q <= READ;
+        end
+      end
     end
   end
 
@@ -253,6 +380,21 @@ module stv_data_scrub
 
   a_decode_flags :
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == ACT && corrected |-> nonzero);
+
+  // Every action is taken under the lock, after the settle cycles
+  a_act_locked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      update_valid_o || abort_valid_o || wb_valid_o |-> lock_o.valid && $past(
+      lock_o.valid, SettleCycles
+  ));
+
+  a_tag_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tag_valid_o && !tag_ready_i |=> tag_valid_o && $stable(
+      set_o
+  ) && $stable(
+      way_o
+  ));
   // verilator lint_on SYNCASYNCNET
 `endif
 

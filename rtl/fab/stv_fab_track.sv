@@ -314,12 +314,13 @@ module stv_fab_track
                                  op_q[FabIdToken] == REQ_TOKEN_REL);
 
   always_comb begin
-    err_valid_o    = expire_any;
-    err_o          = '0;
-    err_o.cls      = fatal ? ERR_FAB_FATAL : ERR_FAB_TIMEOUT;
-    err_o.unit     = UNIT_FAB;
-    err_o.addr     = {addr_q[expire_id], OffsetBits'(0)};
-    err_o.syndrome = 8'(expire_id);
+    err_valid_o      = expire_any;
+    err_o            = '0;
+    err_o.cls        = fatal ? ERR_FAB_FATAL : ERR_FAB_TIMEOUT;
+    err_o.unit       = UNIT_FAB;
+    err_o.addr_valid = expire_id != FabIdToken;
+    err_o.addr       = expire_id != FabIdToken ? {addr_q[expire_id], OffsetBits'(0)} : '0;
+    err_o.syndrome   = 8'(expire_id);
   end
 
   // ===========================================================================

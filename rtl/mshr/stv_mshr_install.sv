@@ -400,6 +400,7 @@ module stv_mshr_install
     line_wr_o        = '0;
     line_wr_o.set    = cur_set;
     line_wr_o.way    = victim_q.way;
+    line_wr_o.addr   = cur.addr;
     line_wr_o.data   = ram_rd_data_i;
     line_wr_o.poison = slot_poison_i;
   end
@@ -748,10 +749,11 @@ module stv_mshr_install
   // A dirty or written victim whose tag failed parity leaves without its data
   assign err_valid_o = state_q == I_DECIDE && victim_valid && victim_bad_tag;
   always_comb begin
-    err_o      = '0;
-    err_o.cls  = ERR_TAG_FATAL;
-    err_o.unit = UNIT_MSHR;
-    err_o.addr = {victim_q.addr, OffsetBits'(0)};
+    err_o            = '0;
+    err_o.cls        = ERR_TAG_FATAL;
+    err_o.unit       = UNIT_MSHR;
+    err_o.addr_valid = 1'b1;
+    err_o.addr       = {victim_q.addr, OffsetBits'(0)};
   end
 
   // ===========================================================================

@@ -68,6 +68,7 @@ module stv_req_load_pipe
     input  logic       [BankBits-1:0] peer_claim_bank_i,
     input  word_addr_t                peer_claim_addr_i,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic       [   Banks-1:0] bank_steal_i,
     output logic                      early_bank_valid_o,
     output logic       [BankBits-1:0] early_bank_o,
     output logic                      claim_valid_o,
@@ -307,6 +308,7 @@ module stv_req_load_pipe
   logic                      own_store_write;
   logic                      line_error;
   logic                      bank_conflict;
+  logic                      bank_stolen;
   logic                      store_overlap;
   logic                      needs_read;
   logic                      set_read;
@@ -363,6 +365,9 @@ module stv_req_load_pipe
     );
   end
 
+  // A hit whose bank is taken for a starved line read replays
+  assign bank_stolen = hit && bank_steal_i[s1_bank];
+
   // A reader doomed after it was accepted still charges the conflict to the
   // holder, because the load was ordered while its transaction was live. A
   // woken load is judged by the state it finds now.
@@ -384,7 +389,8 @@ module stv_req_load_pipe
       s1_kind = KIND_ERROR;
     end else if (s1_doomed) begin
       s1_kind = KIND_ABORTED;
-    end else if (line_error || locked || conflict || bank_conflict || store_overlap) begin
+    end else if (line_error || locked || conflict || bank_conflict || bank_stolen
+                 || store_overlap) begin
       s1_kind = KIND_REPLAY;
     end else if (!hit) begin
       s1_kind = KIND_MISS;
@@ -398,7 +404,7 @@ module stv_req_load_pipe
   // An interlocked line is not read, so that a load loop on it cannot keep
   // its bank from the drain or line read that the lock waits for.
   assign bank_read = s1_valid_q && advance && hit && !s1_q.error && !s1_doomed && !bank_conflict
-                     && !locked;
+                     && !locked && !bank_stolen;
 
   // R bit of a tracked hit, and the abort of a sibling that holds the line.
   // In a hold cycle the ports carry the error policy of the held response.

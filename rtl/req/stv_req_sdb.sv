@@ -27,17 +27,18 @@ module stv_req_sdb
     output forward_t   [3:0] forward_o,
 
     // Bank access, away from the banks the T+1 loads may read
-    input  logic  [        Banks-1:0] load_banks_i,
-    output logic                      rd_valid_o,
-    output logic  [     BankBits-1:0] rd_bank_o,
-    output logic  [row_bits(Cfg)-1:0] rd_row_o,
-    input  logic                      rd_grant_i,
-    input  code_t                     rd_code_i,
-    output logic                      wr_valid_o,
-    output logic  [     BankBits-1:0] wr_bank_o,
-    output logic  [row_bits(Cfg)-1:0] wr_row_o,
-    output code_t                     wr_code_o,
-    input  logic                      wr_grant_i,
+    input  logic       [        Banks-1:0] load_banks_i,
+    output logic                           rd_valid_o,
+    output line_addr_t                     rd_line_o,
+    output logic       [     BankBits-1:0] rd_bank_o,
+    output logic       [row_bits(Cfg)-1:0] rd_row_o,
+    input  logic                           rd_grant_i,
+    input  code_t                          rd_code_i,
+    output logic                           wr_valid_o,
+    output logic       [     BankBits-1:0] wr_bank_o,
+    output logic       [row_bits(Cfg)-1:0] wr_row_o,
+    output code_t                          wr_code_o,
+    input  logic                           wr_grant_i,
 
     // An uncorrectable word under a tracked partial store aborts its owner
     output logic       ecc_abort_valid_o,
@@ -252,6 +253,7 @@ module stv_req_sdb
   end
 
   assign rd_valid_o = read_pick != '0;
+  assign rd_line_o  = entries_q[read_index].line;
   assign rd_bank_o  = bank_of(entries_q[read_index]);
   assign rd_row_o   = row_of(entries_q[read_index]);
 

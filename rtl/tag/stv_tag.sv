@@ -24,6 +24,18 @@ module stv_tag
     output logic        victim_rsp_valid_o,
     output victim_rsp_t victim_rsp_o,
 
+    // Tag of the line under scrub, on the snoop copy when nothing else uses it
+    input  logic       scrub_valid_i,
+    // Set and way are sized for the largest configuration
+    // verilator lint_off UNUSEDSIGNAL
+    input  set_t       scrub_set_i,
+    input  way_t       scrub_way_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic       scrub_ready_o,
+    output logic       scrub_rsp_valid_o,
+    output line_addr_t scrub_addr_o,
+    output logic       scrub_tag_error_o,
+
     // Line state updates (tag written on install)
     input logic         [UpdatePorts-1:0] update_valid_i,
     input line_update_t [UpdatePorts-1:0] update_i,
@@ -37,9 +49,10 @@ module stv_tag
     input  sdb_slot_t   [Cfg.StoreBufferEntries-1:0]               sdb_slot_i,
 
     // Line lost to a tag error in every copy
-    output logic kill_valid_o,
-    output set_t kill_set_o,
-    output way_t kill_way_o,
+    output logic       kill_valid_o,
+    output set_t       kill_set_o,
+    output way_t       kill_way_o,
+    output line_addr_t kill_addr_o,
 
     // RAS
     input  logic        inject_valid_i,
@@ -128,6 +141,12 @@ module stv_tag
   assign victim_ready_o = !lookup_valid_i[LookupSnp] && !repair_read;
   assign victim_accept  = victim_valid_i && victim_ready_o;
 
+  // The scrubber takes the snoop copy last
+  logic scrub_accept;
+
+  assign scrub_ready_o = victim_ready_o && !victim_valid_i;
+  assign scrub_accept  = scrub_valid_i && scrub_ready_o;
+
   always_comb begin
     for (int copy = 0; copy < Copies; copy++) begin
       copy_rd_en[copy]  = lookup_valid_i[copy] || repair_read;
@@ -139,6 +158,10 @@ module stv_tag
     if (victim_accept) begin
       copy_rd_en[LookupSnp]  = 1'b1;
       copy_rd_set[LookupSnp] = victim_i.set[SetBits-1:0];
+    end
+    if (scrub_accept) begin
+      copy_rd_en[LookupSnp]  = 1'b1;
+      copy_rd_set[LookupSnp] = scrub_set_i[SetBits-1:0];
     end
   end
 
@@ -291,6 +314,33 @@ module stv_tag
   end
 
   // ===========================================================================
+  // Scrub tag read
+  // ===========================================================================
+
+  logic                     scrub_accept_q;
+  set_index_t               scrub_set_q;
+  logic       [WayBits-1:0] scrub_way_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_accept_q <= 1'b0;
+    end else begin
+      scrub_accept_q <= scrub_accept;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (scrub_accept) begin
+      scrub_set_q <= scrub_set_i[SetBits-1:0];
+      scrub_way_q <= scrub_way_i[WayBits-1:0];
+    end
+  end
+
+  assign scrub_rsp_valid_o = scrub_accept_q;
+  assign scrub_addr_o      = {copy_rd_data[LookupSnp][scrub_way_q][TagBits-1:0], scrub_set_q};
+  assign scrub_tag_error_o = entry_bad(copy_rd_data[LookupSnp][scrub_way_q]);
+
+  // ===========================================================================
   // PLRU
   // ===========================================================================
 
@@ -380,6 +430,7 @@ module stv_tag
       .write_data_o  (repair_data),
       .kill_valid_o  (repair_kill),
       .kill_way_o    (repair_kill_way),
+      .kill_addr_o   (kill_addr_o),
       .err_valid_o   (err_valid_o),
       .err_o         (err_o)
   );
@@ -463,6 +514,10 @@ module stv_tag
         lookup_match[port]
     ));
   end
+
+  a_scrub_one_reader :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      scrub_accept |-> !victim_accept && !repair_read && !lookup_valid_i[LookupSnp]);
 
   a_victim_handshake :
   assert property (@(posedge clk_i) disable iff (!rst_ni) victim_rsp_valid_o |-> victim_accept_q);

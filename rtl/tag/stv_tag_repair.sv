@@ -32,6 +32,7 @@ module stv_tag_repair
     // Line lost in every copy
     output logic                           kill_valid_o,
     output logic       [way_bits(Cfg)-1:0] kill_way_o,
+    output line_addr_t                     kill_addr_o,
     output logic                           err_valid_o,
     output err_event_t                     err_o
 );
@@ -138,6 +139,10 @@ module stv_tag_repair
 
   assign repaired = line_valid & ~all_good & any_good;
 
+  // A line lost in every copy is named by the tag that copy 0 holds. It is
+  // exact when the parity bit flipped, and one bit off when a tag bit did.
+  assign kill_addr_o = {entry_i[0][kill_way_o][TagBits-1:0], set_q};
+
   always_comb begin
     event_way = kill_way_o;
     if (!kill_valid_o) begin
@@ -147,7 +152,8 @@ module stv_tag_repair
         end
       end
     end
-    event_tag = write_data_o[event_way][TagBits-1:0];
+    event_tag = kill_valid_o ? kill_addr_o[LineAddrBits-1:SetBits] :
+        write_data_o[event_way][TagBits-1:0];
   end
 
   assign err_valid_o = act && (kill_valid_o || repaired != '0);
@@ -156,8 +162,8 @@ module stv_tag_repair
     err_o            = '0;
     err_o.unit       = UNIT_TAG;
     err_o.cls        = (kill_valid_o && state_i[kill_way_o].dirty) ? ERR_TAG_FATAL : ERR_TAG_PARITY;
-    err_o.addr_valid = !kill_valid_o;
-    err_o.addr       = kill_valid_o ? '0 : {event_tag, set_q, {OffsetBits{1'b0}}};
+    err_o.addr_valid = 1'b1;
+    err_o.addr       = {event_tag, set_q, {OffsetBits{1'b0}}};
   end
 
   // ===========================================================================

@@ -124,6 +124,9 @@ module stv_top
   logic                                            copy_ready;
 
   line_lock_t       [LockSlots-1:0]                mshr_lock;
+  line_lock_t       [LockSlots-1:0]                mshr_unit_lock;
+  line_lock_t                                      scrub_lock;
+  logic                                            scrub_store_wake;
   line_lock_t       [LockSlots-1:0]                snp_lock;
   set_lock_t        [LockSlots-1:0]                snp_set_lock;
   inflight_t        [InflightSlots-1:0]            inflight;
@@ -169,6 +172,13 @@ module stv_top
   set_t                                            scrub_set;
   way_t                                            scrub_way;
   line_state_t                                     scrub_state;
+  logic                                            scrub_tag_valid;
+  logic                                            scrub_tag_ready;
+  logic                                            scrub_tag_rsp_valid;
+  line_addr_t                                      scrub_tag_addr;
+  logic                                            scrub_tag_error;
+  line_addr_t                                      sdb_rd_line;
+  logic             [Banks-1:0]                    ld_bank_steal;
 
   // ===========================================================================
   // Tag and state arrays
@@ -190,6 +200,7 @@ module stv_top
   logic                                            tag_kill_valid;
   set_t                                            tag_kill_set;
   way_t                                            tag_kill_way;
+  line_addr_t                                      tag_kill_addr;
 
   // ===========================================================================
   // Victim buffer, signatures and writeback buffer
@@ -310,7 +321,7 @@ module stv_top
       .wake_valid_i          (wake_valid),
       .wake_i                (wake),
       .wake_ready_o          (wake_ready),
-      .mshr_store_wake_i     (mshr_store_wake),
+      .mshr_store_wake_i     (mshr_store_wake || scrub_store_wake),
       .snp_store_wake_i      (snp_store_wake),
       .abt_store_wake_i      (abt_store_wake),
       .copy_valid_o          (copy_valid),
@@ -321,6 +332,7 @@ module stv_top
       .inflight_o            (inflight),
       .sdb_slot_o            (sdb_slot),
       .ld_bank_valid_o       (ld_bank_valid),
+      .ld_bank_steal_i       (ld_bank_steal),
       .ld_bank_o             (ld_bank),
       .ld_row_o              (ld_row),
       .ld_dirty_o            (ld_dirty),
@@ -333,6 +345,7 @@ module stv_top
       .ld_fix_uncorrectable_i(ld_fix_uncorrectable),
       .ld_fix_poison_i       (ld_fix_poison),
       .sdb_rd_valid_o        (sdb_rd_valid),
+      .sdb_rd_line_o         (sdb_rd_line),
       .sdb_rd_bank_o         (sdb_rd_bank),
       .sdb_rd_row_o          (sdb_rd_row),
       .sdb_rd_grant_i        (sdb_rd_grant),
@@ -362,7 +375,9 @@ module stv_top
       .ld_fix_corrected_o    (ld_fix_corrected),
       .ld_fix_uncorrectable_o(ld_fix_uncorrectable),
       .ld_fix_poison_o       (ld_fix_poison),
+      .ld_bank_steal_o       (ld_bank_steal),
       .sdb_rd_valid_i        (sdb_rd_valid),
+      .sdb_rd_line_i         (sdb_rd_line),
       .sdb_rd_bank_i         (sdb_rd_bank),
       .sdb_rd_row_i          (sdb_rd_row),
       .sdb_rd_grant_o        (sdb_rd_grant),
@@ -386,6 +401,15 @@ module stv_top
       .scrub_set_o           (scrub_set),
       .scrub_way_o           (scrub_way),
       .scrub_state_i         (scrub_state),
+      .scrub_tag_valid_o     (scrub_tag_valid),
+      .scrub_tag_ready_i     (scrub_tag_ready),
+      .scrub_tag_rsp_valid_i (scrub_tag_rsp_valid),
+      .scrub_tag_addr_i      (scrub_tag_addr),
+      .scrub_tag_error_i     (scrub_tag_error),
+      .scrub_lock_o          (scrub_lock),
+      .scrub_store_wake_o    (scrub_store_wake),
+      .mshr_lock_i           (mshr_unit_lock),
+      .snp_lock_i            (snp_lock),
       .update_valid_o        (update_valid[UpdateData]),
       .update_o              (update[UpdateData]),
       .abort_valid_o         (abort_valid[AbortData]),
@@ -412,6 +436,13 @@ module stv_top
       .victim_ready_o    (victim_ready),
       .victim_rsp_valid_o(victim_rsp_valid),
       .victim_rsp_o      (victim_rsp),
+      .scrub_valid_i     (scrub_tag_valid),
+      .scrub_set_i       (scrub_set),
+      .scrub_way_i       (scrub_way),
+      .scrub_ready_o     (scrub_tag_ready),
+      .scrub_rsp_valid_o (scrub_tag_rsp_valid),
+      .scrub_addr_o      (scrub_tag_addr),
+      .scrub_tag_error_o (scrub_tag_error),
       .update_valid_i    (update_valid),
       .update_i          (update),
       .state_set_o       (state_set),
@@ -423,6 +454,7 @@ module stv_top
       .kill_valid_o      (tag_kill_valid),
       .kill_set_o        (tag_kill_set),
       .kill_way_o        (tag_kill_way),
+      .kill_addr_o       (tag_kill_addr),
       .inject_valid_i    (inject_valid),
       .inject_i          (inject),
       .inject_done_o     (inject_done[INJ_TAG]),
@@ -440,6 +472,7 @@ module stv_top
       .kill_valid_i  (tag_kill_valid),
       .kill_set_i    (tag_kill_set),
       .kill_way_i    (tag_kill_way),
+      .kill_addr_i   (tag_kill_addr),
       .state_set_i   (state_set),
       .state_o       (state_word),
       .state_error_o (state_error),
@@ -546,7 +579,7 @@ module stv_top
       .copy_valid_i       (copy_valid),
       .copy_i             (copy),
       .copy_ready_o       (copy_ready),
-      .lock_o             (mshr_lock),
+      .lock_o             (mshr_unit_lock),
       .snp_set_lock_i     (snp_set_lock),
       .victim_valid_o     (victim_valid),
       .victim_o           (victim),
@@ -752,6 +785,12 @@ module stv_top
       .retry_sent_o       (retry_sent)
   );
 
+  // The scrubber publishes its lock in the slot the MSHR unit leaves free
+  always_comb begin
+    mshr_lock = mshr_unit_lock;
+    mshr_lock[LockSlots-1] = scrub_lock;
+  end
+
   stv_ras #(
       .Cfg      (Cfg),
       .apb_req_t(apb_req_t),
@@ -771,5 +810,16 @@ module stv_top
       .inject_o     (inject),
       .inject_done_i(inject_done)
   );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // verilator lint_off SYNCASYNCNET
+  a_scrub_lock_slot_free :
+  assert property (@(posedge clk_i) disable iff (!rst_n) !mshr_unit_lock[LockSlots-1].valid);
+  // verilator lint_on SYNCASYNCNET
+`endif
 
 endmodule

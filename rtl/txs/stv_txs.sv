@@ -15,9 +15,10 @@ module stv_txs
     input line_update_t [UpdatePorts-1:0] update_i,
 
     // Line lost to a tag error in every copy
-    input logic kill_valid_i,
-    input set_t kill_set_i,
-    input way_t kill_way_i,
+    input logic       kill_valid_i,
+    input set_t       kill_set_i,
+    input way_t       kill_way_i,
+    input line_addr_t kill_addr_i,
 
     // State word reads
     input  set_t        [LookupPorts-1:0]               state_set_i,
@@ -411,20 +412,23 @@ module stv_txs
 
   assign kill_abort = (kill_valid_i && kill_line_valid) ? kill_line_bits : '0;
 
-  logic               parity_error_q;
-  logic [Threads-1:0] kill_abort_q;
-  logic [Threads-1:0] capacity_q;
-  seq_t [Threads-1:0] seq_q;
+  logic                     parity_error_q;
+  logic       [Threads-1:0] kill_abort_q;
+  line_addr_t               kill_addr_q;
+  logic       [Threads-1:0] capacity_q;
+  seq_t       [Threads-1:0] seq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       parity_error_q <= 1'b0;
       kill_abort_q   <= '0;
+      kill_addr_q    <= '0;
       capacity_q     <= '0;
       seq_q          <= '0;
     end else begin
       parity_error_q <= |bad;
       kill_abort_q   <= kill_abort;
+      kill_addr_q    <= kill_addr_i;
       capacity_q     <= capacity;
       for (int thread = 0; thread < Threads; thread++) begin
         seq_q[thread] <= thread_state_i[thread].seq;
@@ -442,7 +446,9 @@ module stv_txs
       if (parity_error_q) begin
         abort_o[thread].cause = CAUSE_TXS_PARITY;
       end else if (kill_abort_q[thread]) begin
-        abort_o[thread].cause = CAUSE_ECC;
+        abort_o[thread].cause      = CAUSE_ECC;
+        abort_o[thread].addr_valid = 1'b1;
+        abort_o[thread].addr       = kill_addr_q;
       end else begin
         abort_o[thread].cause = CAUSE_CAPACITY;
       end

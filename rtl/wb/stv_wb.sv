@@ -520,12 +520,25 @@ module stv_wb
 
   assign read_done = send_pending_q || (snoop_pending_q && snoop_hit_q);
 
+  // The log takes the address of the lowest word in error
+  logic [$clog2(LineWords)-1:0] err_word;
+
   always_comb begin
-    err_valid_o = read_done && (|read_uncorrectable || |read_corrected);
-    err_o       = '0;
-    err_o.cls   = |read_uncorrectable ? ERR_WB_UE : ERR_DATA_CE;
-    err_o.unit  = UNIT_WB;
-    err_o.addr  = {read_addr_q, OffsetBits'(0)};
+    err_word = '0;
+    for (int word = LineWords - 1; word >= 0; word--) begin
+      if (read_uncorrectable[word] || read_corrected[word]) begin
+        err_word = $clog2(LineWords)'(word);
+      end
+    end
+  end
+
+  always_comb begin
+    err_valid_o      = read_done && (|read_uncorrectable || |read_corrected);
+    err_o            = '0;
+    err_o.cls        = |read_uncorrectable ? ERR_WB_UE : ERR_DATA_CE;
+    err_o.unit       = UNIT_WB;
+    err_o.addr_valid = 1'b1;
+    err_o.addr       = {read_addr_q, err_word, 3'b000};
   end
 
   // ===========================================================================

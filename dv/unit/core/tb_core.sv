@@ -121,6 +121,21 @@ module tb_core
   err_event_t                                                      err;
 
   assign no_lock = '0;
+
+  // Scrubber tag reads, its lock and the bank steal
+  logic                       scrub_tag_valid;
+  logic                       scrub_tag_rsp_valid;
+  line_addr_t                 scrub_tag_addr;
+  line_lock_t                 scrub_lock;
+  logic                       scrub_store_wake;
+  line_lock_t [LockSlots-1:0] core_lock;
+  logic       [    Banks-1:0] ld_bank_steal;
+  line_addr_t                 sdb_rd_line;
+
+  always_comb begin
+    core_lock = copy_lock;
+    core_lock[LockSlots-1] = scrub_lock;
+  end
   assign vb_lookup_rsp = '0;
 
   stv_req #(
@@ -158,17 +173,18 @@ module tb_core
       .wake_valid_i          (wake_valid),
       .wake_i                (wake),
       .wake_ready_o          (wake_ready),
-      .mshr_store_wake_i     (mshr_store_wake),
+      .mshr_store_wake_i     (mshr_store_wake || scrub_store_wake),
       .snp_store_wake_i      (1'b0),
       .abt_store_wake_i      (1'b0),
       .copy_valid_o          (copy_valid),
       .copy_o                (copy),
       .copy_ready_i          (copy_ready),
-      .mshr_lock_i           (copy_lock),
+      .mshr_lock_i           (core_lock),
       .snp_lock_i            (no_lock),
       .inflight_o            (inflight),
       .sdb_slot_o            (sdb_slot),
       .ld_bank_valid_o       (ld_bank_valid),
+      .ld_bank_steal_i       (ld_bank_steal),
       .ld_bank_o             (ld_bank),
       .ld_row_o              (ld_row),
       .ld_dirty_o            (ld_dirty),
@@ -181,6 +197,7 @@ module tb_core
       .ld_fix_uncorrectable_i(ld_fix_uncorrectable),
       .ld_fix_poison_i       (ld_fix_poison),
       .sdb_rd_valid_o        (sdb_rd_valid),
+      .sdb_rd_line_o         (sdb_rd_line),
       .sdb_rd_bank_o         (sdb_rd_bank),
       .sdb_rd_row_o          (sdb_rd_row),
       .sdb_rd_grant_i        (sdb_rd_grant),
@@ -210,7 +227,9 @@ module tb_core
       .ld_fix_corrected_o    (ld_fix_corrected),
       .ld_fix_uncorrectable_o(ld_fix_uncorrectable),
       .ld_fix_poison_o       (ld_fix_poison),
+      .ld_bank_steal_o       (ld_bank_steal),
       .sdb_rd_valid_i        (sdb_rd_valid),
+      .sdb_rd_line_i         (sdb_rd_line),
       .sdb_rd_bank_i         (sdb_rd_bank),
       .sdb_rd_row_i          (sdb_rd_row),
       .sdb_rd_grant_o        (sdb_rd_grant),
@@ -234,6 +253,15 @@ module tb_core
       .scrub_set_o           (scrub_set),
       .scrub_way_o           (scrub_way),
       .scrub_state_i         (scrub_state),
+      .scrub_tag_valid_o     (scrub_tag_valid),
+      .scrub_tag_ready_i     (1'b1),
+      .scrub_tag_rsp_valid_i (scrub_tag_rsp_valid),
+      .scrub_tag_addr_i      (scrub_tag_addr),
+      .scrub_tag_error_i     (1'b0),
+      .scrub_lock_o          (scrub_lock),
+      .scrub_store_wake_o    (scrub_store_wake),
+      .mshr_lock_i           (copy_lock),
+      .snp_lock_i            (no_lock),
       .update_valid_o        (data_update_valid),
       .update_o              (data_update),
       .abort_valid_o         (data_abort_valid),
@@ -329,6 +357,11 @@ module tb_core
   end
 
   assign scrub_state = states[scrub_set][scrub_way];
+
+  always_ff @(posedge clk) begin
+    scrub_tag_rsp_valid <= scrub_tag_valid;
+    scrub_tag_addr      <= tags[scrub_set][scrub_way];
+  end
 
   // ===========================================================================
   // Reference memory

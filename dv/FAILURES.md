@@ -19,46 +19,6 @@ of every port event and every failure instead of the first.
    Rule: section 9.2 (state word parity row) and section 8 (row "An upset W
    bit during a flash").
 
-2. The first-error log keeps no address for data and tag errors
-   (ecc_partial_store_uncorrectable, ecc_line_read_single_bit,
-   tag_parity_all_copies).
-   Stimulus: ERR_STATUS is cleared by writing 1 to VALID. Then one of three
-   errors is raised. In the first test a double-bit DATA injection (POS0 = 5,
-   POS1 = 66, FLIP 11) lands in a tracked full store to word 0x8006_0008 of a
-   resident line, and a tracked 1-byte store merges into that word. In the
-   second a single-bit DATA injection (POS0 = 17) lands in a store to word
-   0x8006_1010 of a dirty line, which is then evicted by loads of 16 other
-   lines of its set. In the third a TAG injection of the parity bit (POS0 =
-   31, COPIES 1111) lands in the fill of line 0x8006_2000 read by a
-   transaction.
-   Expected: ERR_STATUS.VALID and ADDR_VALID set with CLASS DATA_UE, DATA_CE
-   or TAG_PARITY, and ERR_ADDR holding the word address 0x8006_0008 or
-   0x8006_1010 for the data errors and the line address 0x8006_2000 for the
-   tag error.
-   Seen: CLASS and UNIT are right (ERR_STATUS 0x0011_0221, 0x0032_0211 and
-   0x0000_0141), but ADDR_VALID is low and ERR_ADDR_LO and ERR_ADDR_HI read 0.
-   Every other check of the first two tests passes: the owner aborts with ECC
-   and its conflict address, DATA_UE or DATA_CE counts exactly 1, the
-   written-back word is corrected and the pre-transaction word is read back
-   after the abort.
-   Rule: section 9.5 (the address is the word address for data errors and the
-   line address otherwise, and ADDR_VALID is low only for a state-word error
-   found by a flash, a signature error or a token request).
-
-3. An ECC abort raised by a tag error in every copy carries no conflict
-   address (tag_parity_all_copies).
-   Stimulus: as in entry 2 for the third test. The reissued fill load of the
-   tracked reader finds the bad tag, returns LD_REPLAY and then LD_ABORTED,
-   and the abort note gives cause ECC.
-   Expected: the TXEND after the abort returns TX_ABORTED, cause ECC,
-   conflict_valid high and conflict_addr 0x8006_2000. CNT_ERR_TAG_PARITY
-   counts 1 and CNT_ERR_TAG_FATAL does not move, because the line is clean.
-   Seen: status, cause and both counters are as expected, but conflict_valid
-   is low.
-   Rule: section 9.2 (tag parity in every copy) and section 5.8
-   (conflict_valid is high for ECC, with the address of the line with the
-   error).
-
 ## Seen on earlier RTL, passing now
 
 The cases below failed on the RTL of earlier in the day and pass on the
@@ -72,4 +32,6 @@ current RTL. Their tests stay in the suite.
 | load_after_parked_store | a load overlapping a parked store of its thread returned without LD_REPLAY (section 4.4, case 4) |
 | progress_one_line | assertion a_no_bits_on_invalid in stv_txs; a load issued again after LD_REPLAY missed its thread's earlier store, and that committed store was lost (sections 4.2, 6.1); an SNP_INV of a read line did not abort (section 5.3) |
 | meet_two_misses_one_line | a load and a store to one missing line in one cycle sent RD_SHARED (section 8) |
+| ecc_partial_store_uncorrectable, ecc_line_read_single_bit | the first-error log kept no address for a data error, ADDR_VALID low (section 9.5) |
+| tag_parity_all_copies | the ECC abort for a tag error in every copy had conflict_valid low, and the log kept no address (sections 5.8, 9.2 and 9.5) |
 | evict_write_set_victim_buffer | a load of a line draining from the victim buffer was not answered within 20,000 cycles (seen once, not reproduced since) |
