@@ -5,10 +5,9 @@
 SIGNOFF_BUILD    := build/signoff
 COV_DIR          := $(SIGNOFF_BUILD)/coverage
 COV_OBJ          := $(COV_DIR)/obj
-COV_DAT          := $(COV_DIR)/dat
 COV_TARGET       ?= 90
 COV_MIN_COVERS   ?= 1
-COV_JOBS         ?= $(shell nproc)
+COV_JOBS         ?= 4
 COV_TEST_TIMEOUT ?= 900
 COV_EXCLUSIONS   := dv/coverage/exclusions.txt
 
@@ -37,23 +36,13 @@ $(COV_DIR)/vstv-cov: $(DV_RTL_DEPS) $(DV_TB_SRCS) $(DV_CPP_SRCS) $(DV_CPP_HDRS) 
 # =============================================================================
 # Coverage runs
 # =============================================================================
-# Every test of the list runs once at SEED. A failing test still gives its
-# data, but a run that crashes, times out or leaves no data fails the target.
+# Every test of the list runs once at SEED, COV_JOBS at a time. A run that
+# crashes, times out or leaves no data fails, and so does each of the line,
+# branch and cover property checks that misses its mark. The target ends with
+# `N passed, N failed`.
 coverage: $(COV_DIR)/vstv-cov
-	@rm -rf $(COV_DAT)
-	@mkdir -p $(COV_DAT)
-	@printf '%s\n' $(DV_TESTS) | xargs -P $(COV_JOBS) -I{} \
-	  dv/coverage/run_test.sh $(COV_DIR)/vstv-cov {} $(SEED) $(COV_TEST_TIMEOUT) $(COV_DAT); \
-	  status=$$?; \
-	  verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DAT)/*.dat \
-	    > $(COV_DIR)/merge.log 2>&1 || { cat $(COV_DIR)/merge.log; echo "coverage: merge failed"; exit 1; }; \
-	  python3 dv/coverage/report.py --data $(COV_DIR)/merged.dat --exclusions $(COV_EXCLUSIONS) \
-	    --target $(COV_TARGET) --min-covers $(COV_MIN_COVERS) \
-	    --tests $(words $(DV_TESTS)) --runs $(COV_DAT) \
-	    --annotate $(COV_DIR)/uncovered.txt; \
-	  report=$$?; \
-	  [ $$status -eq 0 ] || echo "coverage: FAIL, a run crashed, timed out or left no data"; \
-	  [ $$status -eq 0 ] && [ $$report -eq 0 ]
+	@dv/coverage/run_all.sh $(COV_DIR) $(SEED) $(COV_JOBS) $(COV_TEST_TIMEOUT) $(COV_TARGET) \
+	  $(COV_MIN_COVERS) $(COV_EXCLUSIONS) $(DV_TESTS)
 
 # =============================================================================
 # Mutants

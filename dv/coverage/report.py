@@ -97,6 +97,8 @@ def main():
     parser.add_argument("--tests", type=int, default=0)
     parser.add_argument("--runs", default="")
     parser.add_argument("--annotate", default="")
+    parser.add_argument("--results", default="",
+                        help="folder for one PASS or FAIL line per check")
     args = parser.parse_args()
 
     exclusions = read_exclusions(args.exclusions)
@@ -202,6 +204,21 @@ def main():
     print("coverage: lines %.1f%%, branches %.1f%%, target %.0f%%: %s"
           % (line_total, branch_total, args.target, "PASS" if figures_ok else "FAIL"))
     print("coverage: cover properties: %s" % ("PASS" if covers_ok else "FAIL"))
+
+    if args.results:
+        checks = {
+            "coverage_lines": (line_total >= args.target,
+                               "%.1f%% of %d lines, target %.0f%%"
+                               % (line_total, totals[1], args.target)),
+            "coverage_branches": (branch_total >= args.target,
+                                  "%.1f%% of %d branch arms, target %.0f%%"
+                                  % (branch_total, totals[3], args.target)),
+            "coverage_covers": (covers_ok,
+                                "%d of %d cover properties hit" % (hit_covers, len(covers))),
+        }
+        for name, (ok, text) in checks.items():
+            with open(os.path.join(args.results, name + ".result"), "w") as handle:
+                handle.write("%s %s: %s\n" % ("PASS" if ok else "FAIL", name, text))
     return 0 if figures_ok and covers_ok else 1
 
 

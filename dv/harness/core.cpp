@@ -83,9 +83,17 @@ int Core::alloc_id(int thread) {
   return -1;
 }
 
-// Loads wait for the response of every earlier TX operation, so that each
-// load is tracked or untracked without doubt.
-bool Core::load_gated(int thread) const { return !txs_[thread].empty(); }
+// Loads wait for the response of every earlier TX operation except TXSTAT,
+// so that each load is tracked or untracked without doubt. TXEND and TXABORT
+// wait for every earlier load to respond, and the other TX operations only
+// for the loads presented with them.
+bool Core::load_gated(int thread) const {
+  for (auto& op : txs_[thread])
+    if (op->st.op != OP_TXSTAT) return true;
+  return false;
+}
+
+bool Core::waits_for_loads(int op) { return op == OP_TXEND || op == OP_TXABORT; }
 
 bool Core::final_loads_pending(int thread) const {
   return !loads_[thread].empty() || !replay_[thread].empty();
@@ -110,8 +118,11 @@ void Core::present(DutInputs& in, uint64_t cycle) {
   for (int k = 0; k < 2; ++k) {
     int t = (rr_ + k) & 1;
 
-    // Replayed loads first, they are older than anything in the program
+    // Replayed loads first, they are older than anything in the program. A
+    // replay waits for a TX response like a new load, because it is tracked
+    // by the state at its new acceptance.
     for (auto& op : replay_[t]) {
+      if (load_gated(t)) break;
       int p = op->issue_port;
       if (p < 0 || !port_free[p]) continue;
       port_free[p] = false;
@@ -134,7 +145,7 @@ void Core::present(DutInputs& in, uint64_t cycle) {
           if (loads_bypass_stores && op->st.op == OP_ST) continue;
           break;
         }
-        if (op->st.op != OP_ST && final_loads_pending(t)) break;
+        if (waits_for_loads(op->st.op) && final_loads_pending(t)) break;
         bool older_loads_presented = false;
         for (auto& q : presented_[t]) older_loads_presented |= q->kind == Op::LOAD;
         if (op->st.op != OP_ST && older_loads_presented) break;
@@ -207,7 +218,10 @@ void Core::finalize(DutInputs& in, const DutOutputs& r) {
       if (!r.st_ready[t] || prog_[t].empty()) continue;
       auto& op = prog_[t].front();
       if (op->kind != Op::STORE_PORT || op->presented) continue;
-      if (op->st.op != OP_ST && final_loads_pending(t)) continue;
+      if (waits_for_loads(op->st.op) && final_loads_pending(t)) continue;
+      bool loads_presented = false;
+      for (auto& q : presented_[t]) loads_presented |= q->kind == Op::LOAD && q->presented;
+      if (op->st.op != OP_ST && loads_presented) continue;
       if (st_slot_) st_slot_->presented = false;
       st_slot_ = op;
       op->presented = true;

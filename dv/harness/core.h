@@ -87,6 +87,7 @@ class Core {
  private:
   int alloc_id(int thread);
   bool load_gated(int thread) const;
+  static bool waits_for_loads(int op);
   bool final_loads_pending(int thread) const;
 
   std::deque<OpP> prog_[2];

@@ -47,6 +47,16 @@ bool HomeNode::idle() const {
   return true;
 }
 
+bool HomeNode::l1_quiet() const {
+  if (!rsp_q_.empty() || !rdat_q_.empty()) return false;
+  if (!wb_pending_.empty() || !await_ack_.empty()) return false;
+  for (const auto& r : waiting_)
+    if (r.agent == kL1) return false;
+  for (const auto& kv : dir_)
+    if (kv.second.busy && kv.second.busy->req.agent == kL1) return false;
+  return true;
+}
+
 std::string HomeNode::describe_busy() const {
   std::string out;
   char buf[200];

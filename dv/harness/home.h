@@ -77,6 +77,8 @@ class HomeNode {
   void send_snoop_to_l1(int op, uint64_t line, uint64_t cycle);  // outside any transaction
   LineData& memory(uint64_t line);
   bool idle() const;
+  // No request, answer or writeback of the L1 in flight (snoops may be)
+  bool l1_quiet() const;
   std::string describe_busy() const;
   int token_holder() const { return token_holder_; }
   void final_checks(uint64_t cycle);

@@ -61,7 +61,7 @@ void Traffic::generate(int t) {
   };
 
   if (!rng_.chance(cfg_.tx_p)) {
-    int n = rng_.range(1, 4);
+    int n = rng_.range(1, cfg_.plain_max);
     for (int i = 0; i < n; ++i) {
       if (rng_.chance(0.3))
         plain_store(t);
@@ -143,7 +143,7 @@ void Traffic::step(uint64_t cycle) {
         break;
     }
     if (closing_[t]) continue;
-    if (!stopping_ && env_.core.queued(t) < 2 && env_.core.tx_in_flight(t) == 0) generate(t);
+    while (!stopping_ && env_.core.queued(t) < size_t(cfg_.queue_ops)) generate(t);
   }
 }
 

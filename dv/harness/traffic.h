@@ -11,6 +11,9 @@ constexpr uint64_t kTxRegion = 0x80000000ull;
 constexpr uint64_t kPlainRegion = 0x90000000ull;
 constexpr uint64_t kAgentRegion = 0xA0000000ull;
 constexpr uint64_t kCrowdRegion = 0x80100000ull;
+// Lines that only the injections use, in sets the crowd region leaves alone
+constexpr uint64_t kInjectRegion = 0x90200800ull;
+constexpr int kInjectLines = 16;
 
 struct TrafficConfig {
   int tx_lines = 64;       // lines of the transactional region
@@ -29,6 +32,8 @@ struct TrafficConfig {
   double abort_p = 0.03;
   double stat_p = 0.05;
   double partial_p = 0.3;
+  int plain_max = 8;        // accesses of a unit outside transactions
+  int queue_ops = 8;        // ops kept queued per thread ahead of the core
 };
 
 // Generates ops for both threads and closes each doomed transaction

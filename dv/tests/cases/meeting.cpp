@@ -49,6 +49,49 @@ STV_TEST(meet_snoop_commit) {
   printf("meet_snoop_commit: %d committed, %d aborted\n", committed, aborted);
 }
 
+// The same meeting, checked on the whole line: after the snoop the home node
+// holds both committed words when TXEND returned OK and both pre-transaction
+// words when it returned ABORTED, never one of each
+STV_TEST(meet_snoop_commit_whole_line) {
+  bring_up(env);
+  int committed = 0, aborted = 0;
+  for (int round = 0; round < 28 && !Log::get().stopped(); ++round) {
+    const int offset = round % 14 - 8;
+    const uint64_t a = kBase + 0x8000 + 0x40 * uint64_t(round);
+    const uint64_t old0 = 0x300 + uint64_t(round), old1 = 0x400 + uint64_t(round);
+    const uint64_t new0 = 0xd0de0000 + uint64_t(round), new1 = 0xd0df0000 + uint64_t(round);
+    env.do_store(0, a, old0);
+    env.do_store(0, a + 8, old1);
+    env.do_tx(0, OP_TXSTAT);
+    env.wait_idle();
+    env.do_tx(0, OP_TXBEGIN);
+    env.do_store(0, a, new0);
+    env.do_store(0, a + 8, new1);
+    env.do_tx(0, OP_TXSTAT);
+    OpP e;
+    if (offset < 0) {
+      env.home.send_snoop_to_l1(SNP_INV, line_of(a), env.cycle());
+      env.run(uint64_t(-offset));
+      e = env.core.txop(0, OP_TXEND);
+    } else {
+      e = env.core.txop(0, OP_TXEND);
+      env.run(uint64_t(offset));
+      env.home.send_snoop_to_l1(SNP_INV, line_of(a), env.cycle());
+    }
+    env.wait(e);
+    env.wait_idle();
+    const bool ok = e->tx_rsp.status == TX_OK;
+    (ok ? committed : aborted)++;
+    const LineData& mem = env.home.memory(line_of(a));
+    const uint64_t want0 = ok ? new0 : old0, want1 = ok ? new1 : old1;
+    EXPECT(env, mem.word[0] == want0 && mem.word[1] == want1,
+           "round %d (offset %d): TXEND %s, memory holds 0x%llx 0x%llx, 0x%llx 0x%llx expected", round, offset,
+           ok ? "OK" : "ABORTED", (unsigned long long)mem.word[0], (unsigned long long)mem.word[1],
+           (unsigned long long)want0, (unsigned long long)want1);
+  }
+  printf("meet_snoop_commit_whole_line: %d committed, %d aborted\n", committed, aborted);
+}
+
 // Both threads read one line, and one SNP_INV aborts both
 STV_TEST(meet_both_threads_abort) {
   bring_up(env);
@@ -198,4 +241,127 @@ STV_TEST(meet_w_eviction_invalidate) {
     env.wait_idle();
     for (int i = 0; i <= kWays; ++i) env.do_load(1, base + stride * uint64_t(i));
   }
+}
+
+// =============================================================================
+// A store landing while its line is copied out
+// =============================================================================
+// Line X is dirty with no R or W bit. Thread 0's tracked store to X starts a
+// clean copy, thread 1's untracked store to word 0 of X follows it by 0 to 15
+// cycles, which spans the copy's read-out, and thread 0 then aborts. Thread 1's store must stay in the cache
+// and reach memory, whichever of the two stores was performed first.
+STV_TEST(meet_store_during_copy) {
+  bring_up(env);
+  env.home.config().latency_min = 60;
+  env.home.config().latency_max = 120;
+  int copies = 0;
+  for (int round = 0; round < 32 && !Log::get().stopped(); ++round) {
+    const int offset = round % 16;
+    const uint64_t x = kBase + 0x20000 + 0x40 * uint64_t(round);
+    const uint64_t own = x + 8 * uint64_t(round / 16);
+    for (int w = 0; w < 2; ++w) env.do_store(0, x + 8 * uint64_t(w), 0x2000 + 0x10 * uint64_t(round) + uint64_t(w));
+    env.do_tx(0, OP_TXSTAT);
+    env.do_tx(1, OP_TXSTAT);
+    env.wait_idle();
+    uint64_t copies0 = env.home.stats().l1_reqs[REQ_WB_KEEP_EXCL];
+
+    env.do_tx(0, OP_TXBEGIN);
+    OpP tracked = env.core.store(0, own, 0x5500 + uint64_t(round));
+    env.run_until([&] { return tracked->accepted; }, 200, "the tracked store to be accepted");
+    OpP plain = env.core.store(1, x, 0x7700 + uint64_t(round));
+    plain->not_before = env.cycle() + uint64_t(offset);
+    env.wait(plain);
+    env.run(uint64_t(offset % 4));
+    OpP abort = env.do_tx(0, OP_TXABORT, false, uint8_t(round));
+    EXPECT(env, abort->tx_rsp.status == TX_ABORTED, "round %d: TXABORT answered %d", round, abort->tx_rsp.status);
+    env.do_tx(1, OP_TXSTAT);
+    env.wait_idle();
+    copies += int(env.home.stats().l1_reqs[REQ_WB_KEEP_EXCL] - copies0);
+
+    // The cache holds thread 1's word and the pre-transaction word 1
+    for (int t = 0; t < 2; ++t) {
+      OpP word0 = env.do_load(t, x);
+      OpP word1 = env.do_load(t, x + 8);
+      EXPECT(env, word0->ld_rsp.status == LD_OK && word1->ld_rsp.status == LD_OK, "round %d: loads returned %s and %s",
+             round, status_name(word0->ld_rsp.status), status_name(word1->ld_rsp.status));
+    }
+
+    // Memory holds them once the line is taken away
+    env.home.send_snoop_to_l1(SNP_INV, line_of(x), env.cycle());
+    env.wait_idle();
+    for (int w = 0; w < 2; ++w) {
+      uint64_t want = env.serial.committed(x + 8 * uint64_t(w));
+      uint64_t got = env.home.memory(line_of(x)).word[w];
+      EXPECT(env, got == want, "round %d (offset %d): memory word %d of line 0x%llx holds 0x%llx, 0x%llx expected",
+             round, offset, w, (unsigned long long)x, (unsigned long long)got, (unsigned long long)want);
+    }
+  }
+  printf("meet_store_during_copy: %d clean copies in 32 rounds\n", copies);
+  EXPECT(env, copies == 32, "%d of 32 tracked stores to a dirty line without W sent WB_KEEP_EXCL", copies);
+}
+
+// =============================================================================
+// A tracked load hitting the line chosen as the eviction victim
+// =============================================================================
+// Eight dirty lines fill a set, and an untracked miss of thread 1 to a ninth
+// line makes the least recently used one (line 0) the victim. Thread 0's
+// tracked load of line 0 is issued at a different distance from the miss in
+// each round, so that in some round it hits in the cycle the victim is
+// chosen. Whatever the order, once the load has returned data, an SNP_INV of
+// line 0 must abort thread 0, from the L1 line or from the signature.
+STV_TEST(meet_victim_tracked_load) {
+  bring_up(env);
+  const uint64_t stride = uint64_t(kSets) * kLineBytes;
+  env.home.config().latency_min = 40;
+  env.home.config().latency_max = 40;
+  env.home.config().beat_swap = 0.0;
+  std::map<uint64_t, std::pair<int, uint64_t>> writebacks;  // line -> (op, cycle)
+  env.home.on_l1_request = [&](uint64_t c, const FabReq& q) {
+    if (q.op >= REQ_WB_FULL && q.op <= REQ_WB_KEEP_SHARED && !q.resend) writebacks[q.line] = {q.op, c};
+  };
+  int full = 0, shared = 0, near = 0, hits = 0;
+  for (int round = 0; round < 96 && !Log::get().stopped(); ++round) {
+    const uint64_t base = kBase + 0x30000 + 0x40 * uint64_t(round);
+    const uint64_t line0 = line_of(base);
+    for (int i = 0; i < kWays; ++i) env.do_store(1, base + stride * uint64_t(i), 0x9000 + uint64_t(16 * round + i));
+    env.do_tx(1, OP_TXSTAT);
+    env.wait_idle();
+    for (int i = 0; i < kWays; ++i) env.do_load(1, base + stride * uint64_t(i));
+
+    env.do_tx(0, OP_TXBEGIN);
+    OpP miss = env.core.load(1, base + stride * uint64_t(kWays));
+    env.run_until([&] { return miss->accepted; }, 200, "the ninth line's load to be accepted");
+    OpP tracked = env.core.load(0, base);
+    tracked->not_before = env.cycle() + 30 + uint64_t(round % 48);
+    env.wait(miss);
+    env.wait(tracked);
+    const bool read = tracked->ld_rsp.status == LD_OK;
+    auto wb = writebacks.find(line0);
+    if (wb != writebacks.end()) {
+      (wb->second.first == REQ_WB_KEEP_SHARED ? shared : full)++;
+      uint64_t gap = wb->second.second > tracked->first_accept ? wb->second.second - tracked->first_accept
+                                                                : tracked->first_accept - wb->second.second;
+      if (gap <= 4) ++near;
+      // A hit accepted before the line's writeback left: it met the eviction
+      if (read && tracked->replays == 0 && tracked->first_accept <= wb->second.second) ++hits;
+    }
+
+    env.home.send_snoop_to_l1(SNP_INV, line0, env.cycle());
+    if (read) env.run_until([&] { return env.ref.thread(0).doomed; }, 2000, "the abort of the reader");
+    env.wait_idle();
+    OpP e = env.do_tx(0, OP_TXEND);
+    if (read)
+      EXPECT(env, e->tx_rsp.status == TX_ABORTED && e->tx_rsp.cause == CAUSE_CONFLICT_EXT &&
+                      e->tx_rsp.conflict_addr == base,
+             "round %d: line 0 read (replays %d) and evicted (%s), then invalidated: TXEND %d cause %s address 0x%llx",
+             round, tracked->replays, wb != writebacks.end() ? req_name(wb->second.first) : "not evicted",
+             e->tx_rsp.status, cause_name(e->tx_rsp.cause), (unsigned long long)e->tx_rsp.conflict_addr);
+    writebacks.clear();
+  }
+  env.home.on_l1_request = nullptr;
+  printf("meet_victim_tracked_load: line 0 evicted as WB_FULL %d and WB_KEEP_SHARED %d times, %d loads within 4 "
+         "cycles of the writeback, %d hits before the writeback\n",
+         full, shared, near, hits);
+  EXPECT(env, full + shared >= 48, "line 0 was the victim in only %d of 96 rounds", full + shared);
+  EXPECT(env, hits >= 1, "no tracked load hit line 0 before its writeback left");
 }

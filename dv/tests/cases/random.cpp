@@ -16,6 +16,8 @@ void bring_up(Env& env) {
   env.run(40);
 }
 
+uint64_t accesses(const Env& env) { return env.core.loads_ok + env.core.stores_accepted; }
+
 // Random traffic from both threads and `others` agents, then a drain in
 // which every open transaction closes and the fabric goes quiet.
 void random_run(Env& env, int others, double conflict, uint64_t cycles, const HomeConfig* hc = nullptr,
@@ -32,29 +34,41 @@ void random_run(Env& env, int others, double conflict, uint64_t cycles, const Ho
   if (inject <= 0) {
     env.run(cycles);
   } else {
-    // Every 1/inject accesses: quiesce, inject into a store, read it back
-    uint64_t every = uint64_t(1.0 / inject);
+    // Every 1/inject accesses the core pauses until the L1 has nothing in
+    // flight, one error goes into a store to a line that only the injections
+    // use, and the word is read back. The agents keep running, because they
+    // never touch those lines. Without --cycles the run lasts the
+    // specification's 200,000 accesses.
+    const uint64_t every = uint64_t(1.0 / inject);
+    const uint64_t target = env.opt.cycles_given ? ~uint64_t(0) : 200000;
+    const uint64_t end = env.cycle() + (env.opt.cycles_given ? cycles : 40 * target);
+    const uint64_t start = env.cycle();
     uint64_t next = every;
-    uint64_t end = env.cycle() + cycles;
-    while (env.cycle() < end && !Log::get().stopped()) {
+    uint64_t paused = 0;
+    for (int i = 0; i < kInjectLines; ++i) env.core.store(0, kInjectRegion + uint64_t(i) * kLineBytes, 0);
+    while (env.cycle() < end && accesses(env) < target && !Log::get().stopped()) {
       env.tick();
-      if (env.core.loads_ok + env.core.stores_accepted < next) continue;
+      if (accesses(env) < next) continue;
       next += every;
+      uint64_t pause = env.cycle();
       traffic.stop();
-      env.stop_agents();
-      env.run_until([&] { return traffic.drained() && env.agents_quiet() && env.home.idle(); }, 100000,
-                    "traffic to pause for an injection");
-      env.per_cycle = nullptr;
-      uint64_t a = kPlainRegion + 0x40 * env.rng.below(16) + 8 * env.rng.below(8);
-      a = (a & ~uint64_t(15)) | 0;  // thread 0 owns the even words of the plain region
+      env.run_until([&] { return traffic.drained() && env.home.l1_quiet(); }, 100000,
+                    "the core to pause for an injection");
+      uint64_t a = kInjectRegion + kLineBytes * env.rng.below(kInjectLines) + 8 * env.rng.below(8);
+      env.do_store(0, a, (uint64_t(0xE0) << 56) | (env.cycle() << 8));
       injector.data_error(a, (uint64_t(0xE1) << 56) | (env.cycle() << 8), 1);
       traffic.resume();
-      for (auto& ag : env.agents) ag->resume();
-      env.per_cycle = [&](uint64_t c) { traffic.step(c); };
+      paused += env.cycle() - pause;
     }
+    EXPECT(env, accesses(env) >= target || env.opt.cycles_given, "random: %llu accesses in %llu cycles",
+           (unsigned long long)accesses(env), (unsigned long long)(env.cycle() - start));
     injector.print();
+    printf("random: %llu accesses, %zu injections, %llu of %llu cycles paused for them\n",
+           (unsigned long long)accesses(env), injector.list().size(), (unsigned long long)paused,
+           (unsigned long long)(env.cycle() - start));
     EXPECT(env, injector.single_missed() == 0, "%d single-bit errors were not corrected as specified",
            injector.single_missed());
+    cycles = env.cycle() - start;
   }
   traffic.stop();
   env.stop_agents();
@@ -63,9 +77,10 @@ void random_run(Env& env, int others, double conflict, uint64_t cycles, const Ho
   env.per_cycle = nullptr;
   EXPECT(env, env.serial.commits() > 0 || cycles < 1000, "no transaction committed in %llu cycles",
          (unsigned long long)cycles);
-  fprintf(stderr, "random: %llu cycles, %llu units (%llu transactions), L1 commits %llu/%llu aborts %llu/%llu, serial commits %llu, "
-                  "reads checked %llu, snoops %llu\n",
-          (unsigned long long)cycles, (unsigned long long)traffic.units, (unsigned long long)traffic.txs,
+  fprintf(stderr, "random: %llu cycles, %llu accesses, %llu units (%llu transactions), L1 commits %llu/%llu aborts %llu/%llu, "
+                  "serial commits %llu, reads checked %llu, snoops %llu\n",
+          (unsigned long long)cycles, (unsigned long long)accesses(env),
+          (unsigned long long)traffic.units, (unsigned long long)traffic.txs,
           (unsigned long long)env.ref.stats().commits[0],
           (unsigned long long)env.ref.stats().commits[1], (unsigned long long)env.ref.stats().aborts[0],
           (unsigned long long)env.ref.stats().aborts[1], (unsigned long long)env.serial.commits(),

@@ -415,3 +415,221 @@ STV_TEST(meet_correction_store) {
            status_name(check->ld_rsp.status));
   }
 }
+
+// =============================================================================
+// Poisoned data on the fabric
+// =============================================================================
+// A double-bit error is stored into word 3 of a dirty line, and the line then
+// leaves the cache through a snoop or an eviction. The word must leave on
+// WDAT with its poison bit set and every other word must carry the serial
+// image. The home node keeps the poison, so the line comes back poisoned.
+namespace {
+
+constexpr int kPoisonWord = 3;
+
+// Whole lines sent on WDAT, by line address
+struct Outgoing {
+  struct Line {
+    uint64_t cycle = 0;
+    bool snoop = false;
+    int op = -1;
+    LineData data;
+    int beats = 0;
+    bool poison_ok(int word) const { return data.poison == (1u << word); }
+  };
+
+  explicit Outgoing(Env& env) : env_(env), snoop_sent_(env.home.on_snoop_sent) {
+    env.home.on_snoop_sent = [this](uint64_t c, const FabSnp& s) {
+      snoop_line_[s.id] = s.line;
+      if (snoop_sent_) snoop_sent_(c, s);
+    };
+    env.home.on_l1_request = [this](uint64_t, const FabReq& q) {
+      if (q.op >= REQ_WB_FULL && q.op <= REQ_WB_KEEP_SHARED && !q.resend) {
+        writeback_line_[q.id] = q.line;
+        writeback_op_[q.id] = q.op;
+      }
+    };
+    env.per_cycle = [this](uint64_t c) { sample(c); };
+  }
+  ~Outgoing() {
+    env_.home.on_snoop_sent = snoop_sent_;
+    env_.per_cycle = nullptr;
+    env_.home.on_l1_request = nullptr;
+  }
+
+  void sample(uint64_t cycle) {
+    const DutOutputs& out = env_.out_;
+    if (!out.wdat_valid) return;
+    const FabWdat& w = out.wdat;
+    auto& table = w.snoop ? snoop_line_ : writeback_line_;
+    if (!table.count(w.id)) return;
+    uint64_t line = table[w.id];
+    Line& l = open_[{w.snoop, w.id}];
+    for (int i = 0; i < 4; ++i) l.data.word[4 * w.beat + i] = w.data.word[i];
+    l.data.poison |= uint8_t((w.data.poison & 0xf) << (4 * w.beat));
+    if (++l.beats < 2) return;
+    l.cycle = cycle;
+    l.snoop = w.snoop;
+    l.op = w.snoop ? -1 : writeback_op_[w.id];
+    sent_[line].push_back(l);
+    open_.erase({w.snoop, w.id});
+  }
+
+  const std::vector<Line>* find(uint64_t line) const {
+    auto it = sent_.find(line);
+    return it == sent_.end() ? nullptr : &it->second;
+  }
+
+ private:
+  Env& env_;
+  std::function<void(uint64_t, const FabSnp&)> snoop_sent_;
+  std::map<int, uint64_t> snoop_line_;
+  std::map<int, uint64_t> writeback_line_;
+  std::map<int, int> writeback_op_;
+  std::map<std::pair<bool, int>, Line> open_;
+  std::map<uint64_t, std::vector<Line>> sent_;
+};
+
+// Every word of `base` written by thread 0 and performed, then a double-bit
+// error stored into word kPoisonWord. Returns false if the flip never landed.
+bool dirty_line_with_error(Env& env, uint64_t base) {
+  env.ref.provoked.ecc = true;
+  env.ref.provoked.poison = true;
+  for (int w = 0; w < kLineWords; ++w) env.do_store(0, base + 8 * uint64_t(w), 0x6100 + uint64_t(w));
+  for (int t = 0; t < 2; ++t) {
+    env.do_tx(t, OP_TXBEGIN);
+    env.do_tx(t, OP_TXEND);
+  }
+  env.wait_idle();
+  env.apb_write(reg::kErrStatus, 1);
+  // Columns 0x15 and 0x8C: an even syndrome that is not the poison value
+  if (!arm(env, reg::kInjData, 3, 5, 40)) return false;
+  env.do_store(0, base + 8 * kPoisonWord, 0x6a6a000000000000ull | base);
+  if (!injected(env)) return false;
+  env.do_tx(0, OP_TXBEGIN);
+  env.do_tx(0, OP_TXEND);
+  return !Log::get().stopped();
+}
+
+// The line left exactly once with the poison on kPoisonWord and the serial
+// image in every other word
+void check_poisoned_line(Env& env, const Outgoing& out, uint64_t base, bool snoop) {
+  const auto* sent = out.find(line_of(base));
+  EXPECT(env, sent && sent->size() == 1, "line 0x%llx left on WDAT %zu times, once expected", (unsigned long long)base,
+         sent ? sent->size() : size_t(0));
+  if (!sent || sent->empty()) return;
+  const Outgoing::Line& l = sent->back();
+  EXPECT(env, l.snoop == snoop, "line 0x%llx left as %s data, %s data expected", (unsigned long long)base,
+         l.snoop ? "snoop" : "writeback", snoop ? "snoop" : "writeback");
+  EXPECT(env, l.poison_ok(kPoisonWord), "line 0x%llx left with WDAT poison mask 0x%02x, 0x%02x expected",
+         (unsigned long long)base, l.data.poison, 1u << kPoisonWord);
+  for (int w = 0; w < kLineWords; ++w) {
+    if (w == kPoisonWord) continue;
+    uint64_t want = env.serial.committed(base + 8 * uint64_t(w));
+    EXPECT(env, l.data.word[w] == want, "word %d of line 0x%llx left as 0x%016llx, the serial image holds 0x%016llx", w,
+           (unsigned long long)base, (unsigned long long)l.data.word[w], (unsigned long long)want);
+  }
+}
+
+// The poisoned word comes back from the home node poisoned, and a full
+// store replaces it
+void check_refetch(Env& env, uint64_t base) {
+  uint32_t p0 = read(env, reg::cnt_err(reg::kDataPoison));
+  OpP again = env.do_load(1, base + 8 * kPoisonWord);
+  EXPECT(env, again->ld_rsp.status == LD_POISON, "load of the poisoned word after it left returned %s",
+         status_name(again->ld_rsp.status));
+  OpP other = env.do_load(1, base + 8 * (kPoisonWord + 1));
+  EXPECT(env, other->ld_rsp.status == LD_OK, "load of a good word of the refetched line returned %s",
+         status_name(other->ld_rsp.status));
+  uint32_t p1 = read(env, reg::cnt_err(reg::kDataPoison));
+  EXPECT(env, p1 == p0 + 1, "CNT_ERR_DATA_POISON rose by %u on the refetch, 1 expected", p1 - p0);
+  env.do_store(0, base + 8 * kPoisonWord, 0x6b6b);
+  env.do_tx(0, OP_TXSTAT);  // the store is performed, after an upgrade if the line came back shared
+  OpP clean = env.do_load(1, base + 8 * kPoisonWord);
+  EXPECT(env, clean->ld_rsp.status == LD_OK, "load after a full store over the poison returned %s",
+         status_name(clean->ld_rsp.status));
+}
+
+void evict(Env& env, uint64_t base) {
+  const uint64_t stride = uint64_t(kSets) * kLineBytes;
+  for (int i = 1; i <= 2 * kWays; ++i) env.do_load(0, base + stride * uint64_t(i));
+  env.wait_idle();
+}
+
+uint32_t err_class(uint32_t status) { return (status >> 4) & 15; }
+uint32_t err_unit(uint32_t status) { return (status >> 8) & 7; }
+
+}  // namespace
+
+// A transaction is the first to read the word: LD_POISON, an ECC abort with
+// the line's address, DATA_UE, and the later eviction carries the poison
+STV_TEST(ecc_dirty_tracked_read) {
+  bring_up(env);
+  Injector inj(env);
+  if (!inj.probe()) return;
+  Outgoing out(env);
+  const uint64_t base = kBase + 0x12000;
+  if (!dirty_line_with_error(env, base)) return;
+  uint32_t ue0 = read(env, reg::cnt_err(reg::kDataUe));
+  env.do_tx(1, OP_TXBEGIN);
+  OpP l = env.do_load(1, base + 8 * kPoisonWord);
+  EXPECT(env, l->ld_rsp.status == LD_POISON || l->ld_rsp.status == LD_ABORTED,
+         "tracked load of a word with a double-bit error in a dirty line returned %s", status_name(l->ld_rsp.status));
+  env.run_until([&] { return env.ref.thread(1).doomed; }, 200, "the ECC abort");
+  OpP e = env.do_tx(1, OP_TXEND);
+  EXPECT(env, e->tx_rsp.status == TX_ABORTED && e->tx_rsp.cause == CAUSE_ECC, "TXEND %d cause %s",
+         e->tx_rsp.status, cause_name(e->tx_rsp.cause));
+  EXPECT(env, e->tx_rsp.conflict_valid && e->tx_rsp.conflict_addr == base, "ECC abort address 0x%llx valid %d",
+         (unsigned long long)e->tx_rsp.conflict_addr, e->tx_rsp.conflict_valid);
+  uint32_t ue1 = read(env, reg::cnt_err(reg::kDataUe));
+  uint32_t status = read(env, reg::kErrStatus);
+  EXPECT(env, ue1 == ue0 + 1, "DATA_UE rose by %u, 1 expected", ue1 - ue0);
+  EXPECT(env, (status & 1) && err_class(status) == uint32_t(reg::kDataUe) && err_unit(status) == 2,
+         "ERR_STATUS 0x%08x after an uncorrectable error in the banks", status);
+  // The word stays poisoned in place, so a second read is not a new error
+  OpP plain = env.do_load(0, base + 8 * kPoisonWord);
+  EXPECT(env, plain->ld_rsp.status == LD_POISON, "second load of the word returned %s",
+         status_name(plain->ld_rsp.status));
+  evict(env, base);
+  check_poisoned_line(env, out, base, false);
+  const auto* sent = out.find(line_of(base));
+  if (sent && !sent->empty())
+    EXPECT(env, sent->back().op == REQ_WB_FULL, "the evicted line left as %s, WB_FULL expected",
+           req_name(sent->back().op));
+  uint32_t ue2 = read(env, reg::cnt_err(reg::kDataUe));
+  EXPECT(env, ue2 == ue1, "DATA_UE rose by %u more after the word was poisoned", ue2 - ue1);
+  check_refetch(env, base);
+}
+
+// No read before the line leaves: the snoop's data read finds the error
+STV_TEST(ecc_dirty_snoop_poison) {
+  bring_up(env);
+  Injector inj(env);
+  if (!inj.probe()) return;
+  Outgoing out(env);
+  const uint64_t base = kBase + 0x13000;
+  if (!dirty_line_with_error(env, base)) return;
+  uint32_t ue0 = read(env, reg::cnt_err(reg::kDataUe));
+  env.home.send_snoop_to_l1(SNP_INV, line_of(base), env.cycle());
+  env.wait_idle();
+  check_poisoned_line(env, out, base, true);
+  uint32_t ue1 = read(env, reg::cnt_err(reg::kDataUe));
+  EXPECT(env, ue1 == ue0 + 1, "DATA_UE rose by %u when the snoop found the error, 1 expected", ue1 - ue0);
+  check_refetch(env, base);
+}
+
+// No read before the line leaves: the eviction's read finds the error
+STV_TEST(ecc_dirty_eviction_poison) {
+  bring_up(env);
+  Injector inj(env);
+  if (!inj.probe()) return;
+  Outgoing out(env);
+  const uint64_t base = kBase + 0x14000;
+  if (!dirty_line_with_error(env, base)) return;
+  uint32_t ue0 = read(env, reg::cnt_err(reg::kDataUe));
+  evict(env, base);
+  check_poisoned_line(env, out, base, false);
+  uint32_t ue1 = read(env, reg::cnt_err(reg::kDataUe));
+  EXPECT(env, ue1 == ue0 + 1, "DATA_UE rose by %u when the eviction found the error, 1 expected", ue1 - ue0);
+  check_refetch(env, base);
+}

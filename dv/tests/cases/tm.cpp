@@ -465,3 +465,66 @@ STV_TEST(escalation_sibling_held) {
   env.wait(st);
   env.do_load(0, a);
 }
+
+// The held sibling store opens the window, and when the window closes it is
+// replayed and aborts the escalated holder (CONFLICT_SIB)
+STV_TEST(escalation_sibling_after_window) {
+  bring_up(env);
+  uint64_t a = kBase + 0x7800;
+  for (int attempt = 0; attempt < kEscalateAborts && !Log::get().stopped(); ++attempt) {
+    env.do_tx(0, OP_TXBEGIN, true);
+    env.do_load(0, a);
+    env.home.send_snoop_to_l1(SNP_INV, line_of(a), env.cycle());
+    wait_doomed(env, 0);
+    env.do_tx(0, OP_TXEND);
+  }
+  env.do_tx(0, OP_TXBEGIN, true);
+  EXPECT(env, env.ref.thread(0).escalated, "the fifth constrained TXBEGIN did not escalate");
+  env.do_load(0, a);
+  OpP st = env.core.store(1, a, 0x52b);
+  env.wait(st);
+  uint64_t held = env.cycle();
+  env.run_until([&] { return env.ref.thread(0).doomed; }, uint64_t(kRetryWindow) + 2000,
+                "the replayed sibling store to abort the holder");
+  uint64_t span = env.cycle() - held;
+  EXPECT(env, span + 16 >= uint64_t(kRetryWindow), "the holder aborted %llu cycles after the sibling store",
+         (unsigned long long)span);
+  OpP e = env.do_tx(0, OP_TXEND);
+  EXPECT(env, e->tx_rsp.status == TX_ABORTED && e->tx_rsp.cause == CAUSE_CONFLICT_SIB &&
+                  e->tx_rsp.conflict_valid && e->tx_rsp.conflict_addr == a,
+         "after the window: TXEND %d cause %s address 0x%llx", e->tx_rsp.status, cause_name(e->tx_rsp.cause),
+         (unsigned long long)e->tx_rsp.conflict_addr);
+  // The store may still wait for an upgrade: thread 1's TXSTAT follows it
+  env.do_tx(1, OP_TXSTAT);
+  OpP l = env.do_load(0, a);
+  EXPECT(env, l->ld_rsp.status == LD_OK && l->ld_rsp.data == 0x52b, "load after the abort returned %s 0x%llx",
+         status_name(l->ld_rsp.status), (unsigned long long)l->ld_rsp.data);
+}
+
+// After a nesting overflow while suspended the thread is still suspended
+// and doomed at depth 15, and its untracked accesses are performed
+STV_TEST(nest_overflow_suspended_untracked) {
+  bring_up(env);
+  env.do_store(0, kBase + 0xC0, 0x10);
+  for (int d = 1; d <= kMaxDepth; ++d) env.do_tx(0, OP_TXBEGIN);
+  env.do_load(0, kBase + 0xC0);
+  env.do_tx(0, OP_TXSUSPEND);
+  OpP b = env.do_tx(0, OP_TXBEGIN);
+  EXPECT(env, b->tx_rsp.status == TX_ABORTED && b->tx_rsp.cause == CAUSE_NEST_OVERFLOW && b->tx_rsp.depth == kMaxDepth,
+         "TXBEGIN at depth 15 while suspended answered status %d cause %s depth %d", b->tx_rsp.status,
+         cause_name(b->tx_rsp.cause), b->tx_rsp.depth);
+  env.do_store(0, kBase + 0x100, 0x20);
+  OpP l = env.do_load(0, kBase + 0x100);
+  OpP sib = env.do_load(1, kBase + 0x100);
+  EXPECT(env, l->ld_rsp.status == LD_OK && sib->ld_rsp.status == LD_OK && sib->ld_rsp.data == 0x20,
+         "untracked accesses after the overflow: own load %s, sibling load %s 0x%llx", status_name(l->ld_rsp.status),
+         status_name(sib->ld_rsp.status), (unsigned long long)sib->ld_rsp.data);
+  OpP s = env.do_tx(0, OP_TXSTAT);
+  EXPECT(env, s->tx_rsp.status == TX_ABORTED && s->tx_rsp.depth == kMaxDepth, "TXSTAT after the overflow: status %d depth %d",
+         s->tx_rsp.status, s->tx_rsp.depth);
+  env.do_tx(0, OP_TXRESUME);
+  OpP tracked = env.do_load(0, kBase + 0xC0);
+  EXPECT(env, tracked->ld_rsp.status == LD_ABORTED, "tracked load after the resume returned %s",
+         status_name(tracked->ld_rsp.status));
+  env.do_tx(0, OP_TXABORT);
+}

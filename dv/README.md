@@ -24,10 +24,12 @@ The parts of the harness are listed in the following table.
 | Traffic | harness/traffic.* | random programs for both threads |
 | Injector | harness/inject.* | error injection through the APB registers, with the outcome of each error |
 
-The core model issues each thread's operations in program order. A load waits
-for the response of every earlier TX operation, and a TX operation waits until
-every earlier load has responded, so that each access is tracked or untracked
-without doubt. A load answered LD_REPLAY is issued again on its port.
+The core model issues each thread's operations in program order. A load, and a
+load issued again after LD_REPLAY, waits for the response of every earlier TX
+operation except TXSTAT, so that each access is tracked or untracked without
+doubt. TXEND and TXABORT wait until every earlier load has responded, and the
+other TX operations are never presented in the same cycle as an earlier load
+of their thread. A load answered LD_REPLAY is issued again on its port.
 
 ## 2 Running
 
@@ -38,7 +40,7 @@ The make targets and the binary are given in the following table.
 | `make vstv` | builds the harness in build/dv and links ./vstv |
 | `make test SEED=11` | runs every test of dv/tests/test_list.txt and the unit tests, then prints `N passed, N failed` |
 | `./vstv --test NAME --seed N` | runs one test |
-| `./vstv --seed 11 --agents 8 --conflict 0.2 --inject 1e-3` | one random run |
+| `./vstv --seed 11 --agents 8 --conflict 0.2 --inject 1e-3` | one random run, with one injected error per 1,000 accesses over 200,000 accesses |
 | `./vstv --list` | names every test |
 
 `--agents` counts every cache on the fabric, this L1 included. `--verbose`
