@@ -205,6 +205,20 @@ def default_test(unit):
     }[unit]
 
 
+def make_row(next_id, unit, kind, key):
+    path, number = key.rsplit(":", 1)
+    with open(os.path.join(ROOT, path)) as handle:
+        old = handle.read().split("\n")[int(number) - 1]
+    code, comment = (old.split("//", 1) + [None])[:2]
+    operator, new_code = mutate(code, next_id)
+    if operator is None:
+        return None
+    new = new_code if comment is None else new_code + "//" + comment
+    return {"id": str(next_id), "unit": unit, "kind": kind, "file": path,
+            "line": number, "operator": operator, "old": old.strip(),
+            "new": new.strip(), "test": default_test(unit), "status": "drawn"}
+
+
 def draw(args):
     rows = read_table()
     taken = {"%s:%s" % (row["file"], row["line"]) for row in rows}
@@ -213,6 +227,25 @@ def draw(args):
         control, data = candidate_lines(unit)
         pools[unit] = ([key for key in control if key not in taken],
                        [key for key in data if key not in taken])
+
+    # One new row for each row that left, from the same unit and kind
+    if args.replace:
+        next_id = max([int(row["id"]) for row in rows], default=0) + 1
+        for spec in args.replace:
+            unit, kind = spec.split(":")
+            pool = pools[unit][0 if kind == "control" else 1]
+            keys = shuffle(pool, len(pool), "%s-%s-%s-replace" % (args.seed, unit, kind))
+            for key in keys:
+                row = make_row(next_id, unit, kind, key)
+                if row is not None:
+                    rows.append(row)
+                    pool.remove(key)
+                    next_id += 1
+                    break
+        write_table(rows)
+        print("mutants: %d rows in %s" % (len(rows), TABLE))
+        return 0
+
     share = quotas(pools, args.count)
 
     # Half control and half data, alternating which kind gets an odd share
@@ -231,20 +264,30 @@ def draw(args):
 
     next_id = max([int(row["id"]) for row in rows], default=0) + 1
     for unit, kind, key in picks:
-        path, number = key.rsplit(":", 1)
-        with open(os.path.join(ROOT, path)) as handle:
-            old = handle.read().split("\n")[int(number) - 1]
-        code, comment = (old.split("//", 1) + [None])[:2]
-        operator, new_code = mutate(code, next_id)
-        if operator is None:
+        row = make_row(next_id, unit, kind, key)
+        if row is None:
             continue
-        new = new_code if comment is None else new_code + "//" + comment
-        rows.append({"id": str(next_id), "unit": unit, "kind": kind, "file": path,
-                     "line": number, "operator": operator, "old": old.strip(),
-                     "new": new.strip(), "test": default_test(unit), "status": "drawn"})
+        rows.append(row)
         next_id += 1
     write_table(rows)
     print("mutants: %d rows in %s" % (len(rows), TABLE))
+    return 0
+
+
+def prune(args):
+    """Drop the named rows, each only if its old text is gone from its file."""
+    rows = read_table()
+    kept = []
+    for row in rows:
+        if row["id"] in args.ids:
+            with open(os.path.join(ROOT, row["file"])) as handle:
+                present = any(text.strip() == row["old"] for text in handle)
+            if not present:
+                print("mutants: row %s leaves, its line is gone from %s" % (row["id"], row["file"]))
+                continue
+            print("mutants: row %s stays, its line is still in %s" % (row["id"], row["file"]))
+        kept.append(row)
+    write_table(kept)
     return 0
 
 
@@ -541,6 +584,10 @@ def main():
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", default="2026")
+    draw_parser.add_argument("--replace", action="append", metavar="UNIT:KIND",
+                             help="draw one row of this unit and kind (control or data)")
+    prune_parser = sub.add_parser("prune")
+    prune_parser.add_argument("ids", nargs="+")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("ids", nargs="*")
     run_parser.add_argument("--units", default=" ".join(UNITS))
@@ -554,6 +601,8 @@ def main():
     args = parser.parse_args()
     if args.command == "draw":
         return draw(args)
+    if args.command == "prune":
+        return prune(args)
     return run(args)
 
 

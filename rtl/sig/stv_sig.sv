@@ -40,6 +40,9 @@ module stv_sig
     output wb_alloc_t vb_drain_o,
     input  logic      vb_drain_ready_i,
 
+    // Lines held by a swap-back, an eviction or a copy
+    input line_lock_t [LockSlots-1:0] mshr_lock_i,
+
     // Flash and capacity aborts
     input  flash_t                      flash_i,
     input  thread_state_t [Threads-1:0] thread_state_i,
@@ -128,6 +131,7 @@ module stv_sig
       .drain_valid_o    (vb_drain_valid_o),
       .drain_o          (vb_drain_o),
       .drain_ready_i    (vb_drain_ready_i),
+      .mshr_lock_i      (mshr_lock_i),
       .flash_i          (flash_i),
       .thread_state_i   (thread_state_i),
       .capacity_valid_o (capacity_valid),

@@ -34,6 +34,9 @@ module stv_sig_victim
     output wb_alloc_t drain_o,
     input  logic      drain_ready_i,
 
+    // Lines held by a swap-back, an eviction or a copy
+    input line_lock_t [LockSlots-1:0] mshr_lock_i,
+
     // Flash and thread state
     input flash_t                      flash_i,
     input thread_state_t [Threads-1:0] thread_state_i,
@@ -133,6 +136,7 @@ module stv_sig_victim
 
   logic                          drain_busy_q;
   index_t                        drain_index_q;
+  line_addr_t                    drain_addr_q;
   logic                          drain_cancel;
 
   for (genvar port = 0; port < VbReadPorts; port++) begin : gen_read_match
@@ -165,6 +169,22 @@ module stv_sig_victim
 
   // A read of the entry being drained takes the line, and the drain gives up
   assign drain_cancel = drain_busy_q && read_any && read_any_index == drain_index_q;
+
+  // A committed entry can still be claimed by a swap-back that the MSHR took
+  // while it was speculative. The drain holds the line back while the MSHR
+  // lock names it, and the swap-back read then cancels the drain. The lock
+  // is up in the cycle after the MSHR takes the miss, before a drain started
+  // at the commit can hand the line over.
+  logic drain_locked;
+
+  always_comb begin
+    drain_locked = 1'b0;
+    for (int unsigned slot = 0; slot < LockSlots; slot++) begin
+      if (mshr_lock_i[slot].valid && mshr_lock_i[slot].addr == drain_addr_q) begin
+        drain_locked = 1'b1;
+      end
+    end
+  end
 
   // ===========================================================================
   // Entry updates
@@ -440,9 +460,8 @@ module stv_sig_victim
   logic       drain_full_q;
   line_data_t drain_data_q;
   line_mask_t drain_poison_q;
-  line_addr_t drain_addr_q;
 
-  assign drain_valid_o = drain_full_q && !drain_cancel;
+  assign drain_valid_o = drain_full_q && !drain_cancel && !drain_locked;
   assign drain_o.kind = WB_KIND_FULL;
   assign drain_o.addr = drain_addr_q;
   assign drain_o.data = drain_data_q;
@@ -547,6 +566,14 @@ module stv_sig_victim
   a_drain_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       drain_valid_o && !drain_ready_i && !drain_cancel |=> drain_full_q);
+
+  a_drain_not_locked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_done |-> !drain_locked);
+
+  // The line handed to the writeback buffer leaves the buffer at this edge
+  a_drain_frees_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      drain_done |-> valid_q[drain_index_q] && addr_q[drain_index_q] == drain_addr_q);
 
   a_read_present :
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_any |-> valid_q[read_any_index]);

@@ -82,16 +82,17 @@ module stv_snp
   localparam logic [PtrBits-1:0] LastSlot = PtrBits'(Depth - 1);
 
   typedef logic [PtrBits-1:0] ptr_t;
+  typedef logic [Depth-1:0] slot_mask_t;
 
+  // Steps of the answer, taken for the oldest snoop once its action is planned
   typedef enum logic [2:0] {
-    ACT_WAIT  = 3'd0,
-    ACT_CHECK = 3'd1,
-    ACT_READ  = 3'd2,
-    ACT_DATA  = 3'd3,
-    ACT_RESP  = 3'd4,
-    ACT_BEAT0 = 3'd5,
-    ACT_BEAT1 = 3'd6
-  } act_state_e;
+    ANS_IDLE  = 3'd0,
+    ANS_READ  = 3'd1,
+    ANS_DATA  = 3'd2,
+    ANS_RESP  = 3'd3,
+    ANS_BEAT0 = 3'd4,
+    ANS_BEAT1 = 3'd5
+  } answer_state_e;
 
   typedef enum logic [1:0] {
     SRC_NONE = 2'd0,
@@ -119,29 +120,41 @@ module stv_snp
   // Snoop queue
   // ===========================================================================
 
-  fab_snp_op_e             entry_op_q        [Depth];
-  snoop_id_t               entry_id_q        [Depth];
-  line_addr_t              entry_addr_q      [Depth];
-  logic        [Depth-1:0] entry_valid_q;
-  logic        [Depth-1:0] entry_looked_q;
-  logic        [Depth-1:0] entry_decided_q;
-  logic        [Depth-1:0] entry_retry_q;
-  logic        [Depth-1:0] entry_released_q;
-  logic        [Depth-1:0] entry_responded_q;
+  fab_snp_op_e                 entry_op_q        [Depth];
+  snoop_id_t                   entry_id_q        [Depth];
+  line_addr_t                  entry_addr_q      [Depth];
+  slot_mask_t                  entry_valid_q;
+  slot_mask_t                  entry_looked_q;
+  slot_mask_t                  entry_decided_q;
+  slot_mask_t                  entry_retry_q;
+  slot_mask_t                  entry_planned_q;
+  slot_mask_t                  entry_released_q;
+  slot_mask_t                  entry_responded_q;
 
-  ptr_t                    tail_q;
-  ptr_t                    look_q;
-  ptr_t                    head_q;
+  // Action planned by the second lookup
+  data_source_e                entry_source_q    [Depth];
+  slot_mask_t                  entry_update_q;
+  slot_mask_t                  entry_poison_q;
+  way_t                        entry_way_q       [Depth];
 
-  logic                    push;
-  logic                    lookup_issue;
-  logic                    decide;
-  logic                    respond;
-  logic                    release_lock;
-  logic                    free_head;
+  ptr_t                        tail_q;
+  ptr_t                        look_q;
+  ptr_t                        head_q;
 
-  act_state_e              act_state_q;
-  act_state_e              act_state_d;
+  logic                        push;
+  logic                        lookup_issue;
+  logic                        decide;
+  logic                        respond;
+  logic                        release_lock;
+  logic                        free_head;
+
+  // First lookup answers
+  logic                        look_rsp_q;
+  ptr_t                        look_rsp_index_q;
+  logic          [Threads-1:0] decide_request;
+
+  answer_state_e               answer_state_q;
+  answer_state_e               answer_state_d;
 
   assign push = snp_valid_i;
 
@@ -172,31 +185,88 @@ module stv_snp
   end
 
   // ===========================================================================
+  // Plan slot
+  // ===========================================================================
+
+  // Planning walks the queue in order from the head. Snoops that are planned
+  // or answered RETRY are skipped, and the walk stops at one not yet decided.
+  // A snoop can be planned in its decision cycle, and that plan is dropped
+  // if the decision asks for an abort or answers RETRY.
+  logic       plan_valid;
+  ptr_t       plan_index;
+  slot_mask_t plan_older;
+  line_addr_t plan_addr;
+  logic       plan_same_line;
+  logic       plan_mshr_locked;
+
+  always_comb begin
+    ptr_t slot;
+    logic found;
+    plan_valid = 1'b0;
+    plan_index = head_q;
+    plan_older = '0;
+    found      = 1'b0;
+    slot       = head_q;
+    for (int unsigned step = 0; step < Depth; step++) begin
+      if (!found && entry_valid_q[slot]) begin
+        if (!entry_planned_q[slot] && !entry_retry_q[slot]) begin
+          found      = 1'b1;
+          plan_valid = entry_decided_q[slot] || (look_rsp_q && look_rsp_index_q == slot);
+          plan_index = slot;
+        end else begin
+          plan_older[slot] = 1'b1;
+        end
+      end
+      slot = next_ptr(slot);
+    end
+  end
+
+  assign plan_addr = entry_addr_q[plan_index];
+
+  // Snoops of one line act in queue order
+  always_comb begin
+    plan_same_line = 1'b0;
+    for (int unsigned slot = 0; slot < Depth; slot++) begin
+      if (plan_older[slot] && !entry_released_q[slot] && entry_addr_q[slot] == plan_addr) begin
+        plan_same_line = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    plan_mshr_locked = 1'b0;
+    for (int unsigned slot = 0; slot < LockSlots; slot++) begin
+      if (mshr_lock_i[slot].valid && mshr_lock_i[slot].addr == plan_addr) begin
+        plan_mshr_locked = 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Lookup
   // ===========================================================================
 
-  logic                     act_lookup_want;
-  logic                     act_lookup;
+  logic                     plan_lookup_want;
+  logic                     plan_lookup;
   line_addr_t               look_addr;
-  line_addr_t               head_addr;
   logic       [Threads-1:0] inflight_read;
   logic       [Threads-1:0] inflight_write;
 
-  logic                     look_rsp_q;
-  ptr_t                     look_rsp_index_q;
-  logic                     act_rsp_q;
+  logic                     plan_rsp_q;
+  ptr_t                     plan_rsp_index_q;
+  logic                     plan_early_q;
+  logic                     decide_asked_q;
   logic       [Threads-1:0] inflight_read_q;
   logic       [Threads-1:0] inflight_write_q;
 
   assign look_addr = entry_addr_q[look_q];
-  assign head_addr = entry_addr_q[head_q];
 
   // Waiting snoops take the port first, so their decision never slips
   assign lookup_issue = entry_valid_q[look_q] && !entry_looked_q[look_q];
-  assign act_lookup = act_lookup_want && !lookup_issue;
+  assign plan_lookup = plan_lookup_want && !lookup_issue;
 
-  assign lookup_valid_o = lookup_issue || act_lookup;
-  assign lookup_req_o.addr = lookup_issue ? look_addr : head_addr;
+  assign lookup_valid_o = lookup_issue || plan_lookup;
+  assign lookup_req_o.addr = lookup_issue ? look_addr : plan_addr;
   assign wb_lookup_valid_o = lookup_valid_o;
   assign wb_lookup_addr_o = lookup_req_o.addr;
 
@@ -220,13 +290,19 @@ module stv_snp
     if (!rst_ni) begin
       look_rsp_q       <= 1'b0;
       look_rsp_index_q <= '0;
-      act_rsp_q        <= 1'b0;
+      plan_rsp_q       <= 1'b0;
+      plan_rsp_index_q <= '0;
+      plan_early_q     <= 1'b0;
+      decide_asked_q   <= 1'b0;
       inflight_read_q  <= '0;
       inflight_write_q <= '0;
     end else begin
       look_rsp_q       <= lookup_issue;
       look_rsp_index_q <= look_q;
-      act_rsp_q        <= act_lookup;
+      plan_rsp_q       <= plan_lookup;
+      plan_rsp_index_q <= plan_index;
+      plan_early_q     <= plan_lookup && !entry_decided_q[plan_index];
+      decide_asked_q   <= decide && decide_request != '0;
       inflight_read_q  <= lookup_issue ? inflight_read : '0;
       inflight_write_q <= lookup_issue ? inflight_write : '0;
     end
@@ -242,14 +318,14 @@ module stv_snp
   logic        [Threads-1:0] hold;
   logic        [Threads-1:0] signature_only;
   logic                      rsp_unknown;
-  logic        [Threads-1:0] decide_request;
   logic                      decide_retry;
   logic        [Threads-1:0] check_request;
+  logic                      check_valid;
   logic                      check_conflict;
   logic                      line_flashed;
 
-  assign rsp_op   = act_rsp_q ? entry_op_q[head_q] : entry_op_q[look_rsp_index_q];
-  assign rsp_addr = act_rsp_q ? head_addr : entry_addr_q[look_rsp_index_q];
+  assign rsp_op   = plan_rsp_q ? entry_op_q[plan_rsp_index_q] : entry_op_q[look_rsp_index_q];
+  assign rsp_addr = plan_rsp_q ? entry_addr_q[plan_rsp_index_q] : entry_addr_q[look_rsp_index_q];
 
   stv_snp_conflict u_conflict (
       .op_i            (rsp_op),
@@ -277,45 +353,6 @@ module stv_snp
   assign decide_retry = !rsp_unknown && |hold;
   assign decide_request = rsp_unknown ? '0 : (decide_retry ? hold : conflict);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      entry_valid_q     <= '0;
-      entry_looked_q    <= '0;
-      entry_decided_q   <= '0;
-      entry_retry_q     <= '0;
-      entry_released_q  <= '0;
-      entry_responded_q <= '0;
-    end else begin
-      if (push) begin
-        entry_valid_q[tail_q]     <= 1'b1;
-        entry_looked_q[tail_q]    <= 1'b0;
-        entry_decided_q[tail_q]   <= 1'b0;
-        entry_retry_q[tail_q]     <= 1'b0;
-        entry_released_q[tail_q]  <= 1'b0;
-        entry_responded_q[tail_q] <= 1'b0;
-      end
-      if (lookup_issue) begin
-        entry_looked_q[look_q] <= 1'b1;
-      end
-      if (decide) begin
-        entry_decided_q[look_rsp_index_q] <= 1'b1;
-        entry_retry_q[look_rsp_index_q]   <= decide_retry;
-      end
-      if (act_state_q == ACT_CHECK && act_state_d == ACT_RESP && check_conflict) begin
-        entry_retry_q[head_q] <= 1'b1;
-      end
-      if (release_lock) begin
-        entry_released_q[head_q] <= 1'b1;
-      end
-      if (respond) begin
-        entry_responded_q[head_q] <= 1'b1;
-      end
-      if (free_head) begin
-        entry_valid_q[head_q] <= 1'b0;
-      end
-    end
-  end
-
   // ===========================================================================
   // Abort requests
   // ===========================================================================
@@ -330,9 +367,7 @@ module stv_snp
   logic                         last_sent_q;
   logic                         abort_quiet;
 
-  assign new_request = (decide ? decide_request : '0) |
-      ((act_state_q == ACT_CHECK && !lookup_rsp_i.tag_error && !line_flashed) ?
-       check_request : '0);
+  assign new_request   = (decide ? decide_request : '0) | (check_valid ? check_request : '0);
   assign new_signature = signature_only & ~hold;
 
   always_comb begin
@@ -397,44 +432,22 @@ module stv_snp
   end
 
   // ===========================================================================
-  // Action
+  // Action plan
   // ===========================================================================
 
-  fab_snp_op_e  head_op;
-  logic         head_ready;
-  logic         head_mshr_locked;
+  // The second lookup waits for every abort already requested to be flashed,
+  // for a copy, eviction or swap-back of the line to settle, and for older
+  // snoops of the line to change its flops. Its answer plans the action, and
+  // the next snoop can be planned while this one is answered.
   logic         line_present;
   logic         line_copy;
   logic         line_poisoned;
-
-  data_source_e source_q;
   data_source_e check_source;
-  logic         update_pending_q;
-  set_t         update_set_q;
-  way_t         update_way_q;
-  logic         has_data_q;
-  line_data_t   line_data_q;
-  line_mask_t   line_poison_q;
-  logic         all_poison_q;
-  logic         store_wake_q;
-  logic         credit_return_q;
+  logic         check_plan;
+  logic         check_retry;
 
-  assign head_op = entry_op_q[head_q];
-  assign head_ready = entry_valid_q[head_q] && entry_decided_q[head_q];
-
-  always_comb begin
-    head_mshr_locked = 1'b0;
-    for (int unsigned slot = 0; slot < LockSlots; slot++) begin
-      if (mshr_lock_i[slot].valid && mshr_lock_i[slot].addr == head_addr) begin
-        head_mshr_locked = 1'b1;
-      end
-    end
-  end
-
-  // The second lookup waits for every abort already requested to be flashed,
-  // and for a copy, eviction or swap-back of the line to settle.
-  assign act_lookup_want = act_state_q == ACT_WAIT && head_ready &&
-      !entry_retry_q[head_q] && abort_quiet && !head_mshr_locked;
+  assign plan_lookup_want = plan_valid && !plan_rsp_q && abort_quiet && !plan_mshr_locked &&
+      !plan_same_line;
 
   // What the line holds after any abort
   assign line_present = lookup_rsp_i.hit && lookup_rsp_i.state.valid;
@@ -458,108 +471,185 @@ module stv_snp
     end
   end
 
+  // A plan made in the decision cycle is dropped when that decision asked
+  // for an abort or RETRY. A conflict found again waits for its abort and
+  // looks once more.
+  assign check_valid = plan_rsp_q && !lookup_rsp_i.tag_error && !line_flashed &&
+      !(plan_early_q && decide_asked_q);
+  assign check_plan = check_valid && !check_conflict;
+  assign check_retry = check_valid && check_conflict && |hold;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_source_q <= '{default: SRC_NONE};
+      entry_update_q <= '0;
+      entry_poison_q <= '0;
+      entry_way_q    <= '{default: '0};
+    end else if (check_plan) begin
+      entry_source_q[plan_rsp_index_q] <= check_source;
+      entry_update_q[plan_rsp_index_q] <= line_present;
+      entry_poison_q[plan_rsp_index_q] <= check_source == SRC_L1 && line_poisoned;
+      entry_way_q[plan_rsp_index_q]    <= lookup_rsp_i.way;
+    end
+  end
+
+  // ===========================================================================
+  // Entry flags
+  // ===========================================================================
+
+  logic vb_read_lost;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_valid_q     <= '0;
+      entry_looked_q    <= '0;
+      entry_decided_q   <= '0;
+      entry_retry_q     <= '0;
+      entry_planned_q   <= '0;
+      entry_released_q  <= '0;
+      entry_responded_q <= '0;
+    end else begin
+      if (push) begin
+        entry_valid_q[tail_q]     <= 1'b1;
+        entry_looked_q[tail_q]    <= 1'b0;
+        entry_decided_q[tail_q]   <= 1'b0;
+        entry_retry_q[tail_q]     <= 1'b0;
+        entry_planned_q[tail_q]   <= 1'b0;
+        entry_released_q[tail_q]  <= 1'b0;
+        entry_responded_q[tail_q] <= 1'b0;
+      end
+      if (lookup_issue) begin
+        entry_looked_q[look_q] <= 1'b1;
+      end
+      if (decide) begin
+        entry_decided_q[look_rsp_index_q] <= 1'b1;
+        entry_retry_q[look_rsp_index_q]   <= decide_retry;
+      end
+      if (check_plan) begin
+        entry_planned_q[plan_rsp_index_q] <= 1'b1;
+      end
+      if (check_retry) begin
+        entry_retry_q[plan_rsp_index_q] <= 1'b1;
+      end
+      if (vb_read_lost) begin
+        entry_planned_q[head_q] <= 1'b0;
+      end
+      if (release_lock) begin
+        entry_released_q[head_q] <= 1'b1;
+      end
+      if (respond) begin
+        entry_responded_q[head_q] <= 1'b1;
+      end
+      if (free_head) begin
+        entry_valid_q[head_q] <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Answer
+  // ===========================================================================
+
+  fab_snp_op_e  head_op;
+  line_addr_t   head_addr;
+  data_source_e head_source;
+  logic         head_planned;
+  logic         head_quick;
+  logic         has_data_q;
+  logic         answer_data;
+  line_data_t   line_data_q;
+  line_mask_t   line_poison_q;
+  logic         store_wake_q;
+  logic         credit_return_q;
+
+  assign head_op = entry_op_q[head_q];
+  assign head_addr = entry_addr_q[head_q];
+  assign head_source = entry_source_q[head_q];
+  assign head_planned = entry_valid_q[head_q] && (entry_planned_q[head_q] ||
+      (entry_decided_q[head_q] && entry_retry_q[head_q]));
+
+  // RETRY and answers without data leave straight from the plan
+  assign head_quick = head_planned && (entry_retry_q[head_q] || head_source == SRC_NONE);
+
+  // A committed entry taken by its drain between plan and read is looked up
+  // again, and then found in the writeback buffer.
+  assign vb_read_lost = answer_state_q == ANS_READ && head_source == SRC_VB && !vb_read_ready_i;
+
   always_comb begin
-    act_state_d = act_state_q;
-    unique case (act_state_q)
-      ACT_WAIT: begin
-        if (head_ready && entry_retry_q[head_q]) begin
-          act_state_d = ACT_RESP;
-        end else if (act_lookup) begin
-          act_state_d = ACT_CHECK;
+    answer_state_d = answer_state_q;
+    unique case (answer_state_q)
+      ANS_IDLE: begin
+        if (head_planned && !head_quick) begin
+          answer_state_d = ANS_READ;
         end
       end
-      ACT_CHECK: begin
-        if (lookup_rsp_i.tag_error || line_flashed) begin
-          act_state_d = ACT_WAIT;
-        end else if (check_conflict) begin
-          act_state_d = (|hold) ? ACT_RESP : ACT_WAIT;
-        end else if (check_source == SRC_NONE) begin
-          act_state_d = ACT_RESP;
-        end else begin
-          act_state_d = ACT_READ;
-        end
-      end
-      ACT_READ: begin
-        unique case (source_q)
-          SRC_L1:  act_state_d = line_rd_ready_i ? ACT_DATA : ACT_READ;
-          SRC_VB:  act_state_d = vb_read_ready_i ? ACT_DATA : ACT_WAIT;
-          default: act_state_d = ACT_DATA;
+      ANS_READ: begin
+        unique case (head_source)
+          SRC_L1:  answer_state_d = line_rd_ready_i ? ANS_DATA : ANS_READ;
+          SRC_VB:  answer_state_d = vb_read_ready_i ? ANS_DATA : ANS_IDLE;
+          default: answer_state_d = ANS_DATA;
         endcase
       end
-      ACT_DATA: begin
-        unique case (source_q)
+      ANS_DATA: begin
+        unique case (head_source)
           SRC_L1: begin
             if (line_rd_rsp_valid_i) begin
-              act_state_d = ACT_RESP;
+              answer_state_d = ANS_RESP;
             end
           end
           SRC_VB: begin
             if (vb_read_rsp_valid_i) begin
-              act_state_d = ACT_RESP;
+              answer_state_d = ANS_RESP;
             end
           end
           default: begin
             if (wb_read_rsp_valid_i) begin
-              act_state_d = (wb_read_rsp_i.hit && !wb_read_rsp_i.data_valid) ? ACT_READ : ACT_RESP;
+              answer_state_d = (wb_read_rsp_i.hit && !wb_read_rsp_i.data_valid) ? ANS_READ :
+                  ANS_RESP;
             end
           end
         endcase
       end
-      ACT_RESP: begin
+      ANS_RESP: begin
         if (srsp_ready_i) begin
-          act_state_d = has_data_q ? ACT_BEAT0 : ACT_WAIT;
+          answer_state_d = has_data_q ? ANS_BEAT0 : ANS_IDLE;
         end
       end
-      ACT_BEAT0: begin
+      ANS_BEAT0: begin
         if (sdat_ready_i) begin
-          act_state_d = ACT_BEAT1;
+          answer_state_d = ANS_BEAT1;
         end
       end
-      ACT_BEAT1: begin
+      ANS_BEAT1: begin
         if (sdat_ready_i) begin
-          act_state_d = ACT_WAIT;
+          answer_state_d = ANS_IDLE;
         end
       end
-      default: act_state_d = ACT_WAIT;
+      default: answer_state_d = ANS_IDLE;
     endcase
   end
 
-  assign respond = act_state_q == ACT_RESP && srsp_ready_i;
+  assign srsp_valid_o = (answer_state_q == ANS_IDLE && head_quick) || answer_state_q == ANS_RESP;
+  assign respond = srsp_valid_o && srsp_ready_i;
+  assign answer_data = answer_state_q == ANS_RESP && has_data_q;
   assign release_lock = respond;
-  assign free_head = (respond && !has_data_q) || (act_state_q == ACT_BEAT1 && sdat_ready_i);
+  assign free_head = (respond && !answer_data) || (answer_state_q == ANS_BEAT1 && sdat_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      act_state_q      <= ACT_WAIT;
-      source_q         <= SRC_NONE;
-      update_pending_q <= 1'b0;
-      update_set_q     <= '0;
-      update_way_q     <= '0;
-      has_data_q       <= 1'b0;
-      all_poison_q     <= 1'b0;
-      store_wake_q     <= 1'b0;
-      credit_return_q  <= 1'b0;
+      answer_state_q  <= ANS_IDLE;
+      has_data_q      <= 1'b0;
+      store_wake_q    <= 1'b0;
+      credit_return_q <= 1'b0;
     end else begin
-      act_state_q     <= act_state_d;
+      answer_state_q  <= answer_state_d;
       store_wake_q    <= release_lock;
       credit_return_q <= free_head;
 
-      if (act_state_q == ACT_WAIT) begin
-        update_pending_q <= 1'b0;
-        has_data_q       <= 1'b0;
-        all_poison_q     <= 1'b0;
+      if (answer_state_q == ANS_IDLE) begin
+        has_data_q <= 1'b1;
       end
-
-      if (act_state_q == ACT_CHECK && act_state_d != ACT_WAIT && !check_conflict) begin
-        source_q         <= check_source;
-        update_pending_q <= line_present;
-        update_set_q     <= set_t'(head_addr[SetBits-1:0]);
-        update_way_q     <= lookup_rsp_i.way;
-        has_data_q       <= check_source != SRC_NONE;
-        all_poison_q     <= check_source == SRC_L1 && line_poisoned;
-      end
-
-      if (act_state_q == ACT_DATA && source_q == SRC_WB && wb_read_rsp_valid_i &&
+      if (answer_state_q == ANS_DATA && head_source == SRC_WB && wb_read_rsp_valid_i &&
           !wb_read_rsp_i.hit) begin
         has_data_q <= 1'b0;
       end
@@ -568,14 +658,14 @@ module stv_snp
 
   // Line buffer
   always_ff @(posedge clk_i) begin
-    if (act_state_q == ACT_DATA) begin
-      if (source_q == SRC_L1 && line_rd_rsp_valid_i) begin
+    if (answer_state_q == ANS_DATA) begin
+      if (head_source == SRC_L1 && line_rd_rsp_valid_i) begin
         line_data_q   <= line_rd_rsp_i.data;
-        line_poison_q <= line_rd_rsp_i.poison | {LineWords{all_poison_q}};
-      end else if (source_q == SRC_VB && vb_read_rsp_valid_i) begin
+        line_poison_q <= line_rd_rsp_i.poison | {LineWords{entry_poison_q[head_q]}};
+      end else if (head_source == SRC_VB && vb_read_rsp_valid_i) begin
         line_data_q   <= vb_read_rsp_i.data;
         line_poison_q <= vb_read_rsp_i.poison;
-      end else if (source_q == SRC_WB && wb_read_rsp_valid_i) begin
+      end else if (head_source == SRC_WB && wb_read_rsp_valid_i) begin
         line_data_q   <= wb_read_rsp_i.data;
         line_poison_q <= wb_read_rsp_i.poison;
       end
@@ -583,23 +673,24 @@ module stv_snp
   end
 
   // Data reads
-  assign line_rd_valid_o = act_state_q == ACT_READ && source_q == SRC_L1;
+  assign line_rd_valid_o = answer_state_q == ANS_READ && head_source == SRC_L1;
   assign line_rd_o.kind = LINE_RD_SNOOP;
-  assign line_rd_o.set = update_set_q;
-  assign line_rd_o.way = update_way_q;
+  assign line_rd_o.set = set_t'(head_addr[SetBits-1:0]);
+  assign line_rd_o.way = entry_way_q[head_q];
   assign line_rd_o.addr = head_addr;
 
-  assign vb_read_valid_o = act_state_q == ACT_READ && source_q == SRC_VB;
+  assign vb_read_valid_o = answer_state_q == ANS_READ && head_source == SRC_VB;
   assign vb_read_addr_o = head_addr;
 
-  assign wb_read_valid_o = act_state_q == ACT_READ && source_q == SRC_WB;
+  assign wb_read_valid_o = answer_state_q == ANS_READ && head_source == SRC_WB;
   assign wb_read_addr_o = head_addr;
 
   // State change, in the cycle the response leaves
-  assign update_valid_o = respond && update_pending_q;
-  assign update_o.kind = (head_op == SNP_INV || all_poison_q) ? UPD_INVALIDATE : UPD_DOWNGRADE;
-  assign update_o.set = update_set_q;
-  assign update_o.way = update_way_q;
+  assign update_valid_o = respond && entry_update_q[head_q] && !entry_retry_q[head_q];
+  assign update_o.kind = (head_op == SNP_INV || entry_poison_q[head_q]) ? UPD_INVALIDATE :
+      UPD_DOWNGRADE;
+  assign update_o.set = set_t'(head_addr[SetBits-1:0]);
+  assign update_o.way = entry_way_q[head_q];
   assign update_o.thread = '0;
   assign update_o.addr = head_addr;
   assign update_o.excl = 1'b0;
@@ -610,18 +701,17 @@ module stv_snp
   // Responses
   // ===========================================================================
 
-  assign srsp_valid_o = act_state_q == ACT_RESP;
-  assign srsp_o.op = entry_retry_q[head_q] ? SRSP_RETRY : (has_data_q ? SRSP_ACK_DATA : SRSP_ACK);
+  assign srsp_o.op = entry_retry_q[head_q] ? SRSP_RETRY : (answer_data ? SRSP_ACK_DATA : SRSP_ACK);
   assign srsp_o.id = entry_id_q[head_q];
   assign retry_sent_o = respond && entry_retry_q[head_q];
 
-  assign sdat_valid_o = act_state_q == ACT_BEAT0 || act_state_q == ACT_BEAT1;
+  assign sdat_valid_o = answer_state_q == ANS_BEAT0 || answer_state_q == ANS_BEAT1;
   assign sdat_o.snoop = 1'b1;
   assign sdat_o.id = fab_id_t'(entry_id_q[head_q]);
-  assign sdat_o.beat = act_state_q == ACT_BEAT1;
-  assign sdat_o.data = (act_state_q == ACT_BEAT1) ? line_data_q[LineBits-1:FabDataBits] :
+  assign sdat_o.beat = answer_state_q == ANS_BEAT1;
+  assign sdat_o.data = (answer_state_q == ANS_BEAT1) ? line_data_q[LineBits-1:FabDataBits] :
       line_data_q[FabDataBits-1:0];
-  assign sdat_o.poison = (act_state_q == ACT_BEAT1) ? line_poison_q[LineWords-1:FabBeatWords] :
+  assign sdat_o.poison = (answer_state_q == ANS_BEAT1) ? line_poison_q[LineWords-1:FabBeatWords] :
       line_poison_q[FabBeatWords-1:0];
 
   assign snp_credit_return_o = credit_return_q;
@@ -634,9 +724,9 @@ module stv_snp
   // A copy, eviction or swap-back that already holds its line lock changes
   // its flops only outside a set lock, and the action of a snoop to that line
   // waits for it. The set lock therefore yields to an MSHR lock in its set,
-  // except for the snoop between its second lookup and its state change.
-  logic [Depth-1:0] mshr_in_set;
-  logic [Depth-1:0] acting;
+  // except for a snoop between its second lookup and its state change.
+  slot_mask_t mshr_in_set;
+  slot_mask_t acting;
 
   always_comb begin
     mshr_in_set = '0;
@@ -648,8 +738,8 @@ module stv_snp
           mshr_in_set[slot] = 1'b1;
         end
       end
-      acting[slot] = ptr_t'(slot) == head_q &&
-          act_state_q inside {ACT_CHECK, ACT_READ, ACT_DATA, ACT_RESP};
+      acting[slot] = (plan_rsp_q && ptr_t'(slot) == plan_rsp_index_q) ||
+          (entry_planned_q[slot] && !entry_retry_q[slot] && !entry_released_q[slot]);
     end
   end
 
@@ -687,6 +777,15 @@ module stv_snp
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       lookup_issue |=> decide && entry_looked_q[look_rsp_index_q]);
 
+  a_plan_after_decision :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      plan_lookup |-> entry_valid_q[plan_index] && (entry_decided_q[plan_index] ||
+      decide && look_rsp_index_q == plan_index) && !entry_planned_q[plan_index] &&
+      !entry_retry_q[plan_index]);
+
+  a_plan_line_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) plan_lookup |-> !plan_same_line);
+
   a_one_response_per_snoop :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       respond |-> entry_valid_q[head_q] && !entry_responded_q[head_q]);
@@ -695,13 +794,17 @@ module stv_snp
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       free_head |-> entry_responded_q[head_q] || respond);
 
+  a_response_after_plan :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      respond && !entry_retry_q[head_q] |-> entry_planned_q[head_q]);
+
   a_one_action_per_snoop :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       update_valid_o |-> respond && !entry_retry_q[head_q]);
 
   a_lock_held_to_action :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      act_state_q inside {ACT_CHECK, ACT_READ, ACT_DATA} || (act_state_q == ACT_RESP &&
+      answer_state_q inside {ANS_READ, ANS_DATA, ANS_RESP} || (head_quick &&
       !entry_retry_q[head_q]) |-> lock_o[head_q].valid);
 
   a_lock_from_lookup :
@@ -710,11 +813,15 @@ module stv_snp
 
   a_set_lock_while_acting :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      act_state_q inside {ACT_CHECK, ACT_READ, ACT_DATA} |-> set_lock_o[head_q].valid);
+      answer_state_q inside {ANS_READ, ANS_DATA} |-> set_lock_o[head_q].valid);
+
+  a_set_lock_while_planning :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      plan_rsp_q |-> set_lock_o[plan_rsp_index_q].valid);
 
   a_retry_changes_nothing :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      srsp_valid_o && srsp_o.op == SRSP_RETRY |-> !update_valid_o && !has_data_q);
+      srsp_valid_o && srsp_o.op == SRSP_RETRY |-> !update_valid_o && !answer_data);
 
   a_data_after_ack_data :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -548,6 +548,7 @@ module stv_top
       .vb_drain_valid_o   (wb_alloc_valid[1]),
       .vb_drain_o         (wb_alloc[1]),
       .vb_drain_ready_i   (wb_alloc_ready[1]),
+      .mshr_lock_i        (mshr_lock),
       .flash_i            (flash),
       .thread_state_i     (thread_state),
       .abort_valid_o      (abort_valid[AbortSig]),

@@ -16,7 +16,7 @@ module tb_snp;
 `else
   localparam stv_cfg_t Cfg = StvDefaultCfg;
 `endif
-  localparam int unsigned Lines = 16;
+  localparam int unsigned Lines = 64;
   localparam int unsigned TimeoutCycles = 2000;
   localparam int unsigned LatencyLimit = 12;
   localparam int unsigned SetBits = set_bits(Cfg);
@@ -119,11 +119,16 @@ module tb_snp;
   lookup_req_t                        snp_lookup_req;
   logic                               snp_vb_read_valid;
   line_addr_t                         snp_vb_read_addr;
+  logic                               pipe_lookup_valid;
+  lookup_req_t                        pipe_lookup_req;
+  logic                               mshr_vb_read_valid;
+  line_addr_t                         mshr_vb_read_addr;
 
-  assign lookup_valid = {snp_lookup_valid, 3'b000};
-  assign lookup_req = {snp_lookup_req, {3{lookup_req_t'('0)}}};
-  assign vb_read_valid = {snp_vb_read_valid, 1'b0};
-  assign vb_read_addr = {snp_vb_read_addr, line_addr_t'('0)};
+  // Load port 0 and the MSHR read port are driven by the victim buffer tests
+  assign lookup_valid = {snp_lookup_valid, 2'b00, pipe_lookup_valid};
+  assign lookup_req = {snp_lookup_req, {2{lookup_req_t'('0)}}, pipe_lookup_req};
+  assign vb_read_valid = {snp_vb_read_valid, mshr_vb_read_valid};
+  assign vb_read_addr = {snp_vb_read_addr, mshr_vb_read_addr};
 
   stv_snp #(
       .Cfg(Cfg)
@@ -198,6 +203,7 @@ module tb_snp;
       .vb_drain_valid_o   (vb_drain_valid),
       .vb_drain_o         (vb_drain),
       .vb_drain_ready_i   (vb_drain_ready),
+      .mshr_lock_i        (mshr_lock),
       .flash_i            (flash),
       .thread_state_i     (thread_state),
       .abort_valid_o      (sig_abort_valid),
@@ -521,6 +527,15 @@ module tb_snp;
           errors++;
         end
       end
+    end
+  end
+
+  // Lines handed to the writeback buffer by the drain
+  line_addr_t drained_lines[$];
+
+  always @(posedge clk) begin
+    if (rst_n && vb_drain_valid && vb_drain_ready) begin
+      drained_lines.push_back(vb_drain.addr);
     end
   end
 
@@ -1178,6 +1193,295 @@ module tb_snp;
 
 
   // ===========================================================================
+  // Swap-back and drain
+  // ===========================================================================
+
+  // One lookup on load port 0, answered one cycle later
+  task automatic pipe_lookup(paddr_t addr, output vb_lookup_rsp_t rsp);
+    @(negedge clk);
+    pipe_lookup_valid    = 1'b1;
+    pipe_lookup_req.addr = line_of(addr);
+    @(negedge clk);
+    pipe_lookup_valid = 1'b0;
+    rsp = vb_lookup_rsp[LookupLd0];
+  endtask
+
+  task automatic expect_lookup(string name, paddr_t addr, bit hit, thread_t owner, bit committed);
+    vb_lookup_rsp_t rsp;
+    pipe_lookup(addr, rsp);
+    if (rsp.hit != hit || (hit && (rsp.owner != owner || rsp.committed != committed))) begin
+      $error("%s: lookup hit %0d owner %0d committed %0d", name, rsp.hit, rsp.owner, rsp.committed);
+      errors++;
+    end
+  endtask
+
+  // A swap-back read on the MSHR port. accepted stays low when no entry holds
+  // the line within the wait.
+  task automatic mshr_read(paddr_t addr, int wait_cycles, output bit accepted,
+                           output line_data_t data);
+    int waited;
+    accepted = 1'b0;
+    data     = '0;
+    @(negedge clk);
+    mshr_vb_read_valid = 1'b1;
+    mshr_vb_read_addr  = line_of(addr);
+    waited             = 0;
+    while (waited <= wait_cycles) begin
+      #1;
+      if (vb_read_ready[VbReadMshr]) begin
+        accepted = 1'b1;
+        break;
+      end
+      @(negedge clk);
+      waited++;
+    end
+    @(negedge clk);
+    mshr_vb_read_valid = 1'b0;
+    if (!accepted) begin
+      return;
+    end
+    repeat (3) begin
+      if (vb_read_rsp_valid[VbReadMshr]) begin
+        data = vb_read_rsp[VbReadMshr].data;
+        return;
+      end
+      @(negedge clk);
+    end
+    $error("swap-back read of %h accepted but never answered", line_of(addr));
+    errors++;
+  endtask
+
+  // The MSHR took a swap-back of A while A was speculative, then the owner
+  // commits and the read is held off by snoop reads. The drain must leave A
+  // alone while the MSHR lock names it, and still drain B.
+  task automatic test_swap_back_drain();
+    bit         accepted;
+    line_data_t data;
+    line_data_t data_a;
+    line_data_t data_b;
+    int         drained_a;
+    int         drained_b;
+    clear_model();
+    begin_tx(0, 1'b0);
+    data_a = pattern(line_of(AddrA), 41);
+    data_b = pattern(line_of(AddrB), 42);
+    vb_put(1'b0, AddrA, data_a);
+    vb_put(1'b0, AddrB, data_b);
+    drained_lines.delete();
+    @(negedge clk);
+    mshr_lock[2] = '{valid: 1'b1, addr: line_of(AddrA)};
+    commit(0);
+    @(negedge clk);
+    vb_drain_ready = 1'b1;
+    idle(12);
+    mshr_read(AddrA, 10, accepted, data);
+    if (!accepted) begin
+      $error("swap-back drain: read of the locked line refused, the drain took it");
+      errors++;
+    end else if (data != data_a) begin
+      $error("swap-back drain: swap-back returned other data");
+      errors++;
+    end
+    @(negedge clk);
+    mshr_lock[2] = '0;
+    idle(12);
+    @(negedge clk);
+    vb_drain_ready = 1'b0;
+    drained_a = 0;
+    drained_b = 0;
+    foreach (drained_lines[index]) begin
+      if (drained_lines[index] == line_of(AddrA)) drained_a++;
+      if (drained_lines[index] == line_of(AddrB)) drained_b++;
+    end
+    if (drained_a != 0 || drained_b != 1) begin
+      $error("swap-back drain: A drained %0d times, B %0d times, expected 0 and 1", drained_a,
+             drained_b);
+      errors++;
+    end
+    expect_lookup("swap-back drain A", AddrA, 1'b0, 1'b0, 1'b0);
+    expect_lookup("swap-back drain B", AddrB, 1'b0, 1'b0, 1'b0);
+  endtask
+
+  // Two entries of different owners read back with the insert port idle and
+  // its bus still holding the second line. Each lookup reports its own entry
+  // and each read returns its own data.
+  task automatic test_vb_readback();
+    bit         accepted;
+    line_data_t data;
+    line_data_t data_a;
+    line_data_t data_b;
+    clear_model();
+    begin_tx(1, 1'b0);
+    data_a = pattern(line_of(AddrA), 51);
+    data_b = pattern(line_of(AddrB), 52);
+    vb_put(1'b1, AddrA, data_a);
+    commit(1);
+    idle(2);
+    begin_tx(0, 1'b0);
+    vb_put(1'b0, AddrB, data_b);
+    idle(2);
+    expect_lookup("readback B", AddrB, 1'b1, 1'b0, 1'b0);
+    expect_lookup("readback A", AddrA, 1'b1, 1'b1, 1'b1);
+    expect_lookup("readback C", AddrC, 1'b0, 1'b0, 1'b0);
+    mshr_read(AddrB, 4, accepted, data);
+    if (!accepted || data != data_b) begin
+      $error("readback: B accepted %0d with data %s", accepted, data == data_a ? "of A" : "wrong");
+      errors++;
+    end
+    mshr_read(AddrA, 4, accepted, data);
+    if (!accepted || data != data_a) begin
+      $error("readback: A accepted %0d with data %s", accepted, data == data_b ? "of B" : "wrong");
+      errors++;
+    end
+    expect_lookup("readback B freed", AddrB, 1'b0, 1'b0, 1'b0);
+    expect_lookup("readback A freed", AddrA, 1'b0, 1'b0, 1'b0);
+    end_tx(0);
+  endtask
+
+  // ===========================================================================
+  // Throughput
+  // ===========================================================================
+
+  // Snoops presented in every cycle that a credit allows
+  task automatic send_stream(fab_snp_op_e ops[$], paddr_t addrs[$], ref int ids[$]);
+    int sent;
+    sent = 0;
+    ids.delete();
+    @(negedge clk);
+    while (sent < addrs.size()) begin
+      if (credits > 0) begin
+        int id;
+        id = next_id;
+        next_id = (next_id + 1) % 64;
+        answers[id] = '{
+            answered: 1'b0,
+            op: SRSP_ACK,
+            beats: 0,
+            data: '0,
+            poison: '0,
+            accept_cycle: cycle
+        };
+        credits--;
+        snp_valid = 1'b1;
+        snp.op    = ops[sent];
+        snp.id    = snoop_id_t'(id);
+        snp.addr  = line_of(addrs[sent]);
+        ids.push_back(id);
+        sent++;
+      end else begin
+        snp_valid = 1'b0;
+      end
+      @(negedge clk);
+    end
+    snp_valid = 1'b0;
+  endtask
+
+  // SNP_INV to distinct clean lines, no data and no conflict
+  task automatic test_throughput(bit report);
+    fab_snp_op_e ops   [$];
+    paddr_t      addrs [$];
+    int          ids   [$];
+    int          first;
+    int          last;
+    clear_model();
+    for (int index = 0; index < Lines; index++) begin
+      paddr_t addr;
+      addr = 44'h0_9000_0000 + paddr_t'(index * LineBytes);
+      add_line(index, addr, 1'b1, 1'b0, 1'b1, 2'b00, 2'b00);
+      addrs.push_back(addr);
+      ops.push_back(SNP_INV);
+    end
+    send_stream(ops, addrs, ids);
+    first = answers[ids[0]].accept_cycle;
+    foreach (ids[index]) begin
+      wait_answer(ids[index]);
+      expect_answer($sformatf("throughput %0d", index), ids[index], SRSP_ACK, '0);
+      expect_line($sformatf("throughput %0d", index), index, 1'b0, 1'b0, 1'b0);
+    end
+    last = cycle;
+    expect_aborts("throughput", 0);
+    if (report) begin
+      $display(
+          "tb_snp throughput: %0d SNP_INV to clean lines in %0d cycles, %0.2f cycles per snoop",
+          ids.size(), last - first, real'(last - first) / real'(ids.size()));
+    end
+  endtask
+
+  // Two snoops of one dirty line back to back. The second acts on the line
+  // the first one downgraded, so it carries no data.
+  task automatic test_same_line();
+    paddr_t addrs[$];
+    int     ids  [$];
+    clear_model();
+    add_line(0, AddrB, 1'b1, 1'b1, 1'b1, 2'b00, 2'b00);
+    addrs = '{AddrB, AddrB};
+    send_stream('{SNP_SHARED, SNP_SHARED}, addrs, ids);
+    wait_answer(ids[0]);
+    wait_answer(ids[1]);
+    expect_answer("same line first", ids[0], SRSP_ACK_DATA, lines[0].data);
+    expect_answer("same line second", ids[1], SRSP_ACK, '0);
+    expect_line("same line", 0, 1'b1, 1'b0, 1'b0);
+  endtask
+
+  // A stream over a few lines in random states, with data, writebacks and
+  // repeated lines. The expected answers follow the queue order.
+  task automatic test_stream_random(int count);
+    localparam int unsigned Pool = 6;
+    paddr_t       addrs      [   $];
+    int           ids        [   $];
+    fab_snp_op_e  ops        [   $];
+    fab_srsp_op_e expect_op  [   $];
+    line_data_t   expect_data[   $];
+    bit           present    [Pool];
+    bit           dirty      [Pool];
+    bit           touched    [Pool];
+    clear_model();
+    for (int index = 0; index < Pool; index++) begin
+      paddr_t addr;
+      addr = 44'h0_A000_0000 + paddr_t'(index * 3 * LineBytes);
+      touched[index] = 1'b0;
+      present[index] = chance(75);
+      dirty[index] = present[index] && chance(50);
+      add_line(index, addr, present[index], dirty[index], present[index], 2'b00, 2'b00);
+      lines[index].wb_valid = chance(30);
+      lines[index].wb_data  = pattern(line_of(addr), 500 + index);
+    end
+    for (int step = 0; step < count; step++) begin
+      int index;
+      fab_snp_op_e op;
+      index = $urandom_range(Pool - 1);
+      op = fab_snp_op_e'($urandom_range(1));
+      addrs.push_back(44'h0_A000_0000 + paddr_t'(index * 3 * LineBytes));
+      ops.push_back(op);
+      if (present[index] && (dirty[index] || lines[index].wb_valid)) begin
+        expect_op.push_back(SRSP_ACK_DATA);
+        expect_data.push_back(lines[index].data);
+      end else if (lines[index].wb_valid) begin
+        expect_op.push_back(SRSP_ACK_DATA);
+        expect_data.push_back(lines[index].wb_data);
+      end else begin
+        expect_op.push_back(SRSP_ACK);
+        expect_data.push_back('0);
+      end
+      touched[index] = 1'b1;
+      dirty[index]   = 1'b0;
+      if (op == SNP_INV) present[index] = 1'b0;
+    end
+
+    send_stream(ops, addrs, ids);
+    foreach (ids[step]) begin
+      wait_answer(ids[step]);
+      expect_answer($sformatf("stream %0d", step), ids[step], expect_op[step], expect_data[step]);
+    end
+    expect_aborts("stream", 0);
+    for (int index = 0; index < Pool; index++) begin
+      if (touched[index]) begin
+        expect_line($sformatf("stream line %0d", index), index, present[index], 1'b0, 1'b0);
+      end
+    end
+  endtask
+
+  // ===========================================================================
   // Random decisions
   // ===========================================================================
 
@@ -1293,6 +1597,10 @@ module tb_snp;
     vb_insert_valid = 1'b0;
     vb_insert = '0;
     vb_drain_ready = 1'b0;
+    pipe_lookup_valid = 1'b0;
+    pipe_lookup_req = '0;
+    mshr_vb_read_valid = 1'b0;
+    mshr_vb_read_addr = '0;
     inject_valid = 1'b0;
     inject = '0;
     clear_model();
@@ -1326,6 +1634,11 @@ module tb_snp;
       test_victim_ecc(1'b1);
       test_capacity();
       test_drain();
+      test_swap_back_drain();
+      test_vb_readback();
+      test_throughput(pass == 0);
+      test_same_line();
+      repeat (4) test_stream_random(24);
       test_random(300);
     end
 
