@@ -50,7 +50,7 @@ case. The results of those runs are given in the README.
      - A whole-line read waits until no buffer entry matches the line, and
        matching entries drain first. A way with a pending entry is never
        chosen as a victim.
-     - ``unit-core`` (clean copies), random tests; no directed top-level test
+     - ``unit-core`` (clean copies), random tests, ``meet_store_during_copy``
    * - 3
      - A snoop finds no conflict at lookup, and a tracked load or store hits
        the line before the snoop's action invalidates it. The conflict is
@@ -185,7 +185,8 @@ rules. The cases found are listed in the following table with their fixes.
      - For every clean copy and eviction the line is interlocked from before
        the buffer drain check until its flops change. Stores to it park,
        loads return LD_REPLAY, and lookups already in flight finish first.
-     - ``unit-core``, random tests, pipeline model (PP5); no directed top-level test
+     - ``unit-core``, random tests, pipeline model (PP5),
+       ``meet_store_during_copy``, ``meet_victim_tracked_load``
    * - 2
      - An agent holding a read-set line answers SNP_SHARED with ACK, and the
        home node drops it from the sharers. A later RD_UNIQUE by another

@@ -23,6 +23,10 @@ module stv_sig
     input logic        sig_insert_valid_i,
     input sig_insert_t sig_insert_i,
 
+    // Read-set lines invalidated in the state array
+    input logic        [UpdatePorts-1:0] txs_insert_valid_i,
+    input sig_insert_t [UpdatePorts-1:0] txs_insert_i,
+
     // Write-set evictions
     input  logic       vb_insert_valid_i,
     input  vb_insert_t vb_insert_i,
@@ -78,15 +82,16 @@ module stv_sig
   assign sig_snp_hit_o = test_hit[TestSnp];
 
   stv_sig_signature #(
-      .Cfg(Cfg)
+      .Cfg        (Cfg),
+      .InsertPorts(UpdatePorts + 1)
   ) u_signature (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .test_valid_i  (test_valid),
       .test_addr_i   (test_addr),
       .test_hit_o    (test_hit),
-      .insert_valid_i(sig_insert_valid_i),
-      .insert_i      (sig_insert_i),
+      .insert_valid_i({txs_insert_valid_i, sig_insert_valid_i}),
+      .insert_i      ({txs_insert_i, sig_insert_i}),
       .flash_i       (flash_i),
       .thread_state_i(thread_state_i),
       .inject_valid_i(inject_valid_i),

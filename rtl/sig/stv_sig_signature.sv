@@ -5,8 +5,9 @@
 module stv_sig_signature
   import stv_pkg::*;
 #(
-    parameter  stv_cfg_t    Cfg       = StvDefaultCfg,
-    localparam int unsigned TestPorts = 2
+    parameter  stv_cfg_t    Cfg         = StvDefaultCfg,
+    parameter  int unsigned InsertPorts = 1,
+    localparam int unsigned TestPorts   = 2
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -16,9 +17,9 @@ module stv_sig_signature
     input  line_addr_t [TestPorts-1:0]              test_addr_i,
     output logic       [TestPorts-1:0][Threads-1:0] test_hit_o,
 
-    // Read-set evictions
-    input logic        insert_valid_i,
-    input sig_insert_t insert_i,
+    // Read-set evictions and invalidations, all taken in one cycle
+    input logic        [InsertPorts-1:0] insert_valid_i,
+    input sig_insert_t [InsertPorts-1:0] insert_i,
 
     // Flash clear
     input flash_t                      flash_i,
@@ -65,22 +66,24 @@ module stv_sig_signature
   // Hashes
   // ===========================================================================
 
-  pos_t [Hashes-1:0] insert_pos;
-  pos_t [TestPorts-1:0][Hashes-1:0] test_pos;
+  pos_t [InsertPorts-1:0][Hashes-1:0] insert_pos;
+  pos_t [  TestPorts-1:0][Hashes-1:0] test_pos;
 
   for (genvar hash = 0; hash < Hashes; hash++) begin : gen_hash
-    logic [HashBits-1:0] insert_hash;
+    for (genvar port = 0; port < InsertPorts; port++) begin : gen_insert
+      logic [HashBits-1:0] insert_hash;
 
-    stv_h3_hash #(
-        .KeyBits (LineAddrBits),
-        .HashBits(HashBits),
-        .Index   (hash)
-    ) u_insert_hash (
-        .key_i (insert_i.addr),
-        .hash_o(insert_hash)
-    );
+      stv_h3_hash #(
+          .KeyBits (LineAddrBits),
+          .HashBits(HashBits),
+          .Index   (hash)
+      ) u_insert_hash (
+          .key_i (insert_i[port].addr),
+          .hash_o(insert_hash)
+      );
 
-    assign insert_pos[hash] = pos_t'(hash * QuarterBits) | pos_t'(insert_hash);
+      assign insert_pos[port][hash] = pos_t'(hash * QuarterBits) | pos_t'(insert_hash);
+    end
 
     for (genvar port = 0; port < TestPorts; port++) begin : gen_port
       logic [HashBits-1:0] test_hash;
@@ -108,7 +111,10 @@ module stv_sig_signature
   logic        [    Threads-1:0] sig_error;
   logic        [    Threads-1:0] flash;
   logic        [    Threads-1:0] insert;
-  sig_t                          set_mask;
+  logic        [    Threads-1:0] wanted;
+  sig_t        [    Threads-1:0] set_mask;
+  logic        [InsertPorts-1:0] insert_port;
+  logic        [InsertPorts-1:0] inject_port;
 
   logic                          inject;
   thread_t                       inject_thread;
@@ -128,24 +134,52 @@ module stv_sig_signature
   end
 
   always_comb begin
+    wanted = '0;
+    for (int unsigned port = 0; port < InsertPorts; port++) begin
+      if (insert_valid_i[port]) begin
+        wanted = wanted | insert_i[port].thread;
+      end
+    end
+  end
+
+  always_comb begin
     set_mask = '0;
-    for (int unsigned hash = 0; hash < Hashes; hash++) begin
-      set_mask[insert_pos[hash]] = 1'b1;
+    for (int unsigned port = 0; port < InsertPorts; port++) begin
+      for (int unsigned thread = 0; thread < Threads; thread++) begin
+        if (insert_valid_i[port] && insert_i[port].thread[thread]) begin
+          for (int unsigned hash = 0; hash < Hashes; hash++) begin
+            set_mask[thread][insert_pos[port][hash]] = 1'b1;
+          end
+        end
+      end
     end
   end
 
   // A flash at the same edge wins over an insert, which belongs to the
   // transaction that is ending.
   for (genvar thread = 0; thread < Threads; thread++) begin : gen_thread_ctrl
-    assign flash[thread] = flash_i.commit[thread] || flash_i.rollback[thread];
-    assign insert[thread] = insert_valid_i && insert_i.thread[thread] && !flash[thread] &&
-        !sig_error[thread];
+    assign flash[thread]  = flash_i.commit[thread] || flash_i.rollback[thread];
+    assign insert[thread] = wanted[thread] && !flash[thread] && !sig_error[thread];
   end
 
-  // Injection goes into the lowest thread written, in the word of hash 0
+  // Injection goes into the lowest port and then the lowest thread written,
+  // in the word of hash 0
+  always_comb begin
+    inject_thread = '0;
+    inject_word   = '0;
+    for (int unsigned port = 0; port < InsertPorts; port++) begin
+      insert_port[port] = insert_valid_i[port] && (insert_i[port].thread & insert) != '0;
+    end
+    inject_port = insert_port & ~(insert_port - 1'b1);
+    for (int unsigned port = 0; port < InsertPorts; port++) begin
+      if (inject_port[port]) begin
+        inject_thread = !(insert_i[port].thread[0] && insert[0]);
+        inject_word   = word_of(insert_pos[port][0]);
+      end
+    end
+  end
+
   assign inject = inject_valid_i && inject_i.target == INJ_SIG && |insert;
-  assign inject_thread = !insert[0];
-  assign inject_word = word_of(insert_pos[0]);
   assign inject_done_o = inject;
 
   always_comb begin
@@ -169,7 +203,7 @@ module stv_sig_signature
         logic                   new_parity;
 
         old_word   = sig_q[thread][word*SigWordBits+:SigWordBits];
-        new_word   = old_word | set_mask[word*SigWordBits+:SigWordBits];
+        new_word   = old_word | set_mask[thread][word*SigWordBits+:SigWordBits];
         new_parity = parity_q[thread][word] ^ (^(new_word ^ old_word));
         if (inject && inject_thread == thread_t'(thread) && inject_word == word_index_t'(word)) begin
           new_word   = new_word ^ inject_data;
@@ -259,10 +293,13 @@ module stv_sig_signature
 
   for (genvar thread = 0; thread < Threads; thread++) begin : gen_thread_assert
     for (genvar port = 0; port < TestPorts; port++) begin : gen_port_assert
-      a_insert_visible_next_test :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-          insert[thread] && test_valid_i[port] && test_addr_i[port] == insert_i.addr |=>
-          test_hit_o[port][thread]);
+      for (genvar source = 0; source < InsertPorts; source++) begin : gen_source_assert
+        a_insert_visible_next_test :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            insert[thread] && insert_valid_i[source] && insert_i[source].thread[thread] &&
+            test_valid_i[port] && test_addr_i[port] == insert_i[source].addr |=>
+            test_hit_o[port][thread]);
+      end
     end
 
     a_flash_clears :

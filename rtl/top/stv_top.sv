@@ -208,6 +208,8 @@ module stv_top
 
   logic                                            sig_insert_valid;
   sig_insert_t                                     sig_insert;
+  logic             [UpdatePorts-1:0]              txs_insert_valid;
+  sig_insert_t      [UpdatePorts-1:0]              txs_insert;
   logic                                            vb_insert_valid;
   vb_insert_t                                      vb_insert;
   logic                                            vb_insert_ready;
@@ -465,34 +467,36 @@ module stv_top
   stv_txs #(
       .Cfg(Cfg)
   ) u_txs (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .update_valid_i(update_valid),
-      .update_i      (update),
-      .kill_valid_i  (tag_kill_valid),
-      .kill_set_i    (tag_kill_set),
-      .kill_way_i    (tag_kill_way),
-      .kill_addr_i   (tag_kill_addr),
-      .state_set_i   (state_set),
-      .state_o       (state_word),
-      .state_error_o (state_error),
-      .victim_set_i  (victim_set),
-      .victim_state_o(victim_state),
-      .scrub_set_i   (scrub_set),
-      .scrub_way_i   (scrub_way),
-      .scrub_state_o (scrub_state),
-      .flash_i       (flash),
-      .thread_state_i(thread_state),
-      .abort_valid_o (txs_abort_valid),
-      .abort_o       (txs_abort),
-      .flush_valid_o (flush_valid),
-      .flush_set_o   (flush_set),
-      .flush_way_o   (flush_way),
-      .inject_valid_i(inject_valid),
-      .inject_i      (inject),
-      .inject_done_o (inject_done[INJ_STATE]),
-      .err_valid_o   (err_valid[ErrSrcTxs]),
-      .err_o         (err[ErrSrcTxs])
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .update_valid_i    (update_valid),
+      .update_i          (update),
+      .kill_valid_i      (tag_kill_valid),
+      .kill_set_i        (tag_kill_set),
+      .kill_way_i        (tag_kill_way),
+      .kill_addr_i       (tag_kill_addr),
+      .state_set_i       (state_set),
+      .state_o           (state_word),
+      .state_error_o     (state_error),
+      .victim_set_i      (victim_set),
+      .victim_state_o    (victim_state),
+      .scrub_set_i       (scrub_set),
+      .scrub_way_i       (scrub_way),
+      .scrub_state_o     (scrub_state),
+      .sig_insert_valid_o(txs_insert_valid),
+      .sig_insert_o      (txs_insert),
+      .flash_i           (flash),
+      .thread_state_i    (thread_state),
+      .abort_valid_o     (txs_abort_valid),
+      .abort_o           (txs_abort),
+      .flush_valid_o     (flush_valid),
+      .flush_set_o       (flush_set),
+      .flush_way_o       (flush_way),
+      .inject_valid_i    (inject_valid),
+      .inject_i          (inject),
+      .inject_done_o     (inject_done[INJ_STATE]),
+      .err_valid_o       (err_valid[ErrSrcTxs]),
+      .err_o             (err[ErrSrcTxs])
   );
 
   stv_abt #(
@@ -537,6 +541,8 @@ module stv_top
       .sig_snp_hit_o      (sig_snp_hit),
       .sig_insert_valid_i (sig_insert_valid),
       .sig_insert_i       (sig_insert),
+      .txs_insert_valid_i (txs_insert_valid),
+      .txs_insert_i       (txs_insert),
       .vb_insert_valid_i  (vb_insert_valid),
       .vb_insert_i        (vb_insert),
       .vb_insert_ready_o  (vb_insert_ready),

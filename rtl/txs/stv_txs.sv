@@ -30,6 +30,10 @@ module stv_txs
     input  way_t                                        scrub_way_i,
     output line_state_t                                 scrub_state_o,
 
+    // Read-set lines lost to an invalidation
+    output logic        [UpdatePorts-1:0] sig_insert_valid_o,
+    output sig_insert_t [UpdatePorts-1:0] sig_insert_o,
+
     // Flash operations and thread state
     input  flash_t                      flash_i,
     input  thread_state_t [Threads-1:0] thread_state_i,
@@ -58,8 +62,6 @@ module stv_txs
 
   localparam int unsigned SetBits = set_bits(Cfg);
   localparam int unsigned WayBits = way_bits(Cfg);
-  localparam int unsigned Lines = Cfg.Sets * Cfg.Ways;
-  localparam int unsigned LineIndexBits = $clog2(Lines);
 
   // Bit positions of a state word, as numbered by the STATE injection target
   localparam int unsigned PosW0 = 0;
@@ -71,64 +73,89 @@ module stv_txs
   localparam int unsigned PosParity = 8;
   localparam int unsigned StateBits = 9;
 
-  typedef logic [LineIndexBits-1:0] line_index_t;
-  typedef logic [Lines-1:0] plane_t;
+  // One bit of every line, indexed by set and then way
+  typedef logic [Cfg.Sets-1:0][Cfg.Ways-1:0] plane_t;
+  typedef logic [SetBits-1:0] set_index_t;
+  typedef logic [WayBits-1:0] way_index_t;
 
   // Set and way fields are sized for the largest configuration
   // verilator lint_off UNUSEDSIGNAL
-  function automatic line_index_t index_of(set_t set, way_t way);
-    return line_index_t'({set[SetBits-1:0], way[WayBits-1:0]});
+  function automatic set_index_t set_of(set_t set);
+    return set[SetBits-1:0];
+  endfunction
+
+  function automatic way_index_t way_of(way_t way);
+    return way[WayBits-1:0];
   endfunction
   // verilator lint_on UNUSEDSIGNAL
+
+  // One-hot line select, decoded per set and per way
+  function automatic plane_t decode(logic enable, set_t set, way_t way);
+    logic   [Cfg.Sets-1:0] set_hit;
+    logic   [Cfg.Ways-1:0] way_hit;
+    plane_t                hit;
+    for (int unsigned s = 0; s < Cfg.Sets; s++) begin
+      set_hit[s] = enable && set_of(set) == set_index_t'(s);
+    end
+    for (int unsigned w = 0; w < Cfg.Ways; w++) begin
+      way_hit[w] = way_of(way) == way_index_t'(w);
+    end
+    for (int unsigned s = 0; s < Cfg.Sets; s++) begin
+      for (int unsigned w = 0; w < Cfg.Ways; w++) begin
+        hit[s][w] = set_hit[s] && way_hit[w];
+      end
+    end
+    return hit;
+  endfunction
 
   // ===========================================================================
   // State planes
   // ===========================================================================
 
-  // Each field of every line's state word is one bit plane, so that a flash
-  // is a plane operation and parity is checked on every line in every cycle
   plane_t               valid_q;
   plane_t               dirty_q;
   plane_t               excl_q;
-  plane_t               parity_q;
   plane_t               error_q;
+  plane_t               parity_q;
   plane_t [Threads-1:0] rd_q;
   plane_t [Threads-1:0] wr_q;
 
   plane_t               valid_d;
   plane_t               dirty_d;
   plane_t               excl_d;
-  plane_t               parity_d;
   plane_t               error_d;
+  plane_t               parity_d;
   plane_t [Threads-1:0] rd_d;
   plane_t [Threads-1:0] wr_d;
-
-  plane_t               bad;
-  plane_t               fresh;
-  plane_t               invalidate;
-  plane_t               parity_sum;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q  <= '0;
       dirty_q  <= '0;
       excl_q   <= '0;
-      parity_q <= '0;
       error_q  <= '0;
+      parity_q <= '0;
       rd_q     <= '0;
       wr_q     <= '0;
     end else begin
       valid_q  <= valid_d;
       dirty_q  <= dirty_d;
       excl_q   <= excl_d;
-      parity_q <= parity_d;
       error_q  <= error_d;
+      parity_q <= parity_d;
       rd_q     <= rd_d;
       wr_q     <= wr_d;
     end
   end
 
-  // Even parity over the whole word
+  // ===========================================================================
+  // Parity check
+  // ===========================================================================
+
+  // Even parity over the whole word. The flash needs this for every line that
+  // can hold W, so the same check also seals and reports any upset line.
+  plane_t bad;
+
   always_comb begin
     bad = valid_q ^ dirty_q ^ excl_q ^ error_q ^ parity_q;
     for (int thread = 0; thread < Threads; thread++) begin
@@ -137,25 +164,104 @@ module stv_txs
   end
 
   // ===========================================================================
+  // Port actions
+  // ===========================================================================
+
+  localparam int unsigned KindCount = int'(UPD_UPGRADE) + 1;
+
+  typedef logic [KindCount-1:0] kind_mask_t;
+
+  function automatic kind_mask_t kind_bit(line_update_e kind);
+    return kind_mask_t'(1) << kind;
+  endfunction
+
+  // Kinds that each port carries. Logic for any other kind is left out, and
+  // an assertion holds the requesters to this table.
+  function automatic kind_mask_t port_kinds(int unsigned port);
+    kind_mask_t kinds;
+    unique case (port)
+      UpdateLd0, UpdateLd1: kinds = kind_bit(UPD_SET_READ) | kind_bit(UPD_INVALIDATE);
+      UpdateSt: kinds = kind_bit(UPD_SET_WRITE);
+      UpdateSnp: kinds = kind_bit(UPD_INVALIDATE) | kind_bit(UPD_DOWNGRADE);
+      UpdateMshr: begin
+        kinds = kind_bit(UPD_INSTALL) | kind_bit(UPD_INVALIDATE) | kind_bit(UPD_SET_WRITE);
+        kinds = kinds | kind_bit(UPD_UPGRADE) | kind_bit(UPD_CLEAN);
+      end
+      default: kinds = kind_bit(UPD_INVALIDATE);
+    endcase
+    return kinds;
+  endfunction
+
+  // Each update becomes set and clear requests on the planes of its line.
+  // Only the two load ports may meet on a line, both with SET_READ, so their
+  // requests simply combine.
+  logic [UpdatePorts-1:0]              port_fresh;
+  logic [UpdatePorts-1:0]              port_clean;
+  logic [UpdatePorts-1:0]              port_downgrade;
+  logic [UpdatePorts-1:0]              port_valid;
+  logic [UpdatePorts-1:0]              port_dirty;
+  logic [UpdatePorts-1:0]              port_excl;
+  logic [UpdatePorts-1:0][Threads-1:0] port_rd;
+  logic [UpdatePorts-1:0][Threads-1:0] port_wr;
+
+  for (genvar port = 0; port < UpdatePorts; port++) begin : gen_port
+    localparam kind_mask_t Kinds = port_kinds(port);
+    kind_mask_t kind;
+
+    for (genvar index = 0; index < KindCount; index++) begin : gen_kind
+      assign kind[index] = Kinds[index] && update_i[port].kind == line_update_e'(index);
+    end
+
+    assign port_fresh[port] = kind[UPD_INSTALL] || kind[UPD_INVALIDATE];
+    assign port_clean[port] = kind[UPD_CLEAN] || kind[UPD_DOWNGRADE];
+    assign port_downgrade[port] = kind[UPD_DOWNGRADE];
+    assign port_valid[port] = kind[UPD_INSTALL];
+    // An install with W set is a victim-buffer swap, so the line comes back
+    // dirty
+    assign port_dirty[port] = kind[UPD_SET_WRITE] || (kind[UPD_INSTALL] && |update_i[port].wr);
+    assign port_excl[port] = kind[UPD_UPGRADE] || (kind[UPD_INSTALL] && update_i[port].excl);
+    assign port_rd[port] = (kind[UPD_INSTALL] || kind[UPD_SET_READ]) ? update_i[port].rd : '0;
+    assign port_wr[port] = (kind[UPD_INSTALL] || kind[UPD_SET_WRITE]) ? update_i[port].wr : '0;
+  end
+
+  // ===========================================================================
+  // Line decode
+  // ===========================================================================
+
+  plane_t [UpdatePorts-1:0] hit;
+  plane_t                   kill_hit;
+
+  for (genvar port = 0; port < UpdatePorts; port++) begin : gen_decode
+    assign hit[port] = decode(update_valid_i[port], update_i[port].set, update_i[port].way);
+  end
+
+  assign kill_hit = decode(kill_valid_i, kill_set_i, kill_way_i);
+
+  // ===========================================================================
   // Injection
   // ===========================================================================
 
-  logic                        inject_here;
-  line_index_t                 inject_line;
-  logic        [StateBits-1:0] inject_flip;
+  logic                   inject_here;
+  set_t                   inject_set;
+  way_t                   inject_way;
+  plane_t                 inject_hit;
+  logic   [StateBits-1:0] inject_flip;
 
   // The flip goes into the line of the lowest-numbered port that writes
   always_comb begin
-    inject_line = '0;
+    inject_set = '0;
+    inject_way = '0;
     for (int port = UpdatePorts - 1; port >= 0; port--) begin
       if (update_valid_i[port]) begin
-        inject_line = index_of(update_i[port].set, update_i[port].way);
+        inject_set = update_i[port].set;
+        inject_way = update_i[port].way;
       end
     end
   end
 
   assign inject_here   = inject_valid_i && inject_i.target == INJ_STATE && |update_valid_i;
   assign inject_done_o = inject_here;
+  assign inject_hit    = decode(inject_here, inject_set, inject_way);
 
   always_comb begin
     inject_flip = '0;
@@ -171,103 +277,74 @@ module stv_txs
   // Next state
   // ===========================================================================
 
-  line_index_t [UpdatePorts-1:0] update_line;
-  line_index_t                   kill_line;
+  plane_t               fresh;
+  plane_t               clean;
+  plane_t               downgrade;
+  plane_t               set_valid;
+  plane_t               set_dirty;
+  plane_t               set_excl;
+  plane_t [Threads-1:0] set_rd;
+  plane_t [Threads-1:0] set_wr;
+  plane_t [Threads-1:0] wr_written;
+  plane_t               invalidate;
+  plane_t               wipe;
+  plane_t               parity_sum;
 
-  for (genvar port = 0; port < UpdatePorts; port++) begin : gen_update_line
-    assign update_line[port] = index_of(update_i[port].set, update_i[port].way);
+  // Each line's requests, as an AND-OR over the ports that hit it
+  always_comb begin
+    fresh     = '0;
+    clean     = '0;
+    downgrade = '0;
+    set_valid = '0;
+    set_dirty = '0;
+    set_excl  = '0;
+    set_rd    = '0;
+    set_wr    = '0;
+    for (int port = 0; port < UpdatePorts; port++) begin
+      fresh     = fresh | (hit[port] & {$bits(plane_t) {port_fresh[port]}});
+      clean     = clean | (hit[port] & {$bits(plane_t) {port_clean[port]}});
+      downgrade = downgrade | (hit[port] & {$bits(plane_t) {port_downgrade[port]}});
+      set_valid = set_valid | (hit[port] & {$bits(plane_t) {port_valid[port]}});
+      set_dirty = set_dirty | (hit[port] & {$bits(plane_t) {port_dirty[port]}});
+      set_excl  = set_excl | (hit[port] & {$bits(plane_t) {port_excl[port]}});
+      for (int thread = 0; thread < Threads; thread++) begin
+        set_rd[thread] = set_rd[thread] | (hit[port] & {$bits(plane_t) {port_rd[port][thread]}});
+        set_wr[thread] = set_wr[thread] | (hit[port] & {$bits(plane_t) {port_wr[port][thread]}});
+      end
+    end
   end
 
-  assign kill_line = index_of(kill_set_i, kill_way_i);
-
-  // Ports first, then a tag kill, then the flashes, so that a flash overrides
-  // bits set in its own cycle. A word that fails parity is marked and sealed
-  // at the next edge, unless it is rewritten whole in that cycle.
+  // A set wins over a clear, so an install clears the old word and writes its
+  // own. A word that fails parity is marked and sealed at the next edge,
+  // unless it is rewritten whole in that cycle.
   always_comb begin
-    valid_d = valid_q;
-    dirty_d = dirty_q;
-    excl_d  = excl_q;
-    rd_d    = rd_q;
-    wr_d    = wr_q;
-    fresh   = '0;
-
-    for (int port = 0; port < UpdatePorts; port++) begin
-      if (update_valid_i[port]) begin
-        unique case (update_i[port].kind)
-          UPD_SET_READ: begin
-            for (int thread = 0; thread < Threads; thread++) begin
-              rd_d[thread][update_line[port]] = rd_d[thread][update_line[port]] || update_i[port].rd[thread];
-            end
-          end
-          UPD_SET_WRITE: begin
-            dirty_d[update_line[port]] = 1'b1;
-            for (int thread = 0; thread < Threads; thread++) begin
-              wr_d[thread][update_line[port]] = wr_d[thread][update_line[port]] || update_i[port].wr[thread];
-            end
-          end
-          UPD_CLEAN: dirty_d[update_line[port]] = 1'b0;
-          UPD_DOWNGRADE: begin
-            excl_d[update_line[port]]  = 1'b0;
-            dirty_d[update_line[port]] = 1'b0;
-          end
-          UPD_INVALIDATE: begin
-            valid_d[update_line[port]] = 1'b0;
-            dirty_d[update_line[port]] = 1'b0;
-            excl_d[update_line[port]]  = 1'b0;
-            fresh[update_line[port]]   = 1'b1;
-            for (int thread = 0; thread < Threads; thread++) begin
-              rd_d[thread][update_line[port]] = 1'b0;
-              wr_d[thread][update_line[port]] = 1'b0;
-            end
-          end
-          // An install with W set is a victim-buffer swap, so the line comes
-          // back dirty
-          UPD_INSTALL: begin
-            valid_d[update_line[port]] = 1'b1;
-            dirty_d[update_line[port]] = |update_i[port].wr;
-            excl_d[update_line[port]]  = update_i[port].excl;
-            fresh[update_line[port]]   = 1'b1;
-            for (int thread = 0; thread < Threads; thread++) begin
-              rd_d[thread][update_line[port]] = update_i[port].rd[thread];
-              wr_d[thread][update_line[port]] = update_i[port].wr[thread];
-            end
-          end
-          UPD_UPGRADE: excl_d[update_line[port]] = 1'b1;
-          default: ;
-        endcase
-      end
+    for (int thread = 0; thread < Threads; thread++) begin
+      wr_written[thread] = (wr_q[thread] & ~fresh) | set_wr[thread];
     end
 
-    if (kill_valid_i) begin
-      valid_d[kill_line] = 1'b0;
-      dirty_d[kill_line] = 1'b0;
-      excl_d[kill_line]  = 1'b0;
-      fresh[kill_line]   = 1'b1;
-      for (int thread = 0; thread < Threads; thread++) begin
-        rd_d[thread][kill_line] = 1'b0;
-        wr_d[thread][kill_line] = 1'b0;
-      end
-    end
-
-    error_d = (error_q | bad) & ~fresh;
+    error_d = (error_q | bad) & ~(fresh | kill_hit);
 
     // A rollback invalidates its W lines, but a line that failed parity keeps
     // valid with the error mark so that its data leaves poisoned
     invalidate = '0;
     for (int thread = 0; thread < Threads; thread++) begin
       if (flash_i.rollback[thread]) begin
-        invalidate = invalidate | (wr_d[thread] & ~error_d);
+        invalidate = invalidate | (wr_written[thread] & ~error_d);
       end
     end
-    valid_d = valid_d & ~invalidate;
-    dirty_d = dirty_d & ~invalidate;
-    excl_d  = excl_d & ~invalidate;
+
+    // A tag kill and the flashes override the ports of their cycle
+    wipe    = invalidate | kill_hit;
+    valid_d = ((valid_q & ~fresh) | set_valid) & ~wipe;
+    dirty_d = ((dirty_q & ~(fresh | clean)) | set_dirty) & ~wipe;
+    excl_d  = ((excl_q & ~(fresh | downgrade)) | set_excl) & ~wipe;
     for (int thread = 0; thread < Threads; thread++) begin
-      rd_d[thread] = rd_d[thread] & ~invalidate;
-      wr_d[thread] = wr_d[thread] & ~invalidate;
       if (flash_i.rollback[thread] || flash_i.commit[thread]) begin
         rd_d[thread] = '0;
         wr_d[thread] = '0;
+      end else begin
+        rd_d[thread] = ((rd_q[thread] & ~fresh) | set_rd[thread]) & ~wipe;
+        wr_d[thread] = wr_written[thread] & ~wipe;
       end
     end
 
@@ -277,52 +354,54 @@ module stv_txs
     end
     parity_d = parity_sum;
 
-    if (inject_here) begin
-      for (int thread = 0; thread < Threads; thread++) begin
-        wr_d[thread][inject_line] = wr_d[thread][inject_line] ^ inject_flip[PosW0+thread];
-        rd_d[thread][inject_line] = rd_d[thread][inject_line] ^ inject_flip[PosR0+thread];
-      end
-      error_d[inject_line]  = error_d[inject_line] ^ inject_flip[PosError];
-      excl_d[inject_line]   = excl_d[inject_line] ^ inject_flip[PosExcl];
-      dirty_d[inject_line]  = dirty_d[inject_line] ^ inject_flip[PosDirty];
-      valid_d[inject_line]  = valid_d[inject_line] ^ inject_flip[PosValid];
-      parity_d[inject_line] = parity_d[inject_line] ^ inject_flip[PosParity];
+    // Injected flips land after the parity is formed
+    for (int thread = 0; thread < Threads; thread++) begin
+      wr_d[thread] = wr_d[thread] ^ (inject_hit & {$bits(plane_t) {inject_flip[PosW0+thread]}});
+      rd_d[thread] = rd_d[thread] ^ (inject_hit & {$bits(plane_t) {inject_flip[PosR0+thread]}});
     end
+    error_d  = error_d ^ (inject_hit & {$bits(plane_t) {inject_flip[PosError]}});
+    excl_d   = excl_d ^ (inject_hit & {$bits(plane_t) {inject_flip[PosExcl]}});
+    dirty_d  = dirty_d ^ (inject_hit & {$bits(plane_t) {inject_flip[PosDirty]}});
+    valid_d  = valid_d ^ (inject_hit & {$bits(plane_t) {inject_flip[PosValid]}});
+    parity_d = parity_d ^ (inject_hit & {$bits(plane_t) {inject_flip[PosParity]}});
   end
 
   // ===========================================================================
   // Reads
   // ===========================================================================
 
-  function automatic line_state_t view(line_index_t line);
+  function automatic line_state_t view(set_index_t set, way_index_t way);
     line_state_t state;
-    state.valid = valid_q[line];
-    state.dirty = dirty_q[line];
-    state.excl  = excl_q[line];
-    state.error = error_q[line];
+    state.valid = valid_q[set][way];
+    state.dirty = dirty_q[set][way];
+    state.excl  = excl_q[set][way];
+    state.error = error_q[set][way];
     for (int thread = 0; thread < Threads; thread++) begin
-      state.rd[thread] = rd_q[thread][line];
-      state.wr[thread] = wr_q[thread][line];
+      state.rd[thread] = rd_q[thread][set][way];
+      state.wr[thread] = wr_q[thread][set][way];
     end
     return state;
   endfunction
 
+  // Each lookup checks the parity of the words it reads
   for (genvar port = 0; port < LookupPorts; port++) begin : gen_read
-    logic [Cfg.Ways-1:0] way_bad;
+    set_index_t                set;
+    logic       [Cfg.Ways-1:0] way_bad;
+    assign set = set_of(state_set_i[port]);
     for (genvar way = 0; way < Cfg.Ways; way++) begin : gen_way
-      localparam way_t WayIndex = way_t'(way);
-      assign state_o[port][way] = view(index_of(state_set_i[port], WayIndex));
-      assign way_bad[way] = bad[index_of(state_set_i[port], WayIndex)];
+      localparam way_index_t WayIndex = way_index_t'(way);
+      assign state_o[port][way] = view(set, WayIndex);
+      assign way_bad[way] = ^{state_o[port][way], parity_q[set][way]};
     end
     assign state_error_o[port] = |way_bad;
   end
 
   for (genvar way = 0; way < Cfg.Ways; way++) begin : gen_victim_read
-    localparam way_t WayIndex = way_t'(way);
-    assign victim_state_o[way] = view(index_of(victim_set_i, WayIndex));
+    localparam way_index_t WayIndex = way_index_t'(way);
+    assign victim_state_o[way] = view(set_of(victim_set_i), WayIndex);
   end
 
-  assign scrub_state_o = view(index_of(scrub_set_i, scrub_way_i));
+  assign scrub_state_o = view(set_of(scrub_set_i), way_of(scrub_way_i));
 
   // ===========================================================================
   // Capacity count
@@ -335,8 +414,8 @@ module stv_txs
   always_comb begin
     for (int port = 0; port < UpdatePorts; port++) begin
       for (int thread = 0; thread < Threads; thread++) begin
-        old_rd[port][thread] = rd_q[thread][index_of(update_i[port].set, update_i[port].way)];
-        old_wr[port][thread] = wr_q[thread][index_of(update_i[port].set, update_i[port].way)];
+        old_rd[port][thread] = rd_q[thread][set_of(update_i[port].set)][way_of(update_i[port].way)];
+        old_wr[port][thread] = wr_q[thread][set_of(update_i[port].set)][way_of(update_i[port].way)];
       end
     end
   end
@@ -356,34 +435,48 @@ module stv_txs
   );
 
   // ===========================================================================
+  // Signature inserts
+  // ===========================================================================
+
+  // An invalidated line takes its R bits to the signatures, so that a later
+  // snoop of the line still finds the reader
+  always_comb begin
+    for (int port = 0; port < UpdatePorts; port++) begin
+      sig_insert_valid_o[port] = update_valid_i[port] && port_fresh[port] && !port_valid[port] &&
+          |old_rd[port];
+      sig_insert_o[port].thread = old_rd[port];
+      sig_insert_o[port].addr = update_i[port].addr;
+    end
+  end
+
+  // ===========================================================================
   // Flush request
   // ===========================================================================
 
   // The lowest valid line with the error mark, found per set and then per way
-  logic [Cfg.Sets-1:0]               set_marked;
-  logic [Cfg.Sets-1:0][Cfg.Ways-1:0] way_marked;
-  logic [ SetBits-1:0]               flush_set;
-  logic [ WayBits-1:0]               flush_way;
+  plane_t                    marked;
+  logic       [Cfg.Sets-1:0] set_marked;
+  set_index_t                flush_set;
+  way_index_t                flush_way;
+
+  assign marked = valid_q & error_q;
 
   always_comb begin
     for (int set = 0; set < Cfg.Sets; set++) begin
-      for (int way = 0; way < Cfg.Ways; way++) begin
-        way_marked[set][way] = valid_q[set*Cfg.Ways+way] && error_q[set*Cfg.Ways+way];
-      end
-      set_marked[set] = |way_marked[set];
+      set_marked[set] = |marked[set];
     end
 
     flush_set = '0;
     for (int set = Cfg.Sets - 1; set >= 0; set--) begin
       if (set_marked[set]) begin
-        flush_set = SetBits'(set);
+        flush_set = set_index_t'(set);
       end
     end
 
     flush_way = '0;
     for (int way = Cfg.Ways - 1; way >= 0; way--) begin
-      if (way_marked[flush_set][way]) begin
-        flush_way = WayBits'(way);
+      if (marked[flush_set][way]) begin
+        flush_way = way_index_t'(way);
       end
     end
   end
@@ -401,12 +494,12 @@ module stv_txs
   logic [Threads-1:0] kill_line_bits;
   logic [Threads-1:0] kill_abort;
 
-  assign kill_line_valid = valid_q[index_of(kill_set_i, kill_way_i)];
+  assign kill_line_valid = valid_q[set_of(kill_set_i)][way_of(kill_way_i)];
 
   always_comb begin
     for (int thread = 0; thread < Threads; thread++) begin
-      kill_line_bits[thread] = rd_q[thread][index_of(kill_set_i, kill_way_i)] ||
-          wr_q[thread][index_of(kill_set_i, kill_way_i)];
+      kill_line_bits[thread] = rd_q[thread][set_of(kill_set_i)][way_of(kill_way_i)] ||
+          wr_q[thread][set_of(kill_set_i)][way_of(kill_way_i)];
     end
   end
 
@@ -475,17 +568,7 @@ module stv_txs
   plane_t [Threads-1:0] wr_kept_q;
 
   // Lines rewritten whole by an install, an invalidation or a tag kill
-  always_comb begin
-    written = '0;
-    for (int port = 0; port < UpdatePorts; port++) begin
-      if (update_valid_i[port] &&
-          (update_i[port].kind == UPD_INSTALL || update_i[port].kind == UPD_INVALIDATE)) begin
-        written[update_line[port]] = 1'b1;
-      end
-    end
-    if (kill_valid_i) written[kill_line] = 1'b1;
-  end
-
+  assign written = fresh | kill_hit;
   assign checked = ~error_q & ~bad;
 
   // Interlocks keep two ports off one line, except SET_READ from both load pipes
@@ -494,21 +577,11 @@ module stv_txs
       if (first == UpdateLd0 && second == UpdateLd1) begin : gen_loads
         a_loads_share_reads :
         assert property (@(posedge clk_i) disable iff (!rst_ni)
-            update_valid_i[first] && update_valid_i[second] &&
-            index_of(
-            update_i[first].set, update_i[first].way
-        ) == index_of(
-            update_i[second].set, update_i[second].way
-        ) |-> update_i[first].kind == UPD_SET_READ && update_i[second].kind == UPD_SET_READ);
+            (hit[first] & hit[second]) != '0 |->
+            update_i[first].kind == UPD_SET_READ && update_i[second].kind == UPD_SET_READ);
       end else begin : gen_others
         a_one_port_per_line :
-        assert property (@(posedge clk_i) disable iff (!rst_ni)
-            !(update_valid_i[first] && update_valid_i[second] &&
-              index_of(
-            update_i[first].set, update_i[first].way
-        ) == index_of(
-            update_i[second].set, update_i[second].way
-        )));
+        assert property (@(posedge clk_i) disable iff (!rst_ni) (hit[first] & hit[second]) == '0);
       end
     end
   end
@@ -518,6 +591,13 @@ module stv_txs
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         update_valid_i[port] |-> int'(update_i[port].set) < Cfg.Sets &&
         int'(update_i[port].way) < Cfg.Ways);
+
+    a_port_kind :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) update_valid_i[port] |-> (port_kinds(
+        port
+    ) & kind_bit(
+        update_i[port].kind
+    )) != '0);
   end
 
   // At most one thread holds W on a line, and no bits on an invalid line
@@ -556,8 +636,23 @@ module stv_txs
         (wr_kept_q[thread] & ~wr_q[thread]) == '0);
   end
 
+  // A lookup that reads a bad word reports it in the same cycle
+  for (genvar port = 0; port < LookupPorts; port++) begin : gen_lookup_check
+    a_lookup_sees_bad :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) bad[set_of(
+        state_set_i[port]
+    )] != '0 |-> state_error_o[port]);
+  end
+
   a_parity_aborts_both :
   assert property (@(posedge clk_i) disable iff (!rst_ni) |bad |=> &abort_valid_o);
+
+  // An insert names exactly the readers of the line it clears
+  for (genvar port = 0; port < UpdatePorts; port++) begin : gen_insert_check
+    a_insert_readers :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        sig_insert_valid_o[port] |-> (hit[port] & (rd_q[0] | rd_q[1])) != '0);
+  end
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -192,6 +192,8 @@ module tb_snp;
       .sig_snp_hit_o      (sig_snp_hit),
       .sig_insert_valid_i (sig_insert_valid),
       .sig_insert_i       (sig_insert),
+      .txs_insert_valid_i ('0),
+      .txs_insert_i       ('0),
       .vb_insert_valid_i  (vb_insert_valid),
       .vb_insert_i        (vb_insert),
       .vb_insert_ready_o  (vb_insert_ready),

@@ -70,6 +70,8 @@ module tb_txs_abt;
   set_t                                                 scrub_set;
   way_t                                                 scrub_way;
   line_state_t                                          scrub_state;
+  logic          [           UpdatePorts-1:0]           sig_insert_valid;
+  sig_insert_t   [           UpdatePorts-1:0]           sig_insert;
   logic                                                 inject_valid;
   inject_cmd_t                                          inject;
   logic                                                 tag_inject_done;
@@ -113,30 +115,32 @@ module tb_txs_abt;
   stv_txs #(
       .Cfg(Cfg)
   ) u_txs (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .update_valid_i(update_valid),
-      .update_i      (update),
-      .kill_valid_i  (kill_valid),
-      .kill_set_i    (kill_set),
-      .kill_way_i    (kill_way),
-      .state_set_i   (state_set),
-      .state_o       (state_word),
-      .state_error_o (state_error),
-      .victim_set_i  (victim_set),
-      .victim_state_o(victim_state),
-      .scrub_set_i   (scrub_set),
-      .scrub_way_i   (scrub_way),
-      .scrub_state_o (scrub_state),
-      .flash_i       (flash),
-      .thread_state_i(thread_state),
-      .abort_valid_o (txs_abort_valid),
-      .abort_o       (txs_abort),
-      .inject_valid_i(inject_valid),
-      .inject_i      (inject),
-      .inject_done_o (txs_inject_done),
-      .err_valid_o   (txs_err_valid),
-      .err_o         (txs_err)
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .update_valid_i    (update_valid),
+      .update_i          (update),
+      .kill_valid_i      (kill_valid),
+      .kill_set_i        (kill_set),
+      .kill_way_i        (kill_way),
+      .state_set_i       (state_set),
+      .state_o           (state_word),
+      .state_error_o     (state_error),
+      .victim_set_i      (victim_set),
+      .victim_state_o    (victim_state),
+      .scrub_set_i       (scrub_set),
+      .scrub_way_i       (scrub_way),
+      .scrub_state_o     (scrub_state),
+      .sig_insert_valid_o(sig_insert_valid),
+      .sig_insert_o      (sig_insert),
+      .flash_i           (flash),
+      .thread_state_i    (thread_state),
+      .abort_valid_o     (txs_abort_valid),
+      .abort_o           (txs_abort),
+      .inject_valid_i    (inject_valid),
+      .inject_i          (inject),
+      .inject_done_o     (txs_inject_done),
+      .err_valid_o       (txs_err_valid),
+      .err_o             (txs_err)
   );
 
   stv_abt #(
@@ -243,6 +247,7 @@ module tb_txs_abt;
   int                                         tag_errors_expected;
   int                                         tag_events;
   int                                         txs_events;
+  int                                         sig_inserts;
   int                                         wakes;
   int                                         acquired;
   logic                                       check_lookups;
@@ -630,6 +635,20 @@ module tb_txs_abt;
         threads[t].lines += added;
       end
       if (threads[t].depth == 0) threads[t].lines = 0;
+    end
+
+    // An invalidation takes the R bits of its line to the signatures
+    for (int port = 0; port < UpdatePorts; port++) begin
+      int index = line_of(update[port].set, update[port].way);
+      bit want = update_valid[port] && update[port].kind == UPD_INVALIDATE && lines[index].rd != 0;
+      expect_eq($sformatf("sig insert[%0d]", port), sig_insert_valid[port], want);
+      if (want && sig_insert_valid[port]) begin
+        sig_inserts++;
+        expect_eq($sformatf("sig insert threads[%0d]", port), sig_insert[port].thread,
+                  lines[index].rd);
+        expect_eq($sformatf("sig insert addr[%0d]", port), sig_insert[port].addr,
+                  update[port].addr);
+      end
     end
 
     // Updates of this cycle, a tag kill, then this cycle's flashes

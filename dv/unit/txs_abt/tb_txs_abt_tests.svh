@@ -25,6 +25,11 @@ task automatic expect_last(int t, abort_cause_e cause);
   expect_eq($sformatf("last cause[%0d]", t), threads[t].cause, cause);
 endtask
 
+task automatic invalidate_line(int port, int index);
+  set_bits(port, UPD_INVALIDATE, index, 2'b00, 2'b00);
+  update[port].addr = lines[index].addr;
+endtask
+
 // ===========================================================================
 // Flash operations
 // ===========================================================================
@@ -655,11 +660,16 @@ task automatic random_cycle(int cycles);
             install(index / Ways, index % Ways, addr_for(index / Ways, $urandom_range(0, 4095)),
                     $urandom_range(0, 1), tracked ? (owner == 0 ? 2'b01 : 2'b10) : 2'b00);
             used[index] = 1;
+          end else begin
+            set_bits(port, $urandom_range(0, 1) ? UPD_CLEAN : UPD_UPGRADE, index, 2'b00, 2'b00);
+            used[index] = 1;
           end
         end
+        // The scrubber and the load fixes invalidate clean lines outside
+        // every write set, whose R bits go to the signatures
         default: begin
-          if (lines[index].valid) begin
-            set_bits(port, $urandom_range(0, 1) ? UPD_CLEAN : UPD_UPGRADE, index, 2'b00, 2'b00);
+          if (lines[index].valid && lines[index].wr == 0 && $urandom_range(0, 7) == 0) begin
+            invalidate_line(port, index);
             used[index] = 1;
           end
         end
@@ -678,6 +688,40 @@ task automatic test_random(int cycles);
   fill_cache();
   random_cycle(cycles);
   store_empty = '1;
+  close_thread(0);
+  close_thread(1);
+  sweep();
+endtask
+
+// ===========================================================================
+// Signature inserts of invalidated lines
+// ===========================================================================
+
+task automatic test_invalidate_insert();
+  phase = "invalidate insert";
+  fill_cache();
+  begin_tx(0);
+  begin_tx(1);
+  set_bits(UpdateLd0, UPD_SET_READ, 3, 2'b01, 2'b00);
+  set_bits(UpdateLd1, UPD_SET_READ, 3, 2'b10, 2'b00);
+  set_bits(UpdateSt, UPD_SET_WRITE, 21, 2'b00, 2'b01);
+  step();
+  set_bits(UpdateLd1, UPD_SET_READ, 12, 2'b10, 2'b00);
+  step();
+
+  // Three invalidations in one cycle, two of them of read lines
+  invalidate_line(UpdateLd0, 3);
+  invalidate_line(UpdateData, 12);
+  invalidate_line(UpdateSnp, 30);
+  step();
+  expect_eq("inserts of read lines", sig_inserts, 2);
+
+  // A rollback clears W lines without an insert
+  request_abort(AbortSt, 0, CAUSE_CONFLICT_SIB);
+  step();
+  idle(4);
+  expect_eq("no insert by a rollback", sig_inserts, 2);
+  expect_eq("rolled back line", lines[21].valid, 0);
   close_thread(0);
   close_thread(1);
   sweep();
@@ -722,6 +766,7 @@ task automatic reset_dut();
   rst_n = 1;
   tag_events = 0;
   txs_events = 0;
+  sig_inserts = 0;
   kills = 0;
   wakes = 0;
   acquired = 0;
@@ -755,6 +800,8 @@ initial begin
   reset_dut();
   test_state_parity();
   reset_dut();
+  test_invalidate_insert();
+  reset_dut();
   test_lookup();
   reset_dut();
   test_victim();
@@ -766,6 +813,7 @@ initial begin
   $display("txs_abt: seed %0d, %0d cycles, %0d checks", seed, cycle, checks);
   $display("txs_abt: %0d commits, %0d escalations, %0d windows opened", count_commits,
            count_escalated, count_held);
+  $display("txs_abt: %0d signature inserts in the random test", sig_inserts);
   for (int cause = 1; cause < 10; cause++) begin
     $display("txs_abt: %0d aborts with %s", count_aborts[cause], abort_cause_e'(cause));
   end
