@@ -149,7 +149,8 @@ case. The results of those runs are given in the README.
      - medium
      - The request is sent in the allocation cycle, the MSHR is freed at the
        last beat, and a two-line install buffer takes the line.
-     - not measured yet (listed in the README known issues)
+     - ``perf_miss_bandwidth`` (7.843 B per cycle, a listed known failure),
+       ``perf_install_rate``
    * - 15
      - A partial store needs a bank read and a bank write, but the store data
        buffer had one bank slot per cycle, so stores were limited to about

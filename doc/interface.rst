@@ -393,6 +393,15 @@ or TX operation waits behind every earlier store of its thread that has not
 yet been performed. A store parked in its queue is invisible to the sibling
 thread and to snoops until it is performed.
 
+The store pipe starts at most one store per cycle, and the two threads share
+it. A store is waiting from its acceptance until it enters the pipe, except
+while it or an earlier store of its thread is parked. A store is parked from
+the cycle in which the pipe parks it. When both threads have a waiting store,
+the pipe takes the threads in turn, so a thread with a waiting store is
+passed over for at most one cycle. A store accepted in a cycle where no other
+store is waiting, and no store of its own thread is parked, enters the pipe
+in that cycle.
+
 4.6 TX operations
 -----------------
 
@@ -539,6 +548,15 @@ instead. When no entry is free and committed entries are waiting to drain, the
 eviction waits for one. Commit turns the thread's entries into committed
 entries, which drain to the fabric as WB_FULL writebacks and answer snoops
 with their data until they leave. Abort frees them.
+
+The writeback buffer takes at most one new line per cycle, from two
+requesters: the MSHRs (evictions and clean copies) and the victim buffer
+(drains of committed entries). When both offer a line in the same cycle, an
+entry is free and neither line is already in the buffer, they are served in
+turn. The requester that was passed over at the last such meeting goes first,
+and the MSHRs go first at the first meeting after reset. A requester that
+waits for an entry therefore sees at most one allocation of the other
+requester before its own.
 
 5.6 Constrained transactions and capacity
 -----------------------------------------
@@ -815,7 +833,8 @@ The first answer of either generation is taken and any later answer for the
 same request is dropped. After a resent request has taken its answer, its id
 is not used again until the other answer arrives or FAB_TIMEOUT cycles pass,
 whichever is first. An answer for an id with no request outstanding is
-dropped.
+dropped, and so is a dataless answer that the table of section 7.3 does not
+list for the request outstanding on its id.
 
 When the timer of the resend reaches FAB_TIMEOUT, the error is logged as
 FAB_FATAL and the request completes as failed. A failed MSHR returns LD_ERROR

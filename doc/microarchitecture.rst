@@ -94,12 +94,16 @@ Stage    Work
 =======  =========================================================================================
 P0       snoop tag copy read
 P1       compare, state flops, victim buffer, writeback buffer, both signatures, in-flight loads (T+1, T+2) and stores (S1, S2), conflict decision, abort request, interlock placed
-Action   waits for stv_abt to resolve any abort it asked for, reads the state again, downgrades or invalidates, reads the data after the store buffer drains, sends SRSP and WDAT
+Plan     waits for stv_abt to resolve any abort it asked for and for older snoops of the line to respond, looks the line up again, records the data source, way and state update
+Answer   in queue order, downgrades or invalidates, reads the data after the store buffer drains, sends SRSP and WDAT
 =======  =========================================================================================
 
 Lookup never stalls, so the conflict decision is at most 6 cycles after the
-snoop is accepted (3 snoops ahead of it, then P0 and P1). The interlock holds
-the line and its set from P1 until the action has changed the flops.
+snoop is accepted (3 snoops ahead of it, then P0 and P1). The next snoop is
+planned while the previous one answers, and RETRY and answers without data
+leave straight from the plan. Each snoop uses the snoop tag copy twice, so
+the pipe sustains one snoop every two cycles. The interlock holds the line
+from P1 until the response, and its set from the plan until the response.
 
 3.4 Misses, install and eviction
 --------------------------------
@@ -107,7 +111,10 @@ the line and its set from P1 until the action has changed the flops.
 A miss allocates an MSHR and sends its request in the same cycle, unless the
 line has a writeback in flight, in which case the request waits for that
 writeback's RSP_COMP. The MSHR is freed when the last data beat lands, and
-the line moves to the 2-line install buffer. The install takes the victim way
+the line moves to the 2-line install buffer. Each install buffer entry has
+its own install sequence, so two installs overlap. They share the victim,
+line read, line write and state update ports, oldest first, and never work in
+one set at the same time. An install takes the victim way
 from stv_tag, moves the victim out, writes the line into its 8 banks in free
 bank cycles, writes the tag into all four copies and sets R or W for the
 current undoomed transaction of each tracked target. COMP_ACK follows, and
@@ -117,7 +124,9 @@ Victims are chosen in this order: an invalid way, a way without R or W (by
 PLRU), a way with R only, and last a W way. A clean victim is dropped, a dirty
 one goes to the writeback buffer (WB_KEEP_SHARED if it has R), a victim with R
 is inserted into the signatures, and a W victim moves to the victim buffer at
-the same clock edge that clears its valid bit.
+the same clock edge that clears its valid bit. A line invalidated for an
+uncorrectable data error is inserted into the signatures of the threads with
+R on it by stv_txs, in the same cycle as any insert from an eviction.
 
 3.5 Commit and abort
 --------------------

@@ -38,6 +38,7 @@ rtl/sig/stv_sig.sv
 rtl/mshr/stv_mshr_pkg.sv
 rtl/mshr/stv_mshr_file.sv
 rtl/mshr/stv_mshr_wake.sv
+rtl/mshr/stv_mshr_install_seq.sv
 rtl/mshr/stv_mshr_install.sv
 rtl/mshr/stv_mshr_copy.sv
 rtl/mshr/stv_mshr.sv

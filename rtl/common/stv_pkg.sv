@@ -439,8 +439,10 @@ package stv_pkg;
   localparam int unsigned InflightStS2  = 5;
   localparam int unsigned InflightSlots = 6;
 
-  // Interlocked lines published by one unit
-  localparam int unsigned LockSlots     = 4;
+  // Interlocked lines published by one unit. The MSHR unit drives slots 0
+  // to 3, and the top level puts the scrubber's lock into the last slot.
+  localparam int unsigned LockSlots     = 5;
+  localparam int unsigned LockSlotScrub = 4;
 
   // Line data read ports of the data array
   localparam int unsigned LineReadMshr  = 0;

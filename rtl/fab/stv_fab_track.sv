@@ -94,6 +94,19 @@ module stv_fab_track
   logic rdat_quar;
   logic rsp_first;
   logic rsp_quar;
+  logic rsp_fits;
+
+  // Dataless answers that a request can receive. Any other one is dropped,
+  // so the request times out instead of taking it.
+  function automatic logic answers(fab_req_op_e req, fab_rsp_op_e rsp);
+    unique case (req)
+      REQ_RD_SHARED, REQ_RD_UNIQUE: return rsp == RSP_RETRY;
+      REQ_UPGRADE: return rsp == RSP_GRANT_E || rsp == RSP_RETRY;
+      default: return rsp == RSP_COMP;
+    endcase
+  endfunction
+
+  assign rsp_fits = answers(op_q[rsp_id], rsp_i.op);
 
   // An RDAT beat and an RSP for one id in one cycle are two answers to one
   // request. The data beat is taken, and the RSP counts as the other answer.
@@ -116,7 +129,7 @@ module stv_fab_track
     end
 
     if (rsp_known) begin
-      if (out_q[rsp_id] && (resent_q[rsp_id] || rsp_i.gen == gen_q[rsp_id]) &&
+      if (out_q[rsp_id] && (resent_q[rsp_id] || rsp_i.gen == gen_q[rsp_id]) && rsp_fits &&
           !(rdat_first && rdat_id == rsp_id)) begin
         rsp_first = 1'b1;
       end else if (quar_q[rsp_id] && rsp_i.gen == quar_gen_q[rsp_id]) begin

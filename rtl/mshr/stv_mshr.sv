@@ -118,6 +118,10 @@ module stv_mshr
     $error("stv_mshr: more fill buffer slots than slot_t holds");
   end
 
+  if (Installs > 2 || LockSlotScrub < 4) begin : gen_lock_error
+    $error("stv_mshr: one lock slot per install entry is needed");
+  end
+
   // ===========================================================================
   // Lookup results of the pipes, one cycle before their misses
   // ===========================================================================
@@ -173,7 +177,7 @@ module stv_mshr
   slot_t                                           vb_hold_slot;
   line_lock_t                                      file_vb_lock;
   line_lock_t                                      install_vb_lock;
-  line_lock_t                                      victim_lock;
+  line_lock_t [Installs-1:0]                       victim_lock;
   line_lock_t                                      copy_lock;
   line_lock_t                                      copy_wait;
   logic                                            store_retry;
@@ -418,10 +422,17 @@ module stv_mshr
   logic           copy_allowed;
 
   assign copy_wait.valid = copy_valid_i;
-  assign copy_wait.addr = copy_i.addr;
+  assign copy_wait.addr  = copy_i.addr;
 
-  // A line that the install holds as its victim is not copied meanwhile
-  assign copy_allowed = !(victim_lock.valid && victim_lock.addr == copy_i.addr);
+  // A line that an install holds as its victim is not copied meanwhile
+  always_comb begin
+    copy_allowed = 1'b1;
+    for (int unsigned e = 0; e < Installs; e++) begin
+      if (victim_lock[e].valid && victim_lock[e].addr == copy_i.addr) begin
+        copy_allowed = 1'b0;
+      end
+    end
+  end
 
   // A waiting copy request names a set and way. An install into that way
   // replaces its line, so the request is then stale.
@@ -531,12 +542,15 @@ module stv_mshr
 
   assign store_wake_o   = install_store_wake || copy_store_wake || store_retry;
 
-  // Interlocks
+  // Interlocks. The second install takes slot 3.
   always_comb begin
     lock_o    = '0;
-    lock_o[0] = victim_lock;
+    lock_o[0] = victim_lock[0];
     lock_o[1] = copy_lock;
     lock_o[2] = file_vb_lock.valid ? file_vb_lock : install_vb_lock;
+    if (Installs > 1) begin
+      lock_o[3] = victim_lock[Installs-1];
+    end
   end
 
   // ===========================================================================
@@ -573,7 +587,12 @@ module stv_mshr
 
   a_copy_not_victim :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(copy_lock.valid && victim_lock.valid && copy_lock.addr == victim_lock.addr));
+      !(copy_lock.valid && victim_lock[0].valid && copy_lock.addr == victim_lock[0].addr));
+
+  a_copy_not_victim_1 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(copy_lock.valid && victim_lock[Installs-1].valid &&
+        copy_lock.addr == victim_lock[Installs-1].addr));
   // verilator lint_on SYNCASYNCNET
 `endif
 

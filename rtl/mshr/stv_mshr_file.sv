@@ -556,14 +556,28 @@ module stv_mshr_file
   logic   move;
   logic   move_keep;
 
+  // Ready lines take turns from a rotating start, so that no MSHR waits
+  // behind a stream of lower-numbered ones
+  index_t move_next_q;
+
   always_comb begin
     ready_any   = 1'b0;
     ready_index = '0;
-    for (int m = Mshrs - 1; m >= 0; m--) begin
+    for (int step = Mshrs - 1; step >= 0; step--) begin
+      index_t m;
+      m = move_next_q + index_t'(step);
       if (state_q[m] == M_READY) begin
         ready_any   = 1'b1;
-        ready_index = index_t'(m);
+        ready_index = m;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      move_next_q <= '0;
+    end else if (move && ready_any) begin
+      move_next_q <= ready_index + 1'b1;
     end
   end
 
@@ -727,8 +741,8 @@ module stv_mshr_file
           state_q[rsp_index]   <= M_BACKOFF;
           backoff_q[rsp_index] <= '0;
           retried_q[rsp_index] <= 1'b1;
-        end else if (fab_rsp_i.op != RSP_RETRY && op_q[rsp_index] == REQ_UPGRADE) begin
-          // A sharer's upgrade is granted without data, as GRANT_E or COMP
+        end else if (fab_rsp_i.op == RSP_GRANT_E && op_q[rsp_index] == REQ_UPGRADE) begin
+          // A sharer's upgrade is granted without data
           state_q[rsp_index] <= M_READY;
           kind_q[rsp_index]  <= INSTALL_UPGRADE;
           excl_q[rsp_index]  <= 1'b1;

@@ -123,7 +123,7 @@ module stv_req
   logic                                                sdb_push_valid;
   sdb_push_t                                           sdb_push;
   logic                                                sdb_ready;
-  logic                                                store_wake;
+  wake_set_t                                           store_wake;
   logic         [        1:0]                          early_bank_valid;
   logic         [        1:0][           BankBits-1:0] early_bank;
   logic         [  Banks-1:0]                          load_banks;
@@ -140,7 +140,13 @@ module stv_req
   line_addr_t                                          ecc_abort_line;
   logic                                                ecc_abort_taken;
 
-  assign store_wake = mshr_store_wake_i || snp_store_wake_i || abt_store_wake_i || miss_released;
+  always_comb begin
+    store_wake = '0;
+    store_wake[WakeMshr] = mshr_store_wake_i;
+    store_wake[WakeSnoop] = snp_store_wake_i;
+    store_wake[WakeAbort] = abt_store_wake_i;
+    store_wake[WakeRelease] = miss_released;
+  end
 
   // The port slices of the top level put the load pipes first, in order
   if (LookupLd0 != 0 || LookupLd1 != 1 || LookupSt != 2 || UpdateLd0 != 0 || UpdateLd1 != 1

@@ -49,6 +49,15 @@ package stv_req_pkg;
     seq_t       seq;
   } store_entry_t;
 
+  // Events that can end the cause of a parked store
+  localparam int unsigned WakeMshr = 0;
+  localparam int unsigned WakeSnoop = 1;
+  localparam int unsigned WakeAbort = 2;
+  localparam int unsigned WakeRelease = 3;
+  localparam int unsigned WakeSources = 4;
+
+  typedef logic [WakeSources-1:0] wake_set_t;
+
   // Not yet performed stores of one thread
   typedef struct packed {
     logic       valid;

@@ -46,7 +46,7 @@ module stv_req_store_pipe
     // verilator lint_off UNUSEDSIGNAL
     input  logic      miss_accept_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic      store_wake_i,
+    input  wake_set_t store_wake_i,
     output logic      copy_valid_o,
     output copy_req_t copy_o,
     input  logic      copy_ready_i,
@@ -96,6 +96,7 @@ module stv_req_store_pipe
     vb_lookup_rsp_t     vb;
     logic [Threads-1:0] sig;
     logic               locked;
+    logic               stop;
   } stage2_t;
 
   typedef struct packed {
@@ -111,12 +112,15 @@ module stv_req_store_pipe
   logic         [Threads-1:0] queue_full;
   logic         [Threads-1:0] queue_push;
   logic         [Threads-1:0] issue_valid;
+  logic         [Threads-1:0] issue_open;
   logic         [Threads-1:0] caught_up;
   store_entry_t [Threads-1:0] issue_entry;
   logic         [Threads-1:0] issue;
   logic         [Threads-1:0] pop;
   logic         [Threads-1:0] rewind;
   logic         [Threads-1:0] park;
+  wake_set_t                  park_wake;
+  logic                       park_woken;
   logic         [Threads-1:0] flush;
   logic         [Threads-1:0] queue_tracked_q;
   txop_slot_t   [Threads-1:0] txop_q;
@@ -170,6 +174,8 @@ module stv_req_store_pipe
         .pop_i        (pop[t]),
         .rewind_i     (rewind[t]),
         .park_i       (park[t]),
+        .park_wake_i  (park_wake),
+        .park_woken_i (park_woken),
         .wake_i       (store_wake_i),
         .flush_i      (flush[t]),
         .view_o       (queue_view_o[t])
@@ -257,6 +263,7 @@ module stv_req_store_pipe
   logic                       s2_valid_q;
   stage2_t                    s2_q;
   logic                       last_q;
+  logic         [Threads-1:0] hold;
   thread_t                    pick;
   logic                       issue_any;
   logic                       bypass;
@@ -265,19 +272,25 @@ module stv_req_store_pipe
   store_entry_t               s0_entry;
   logic         [Threads-1:0] kill;
 
+  // A thread whose store S2 parks issues nothing in that cycle. The store
+  // it would issue stays queued instead of being killed, and the other
+  // thread gets the lookup.
+  assign issue_open = issue_valid & ~hold;
+
   always_comb begin
-    if (issue_valid[0] && issue_valid[1]) begin
+    if (issue_open[0] && issue_open[1]) begin
       pick = !last_q;
     end else begin
-      pick = issue_valid[1];
+      pick = issue_open[1];
     end
   end
 
   // A store whose thread has nothing waiting looks its line up in the cycle
   // it is accepted, so that it meets a load of the same cycle at the miss
   // port. Queued stores go first.
-  assign issue_any = |issue_valid;
-  assign bypass = accept && st_req_i.op == OP_ST && !issue_any && caught_up[st_req_i.thread];
+  assign issue_any = |issue_open;
+  assign bypass = accept && st_req_i.op == OP_ST && !issue_any && caught_up[st_req_i.thread]
+                  && !hold[st_req_i.thread];
   assign s0_valid = issue_any || bypass;
   assign s0_thread = issue_any ? pick : st_req_i.thread;
   assign s0_entry = issue_any ? issue_entry[pick] : push_entry;
@@ -316,6 +329,7 @@ module stv_req_store_pipe
   // the lookup of S0 does not show, so the store parks in S2 as well.
   line_addr_t s1_line;
   logic       s1_locked;
+  logic       s1_stop;
 
   assign s1_line = line_of(s1_q.entry.addr);
 
@@ -328,6 +342,13 @@ module stv_req_store_pipe
       end
     end
   end
+
+  // Lookup results that make S2 park the store when no conflict comes first
+  assign s1_stop = !lookup_rsp_i.tag_error && !lookup_rsp_i.state_error
+                   && !(lookup_rsp_i.hit && lookup_rsp_i.state.error)
+                   && (s1_locked || !lookup_rsp_i.hit || !lookup_rsp_i.state.excl
+                       || (s1_q.entry.tracked && lookup_rsp_i.state.dirty
+                           && !lookup_rsp_i.state.wr[s1_q.thread]));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -348,6 +369,7 @@ module stv_req_store_pipe
       s2_q.vb <= vb_lookup_rsp_i;
       s2_q.sig <= sig_hit_i;
       s2_q.locked <= s1_locked;
+      s2_q.stop <= s1_stop;
     end
   end
 
@@ -481,6 +503,8 @@ module stv_req_store_pipe
   for (genvar t = 0; t < Threads; t++) begin : gen_outcome
     logic mine;
     assign mine = s2_valid_q && thread == thread_t'(t);
+    assign hold[t] = mine && s2_q.stop && (!s2_q.entry.tracked || live) && !sibling_conflict
+                     && !self_conflict && !yield;
     assign pop[t] = mine && (outcome == OUT_DROP || outcome == OUT_PERFORM);
     assign rewind[t] = mine && outcome == OUT_REWIND;
     assign park[t] = mine && outcome == OUT_PARK;
@@ -569,6 +593,25 @@ module stv_req_store_pipe
       copy_q.set  <= set;
       copy_q.way  <= s2_q.way;
       copy_q.addr <= line;
+    end
+  end
+
+  // A store parked for a clean copy is run again only by an MSHR wake, which
+  // ends its copy or the copy ahead of it. The store that starts the copy
+  // also ignores a wake of its park cycle, which cannot be that copy's. Every
+  // other park listens for every wake event.
+  logic copy_wait;
+
+  assign copy_wait = !sibling_conflict && !self_conflict && !locked && !s2_q.locked
+                     && copy_needed && s2_q.state.excl;
+
+  always_comb begin
+    park_wake  = '1;
+    park_woken = store_wake_i != '0;
+    if (copy_wait) begin
+      park_wake = '0;
+      park_wake[WakeMshr] = 1'b1;
+      park_woken = store_wake_i[WakeMshr] && !copy_start;
     end
   end
 
@@ -662,6 +705,10 @@ module stv_req_store_pipe
 
   a_one_update :
   assert property (@(posedge clk_i) disable iff (!rst_ni) update_valid_o |-> sdb_push_valid_o);
+
+  // A thread is held back only while its store in S2 parks
+  a_hold_parks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (hold & ~park & ~flush) == '0);
   // verilator lint_on SYNCASYNCNET
 `endif
 

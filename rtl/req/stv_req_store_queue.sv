@@ -24,11 +24,15 @@ module stv_req_store_queue
     input  logic         issue_i,
 
     // S2 outcome for the head entry
-    input logic pop_i,
-    input logic rewind_i,
-    input logic park_i,
-    input logic wake_i,
-    input logic flush_i,
+    input logic      pop_i,
+    input logic      rewind_i,
+    input logic      park_i,
+    // Wake events that can end the cause of this park, and a wake in the
+    // park cycle that ends it already
+    input wake_set_t park_wake_i,
+    input logic      park_woken_i,
+    input wake_set_t wake_i,
+    input logic      flush_i,
 
     output queue_view_t [Depth-1:0] view_o
 );
@@ -47,6 +51,8 @@ module stv_req_store_queue
   count_t             issued_q;
   logic               parked_q;
   logic         [5:0] park_timer_q;
+  wake_set_t          wake_mask_q;
+  logic               wake;
 
   logic               push;
   logic               pop;
@@ -102,16 +108,20 @@ module stv_req_store_queue
     end
   end
 
+  assign wake = parked_q && (wake_i & wake_mask_q) != '0;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       parked_q <= 1'b0;
       park_timer_q <= '0;
-    end else if (flush_i || wake_i) begin
+      wake_mask_q <= '0;
+    end else if (flush_i || wake) begin
       parked_q <= 1'b0;
       park_timer_q <= '0;
     end else if (park_i) begin
-      parked_q <= 1'b1;
+      parked_q <= !park_woken_i;
       park_timer_q <= '0;
+      wake_mask_q <= park_wake_i;
     end else if (parked_q) begin
       // A parked store also retries after a time-out, so that a wake event
       // missed by a refused miss or copy cannot stall the thread.

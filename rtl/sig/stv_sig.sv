@@ -39,6 +39,10 @@ module stv_sig
     output logic           [VbReadPorts-1:0] vb_read_rsp_valid_o,
     output line_read_rsp_t [VbReadPorts-1:0] vb_read_rsp_o,
 
+    // Committed-entry search for misses
+    input  line_addr_t vb_search_addr_i,
+    output logic       vb_search_hit_o,
+
     // Committed entries drain to the writeback buffer
     output logic      vb_drain_valid_o,
     output wb_alloc_t vb_drain_o,
@@ -133,6 +137,8 @@ module stv_sig
       .read_ready_o     (vb_read_ready_o),
       .read_rsp_valid_o (vb_read_rsp_valid_o),
       .read_rsp_o       (vb_read_rsp_o),
+      .search_addr_i    (vb_search_addr_i),
+      .search_hit_o     (vb_search_hit_o),
       .drain_valid_o    (vb_drain_valid_o),
       .drain_o          (vb_drain_o),
       .drain_ready_i    (vb_drain_ready_i),

@@ -29,6 +29,10 @@ module stv_sig_victim
     output logic           [VbReadPorts-1:0] read_rsp_valid_o,
     output line_read_rsp_t [VbReadPorts-1:0] read_rsp_o,
 
+    // Committed-entry search for misses
+    input  line_addr_t search_addr_i,
+    output logic       search_hit_o,
+
     // Drain of committed entries
     output logic      drain_valid_o,
     output wb_alloc_t drain_o,
@@ -281,6 +285,29 @@ module stv_sig_victim
       lookup_match_q <= lookup_match;
     end
   end
+
+  // ===========================================================================
+  // Committed-entry search
+  // ===========================================================================
+
+  // A miss to a committed line waits for its writeback, as one that finds the
+  // line in the writeback buffer does. Entries that commit at this edge count
+  // as committed, because the miss request could otherwise leave in the same
+  // cycle. The entry stays valid until the writeback buffer takes it, so the
+  // two searches always overlap.
+  entry_mask_t search_match;
+  logic        search_insert;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      search_match[entry] = valid_q[entry] && (committed_q[entry] || commit_mask[entry]) &&
+          addr_q[entry] == search_addr_i;
+    end
+  end
+
+  assign search_insert = insert_accept && !insert_drop && insert_commit &&
+      insert_i.addr == search_addr_i;
+  assign search_hit_o = |search_match || search_insert;
 
   // ===========================================================================
   // Data RAM
@@ -574,6 +601,14 @@ module stv_sig_victim
   a_drain_frees_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       drain_done |-> valid_q[drain_index_q] && addr_q[drain_index_q] == drain_addr_q);
+
+  // A committed entry leaves only through the drain handshake or a read
+  for (genvar entry = 0; entry < Entries; entry++) begin : gen_committed_exit
+    a_committed_exit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        valid_q[entry] && committed_q[entry] && !(drain_done && drain_index_q == index_t'(entry)) &&
+        !(read_any && read_any_index == index_t'(entry)) |=> valid_q[entry]);
+  end
 
   a_read_present :
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_any |-> valid_q[read_any_index]);

@@ -224,6 +224,8 @@ module stv_top
   logic             [1:0]                          wb_alloc_ready;
   line_addr_t                                      wb_search_addr;
   logic                                            wb_search_hit;
+  logic                                            wb_buffer_hit;
+  logic                                            vb_search_hit;
   logic                                            wb_lookup_valid;
   line_addr_t                                      wb_lookup_addr;
   logic                                            wb_lookup_hit;
@@ -551,6 +553,8 @@ module stv_top
       .vb_read_ready_o    (vb_read_ready),
       .vb_read_rsp_valid_o(vb_read_rsp_valid),
       .vb_read_rsp_o      (vb_read_rsp),
+      .vb_search_addr_i   (wb_search_addr),
+      .vb_search_hit_o    (vb_search_hit),
       .vb_drain_valid_o   (wb_alloc_valid[1]),
       .vb_drain_o         (wb_alloc[1]),
       .vb_drain_ready_i   (wb_alloc_ready[1]),
@@ -650,7 +654,7 @@ module stv_top
       .alloc_i             (wb_alloc),
       .alloc_ready_o       (wb_alloc_ready),
       .search_addr_i       (wb_search_addr),
-      .search_hit_o        (wb_search_hit),
+      .search_hit_o        (wb_buffer_hit),
       .snp_lookup_valid_i  (wb_lookup_valid),
       .snp_lookup_addr_i   (wb_lookup_addr),
       .snp_lookup_hit_o    (wb_lookup_hit),
@@ -792,10 +796,14 @@ module stv_top
       .retry_sent_o       (retry_sent)
   );
 
+  // A miss waits for a writeback in the buffer or for a committed
+  // victim-buffer line that has not yet drained
+  assign wb_search_hit = wb_buffer_hit || vb_search_hit;
+
   // The scrubber publishes its lock in the slot the MSHR unit leaves free
   always_comb begin
     mshr_lock = mshr_unit_lock;
-    mshr_lock[LockSlots-1] = scrub_lock;
+    mshr_lock[LockSlotScrub] = scrub_lock;
   end
 
   stv_ras #(
@@ -825,7 +833,7 @@ module stv_top
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET
   a_scrub_lock_slot_free :
-  assert property (@(posedge clk_i) disable iff (!rst_n) !mshr_unit_lock[LockSlots-1].valid);
+  assert property (@(posedge clk_i) disable iff (!rst_n) !mshr_unit_lock[LockSlotScrub].valid);
   // verilator lint_on SYNCASYNCNET
 `endif
 

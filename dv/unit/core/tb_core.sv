@@ -13,6 +13,8 @@ module tb_core
   localparam int unsigned TestSets = 32;
   localparam int unsigned TestWays = 4;
   localparam int unsigned TrafficCycles = 20000;
+  localparam int unsigned ShareSet = 3;
+  localparam int unsigned ShareCycles = 40;
 
   // ===========================================================================
   // Clock, reset and plusargs
@@ -133,8 +135,8 @@ module tb_core
   line_addr_t                 sdb_rd_line;
 
   always_comb begin
-    core_lock = copy_lock;
-    core_lock[LockSlots-1] = scrub_lock;
+    core_lock = store_lock;
+    core_lock[LockSlotScrub] = scrub_lock;
   end
   assign vb_lookup_rsp = '0;
 
@@ -173,8 +175,8 @@ module tb_core
       .wake_valid_i          (wake_valid),
       .wake_i                (wake),
       .wake_ready_o          (wake_ready),
-      .mshr_store_wake_i     (mshr_store_wake || scrub_store_wake),
-      .snp_store_wake_i      (1'b0),
+      .mshr_store_wake_i     (mshr_store_wake || share_wake || scrub_store_wake),
+      .snp_store_wake_i      (snoop_wake),
       .abt_store_wake_i      (1'b0),
       .copy_valid_o          (copy_valid),
       .copy_o                (copy),
@@ -491,6 +493,11 @@ module tb_core
   // A clean copy locks its line, leaves it clean and exclusive, then wakes
   // the store
   line_lock_t [LockSlots-1:0] copy_lock;
+  line_lock_t [LockSlots-1:0] hold_lock;
+  line_lock_t [LockSlots-1:0] store_lock;
+
+  // The sharing phase holds its locks in slots that the copy model leaves free
+  assign store_lock = copy_lock | hold_lock;
 
   initial begin
     copy_ready = 1'b1;
@@ -616,10 +623,10 @@ module tb_core
     int unsigned  word;
   } outstanding_t;
 
-  outstanding_t       outstanding   [2] [2][64];
-  int unsigned        ld_count      [2];
-  int unsigned        next_id       [2];
-  int unsigned        thread_loads  [2];
+  outstanding_t       outstanding          [2] [2][64];
+  int unsigned        ld_count             [2];
+  int unsigned        next_id              [2];
+  int unsigned        thread_loads         [2];
   int unsigned        ok_count;
   int unsigned        replay_count;
   int unsigned        poison_count;
@@ -639,6 +646,25 @@ module tb_core
   logic         [1:0] loads_on;
   logic               op_pending;
   store_req_t         op_req;
+
+  // Store slot sharing
+  logic               share_on;
+  logic               share_wake;
+  logic               share_check;
+  thread_t            share_thread;
+  thread_t            share_last;
+  int unsigned        share_lookups;
+  int unsigned        share_repeats;
+
+  // Copy parking
+  logic               copy_valid_q;
+  logic               copy_lookup_valid_q;
+  thread_t            copy_lookup_thread_q;
+  int unsigned        copy_checks;
+  logic               snoop_wakes_on;
+  logic               snoop_wake;
+  logic         [1:0] copy_waiting;
+  int unsigned        copy_wait_checks;
 
   // An id is busy while its load waits, including the one accepted at this
   // edge, which the scoreboard may not have seen yet
@@ -708,6 +734,20 @@ module tb_core
     if (op_pending) begin
       st_req_valid <= 1'b1;
       st_req <= op_req;
+    end else if (share_on) begin
+      // Both threads store every cycle and take the port in turn. A store
+      // that finds its queue full is withdrawn.
+      st_req_valid <= 1'b1;
+      st_req.thread <= share_thread;
+      st_req.op <= OP_ST;
+      st_req.addr <= random_addr(
+          $urandom_range(TestSets - 1), 32'(share_thread), $urandom_range(7), SIZE_8
+      );
+      st_req.data <= {$urandom, $urandom};
+      st_req.mask <= 8'hFF;
+      st_req.constrained <= 1'b0;
+      st_req.code <= '0;
+      share_thread <= !share_thread;
     end else if (!traffic || !stores_on) begin
       st_req_valid <= 1'b0;
     end else begin
@@ -855,6 +895,85 @@ module tb_core
   end
 
   // ===========================================================================
+  // Store slot sharing monitor
+  // ===========================================================================
+
+  // Thread t stores to way t, so the way names the thread of a store lookup
+  always @(posedge clk) begin
+    if (rst_n && share_check && lookup_valid[LookupSt]) begin
+      thread_t thread;
+      thread = thread_t'(way_of(lookup_req[LookupSt].addr));
+      if (share_lookups != 0 && thread == share_last) begin
+        share_repeats++;
+      end
+      share_last = thread;
+      share_lookups++;
+    end
+  end
+
+  // ===========================================================================
+  // Copy parking monitor
+  // ===========================================================================
+
+  // A copy request rises the cycle after its store parks in S2. The store
+  // pipe must not look up a store of the same thread in that cycle, because
+  // the store would only be thrown out again. The conflict phase is left out,
+  // where thread 1 also stores to way 0.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      copy_valid_q <= 1'b0;
+      copy_lookup_valid_q <= 1'b0;
+    end else begin
+      copy_valid_q <= copy_valid;
+      copy_lookup_valid_q <= lookup_valid[LookupSt];
+      copy_lookup_thread_q <= thread_t'(way_of(lookup_req[LookupSt].addr));
+      if (copy_valid && !copy_valid_q && !conflict_mode) begin
+        copy_checks++;
+        if (copy_lookup_valid_q && copy_lookup_thread_q == thread_t'(way_of(copy.addr))) begin
+          $display("FAIL unit-core: a store of thread %0d was looked up as its older store parked",
+                   way_of(copy.addr));
+          errors++;
+        end
+      end
+    end
+  end
+
+  // Snoop wakes arrive at random while a store waits for its clean copy. The
+  // store must stay parked until an MSHR wake, which the copy model sends
+  // when the line is clean.
+  always @(posedge clk) begin
+    snoop_wake <= rst_n && snoop_wakes_on && $urandom_range(3) == 0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      copy_waiting <= '0;
+    end else begin
+      logic [1:0] waiting;
+      waiting = copy_waiting;
+      if (copy_valid && !copy_valid_q && !conflict_mode) begin
+        waiting[way_of(copy.addr)] = 1'b1;
+      end
+      if (lookup_valid[LookupSt] && way_of(
+              lookup_req[LookupSt].addr
+          ) < 2 && waiting[way_of(
+              lookup_req[LookupSt].addr
+          )]) begin
+        $display("FAIL unit-core: thread %0d ran a store again before its clean copy ended",
+                 way_of(lookup_req[LookupSt].addr));
+        errors++;
+      end
+      if (waiting != '0 && snoop_wake) begin
+        copy_wait_checks++;
+      end
+      if (mshr_store_wake) begin
+        waiting = '0;
+      end
+      copy_waiting <= waiting;
+    end
+  end
+
+  // ===========================================================================
   // Sequence helpers
   // ===========================================================================
 
@@ -970,6 +1089,17 @@ module tb_core
     flash_q = '0;
     op_pending = 1'b0;
     op_req = '0;
+    share_on = 1'b0;
+    share_wake = 1'b0;
+    share_check = 1'b0;
+    share_thread = '0;
+    share_last = '0;
+    share_lookups = 0;
+    share_repeats = 0;
+    copy_checks = 0;
+    copy_wait_checks = 0;
+    snoop_wakes_on = 1'b0;
+    hold_lock = '0;
     read_only_way = 0;
     load_percent = 95;
     store_percent = 100;
@@ -1047,6 +1177,37 @@ module tb_core
     $display("unit-core: hits: %.2f loads and %.2f stores per cycle",
              real'(ok_count) / TrafficCycles, real'(st_count) / TrafficCycles);
 
+    // Store slot sharing: a store of each thread parks on a locked line, both
+    // queues fill behind it, and one wake frees them while both threads keep
+    // storing every cycle. From then on the store lookups must alternate.
+    hold_lock[1].valid = 1'b1;
+    hold_lock[1].addr  = line_addr(ShareSet, 0);
+    hold_lock[2].valid = 1'b1;
+    hold_lock[2].addr  = line_addr(ShareSet, 1);
+    store_word(0, ShareSet, 0, 1, {$urandom, $urandom});
+    store_word(1, ShareSet, 1, 1, {$urandom, $urandom});
+    share_on = 1'b1;
+    repeat (16) @(posedge clk);
+    if (st_req_ready != 2'b00) begin
+      $display("FAIL unit-core: slot sharing: store queues not full behind the locked line");
+      errors++;
+    end
+    hold_lock   = '0;
+    share_wake  = 1'b1;
+    share_check = 1'b1;
+    @(posedge clk);
+    share_wake = 1'b0;
+    repeat (ShareCycles - 1) @(posedge clk);
+    share_check = 1'b0;
+    share_on = 1'b0;
+    wait_quiet();
+    $display("unit-core: slot sharing: %0d store lookups, %0d repeats of a thread", share_lookups,
+             share_repeats);
+    if (share_lookups < ShareCycles - 4 || share_repeats != 0) begin
+      $display("FAIL unit-core: slot sharing: the threads did not take the store pipe in turn");
+      errors++;
+    end
+
     // Misses: read-only lines are dropped and come back through the model
     traffic = 1'b1;
     store_percent = 30;
@@ -1065,6 +1226,7 @@ module tb_core
 
     // Transactions of thread 0 with clean copies, thread 1 untracked
     traffic = 1'b1;
+    snoop_wakes_on = 1'b1;
     store_percent = 60;
     for (int unsigned i = 0; i < 100; i++) begin
       loads_on[0] = 1'b0;
@@ -1078,9 +1240,16 @@ module tb_core
       loads_on[0] = 1'b1;
     end
     traffic = 1'b0;
+    snoop_wakes_on = 1'b0;
     wait_quiet();
     check_pending("transactions");
-    $display("unit-core: transactions: %0d commits, %0d clean copies", commits, copy_count);
+    $display(
+        "unit-core: transactions: %0d commits, %0d clean copies, %0d snoop wakes during a copy",
+        commits, copy_count, copy_wait_checks);
+    if (copy_checks == 0 || copy_wait_checks == 0) begin
+      $display("FAIL unit-core: no clean copy for the parking checks");
+      errors++;
+    end
 
     // Conflicts: thread 1 reads the lines that thread 0 writes in its
     // transactions and stores next to them

@@ -13,6 +13,7 @@ MSHR_VFLAGS    := --binary --timing --timescale 1ns/1ps --assert -Wall -Wno-fata
                   -CFLAGS -O1
 MSHR_RUNFLAGS  := +verilator+seed+$(MSHR_SEED) +verilator+rand+reset+2
 MSHR_TESTS     := coalesce full store_join upgrade_data wb_wait tracked retry resend timeout reset \
+                  wb_fair id_rest \
                   random random_tx random_vb random_rate
 MSHR_RANDOM_SEEDS := 11 12 13
 
@@ -25,6 +26,7 @@ MSHR_SRC := rtl/common/stv_pkg.sv \
             rtl/mshr/stv_mshr_pkg.sv \
             rtl/mshr/stv_mshr_file.sv \
             rtl/mshr/stv_mshr_wake.sv \
+            rtl/mshr/stv_mshr_install_seq.sv \
             rtl/mshr/stv_mshr_install.sv \
             rtl/mshr/stv_mshr_copy.sv \
             rtl/mshr/stv_mshr.sv \

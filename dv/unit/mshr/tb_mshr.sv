@@ -205,6 +205,9 @@ module tb_mshr;
       .victim_ready_i     (victim_ready),
       .victim_rsp_valid_i (victim_rsp_valid),
       .victim_rsp_i       (victim_rsp),
+      .flush_valid_i      (1'b0),
+      .flush_set_i        ('0),
+      .flush_way_i        ('0),
       .update_valid_o     (update_valid),
       .update_o           (update),
       .update_all_valid_i (update_all_valid),
@@ -485,17 +488,17 @@ module tb_mshr;
     line_mask_t  poison;
   } answer_t;
 
-  answer_t          answers              [          $];
-  int               line_busy            [line_addr_t];
-  int               wb_open              [line_addr_t];
-  fab_req_t         last_req             [int];
-  int               retry_at             [int];
+  answer_t          answers                [          $];
+  int               line_busy              [line_addr_t];
+  int               wb_open                [line_addr_t];
+  fab_req_t         last_req               [int];
+  int               retry_at               [int];
   int               req_credits;
   int               wdat_credits;
-  line_addr_t       wb_expect_addr       [int];
-  wb_kind_e         wb_expect_kind       [int];
-  int               wb_beats             [int];
-  line_data_t       wb_data              [int];
+  line_addr_t       wb_expect_addr         [int];
+  wb_kind_e         wb_expect_kind         [int];
+  int               wb_beats               [int];
+  line_data_t       wb_data                [int];
   int               requests_sent;
   int               retries_sent;
   int               upgrades_sent;
@@ -508,15 +511,16 @@ module tb_mshr;
   int               resends_seen;
   int               p_excl;
   int               install_busy_cycles;
+  int               install_overlap_cycles;
   int               p_victim_drop;
-  int               state_cycles         [         16];
+  int               state_cycles           [         16];
   int               line_latency;
   int               installs_done;
 
   // Snoop side of the writeback buffer and snoop data on WDAT
-  line_data_t       wb_live              [line_addr_t];
-  bit               wb_super             [line_addr_t];
-  bit         [1:0] wb_spec              [line_addr_t];
+  line_data_t       wb_live                [line_addr_t];
+  bit               wb_super               [line_addr_t];
+  bit         [1:0] wb_spec                [line_addr_t];
   bit               snoop_read_super;
   bit               snoop_lookup_pending;
   bit               snoop_lookup_expect;
@@ -532,7 +536,7 @@ module tb_mshr;
   int               snoop_beats;
   int               snoop_set_hold;
   int               snoop_set;
-  line_mask_t       fill_poison          [line_addr_t];
+  line_mask_t       fill_poison            [line_addr_t];
   int               p_fill_poison;
 
   // Escalation token requests and snoop responses
@@ -584,6 +588,8 @@ module tb_mshr;
   line_read_req_t line_rd_req;
   int    line_wr_due;
   line_write_req_t line_wr_req;
+  // Line writes not yet installed, by set and way
+  line_write_req_t line_writes[int unsigned];
   bit    line_wr_pending;
   bit    line_rd_pending;
   int    load_id_next[Threads];
@@ -947,10 +953,11 @@ module tb_mshr;
     if (flash != 0) $display("%0d FLASH %b", cycle, flash);
     if (debug_on && cycle > debug_from && cycle < debug_from + 40)
       $display(
-          "%0d SEQ state %0d cur %0d valid %b installed %b rec0 %h rec1 %h upd %0d kind %0d addr %h",
+          "%0d SEQ state %0d %0d %0d valid %b installed %b rec0 %h rec1 %h upd %0d kind %0d addr %h",
           cycle,
-          u_mshr.u_install.state_q,
-          u_mshr.u_install.cur_q,
+          u_mshr.u_install.u_seq.state_q[0],
+          u_mshr.u_install.u_seq.state_q[1],
+          u_mshr.u_install.u_seq.state_q[2],
           u_mshr.u_install.valid_q,
           u_mshr.u_install.installed_q,
           u_mshr.u_install.rec_q[0].addr,
@@ -1193,8 +1200,9 @@ module tb_mshr;
     if (line_wr_valid && line_wr_ready) begin
       cache_line_t old = cache[line_wr.set][line_wr.way];
       line_wr_pending = 1'b1;
-      line_wr_due     = cycle + (line_latency > 0 ? line_latency : 1 + int'($urandom_range(6)));
-      line_wr_req     = line_wr;
+      line_wr_due = cycle + (line_latency > 0 ? line_latency : 1 + int'($urandom_range(6)));
+      line_wr_req = line_wr;
+      line_writes[int'(line_wr.set)*Ways+int'(line_wr.way)] = line_wr;
       if (old.valid && (old.dirty || old.wr != 0) && !old.read_out) begin
         fail($sformatf("line %h overwritten before its read-out", old.addr));
       end
@@ -1271,9 +1279,10 @@ module tb_mshr;
       vb_read_pending = 1'b0;
     end
 
-    // Time the install sequencer spends per line
-    if (u_mshr.u_install.state_q != 0) install_busy_cycles++;
-    state_cycles[int'(u_mshr.u_install.state_q)]++;
+    // Time the install contexts spend per line
+    if (u_mshr.u_install.u_seq.active != 0) install_busy_cycles++;
+    if ($countones(u_mshr.u_install.u_seq.active) > 1) install_overlap_cycles++;
+    state_cycles[int'(u_mshr.u_install.u_seq.state_q[0])]++;
     if (update_valid && update.kind == UPD_INSTALL) installs_done++;
 
     // A dropped swap-back installs nothing
@@ -1322,8 +1331,12 @@ module tb_mshr;
     unique case (upd.kind)
       UPD_INSTALL: begin
         logic [Threads-1:0] readers;
-        if (line_wr_req.set != upd.set || line_wr_req.way != upd.way) begin
+        line_write_req_t line_wr_req;
+        if (!line_writes.exists(set * Ways + way)) begin
           fail("install into a way that was not written");
+        end else begin
+          line_wr_req = line_writes[set*Ways+way];
+          line_writes.delete(set * Ways + way);
         end
         if (find_way(upd.addr) >= 0) fail($sformatf("line %h installed twice", upd.addr));
         if (swap.exists(upd.addr) && swap[upd.addr].rolled) begin
@@ -1783,6 +1796,7 @@ module tb_mshr;
       end
     end
     if (store_wake) retry_stores();
+    check_id_rest();
     apply_flash();
     if (stimulus_on) plan_random();
   endfunction
@@ -2047,6 +2061,7 @@ module tb_mshr;
     dropped.delete();
     wb_allocated.delete();
     install_cycle.delete();
+    line_writes.delete();
     wb_live.delete();
     wb_super.delete();
     wb_spec.delete();
@@ -2120,6 +2135,412 @@ module tb_mshr;
   endtask
 
   // ===========================================================================
+  // Writeback allocation fairness, on a buffer of its own
+  // ===========================================================================
+
+  logic           [1:0] fair_valid;
+  wb_alloc_t      [1:0] fair_alloc;
+  logic           [1:0] fair_ready;
+  logic                 fair_req_valid;
+  fab_req_t             fair_req;
+  logic                 fair_wdat_valid;
+  fab_wdat_t            fair_wdat;
+  logic                 fair_comp_valid;
+  fab_id_t              fair_comp_id;
+  logic                 fair_search_hit;
+  logic                 fair_lookup_hit;
+  logic                 fair_read_rsp_valid;
+  wb_search_rsp_t       fair_read_rsp;
+  logic                 fair_err_valid;
+  err_event_t           fair_err;
+
+  stv_wb #(
+      .Cfg(Cfg)
+  ) u_wb_fair (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .alloc_valid_i       (fair_valid),
+      .alloc_i             (fair_alloc),
+      .alloc_ready_o       (fair_ready),
+      .search_addr_i       ('0),
+      .search_hit_o        (fair_search_hit),
+      .snp_lookup_valid_i  (1'b0),
+      .snp_lookup_addr_i   ('0),
+      .snp_lookup_hit_o    (fair_lookup_hit),
+      .snp_read_valid_i    (1'b0),
+      .snp_read_addr_i     ('0),
+      .snp_read_rsp_valid_o(fair_read_rsp_valid),
+      .snp_read_rsp_o      (fair_read_rsp),
+      .fab_req_valid_o     (fair_req_valid),
+      .fab_req_o           (fair_req),
+      .fab_req_ready_i     (1'b1),
+      .fab_wdat_valid_o    (fair_wdat_valid),
+      .fab_wdat_o          (fair_wdat),
+      .fab_wdat_ready_i    (1'b1),
+      .fab_comp_valid_i    (fair_comp_valid),
+      .fab_comp_id_i       (fair_comp_id),
+      .fab_fatal_valid_i   (1'b0),
+      .fab_fatal_id_i      ('0),
+      .update_all_valid_i  ('0),
+      .update_all_i        ('0),
+      .flash_i             ('0),
+      .err_valid_o         (fair_err_valid),
+      .err_o               (fair_err)
+  );
+
+  bit fair_on;
+  int fair_next_line;
+  int fair_last_contested;
+  int fair_contested;
+  int fair_grants         [2];
+  int fair_comp_due       [int];
+
+  initial begin
+    fair_valid = '0;
+    fair_alloc = '0;
+    fair_comp_valid = 1'b0;
+    fair_comp_id = '0;
+  end
+
+  // Both ports ask with lines of their own, so every cycle in which both
+  // are valid is a contested allocation
+  logic [1:0] fair_taken;
+
+  always @(negedge clk) begin
+    if (fair_on) begin
+      fair_valid = fair_valid & ~fair_taken;
+      fair_comp_valid = 1'b0;
+      foreach (fair_comp_due[id]) begin
+        if (!fair_comp_valid && fair_comp_due[id] <= cycle) begin
+          fair_comp_valid = 1'b1;
+          fair_comp_id    = fab_id_t'(id);
+        end
+      end
+      if (fair_comp_valid) fair_comp_due.delete(int'(fair_comp_id));
+      for (int port = 0; port < 2; port++) begin
+        if (!fair_valid[port] && chance(900)) begin
+          fair_valid[port]      = 1'b1;
+          fair_alloc[port]      = '0;
+          fair_alloc[port].kind = WB_KIND_FULL;
+          fair_alloc[port].addr = line_addr_t'(32'h0004_0000 + fair_next_line);
+          fair_alloc[port].data = random_line();
+          fair_next_line++;
+        end
+      end
+      #1;
+      fair_taken = fair_valid & fair_ready;
+      if (fair_taken == 2'b11) fail("both writeback ports allocated in one cycle");
+      for (int port = 0; port < 2; port++) begin
+        if (fair_taken[port]) begin
+          if (fair_valid[1-port]) begin
+            if (fair_last_contested == port) begin
+              fail($sformatf(
+                   "writeback port %0d allocated twice in a row while port %0d waited",
+                   port,
+                   1 - port
+                   ));
+            end
+            if (fair_last_contested < 0 && port != 0) begin
+              fail("the victim-buffer port went first at the first meeting after reset");
+            end
+            fair_last_contested = port;
+            fair_contested++;
+          end
+          fair_grants[port]++;
+        end
+      end
+      if (fair_req_valid) fair_comp_due[int'(fair_req.id)] = cycle + 4 + int'($urandom_range(40));
+    end else begin
+      fair_taken = '0;
+    end
+  end
+
+  task automatic test_wb_fair();
+    fair_last_contested = -1;
+    fair_contested = 0;
+    fair_grants = '{0, 0};
+    fair_next_line = 0;
+    fair_on = 1'b1;
+    run_cycles(4000);
+    fair_on = 1'b0;
+    fair_valid = '0;
+    fair_comp_valid = 1'b0;
+    $display("wb_fair: %0d contested allocations, %0d and %0d allocations on ports 0 and 1",
+             fair_contested, fair_grants[0], fair_grants[1]);
+    if (fair_contested < 200) fail("too few contested writeback allocations");
+  endtask
+
+  // ===========================================================================
+  // Rest of a resent id, on a request tracker of its own
+  // ===========================================================================
+
+  localparam int unsigned RestTimeout = 24;
+
+  logic                      rest_sent;
+  fab_req_t                  rest_sent_req;
+  logic       [FabIdToken:0] rest_busy;
+  logic       [FabIdToken:0] rest_gen;
+  logic                      rest_resend_valid;
+  fab_req_t                  rest_resend;
+  logic                      rest_resend_sent;
+  logic                      rest_rsp_valid;
+  fab_rsp_t                  rest_rsp;
+  logic                      rest_rdat_valid;
+  fab_rdat_t                 rest_rdat;
+  logic                      rest_rsp_take;
+  logic                      rest_rdat_take;
+  logic                      rest_token_grant;
+  logic                      rest_token_done;
+  logic                      rest_fatal_valid;
+  fab_id_t                   rest_fatal_id;
+  logic                      rest_err_valid;
+  err_event_t                rest_err;
+
+  stv_fab_track u_track_rest (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .sent_i              (rest_sent),
+      .sent_req_i          (rest_sent_req),
+      .id_busy_o           (rest_busy),
+      .id_gen_o            (rest_gen),
+      .resend_valid_o      (rest_resend_valid),
+      .resend_o            (rest_resend),
+      .resend_sent_i       (rest_resend_sent),
+      .rsp_valid_i         (rest_rsp_valid),
+      .rsp_i               (rest_rsp),
+      .rdat_valid_i        (rest_rdat_valid),
+      .rdat_i              (rest_rdat),
+      .rsp_take_o          (rest_rsp_take),
+      .rdat_take_o         (rest_rdat_take),
+      .token_grant_o       (rest_token_grant),
+      .token_release_done_o(rest_token_done),
+      .timeout_i           (16'(RestTimeout)),
+      .fatal_valid_o       (rest_fatal_valid),
+      .fatal_id_o          (rest_fatal_id),
+      .err_valid_o         (rest_err_valid),
+      .err_o               (rest_err)
+  );
+
+  initial begin
+    rest_sent        = 1'b0;
+    rest_sent_req    = '0;
+    rest_resend_sent = 1'b0;
+    rest_rsp_valid   = 1'b0;
+    rest_rsp         = '0;
+    rest_rdat_valid  = 1'b0;
+    rest_rdat        = '0;
+  end
+
+  // One request on one id: its original answer is withheld, the resend is
+  // answered, and the id must then rest for exactly RestTimeout cycles, or
+  // until the withheld answer arrives.
+  task automatic rest_round(int id, bit data, int other_after);
+    int answered;
+    bit resend_gen;
+    int limit;
+
+    limit = cycle + 20 * RestTimeout;
+    while (rest_busy[id] && cycle < limit) one_cycle();
+    if (rest_busy[id]) begin
+      fail($sformatf("id %0d stays busy before its request", id));
+      return;
+    end
+
+    // New request
+    rest_sent_req      = '0;
+    rest_sent_req.op   = data ? REQ_RD_SHARED : REQ_WB_FULL;
+    rest_sent_req.id   = fab_id_t'(id);
+    rest_sent_req.gen  = rest_gen[id];
+    rest_sent_req.addr = line_addr_t'(32'h0005_0000 + id);
+    rest_sent          = 1'b1;
+    one_cycle();
+    rest_sent = 1'b0;
+
+    // Resend at the timeout
+    while (!(rest_resend_valid && int'(rest_resend.id) == id) && cycle < limit) one_cycle();
+    if (!(rest_resend_valid && int'(rest_resend.id) == id)) begin
+      fail($sformatf("id %0d was never resent", id));
+      return;
+    end
+    resend_gen       = rest_resend.gen;
+    rest_resend_sent = 1'b1;
+    one_cycle();
+    rest_resend_sent = 1'b0;
+    run_cycles(1 + int'($urandom_range(4)));
+
+    // Answer of the resend generation
+    answered = cycle;
+    if (data) begin
+      rest_rdat_valid = 1'b1;
+      rest_rdat       = '0;
+      rest_rdat.id    = fab_id_t'(id);
+      rest_rdat.gen   = resend_gen;
+      rest_rdat.beat  = 1'b0;
+      #1;
+      if (!rest_rdat_take) fail($sformatf("id %0d did not take the answer to its resend", id));
+      one_cycle();
+      rest_rdat.beat = 1'b1;
+      one_cycle();
+      rest_rdat_valid = 1'b0;
+    end else begin
+      rest_rsp_valid = 1'b1;
+      rest_rsp       = '0;
+      rest_rsp.op    = RSP_COMP;
+      rest_rsp.id    = fab_id_t'(id);
+      rest_rsp.gen   = resend_gen;
+      #1;
+      if (!rest_rsp_take) fail($sformatf("id %0d did not take the answer to its resend", id));
+      one_cycle();
+      rest_rsp_valid = 1'b0;
+    end
+
+    // The id rests for one timeout period after the answer, or until the
+    // other answer arrives
+    while (cycle <= answered + RestTimeout) begin
+      if (!rest_busy[id]) begin
+        fail($sformatf(
+             "id %0d free %0d cycles after its resend took an answer, rest of %0d expected",
+             id,
+             cycle - answered,
+             RestTimeout
+             ));
+        return;
+      end
+      if (other_after > 0 && cycle >= answered + other_after) begin
+        if (data) begin
+          rest_rdat_valid = 1'b1;
+          rest_rdat.gen   = !resend_gen;
+          rest_rdat.beat  = 1'b0;
+          #1;
+          if (rest_rdat_take) fail($sformatf("id %0d took the withheld answer", id));
+          one_cycle();
+          rest_rdat.beat = 1'b1;
+          #1;
+          if (rest_rdat_take) fail($sformatf("id %0d took the withheld answer", id));
+          one_cycle();
+          rest_rdat_valid = 1'b0;
+        end else begin
+          rest_rsp_valid = 1'b1;
+          rest_rsp.gen   = !resend_gen;
+          #1;
+          if (rest_rsp_take) fail($sformatf("id %0d took the withheld answer", id));
+          one_cycle();
+          rest_rsp_valid = 1'b0;
+        end
+        if (rest_busy[id]) begin
+          fail($sformatf("id %0d still rests after the other answer arrived", id));
+        end
+        return;
+      end
+      one_cycle();
+    end
+    if (rest_busy[id]) begin
+      fail($sformatf(
+           "id %0d still busy %0d cycles after its resend took an answer, rest of %0d",
+           id,
+           cycle - answered,
+           RestTimeout
+           ));
+    end
+  endtask
+
+  // A dataless answer is taken only when the request can receive it
+  task automatic rest_fit(int id, fab_req_op_e op, fab_rsp_op_e wrong, fab_rsp_op_e right);
+    while (rest_busy[id]) one_cycle();
+    rest_sent_req      = '0;
+    rest_sent_req.op   = op;
+    rest_sent_req.id   = fab_id_t'(id);
+    rest_sent_req.gen  = rest_gen[id];
+    rest_sent_req.addr = line_addr_t'(32'h0006_0000 + id);
+    rest_sent          = 1'b1;
+    one_cycle();
+    rest_sent      = 1'b0;
+    rest_rsp_valid = 1'b1;
+    rest_rsp       = '0;
+    rest_rsp.op    = wrong;
+    rest_rsp.id    = fab_id_t'(id);
+    rest_rsp.gen   = rest_gen[id];
+    #1;
+    if (rest_rsp_take) fail($sformatf("id %0d took answer %s to %s", id, wrong.name(), op.name()));
+    one_cycle();
+    rest_rsp.op = right;
+    #1;
+    if (!rest_rsp_take) begin
+      fail($sformatf("id %0d did not take answer %s to %s", id, right.name(), op.name()));
+    end
+    one_cycle();
+    rest_rsp_valid = 1'b0;
+  endtask
+
+  task automatic test_id_rest();
+    int rounds;
+    rounds = 0;
+    run_cycles(2);
+    for (int round = 0; round < 24; round++) begin
+      bit data;
+      int other;
+      data  = round[0];
+      other = round[1] ? 1 + int'($urandom_range(RestTimeout - 2)) : 0;
+      rest_round(round[2] ? 20 : 3, data, other);
+      rounds++;
+    end
+    rest_fit(5, REQ_UPGRADE, RSP_COMP, RSP_GRANT_E);
+    rest_fit(6, REQ_RD_SHARED, RSP_GRANT_E, RSP_RETRY);
+    rest_fit(21, REQ_WB_FULL, RSP_GRANT_E, RSP_COMP);
+    $display("id_rest: %0d rounds", rounds);
+  endtask
+
+  // ===========================================================================
+  // Resent ids in the unit traffic
+  // ===========================================================================
+
+  typedef struct {
+    bit resent;
+    bit gen;
+    int taken;
+    bit other;
+  } id_watch_t;
+
+  id_watch_t id_watch[FabIdToken+1];
+
+  function automatic void id_answer(int id, bit gen);
+    if (id > FabIdToken || !id_watch[id].resent) return;
+    if (id_watch[id].taken < 0) begin
+      id_watch[id].taken = cycle;
+      id_watch[id].gen   = gen;
+    end else if (gen != id_watch[id].gen) begin
+      id_watch[id].other = 1'b1;
+    end
+  endfunction
+
+  // No new request on a resent id within one timeout period of its answer,
+  // while the other answer is still out
+  function automatic void check_id_rest();
+    if (!rst_n) begin
+      foreach (id_watch[id]) id_watch[id] = '{resent: 1'b0, gen: 1'b0, taken: -1, other: 1'b0};
+      return;
+    end
+    if (fab_rsp_valid) id_answer(int'(fab_rsp.id), fab_rsp.gen);
+    if (fab_rdat_valid) id_answer(int'(fab_rdat.id), fab_rdat.gen);
+    if (fab_req_valid && fab_req.op != REQ_COMP_ACK && int'(fab_req.id) <= FabIdToken) begin
+      int id = int'(fab_req.id);
+      if (fab_req.resend) begin
+        id_watch[id] = '{resent: 1'b1, gen: 1'b0, taken: -1, other: 1'b0};
+      end else begin
+        if (id_watch[id].resent && id_watch[id].taken >= 0 && !id_watch[id].other &&
+            cycle < id_watch[id].taken + timeout) begin
+          fail($sformatf(
+               "id %0d used again %0d cycles after its resend took an answer",
+               id,
+               cycle - id_watch[id].taken
+               ));
+        end
+        id_watch[id] = '{resent: 1'b0, gen: 1'b0, taken: -1, other: 1'b0};
+      end
+    end
+  endfunction
+
+  // ===========================================================================
   // Main
   // ===========================================================================
 
@@ -2186,6 +2607,8 @@ module tb_mshr;
       "timeout": test_timeout();
       "resend": test_resend();
       "reset": test_reset();
+      "wb_fair": test_wb_fair();
+      "id_rest": test_id_rest();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
@@ -2212,8 +2635,13 @@ module tb_mshr;
              ecc_aborts);
     if (debug_on) foreach (state_cycles[i]) $display("state %0d: %0d", i, state_cycles[i]);
     if (installs_done != 0) begin
-      $display("%s: %0d installs, %0d sequencer cycles per install", test_name, installs_done,
-               install_busy_cycles / installs_done);
+      $display("%s: %0d installs, %0d busy sequencer cycles per install, %0d cycles with two",
+               test_name, installs_done, install_busy_cycles / installs_done,
+               install_overlap_cycles);
+    end
+    // Installs overlap when fills arrive faster than one install completes
+    if (test_name == "random_rate" && install_overlap_cycles == 0) begin
+      fail("no two installs were ever under way at once");
     end
 
     $display(

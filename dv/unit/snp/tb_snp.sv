@@ -109,6 +109,8 @@ module tb_snp;
   logic                               vb_drain_valid;
   wb_alloc_t                          vb_drain;
   logic                               vb_drain_ready;
+  line_addr_t                         vb_search_addr;
+  logic                               vb_search_hit;
   logic                               inject_valid;
   inject_cmd_t                        inject;
   logic                               inject_done;
@@ -202,6 +204,8 @@ module tb_snp;
       .vb_read_ready_o    (vb_read_ready),
       .vb_read_rsp_valid_o(vb_read_rsp_valid),
       .vb_read_rsp_o      (vb_read_rsp),
+      .vb_search_addr_i   (vb_search_addr),
+      .vb_search_hit_o    (vb_search_hit),
       .vb_drain_valid_o   (vb_drain_valid),
       .vb_drain_o         (vb_drain),
       .vb_drain_ready_i   (vb_drain_ready),
@@ -1341,6 +1345,87 @@ module tb_snp;
   endtask
 
   // ===========================================================================
+  // Committed-entry search
+  // ===========================================================================
+
+  // Sampled just before the next edge, after this cycle's inputs settle
+  task automatic expect_search(string name, paddr_t addr, bit hit);
+    vb_search_addr = line_of(addr);
+    #1;
+    if (vb_search_hit !== hit) begin
+      $error("%s: search of %h hit %0d, expected %0d", name, line_of(addr), vb_search_hit, hit);
+      errors++;
+    end
+  endtask
+
+  // A speculative entry is not found, one that commits at this edge is. While
+  // the drain is held the entry keeps hitting, and during the hand-over the
+  // entry hits up to the edge at which the writeback buffer takes it. An
+  // insert whose owner commits at its edge hits in that cycle.
+  task automatic test_vb_search();
+    bit handed;
+    int waited;
+    clear_model();
+    drained_lines.delete();
+    begin_tx(0, 1'b0);
+    vb_put(1'b0, AddrA, pattern(line_of(AddrA), 61));
+    @(negedge clk);
+    expect_search("search speculative", AddrA, 1'b0);
+    expect_search("search absent", AddrC, 1'b0);
+
+    commit(0);
+    expect_search("search at the commit edge", AddrA, 1'b1);
+    repeat (8) begin
+      @(negedge clk);
+      expect_search("search while the drain is held", AddrA, 1'b1);
+    end
+
+    @(negedge clk);
+    vb_drain_ready = 1'b1;
+    handed = 1'b0;
+    waited = 0;
+    while (!handed && waited < 20) begin
+      expect_search("search during the hand-over", AddrA, 1'b1);
+      handed = vb_drain_valid && vb_drain_ready;
+      @(negedge clk);
+      waited++;
+    end
+    vb_drain_ready = 1'b0;
+    if (!handed || drained_lines.size() != 1) begin
+      $error("search: the drain of A did not complete");
+      errors++;
+    end
+    expect_search("search after the hand-over", AddrA, 1'b0);
+
+    // Insert and commit in one cycle
+    begin_tx(1, 1'b0);
+    @(negedge clk);
+    vb_insert_valid  = 1'b1;
+    vb_insert.owner  = 1'b1;
+    vb_insert.addr   = line_of(AddrB);
+    vb_insert.data   = pattern(line_of(AddrB), 62);
+    vb_insert.poison = '0;
+    commit_q[1]      = 1'b1;
+    expect_search("search of an insert at the commit edge", AddrB, 1'b1);
+    if (!vb_insert_ready) begin
+      $error("search: insert at the commit edge refused");
+      errors++;
+    end
+    @(negedge clk);
+    vb_insert_valid = 1'b0;
+    expect_search("search after the committed insert", AddrB, 1'b1);
+
+    // Let B leave
+    @(negedge clk);
+    vb_drain_ready = 1'b1;
+    idle(12);
+    @(negedge clk);
+    vb_drain_ready = 1'b0;
+    expect_search("search after the drain of B", AddrB, 1'b0);
+    vb_search_addr = '0;
+  endtask
+
+  // ===========================================================================
   // Throughput
   // ===========================================================================
 
@@ -1599,6 +1684,7 @@ module tb_snp;
     vb_insert_valid = 1'b0;
     vb_insert = '0;
     vb_drain_ready = 1'b0;
+    vb_search_addr = '0;
     pipe_lookup_valid = 1'b0;
     pipe_lookup_req = '0;
     mshr_vb_read_valid = 1'b0;
@@ -1638,6 +1724,7 @@ module tb_snp;
       test_drain();
       test_swap_back_drain();
       test_vb_readback();
+      test_vb_search();
       test_throughput(pass == 0);
       test_same_line();
       repeat (4) test_stream_random(24);
