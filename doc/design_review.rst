@@ -236,3 +236,72 @@ rules. The cases found are listed in the following table with their fixes.
        resend without acting, and drops a resend whose original it is still
        processing.
      - message model run ``case_c_without_rule``, ``fabric_timeout_resend``
+
+3 Findings in the RTL
+=====================
+
+The following faults were found after the first landing, by reading the RTL
+against the specification and by new directed tests. Each was shown with a
+failing case before it was fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 34 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - The owner commits while its MSHR waits to read its own victim-buffer
+       entry back. The entry becomes committed and drains, the read finds
+       nothing, and the MSHR waits forever.
+     - high
+     - The victim buffer never drains an entry whose line is named by an
+       MSHR lock. A swap-back read cancels a drain in progress.
+     - ``unit-snp`` (``test_swap_back_drain``)
+   * - 2
+     - A load misses on a line held as a committed victim-buffer entry that
+       has not drained. Only the writeback buffer is searched, so the fill
+       brings the older memory data.
+     - high
+     - Committed victim-buffer entries answer the MSHR's writeback search,
+       so the miss waits for the entry's writeback.
+     - ``vb_committed_miss``, ``unit-snp`` (``test_vb_search``)
+   * - 3
+     - A clean line with R bits is invalidated for an uncorrectable error.
+       Its R bits are lost, and a later SNP_INV of the line misses the
+       conflict with the reading transaction.
+     - high
+     - The line-state array inserts the line into the signatures of the
+       threads with R on it, in the cycle it clears the line.
+     - ``txs_invalidate``, ``unit-txs-abt``
+   * - 4
+     - The scrubber invalidates a line or rewrites a word while a load,
+       store or snoop on that line is in flight.
+     - medium
+     - The scrubber reads the line's tag and locks the line before it acts.
+       Stores park, loads return LD_REPLAY and snoop actions wait.
+     - ``scrub_invalidate_load_replay``, ``scrub_invalidate_store_parks``
+   * - 5
+     - Two loads per cycle on the banks of a whole-line read keep it from
+       its banks, so a snoop's data read never finishes.
+     - medium
+     - A whole-line read still short of words 8 cycles after its first bank
+       request takes those banks, and the loads on them return LD_REPLAY.
+     - ``line_read_bank_steal``
+   * - 6
+     - An UPGRADE is answered RSP_COMP by a faulty or stale answer, and the
+       MSHR takes it as the grant.
+     - medium
+     - Only RSP_GRANT_E grants an UPGRADE. An answer that the request does
+       not expect is dropped, so the request times out.
+     - ``unit-mshr``
+   * - 7
+     - Under streaming misses the install path moved ready lines lowest MSHR
+       first, and MSHR 15 starved until the home node reported its missing
+       COMP_ACK.
+     - high
+     - Ready lines move from a rotating start.
+     - ``perf_miss_bandwidth``, ``perf_install_rate``
