@@ -439,12 +439,20 @@ module stv_txs
   // ===========================================================================
 
   // An invalidated line takes its R bits to the signatures, so that a later
-  // snoop of the line still finds the reader
+  // snoop of the line still finds the reader. R bits of a thread outside a
+  // transaction can only come from an upset and are not inserted.
+  logic [    Threads-1:0]              reader_active;
+  logic [UpdatePorts-1:0][Threads-1:0] insert_threads;
+
   always_comb begin
+    for (int thread = 0; thread < Threads; thread++) begin
+      reader_active[thread] = thread_state_i[thread].active;
+    end
     for (int port = 0; port < UpdatePorts; port++) begin
+      insert_threads[port] = old_rd[port] & reader_active;
       sig_insert_valid_o[port] = update_valid_i[port] && port_fresh[port] && !port_valid[port] &&
-          |old_rd[port];
-      sig_insert_o[port].thread = old_rd[port];
+          |insert_threads[port];
+      sig_insert_o[port].thread = insert_threads[port];
       sig_insert_o[port].addr = update_i[port].addr;
     end
   end

@@ -640,12 +640,16 @@ module tb_txs_abt;
     // An invalidation takes the R bits of its line to the signatures
     for (int port = 0; port < UpdatePorts; port++) begin
       int index = line_of(update[port].set, update[port].way);
-      bit want = update_valid[port] && update[port].kind == UPD_INVALIDATE && lines[index].rd != 0;
+      logic [Threads-1:0] readers;
+      bit want;
+      for (int t = 0; t < Threads; t++) begin
+        readers[t] = lines[index].rd[t] && threads[t].depth != 0;
+      end
+      want = update_valid[port] && update[port].kind == UPD_INVALIDATE && readers != 0;
       expect_eq($sformatf("sig insert[%0d]", port), sig_insert_valid[port], want);
       if (want && sig_insert_valid[port]) begin
         sig_inserts++;
-        expect_eq($sformatf("sig insert threads[%0d]", port), sig_insert[port].thread,
-                  lines[index].rd);
+        expect_eq($sformatf("sig insert threads[%0d]", port), sig_insert[port].thread, readers);
         expect_eq($sformatf("sig insert addr[%0d]", port), sig_insert[port].addr,
                   update[port].addr);
       end
