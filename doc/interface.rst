@@ -968,6 +968,11 @@ checker must accept either.
      - The snoop is answered from the state the line has, usually not held
        (SRSP_ACK). The miss continues. An UPGRADE whose shared line was
        invalidated meanwhile is answered with data (rule 4 of section 7.5).
+   * - A shared line with an UPGRADE outstanding is evicted or invalidated for
+       an uncorrectable data error
+     - The home node still counts the L1 as a sharer and answers RSP_GRANT_E
+       without data. The UPGRADE completes without changing any line, its
+       COMP_ACK is sent, and the parked store misses again with RD_UNIQUE.
    * - Full queues and buffers
      - A full store queue holds ``st_req_ready_o[t]`` low. A load that finds
        every MSHR busy or a full target list returns LD_REPLAY, and a store

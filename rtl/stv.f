@@ -36,8 +36,11 @@ rtl/sig/stv_sig_signature.sv
 rtl/sig/stv_sig_victim.sv
 rtl/sig/stv_sig.sv
 rtl/mshr/stv_mshr_pkg.sv
+rtl/mshr/stv_mshr_alloc.sv
 rtl/mshr/stv_mshr_file.sv
 rtl/mshr/stv_mshr_wake.sv
+rtl/mshr/stv_mshr_victim.sv
+rtl/mshr/stv_mshr_install_write.sv
 rtl/mshr/stv_mshr_install_seq.sv
 rtl/mshr/stv_mshr_install.sv
 rtl/mshr/stv_mshr_copy.sv

@@ -217,6 +217,8 @@ module stv_mshr
       .keep_done_way_i    (keep_done_way),
       .evict_i            (evict),
       .evict_addr_i       (evict_addr),
+      .update_all_valid_i (update_all_valid_i),
+      .update_all_i       (update_all_i),
       .vb_install_busy_i  (vb_install_busy),
       .wb_search_addr_o   (wb_search_addr_o),
       .wb_search_hit_i    (wb_search_hit_i),

@@ -32,21 +32,23 @@ module stv_mshr_file
     output target_t    [         2:0]                       join_target_o,
 
     // Hand-over to the install buffer
-    input  logic                     move_ready_i,
-    input  slot_t                    move_spare_slot_i,
-    output logic                     move_valid_o,
-    output install_t                 move_o,
-    output logic       [Targets-1:0] move_target_valid_o,
-    output target_t    [Targets-1:0] move_target_o,
-    input  logic                     keep_done_i,
+    input  logic                           move_ready_i,
+    input  slot_t                          move_spare_slot_i,
+    output logic                           move_valid_o,
+    output install_t                       move_o,
+    output logic         [    Targets-1:0] move_target_valid_o,
+    output target_t      [    Targets-1:0] move_target_o,
+    input  logic                           keep_done_i,
     // MSHR ids fit the low bits of the fabric id
     // verilator lint_off UNUSEDSIGNAL
-    input  fab_id_t                  keep_done_id_i,
+    input  fab_id_t                        keep_done_id_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  way_t                     keep_done_way_i,
-    input  logic                     evict_i,
-    input  line_addr_t               evict_addr_i,
-    input  logic                     vb_install_busy_i,
+    input  way_t                           keep_done_way_i,
+    input  logic                           evict_i,
+    input  line_addr_t                     evict_addr_i,
+    input  logic         [UpdatePorts-1:0] update_all_valid_i,
+    input  line_update_t [UpdatePorts-1:0] update_all_i,
+    input  logic                           vb_install_busy_i,
 
     // Writeback buffer search
     output line_addr_t wb_search_addr_o,
@@ -154,164 +156,77 @@ module stv_mshr_file
   // Allocation
   // ===========================================================================
 
-  line_addr_t [      2:0]               line;
-  logic       [      2:0]               swap_back;
-  logic       [      2:0][   Mshrs-1:0] mshr_hit;
-  logic       [      2:0][Installs-1:0] inst_hit;
-  logic       [      2:0]               new_alloc;
-  logic       [      2:0]               join_mshr;
-  index_t     [      2:0]               join_index;
-  index_t     [      2:0]               new_index;
-  logic       [      2:0]               group_store;
-  logic       [Mshrs-1:0]               to_unique;
-  logic                                 vb_busy;
+  line_addr_t [      2:0] line;
+  logic       [      2:0] swap_back;
+  logic       [      2:0] new_alloc;
+  index_t     [      2:0] new_index;
+  logic       [      2:0] group_store;
+  logic       [Mshrs-1:0] to_unique;
+  logic                   vb_busy;
 
   // Oldest request waiting to be sent
-  logic                                 pending_any;
-  index_t                               pending_index;
+  logic                   pending_any;
+  index_t                 pending_index;
 
   // Held request, kept stable until the fabric takes it
-  logic                                 hold_q;
-  logic                                 hold_ack_q;
-  index_t                               hold_index_q;
-  fab_req_t                             hold_req_q;
+  logic                   hold_q;
+  logic                   hold_ack_q;
+  index_t                 hold_index_q;
+  fab_req_t               hold_req_q;
 
   assign vb_busy = |vb_active || vb_install_busy_i;
 
-  function automatic count_t target_count(logic [Targets-1:0] targets);
-    count_t count;
-    count = '0;
-    for (int unsigned t = 0; t < Targets; t++) begin
-      count += count_t'(targets[t]);
-    end
-    return count;
-  endfunction
+  // MSHRs whose RD_SHARED has not left, which a store can still make unique
+  logic [Mshrs-1:0] unsent_shared;
+  logic [Mshrs-1:0] kept;
 
   always_comb begin
-    logic [   Mshrs-1:0] free_left;
-    logic [   Mshrs-1:0] joins_load;
-    logic [Installs-1:0] inst_joins_load;
-    logic                vb_taken;
-
-    free_left         = '0;
-    joins_load        = '0;
-    inst_joins_load   = '0;
-    vb_taken          = vb_busy;
-    miss_accept_o     = '0;
-    new_alloc         = '0;
-    join_mshr         = '0;
-    join_index        = '0;
-    new_index         = '0;
-    inst_join_o       = '0;
-    inst_join_index_o = '0;
-    group_store       = '0;
-    to_unique         = '0;
-
     for (int unsigned m = 0; m < Mshrs; m++) begin
-      free_left[m] = !valid[m];
-    end
-
-    for (int unsigned p = 0; p < 3; p++) begin
-      line[p] = line_of(miss_i[p].addr);
-      // An abort frees the thread's speculative victim-buffer entries, so a
-      // swap-back that meets one fetches the line from the fabric instead.
-      // Committed entries stay until they drain or are swapped back.
-      swap_back[p] = miss_i[p].victim_buffer && (vb_committed_i[p] ||
-                     (!thread_state_i[miss_i[p].thread].doomed &&
-                      !flash_i.rollback[miss_i[p].thread]));
-      join_target_o[p] = miss_target(miss_i[p]);
-      for (int unsigned m = 0; m < Mshrs; m++) begin
-        mshr_hit[p][m] = valid[m] && addr_q[m] == line[p];
-      end
-      for (int unsigned e = 0; e < Installs; e++) begin
-        inst_hit[p][e] = inst_valid_i[e] && inst_addr_i[e] == line[p];
-      end
-    end
-
-    for (int unsigned p = 0; p < 3; p++) begin
-      logic follow;
-      logic is_store;
-      int unsigned leader;
-
-      follow   = 1'b0;
-      leader   = 0;
-      is_store = miss_i[p].store;
-
-      // An earlier port of this cycle already placed the same line
-      for (int unsigned q = 0; q < p; q++) begin
-        if (!follow && miss_valid_i[q] && miss_accept_o[q] && line[q] == line[p]) begin
-          follow = 1'b1;
-          leader = q;
-        end
-      end
-
-      if (miss_valid_i[p]) begin
-        if (follow && new_alloc[leader]) begin
-          // Share the MSHR allocated this cycle
-          miss_accept_o[p] = 1'b1;
-          join_mshr[p]     = 1'b1;
-          join_index[p]    = new_index[leader];
-          if (is_store) begin
-            group_store[leader] = 1'b1;
-          end
-        end else if (|mshr_hit[p]) begin
-          for (int unsigned m = 0; m < Mshrs; m++) begin
-            if (mshr_hit[p][m]) begin
-              join_index[p] = index_t'(m);
-            end
-          end
-          if (is_store) begin
-            miss_accept_o[p] = 1'b1;
-            join_mshr[p]     = 1'b1;
-            if (op_q[join_index[p]] == REQ_RD_SHARED &&
-                state_q[join_index[p]] inside {M_WAIT_WB, M_SEND} &&
-                !(hold_q && !hold_ack_q && hold_index_q == join_index[p]) &&
-                !(pending_any && pending_index == join_index[p]) &&
-                !retried_q[join_index[p]]) begin
-              to_unique[join_index[p]] = 1'b1;
-            end
-          end else if (state_q[join_index[p]] != M_KEEP && 32'(target_count(
-                  target_valid_q[join_index[p]]
-              )) + 32'(joins_load[join_index[p]]) < Targets) begin
-            miss_accept_o[p]          = 1'b1;
-            join_mshr[p]              = 1'b1;
-            joins_load[join_index[p]] = 1'b1;
-          end
-        end else if (|inst_hit[p]) begin
-          for (int unsigned e = 0; e < Installs; e++) begin
-            if (inst_hit[p][e]) begin
-              inst_join_index_o[p] = install_index_t'(e);
-            end
-          end
-          // Once installed, an entry only finishes its wakes, and a miss to its
-          // line is replayed
-          if (inst_open_i[inst_join_index_o[p]] && (is_store || 32'(target_count(
-                  inst_target_valid_i[inst_join_index_o[p]]
-              )) + 32'(inst_joins_load[inst_join_index_o[p]]) < Targets)) begin
-            miss_accept_o[p] = 1'b1;
-            inst_join_o[p]   = 1'b1;
-            if (!is_store) begin
-              inst_joins_load[inst_join_index_o[p]] = 1'b1;
-            end
-          end
-        end else if (|free_left && !(swap_back[p] && vb_taken)) begin
-          for (int m = Mshrs - 1; m >= 0; m--) begin
-            if (free_left[m]) begin
-              new_index[p] = index_t'(m);
-            end
-          end
-          free_left[new_index[p]] = 1'b0;
-          miss_accept_o[p]        = 1'b1;
-          new_alloc[p]            = 1'b1;
-          group_store[p]          = is_store;
-          if (swap_back[p]) begin
-            vb_taken = 1'b1;
-          end
-        end
-      end
+      unsent_shared[m] = op_q[m] == REQ_RD_SHARED && state_q[m] inside {M_WAIT_WB, M_SEND} &&
+          !(hold_q && !hold_ack_q && hold_index_q == index_t'(m)) &&
+          !(pending_any && pending_index == index_t'(m)) && !retried_q[m];
+      kept[m] = state_q[m] == M_KEEP;
     end
   end
 
+  logic    [Mshrs-1:0][Targets-1:0] target_valid_d;
+  target_t [Mshrs-1:0][Targets-1:0] target_d;
+  logic    [Mshrs-1:0]              store_d;
+
+  stv_mshr_alloc #(
+      .Cfg(Cfg)
+  ) u_alloc (
+      .miss_valid_i       (miss_valid_i),
+      .miss_i             (miss_i),
+      .miss_accept_o      (miss_accept_o),
+      .vb_committed_i     (vb_committed_i),
+      .valid_i            (valid),
+      .addr_i             (addr_q),
+      .unsent_shared_i    (unsent_shared),
+      .kept_i             (kept),
+      .vb_busy_i          (vb_busy),
+      .target_valid_i     (target_valid_q),
+      .target_i           (target_q),
+      .store_i            (store_q),
+      .inst_valid_i       (inst_valid_i),
+      .inst_open_i        (inst_open_i),
+      .inst_addr_i        (inst_addr_i),
+      .inst_target_valid_i(inst_target_valid_i),
+      .inst_join_o        (inst_join_o),
+      .inst_join_index_o  (inst_join_index_o),
+      .join_target_o      (join_target_o),
+      .line_o             (line),
+      .swap_back_o        (swap_back),
+      .new_alloc_o        (new_alloc),
+      .new_index_o        (new_index),
+      .group_store_o      (group_store),
+      .to_unique_o        (to_unique),
+      .target_valid_next_o(target_valid_d),
+      .target_next_o      (target_d),
+      .store_next_o       (store_d),
+      .thread_state_i     (thread_state_i),
+      .flash_i            (flash_i)
+  );
   // ===========================================================================
   // Retry of refused stores
   // ===========================================================================
@@ -497,55 +412,6 @@ module stv_mshr_file
   assign rdat_last   = rdat_hit && beats_q[rdat_index][!fab_rdat_i.beat];
 
   // ===========================================================================
-  // Targets, with this cycle's joins and rollbacks applied
-  // ===========================================================================
-
-  logic    [Mshrs-1:0][Targets-1:0] target_valid_d;
-  target_t [Mshrs-1:0][Targets-1:0] target_d;
-  logic    [Mshrs-1:0]              store_d;
-
-  always_comb begin
-    target_valid_d = target_valid_q;
-    target_d       = target_q;
-    store_d        = store_q;
-
-    for (int unsigned m = 0; m < Mshrs; m++) begin
-      if (!valid[m]) begin
-        target_valid_d[m] = '0;
-        store_d[m]        = 1'b0;
-      end
-      for (int unsigned t = 0; t < Targets; t++) begin
-        if (flash_i.rollback[target_q[m][t].thread]) begin
-          target_d[m][t].tracked = 1'b0;
-        end
-      end
-    end
-
-    for (int unsigned p = 0; p < 3; p++) begin
-      index_t dest;
-      logic   placed;
-      dest   = new_alloc[p] ? new_index[p] : join_index[p];
-      placed = 1'b0;
-      if (new_alloc[p] || join_mshr[p]) begin
-        if (miss_i[p].store) begin
-          store_d[dest] = 1'b1;
-        end else begin
-          for (int unsigned t = 0; t < Targets; t++) begin
-            if (!placed && !target_valid_d[dest][t]) begin
-              placed                  = 1'b1;
-              target_valid_d[dest][t] = 1'b1;
-              target_d[dest][t]       = join_target_o[p];
-              if (flash_i.rollback[miss_i[p].thread]) begin
-                target_d[dest][t].tracked = 1'b0;
-              end
-            end
-          end
-        end
-      end
-    end
-  end
-
-  // ===========================================================================
   // Hand-over to the install buffer
   // ===========================================================================
 
@@ -587,6 +453,16 @@ module stv_mshr_file
   assign move_index   = ready_any ? ready_index : rdat_index;
   assign move_valid_o = move;
 
+  // Lines evicted or invalidated for a data error, unknown to the home node
+  logic [Mshrs-1:0] dropped;
+
+  always_comb begin
+    for (int unsigned m = 0; m < Mshrs; m++) begin
+      dropped[m] = (evict_i && evict_addr_i == addr_q[m]) ||
+          line_dropped(addr_q[m], update_all_valid_i, update_all_i);
+    end
+  end
+
   always_comb begin
     logic excl;
     excl                = ready_any ? excl_q[move_index] : fab_rdat_i.exclusive;
@@ -598,8 +474,8 @@ module stv_mshr_file
     move_o.id           = fab_id_t'(FabIdMshrBase + int'(move_index));
     move_o.gen          = ready_any ? gen_q[move_index] : fab_rdat_i.gen;
     move_o.excl         = excl;
-    // An eviction in the hand-over cycle reaches the record directly
-    move_o.lost         = lost_q[move_index] || (evict_i && evict_addr_i == addr_q[move_index]);
+    // A line dropped in the hand-over cycle reaches the record directly
+    move_o.lost         = lost_q[move_index] || dropped[move_index];
     move_o.error        = ready_any && error_q[move_index];
     move_o.way          = way_q[move_index];
     move_o.owner        = owner_q[move_index];
@@ -618,14 +494,22 @@ module stv_mshr_file
 
   logic   vb_any;
   index_t vb_index;
+  logic   vb_lock_any;
+  index_t vb_lock_index;
 
   always_comb begin
-    vb_any   = 1'b0;
-    vb_index = '0;
+    vb_any        = 1'b0;
+    vb_index      = '0;
+    vb_lock_any   = 1'b0;
+    vb_lock_index = '0;
     for (int m = Mshrs - 1; m >= 0; m--) begin
       if (state_q[m] inside {M_VB_READ, M_VB_WAIT, M_VB_HOLD}) begin
         vb_any   = 1'b1;
         vb_index = index_t'(m);
+      end
+      if (vb_active[m]) begin
+        vb_lock_any   = 1'b1;
+        vb_lock_index = index_t'(m);
       end
     end
   end
@@ -637,8 +521,11 @@ module stv_mshr_file
   assign vb_hold_write_o  = vb_any && state_q[vb_index] == M_VB_HOLD && !cancel_q[vb_index] &&
                             !flash_i.rollback[owner_q[vb_index]] && !rdat_hit;
   assign vb_hold_slot_o = slot_q[vb_index];
-  assign vb_lock_o.valid = vb_any;
-  assign vb_lock_o.addr = addr_q[vb_index];
+  // The lock stays up while the line waits in M_READY for the install buffer,
+  // because the install entry's own lock rises only after the move and a
+  // snoop planned in between would find the line nowhere
+  assign vb_lock_o.valid = vb_lock_any;
+  assign vb_lock_o.addr = addr_q[vb_lock_index];
 
   // ===========================================================================
   // State
@@ -804,10 +691,10 @@ module stv_mshr_file
         excl_q[vb_index]  <= 1'b1;
       end
 
-      // Lines evicted while an upgrade of them is pending
+      // Lines dropped while an upgrade of them is pending. The home node
+      // still counts the L1 as a sharer and grants the upgrade without data.
       for (int unsigned m = 0; m < Mshrs; m++) begin
-        if (evict_i && valid[m] && addr_q[m] == evict_addr_i &&
-            (op_q[m] == REQ_UPGRADE || state_q[m] == M_KEEP)) begin
+        if (dropped[m] && valid[m] && (op_q[m] == REQ_UPGRADE || state_q[m] == M_KEEP)) begin
           lost_q[m] <= 1'b1;
         end
       end

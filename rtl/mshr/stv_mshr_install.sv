@@ -476,10 +476,13 @@ module stv_mshr_install
         end
       end
 
-      // Upgrades whose line this install evicts
+      // Upgrades whose line is evicted or invalidated before they install
       for (int unsigned e = 0; e < Installs; e++) begin
-        if (evict_o && valid_q[e] && rec_q[e].kind == INSTALL_UPGRADE &&
-            rec_q[e].addr == evict_addr_o && !installed_q[e]) begin
+        if (valid_q[e] && rec_q[e].kind == INSTALL_UPGRADE && !installed_q[e] &&
+            ((evict_o && rec_q[e].addr == evict_addr_o) ||
+             line_dropped(
+                rec_q[e].addr, update_all_valid_i, update_all_i
+            ))) begin
           rec_q[e].lost <= 1'b1;
         end
       end

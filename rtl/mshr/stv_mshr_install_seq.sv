@@ -1,5 +1,5 @@
 // =============================================================================
-// stv_mshr_install_seq.sv : Install contexts, victim eviction and line write
+// stv_mshr_install_seq.sv : Install contexts, fill write and line updates
 // =============================================================================
 
 module stv_mshr_install_seq
@@ -109,23 +109,6 @@ module stv_mshr_install_seq
   typedef logic [InstallIndexBits-1:0] entry_t;
   typedef logic [ContextBits-1:0] context_t;
 
-  typedef enum logic [3:0] {
-    I_IDLE       = 4'd0,
-    I_VREQ       = 4'd2,
-    I_VRSP       = 4'd3,
-    I_SETTLE     = 4'd4,
-    I_READ       = 4'd5,
-    I_READ_WAIT  = 4'd6,
-    I_WB_ALLOC   = 4'd7,
-    I_WRITE      = 4'd8,
-    I_WRITE_WAIT = 4'd9,
-    I_COMMIT     = 4'd10,
-    I_SET_WRITE  = 4'd11,
-    I_UPGRADE    = 4'd12,
-    I_DECIDE     = 4'd13,
-    I_FILL       = 4'd14
-  } install_state_e;
-
   // verilator lint_off UNUSEDSIGNAL
   function automatic set_t set_of(line_addr_t addr);
     return set_t'(addr[SetBits-1:0]);
@@ -177,11 +160,6 @@ module stv_mshr_install_seq
   // Victim data read-out, owned by one context from its line read to its end
   logic                               hold_busy_q;
   context_t                           hold_owner_q;
-  line_data_t                         hold_data_q;
-  line_mask_t                         hold_poison_q;
-
-  // Fill poison of the line being written
-  line_mask_t                         write_poison_q;
 
   // Not every field of a record is read
   // verilator lint_off UNUSEDSIGNAL
@@ -314,330 +292,150 @@ module stv_mshr_install_seq
   assign victim_o.forced = is_flush[victim_index];
 
   // ===========================================================================
-  // Victim state, followed from its answer until the install
+  // Victim state and facts
   // ===========================================================================
 
-  // The victim answer shows the line as it was before the answer cycle. Every
-  // later change of the way (lookups in flight, snoop actions, flashes) is
-  // applied here, so the eviction always acts on the line as it is.
-  line_state_t [Contexts-1:0] victim_next;
+  line_state_t [Contexts-1:0]              victim_next;
+  logic        [Contexts-1:0]              victim_valid;
+  thread_t     [Contexts-1:0]              victim_owner;
+  logic        [Contexts-1:0]              victim_bad_tag;
+  logic        [Contexts-1:0][Threads-1:0] readers_left;
+  logic        [Contexts-1:0][Threads-1:0] readers_active;
+  logic        [Contexts-1:0]              victim_marked;
+  logic        [Contexts-1:0]              victim_flush;
+  logic        [Contexts-1:0]              need_read;
+  logic        [Contexts-1:0]              need_vb;
+  logic        [Contexts-1:0]              need_late_wb;
+  logic                                    copy_conflict;
+  logic                                    fresh_victim;
 
+  logic                                    hold_claim;
+  context_t                                hold_claim_index;
+  logic                                    ecc_abort;
+  line_data_t                              hold_data;
+  line_mask_t                              hold_poison;
+
+  stv_mshr_victim #(
+      .Cfg(Cfg)
+  ) u_victim (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .state_i            (state_q),
+      .set_i              (cur_set),
+      .victim_i           (victim_q),
+      .wb_done_i          (wb_done_q),
+      .valid_i            (valid_i),
+      .installed_i        (installed_i),
+      .rec_i              (rec_i),
+      .victim_rsp_i       (victim_rsp_i),
+      .copy_lock_i        (copy_lock_i),
+      .copy_wait_i        (copy_wait_i),
+      .update_all_valid_i (update_all_valid_i),
+      .update_all_i       (update_all_i),
+      .flash_i            (flash_i),
+      .victim_next_o      (victim_next),
+      .victim_valid_o     (victim_valid),
+      .victim_owner_o     (victim_owner),
+      .victim_bad_tag_o   (victim_bad_tag),
+      .readers_left_o     (readers_left),
+      .victim_marked_o    (victim_marked),
+      .victim_flush_o     (victim_flush),
+      .need_read_o        (need_read),
+      .need_vb_o          (need_vb),
+      .need_late_wb_o     (need_late_wb),
+      .copy_conflict_o    (copy_conflict),
+      .fresh_victim_o     (fresh_victim),
+      .hold_busy_i        (hold_busy_q),
+      .hold_owner_i       (hold_owner_q),
+      .wb_kind_i          (wb_kind_q),
+      .wb_poison_all_i    (wb_poison_all_q),
+      .victim_rsp_valid_i (victim_rsp_valid_i),
+      .line_rd_valid_o    (line_rd_valid_o),
+      .line_rd_o          (line_rd_o),
+      .line_rd_rsp_valid_i(line_rd_rsp_valid_i),
+      .line_rd_rsp_i      (line_rd_rsp_i),
+      .wb_alloc_valid_o   (wb_alloc_valid_o),
+      .wb_alloc_o         (wb_alloc_o),
+      .hold_claim_o       (hold_claim),
+      .hold_claim_index_o (hold_claim_index),
+      .ecc_abort_o        (ecc_abort),
+      .hold_data_o        (hold_data),
+      .hold_poison_o      (hold_poison),
+      .err_valid_o        (err_valid_o),
+      .err_o              (err_o)
+  );
+
+  // R bits of a thread outside a transaction can only come from an upset, so
+  // they are not inserted into its signature
   always_comb begin
     for (int unsigned c = 0; c < Contexts; c++) begin
-      way_t way;
-      way            = (state_q[c] == I_VRSP) ? victim_rsp_i.way : victim_q[c].way;
-      victim_next[c] = (state_q[c] == I_VRSP) ? victim_rsp_i.state : victim_q[c].state;
-      for (int unsigned port = 0; port < UpdatePorts; port++) begin
-        if (update_all_valid_i[port] && update_all_i[port].set == cur_set[c] &&
-            update_all_i[port].way == way) begin
-          unique case (update_all_i[port].kind)
-            UPD_SET_READ: victim_next[c].rd = victim_next[c].rd | update_all_i[port].rd;
-            UPD_SET_WRITE: begin
-              victim_next[c].dirty = 1'b1;
-              victim_next[c].wr    = victim_next[c].wr | update_all_i[port].wr;
-            end
-            UPD_CLEAN: victim_next[c].dirty = 1'b0;
-            UPD_DOWNGRADE: begin
-              victim_next[c].excl  = 1'b0;
-              victim_next[c].dirty = 1'b0;
-            end
-            UPD_INVALIDATE: begin
-              victim_next[c].valid = 1'b0;
-              victim_next[c].rd    = '0;
-              victim_next[c].wr    = '0;
-            end
-            default: ;
-          endcase
-        end
-      end
       for (int unsigned t = 0; t < Threads; t++) begin
-        if (flash_i.rollback[t] && victim_next[c].wr[t]) begin
-          victim_next[c].valid = 1'b0;
-        end
-        if (flash_i.rollback[t] || flash_i.commit[t]) begin
-          victim_next[c].rd[t] = 1'b0;
-          victim_next[c].wr[t] = 1'b0;
-        end
-      end
-    end
-  end
-
-  // Victim facts. A written victim goes to the victim buffer, and when its
-  // owner commits first it is a dirty line and is written back instead. A line
-  // with the error mark of a failed flash leaves poisoned as WB_FULL, clean or
-  // shared alike, and never to the victim buffer.
-  logic    [Contexts-1:0]              victim_valid;
-  logic    [Contexts-1:0][Threads-1:0] victim_writers;
-  thread_t [Contexts-1:0]              victim_owner;
-  logic    [Contexts-1:0]              victim_bad_tag;
-  logic    [Contexts-1:0][Threads-1:0] readers_left;
-  logic    [Contexts-1:0]              victim_marked;
-  logic    [Contexts-1:0]              victim_flush;
-  logic    [Contexts-1:0]              need_read;
-  logic    [Contexts-1:0]              need_vb;
-  logic    [Contexts-1:0]              need_late_wb;
-
-  always_comb begin
-    for (int unsigned c = 0; c < Contexts; c++) begin
-      victim_valid[c] = victim_q[c].state.valid;
-      victim_writers[c] = victim_q[c].state.wr;
-      victim_owner[c] = victim_writers[c][1];
-      victim_bad_tag[c] = victim_q[c].tag_error &&
-                          (victim_q[c].state.dirty || |victim_writers[c] || victim_q[c].state.error);
-      readers_left[c] = victim_q[c].state.rd & ~(flash_i.commit | flash_i.rollback);
-      victim_marked[c] = victim_valid[c] && victim_q[c].state.error;
-      victim_flush[c]   = victim_valid[c] && !victim_bad_tag[c] &&
-                          ((victim_q[c].state.dirty && !(|victim_writers[c])) || victim_marked[c]);
-      need_read[c]      = victim_valid[c] && !victim_bad_tag[c] &&
-                          (victim_q[c].state.dirty || |victim_writers[c] || victim_flush[c]);
-      need_vb[c] = victim_valid[c] && |victim_writers[c] && !victim_bad_tag[c] && !victim_marked[c];
-      need_late_wb[c] = victim_flush[c] && !wb_done_q[c];
-    end
-  end
-
-  // ===========================================================================
-  // Victim answer checks
-  // ===========================================================================
-
-  logic copy_conflict;
-  logic fresh_victim;
-
-  // A line with a clean copy under way or asked for is not evicted meanwhile
-  assign copy_conflict = victim_rsp_i.state.valid &&
-                         ((copy_lock_i.valid && copy_lock_i.addr == victim_rsp_i.addr) ||
-                          (copy_wait_i.valid && copy_wait_i.addr == victim_rsp_i.addr));
-
-  // A line installed by an entry that still wakes its loads is kept, so that
-  // the loads find it.
-  always_comb begin
-    fresh_victim = 1'b0;
-    for (int unsigned e = 0; e < Installs; e++) begin
-      if (valid_i[e] && installed_i[e] && rec_i[e].addr == victim_rsp_i.addr &&
-          victim_rsp_i.state.valid) begin
-        fresh_victim = 1'b1;
+        readers_active[c][t] = readers_left[c][t] && thread_state_i[t].active;
       end
     end
   end
 
   // ===========================================================================
-  // Victim line read and writeback
+  // Fill write and line state updates
   // ===========================================================================
 
-  logic     hold_claim;
-  context_t hold_claim_index;
-  logic     flush_read;
-  logic     ecc_abort;
-
-  assign flush_read = state_q[FlushContext] == I_VRSP && victim_rsp_valid_i && !copy_conflict &&
-                      !fresh_victim && victim_rsp_i.state.valid && victim_rsp_i.state.error &&
-                      !victim_rsp_i.tag_error;
-
-  // One context at a time reads its victim and keeps the data
-  always_comb begin
-    hold_claim       = 1'b0;
-    hold_claim_index = '0;
-    for (int unsigned c = 0; c < Contexts; c++) begin
-      if (!hold_claim && !hold_busy_q &&
-          ((state_q[c] == I_DECIDE && need_read[c]) || (is_flush[c] && flush_read))) begin
-        hold_claim       = 1'b1;
-        hold_claim_index = context_t'(c);
-      end
-    end
-  end
-
-  assign line_rd_valid_o = hold_busy_q && state_q[hold_owner_q] == I_READ;
-  always_comb begin
-    line_rd_o      = '0;
-    line_rd_o.kind = LINE_RD_EVICT;
-    line_rd_o.set  = cur_set[hold_owner_q];
-    line_rd_o.way  = victim_q[hold_owner_q].way;
-    line_rd_o.addr = victim_q[hold_owner_q].addr;
-  end
-
-  assign ecc_abort = hold_busy_q && state_q[hold_owner_q] == I_READ_WAIT && line_rd_rsp_valid_i &&
-                     victim_valid[hold_owner_q] && !victim_marked[hold_owner_q] &&
-                     |victim_writers[hold_owner_q] && |line_rd_rsp_i.poison;
-
-  assign wb_alloc_valid_o = hold_busy_q && state_q[hold_owner_q] == I_WB_ALLOC;
-  always_comb begin
-    wb_alloc_o        = '0;
-    wb_alloc_o.kind   = wb_kind_q[hold_owner_q];
-    wb_alloc_o.addr   = victim_q[hold_owner_q].addr;
-    wb_alloc_o.data   = hold_data_q;
-    wb_alloc_o.poison = wb_poison_all_q[hold_owner_q] ? '1 : hold_poison_q;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (hold_busy_q && state_q[hold_owner_q] == I_READ_WAIT && line_rd_rsp_valid_i) begin
-      hold_data_q   <= line_rd_rsp_i.data;
-      hold_poison_q <= line_rd_rsp_i.poison;
-    end
-  end
-
-  // ===========================================================================
-  // Fill read and line write
-  // ===========================================================================
-
-  // The fill buffer has one read port, and its output holds the line until the
-  // line write takes it. The next fill is read in the cycle the line write is
-  // taken, or later. A clean victim asks for it from its decision cycle.
-  logic     [Contexts-1:0] write_busy;
-  logic     [Contexts-1:0] fill_want;
   logic     [Contexts-1:0] fill_grant;
-  context_t                write_index;
-  logic                    write_free;
-
-  always_comb begin
-    for (int unsigned c = 0; c < Contexts; c++) begin
-      write_busy[c] = state_q[c] == I_WRITE;
-      fill_want[c]  = state_q[c] == I_FILL ||
-                      (state_q[c] == I_DECIDE && !need_read[c] && !is_flush[c]);
-    end
-  end
-
-  assign write_index   = index_of(write_busy);
-  assign write_free    = !(|write_busy) || line_wr_ready_i;
-  assign fill_grant    = write_free ? pick(fill_want, older_i) : '0;
-
-  assign ram_rd_o      = |fill_grant;
-  assign ram_rd_slot_o = cur[index_of(fill_grant)].slot;
-
-  always_ff @(posedge clk_i) begin
-    if (ram_rd_o) begin
-      write_poison_q <= slot_poison_i;
-    end
-  end
-
-  assign line_wr_valid_o = |write_busy;
-  always_comb begin
-    line_wr_o        = '0;
-    line_wr_o.set    = cur_set[write_index];
-    line_wr_o.way    = victim_q[write_index].way;
-    line_wr_o.addr   = cur[write_index].addr;
-    line_wr_o.data   = ram_rd_data_i;
-    line_wr_o.poison = write_poison_q;
-  end
-
-  // ===========================================================================
-  // Line state updates
-  // ===========================================================================
-
-  // The install skips cycles with a commit or abort flash, so that the line
-  // leaves in the state the flash gives it
-  logic     [Contexts-1:0] commit_ready;
-  logic     [Contexts-1:0] update_want;
-  logic     [Contexts-1:0] update_grant;
+  logic     [Contexts-1:0] fire;
+  logic     [Contexts-1:0] set_write_fire;
+  logic     [Contexts-1:0] upgrade_fire;
+  logic     [Contexts-1:0] install_done;
   context_t                update_index;
-  logic                    flash_any;
 
-  assign flash_any = flash_i.commit != '0 || flash_i.rollback != '0;
-
-  always_comb begin
-    for (int unsigned c = 0; c < Contexts; c++) begin
-      commit_ready[c] = state_q[c] == I_COMMIT && !set_locked(cur_set[c], snp_set_lock_i) &&
-          !need_late_wb[c] && !flash_any;
-      update_want[c]  = commit_ready[c] || state_q[c] == I_SET_WRITE ||
-                        (state_q[c] == I_UPGRADE && settle_q[c] == '0);
-    end
-  end
-
-  assign update_grant = pick(update_want, older_i);
-  assign update_index = index_of(update_grant);
-
-  logic [Contexts-1:0] fire;
-  logic [Contexts-1:0] set_write_fire;
-  logic [Contexts-1:0] upgrade_fire;
-  logic [Contexts-1:0] install_done;
-
-  // The victim buffer entry is set at the edge that clears the L1 line
-  assign vb_insert_valid_o = |(update_grant & commit_ready & need_vb);
-
-  always_comb begin
-    for (int unsigned c = 0; c < Contexts; c++) begin
-      fire[c] = update_grant[c] && commit_ready[c] && (!need_vb[c] || vb_insert_ready_i);
-      set_write_fire[c] = update_grant[c] && state_q[c] == I_SET_WRITE;
-      upgrade_fire[c] = update_grant[c] && state_q[c] == I_UPGRADE && settle_q[c] == '0;
-      install_done[c]   = (fire[c] && !is_flush[c] && cur[c].kind != INSTALL_VB) ||
-                          set_write_fire[c] || upgrade_fire[c];
-    end
-  end
-
-  always_comb begin
-    vb_insert_o        = '0;
-    vb_insert_o.owner  = victim_owner[update_index];
-    vb_insert_o.addr   = victim_q[update_index].addr;
-    vb_insert_o.data   = hold_data_q;
-    vb_insert_o.poison = hold_poison_q;
-  end
-
-  // Signature insert of the read set that leaves
-  assign sig_insert_valid_o  = |fire && victim_valid[update_index] && |readers_left[update_index];
-  assign sig_insert_o.thread = readers_left[update_index];
-  assign sig_insert_o.addr   = victim_q[update_index].addr;
-
-  assign evict_o             = |fire && victim_valid[update_index];
-  assign evict_addr_o        = victim_q[update_index].addr;
-
-  // R bits for current, undoomed transactions of the targets
-  logic     [Threads-1:0] install_readers;
-  logic                   owner_write;
-  // The update reads a few fields of the record
-  // verilator lint_off UNUSEDSIGNAL
-  install_t               upd_rec;
-  // verilator lint_on UNUSEDSIGNAL
-
-  assign upd_rec = cur[update_index];
-
-  always_comb begin
-    install_readers = '0;
-    for (int unsigned t = 0; t < Targets; t++) begin
-      thread_t thread;
-      thread = target_i[entry_t'(update_index)][t].thread;
-      if (update_index < context_t'(Installs) && target_valid_i[entry_t'(update_index)][t] &&
-          target_i[entry_t'(update_index)][t].tracked &&
-          target_i[entry_t'(update_index)][t].seq == thread_state_i[thread].seq &&
-          thread_state_i[thread].active && !thread_state_i[thread].doomed &&
-          !flash_i.commit[thread] && !flash_i.rollback[thread]) begin
-        install_readers[thread] = 1'b1;
-      end
-    end
-  end
-
-  assign owner_write = upd_rec.owner_write && !flash_i.commit[upd_rec.owner] &&
-                       !flash_i.rollback[upd_rec.owner];
-
-  always_comb begin
-    update_valid_o  = 1'b0;
-    update_o        = '0;
-    update_o.set    = cur_set[update_index];
-    update_o.way    = victim_q[update_index].way;
-    update_o.addr   = upd_rec.addr;
-    update_o.thread = upd_rec.owner;
-    if (fire[update_index] && is_flush[update_index]) begin
-      update_valid_o = 1'b1;
-      update_o.kind  = UPD_INVALIDATE;
-      update_o.addr  = victim_q[update_index].addr;
-    end else if (fire[update_index]) begin
-      update_valid_o = 1'b1;
-      update_o.kind = UPD_INSTALL;
-      update_o.excl = upd_rec.excl || upd_rec.kind == INSTALL_VB;
-      update_o.rd = upd_rec.kind == INSTALL_VB ? '0 : install_readers;
-      update_o.wr    = (upd_rec.kind == INSTALL_VB && owner_write) ?
-                       (Threads'(1) << upd_rec.owner) : '0;
-    end else if (set_write_fire[update_index]) begin
-      // A swap-back whose owner aborted meanwhile holds speculative data. It
-      // stays locked from its install until this invalidate.
-      update_valid_o = 1'b1;
-      update_o.kind  = (rolled_i[entry_t'(update_index)] || flash_i.rollback[upd_rec.owner]) ?
-                       UPD_INVALIDATE : UPD_SET_WRITE;
-      update_o.wr = owner_write ? (Threads'(1) << upd_rec.owner) : '0;
-    end else if (upgrade_fire[update_index]) begin
-      update_valid_o = !upd_rec.lost;
-      update_o.kind  = UPD_UPGRADE;
-      update_o.way   = upd_rec.way;
-      update_o.excl  = 1'b1;
-    end
-  end
+  stv_mshr_install_write #(
+      .Cfg(Cfg)
+  ) u_write (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .state_i           (state_q),
+      .settle_i          (settle_q),
+      .need_read_i       (need_read),
+      .rec_i             (cur),
+      .set_i             (cur_set),
+      .victim_i          (victim_q),
+      .older_i           (older_i),
+      .rolled_i          (rolled_i),
+      .fill_grant_o      (fill_grant),
+      .fire_o            (fire),
+      .set_write_fire_o  (set_write_fire),
+      .upgrade_fire_o    (upgrade_fire),
+      .install_done_o    (install_done),
+      .update_index_o    (update_index),
+      .victim_valid_i    (victim_valid),
+      .victim_owner_i    (victim_owner),
+      .readers_left_i    (readers_active),
+      .need_vb_i         (need_vb),
+      .need_late_wb_i    (need_late_wb),
+      .hold_data_i       (hold_data),
+      .hold_poison_i     (hold_poison),
+      .target_valid_i    (target_valid_i),
+      .target_i          (target_i),
+      .snp_set_lock_i    (snp_set_lock_i),
+      .ram_rd_o          (ram_rd_o),
+      .ram_rd_slot_o     (ram_rd_slot_o),
+      .ram_rd_data_i     (ram_rd_data_i),
+      .slot_poison_i     (slot_poison_i),
+      .line_wr_valid_o   (line_wr_valid_o),
+      .line_wr_o         (line_wr_o),
+      .line_wr_ready_i   (line_wr_ready_i),
+      .update_all_valid_i(update_all_valid_i),
+      .update_all_i      (update_all_i),
+      .update_valid_o    (update_valid_o),
+      .update_o          (update_o),
+      .evict_o           (evict_o),
+      .evict_addr_o      (evict_addr_o),
+      .sig_insert_valid_o(sig_insert_valid_o),
+      .sig_insert_o      (sig_insert_o),
+      .vb_insert_valid_o (vb_insert_valid_o),
+      .vb_insert_o       (vb_insert_o),
+      .vb_insert_ready_i (vb_insert_ready_i),
+      .thread_state_i    (thread_state_i),
+      .flash_i           (flash_i)
+  );
 
   // ===========================================================================
   // Sequencer state
@@ -843,26 +641,6 @@ module stv_mshr_install_seq
   assign ecc_abort_thread_o = victim_owner[hold_owner_q];
   assign ecc_abort_addr_o   = victim_q[hold_owner_q].addr;
 
-  // A dirty or written victim whose tag failed parity leaves without its data
-  logic     [Contexts-1:0] tag_fatal;
-  context_t                tag_fatal_index;
-
-  always_comb begin
-    for (int unsigned c = 0; c < Contexts; c++) begin
-      tag_fatal[c] = state_q[c] == I_DECIDE && victim_valid[c] && victim_bad_tag[c];
-    end
-  end
-
-  assign tag_fatal_index = index_of(tag_fatal);
-  assign err_valid_o     = |tag_fatal;
-  always_comb begin
-    err_o            = '0;
-    err_o.cls        = ERR_TAG_FATAL;
-    err_o.unit       = UNIT_MSHR;
-    err_o.addr_valid = 1'b1;
-    err_o.addr       = {victim_q[tag_fatal_index].addr, OffsetBits'(0)};
-  end
-
   // ===========================================================================
   // Assertions
   // ===========================================================================
@@ -923,14 +701,8 @@ module stv_mshr_install_seq
       vb_insert_valid_o && vb_insert_ready_i |-> update_valid_o && update_o.kind == UPD_INSTALL);
 
   // Contexts and their shared ports
-  a_one_write :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(write_busy));
-
   a_one_victim_answer :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(check_answer));
-
-  a_one_tag_fatal :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(tag_fatal));
 
   a_flush_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) active[FlushContext] |-> entries_idle);

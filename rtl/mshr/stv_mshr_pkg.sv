@@ -30,6 +30,24 @@ package stv_mshr_pkg;
     INSTALL_DROP    = 2'd3
   } install_kind_e;
 
+  // Install context states
+  typedef enum logic [3:0] {
+    I_IDLE       = 4'd0,
+    I_VREQ       = 4'd2,
+    I_VRSP       = 4'd3,
+    I_SETTLE     = 4'd4,
+    I_READ       = 4'd5,
+    I_READ_WAIT  = 4'd6,
+    I_WB_ALLOC   = 4'd7,
+    I_WRITE      = 4'd8,
+    I_WRITE_WAIT = 4'd9,
+    I_COMMIT     = 4'd10,
+    I_SET_WRITE  = 4'd11,
+    I_UPGRADE    = 4'd12,
+    I_DECIDE     = 4'd13,
+    I_FILL       = 4'd14
+  } install_state_e;
+
   // A completed miss handed from its MSHR to the install buffer
   typedef struct packed {
     install_kind_e kind;
@@ -65,6 +83,19 @@ package stv_mshr_pkg;
   // verilator lint_off UNUSEDSIGNAL
   function automatic line_addr_t line_of(paddr_t addr);
     return addr[PaddrBits-1:OffsetBits];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Invalidate of a line on any update port
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic line_dropped(line_addr_t addr, logic [UpdatePorts-1:0] valid,
+                                        line_update_t [UpdatePorts-1:0] update);
+    logic hit;
+    hit = 1'b0;
+    for (int unsigned port = 0; port < UpdatePorts; port++) begin
+      hit |= valid[port] && update[port].kind == UPD_INVALIDATE && update[port].addr == addr;
+    end
+    return hit;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 

@@ -24,8 +24,11 @@ MSHR_SRC := rtl/common/stv_pkg.sv \
             rtl/common/stv_secded_dec.sv \
             rtl/common/stv_credit_counter.sv \
             rtl/mshr/stv_mshr_pkg.sv \
+            rtl/mshr/stv_mshr_alloc.sv \
             rtl/mshr/stv_mshr_file.sv \
             rtl/mshr/stv_mshr_wake.sv \
+            rtl/mshr/stv_mshr_victim.sv \
+            rtl/mshr/stv_mshr_install_write.sv \
             rtl/mshr/stv_mshr_install_seq.sv \
             rtl/mshr/stv_mshr_install.sv \
             rtl/mshr/stv_mshr_copy.sv \
