@@ -305,3 +305,30 @@ failing case before it was fixed.
      - high
      - Ready lines move from a rotating start.
      - ``perf_miss_bandwidth``, ``perf_install_rate``
+   * - 8
+     - A store's UPGRADE is outstanding when its clean shared line is
+       invalidated for an uncorrectable error, and a shared fill reuses the
+       way. The dataless RSP_GRANT_E then makes the new line exclusive, and a
+       store to it is performed without a request.
+     - high
+     - An invalidate of the line on any update port marks the UPGRADE lost.
+       A lost UPGRADE completes with COMP_ACK, changes no line, and the
+       parked store misses again.
+     - ``upgrade_lost_invalidated``, ``review_upgrade_after_ue_invalidate``,
+       ``review_upgrade_after_scrub_invalidate``
+   * - 9
+     - A write-set line comes back from the victim buffer. In the cycle its
+       MSHR waits in M_READY, neither the MSHR's swap-back lock nor the
+       install entry's lock is up, and a snoop planned in that cycle finds
+       the line nowhere and misses the conflict.
+     - high
+     - The swap-back lock stays up until the install buffer takes the line.
+     - ``review_swap_back_snoop``
+   * - 10
+     - An upset sets an R bit of a thread outside a transaction. The flush
+       of the line inserts it into that thread's signature, and the thread's
+       next transaction aborts on a snoop of a line it never read.
+     - low
+     - Only the R bits of threads in a transaction are inserted, on an
+       eviction, a flush or an invalidate for a data error.
+     - ``review_state_upset_idle_reader``
