@@ -11,7 +11,7 @@ export TMPDIR := /tmp
 RTL_F       := rtl/stv.f
 TOP         := stv_top
 
-.PHONY: all lint elab test coverage formal mutants model synth pnr clean
+.PHONY: all lint elab test coverage formal mutants model synth pnr gate clean
 
 all: lint elab test
 
@@ -76,6 +76,7 @@ include model/model.mk
 # -----------------------------------------------------------------------------
 
 include syn/syn.mk
+include dv/gate/gate.mk
 
 # -----------------------------------------------------------------------------
 # Formal proofs

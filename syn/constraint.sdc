@@ -6,12 +6,12 @@
 # Clock
 # -----------------------------------------------------------------------------
 
-set clock_period      2353
+set clk_period        2353
 set clock_port        clk_i
 set setup_uncertainty 50
 set hold_uncertainty  10
 
-create_clock -name core_clock -period $clock_period [get_ports $clock_port]
+create_clock -name core_clock -period $clk_period [get_ports $clock_port]
 set_clock_uncertainty -setup $setup_uncertainty [get_clocks core_clock]
 set_clock_uncertainty -hold $hold_uncertainty [get_clocks core_clock]
 
@@ -26,9 +26,9 @@ set_clock_uncertainty -hold $hold_uncertainty [get_clocks core_clock]
 # term every input that reaches a flop or a macro pin needs hold buffers.
 set clock_to_output  50
 set tree_latency     150
-set input_delay_max  [expr {0.30 * $clock_period}]
+set input_delay_max  [expr {0.30 * $clk_period}]
 set input_delay_min  [expr {$clock_to_output + $tree_latency}]
-set output_delay_max [expr {0.30 * $clock_period}]
+set output_delay_max [expr {0.30 * $clk_period}]
 set output_delay_min 0
 
 set data_inputs [all_inputs -no_clocks]
@@ -44,9 +44,12 @@ set_load 2 [all_outputs]
 # Reset
 # -----------------------------------------------------------------------------
 
-# rst_ni only clears the two stv_rst_sync flops, which resolve its release, so
-# paths from the port are false. The synchronized reset that they drive is
-# timed like any other flop output, with recovery and removal checks.
-if {[llength [get_ports -quiet rst_ni]] > 0} {
+# At the top, rst_ni only clears the two stv_rst_sync flops, which resolve its
+# release, so paths from the port are false. The synchronized reset that they
+# drive is timed like any other flop output, with recovery and removal checks.
+# A unit laid out on its own receives that synchronized reset on rst_ni, so
+# the port keeps the input delays above and is timed.
+set reset_synchronizers [get_cells -quiet -hierarchical *u_rst_sync*]
+if {[llength [get_ports -quiet rst_ni]] > 0 && [llength $reset_synchronizers] > 0} {
   set_false_path -from [get_ports rst_ni]
 }

@@ -5,10 +5,11 @@
 """Print the results of an OpenROAD flow run and fail on a missed target.
 
 synth: cell count, area, macros and the setup slack of each corner, as
-written by synth_timing.tcl. The unbuffered reset net is shown apart and does
-not fail the run.
-pnr: routing violations, antenna violations and the worst setup and hold
-slack over every corner of the finished layout.
+written by synth_timing.tcl, before and after buffering. The buffered slack
+decides the result. The reset net is shown apart and does not fail the run.
+pnr: routing and antenna violations, unrouted nets, cells, area and the
+worst setup and hold slack of each corner of the finished layout, as written
+by pnr_timing.tcl.
 """
 
 import argparse
@@ -63,28 +64,48 @@ def synth(work):
     resets = re.findall(r"^corner (\w+) reset network setup slack (-?[0-9.]+)$", timing, re.M)
     rows += [(f"setup slack {corner} (ps)", slack) for corner, slack in corners]
     rows += [(f"reset net slack {corner} (ps)", slack) for corner, slack in resets]
-    return rows, all(float(slack) >= 0 for _, slack in corners)
+    buffered = re.findall(r"^corner (\w+) buffered setup slack (-?[0-9.]+)$", timing, re.M)
+    rows += [(f"buffered slack {corner} (ps)", slack) for corner, slack in buffered]
+    judged = buffered or corners
+    return rows, all(float(slack) >= 0 for _, slack in judged)
 
 
 def pnr(work):
     data = metrics(one_dir(work, "logs"))
+    timing = read(one_dir(work, "reports") / "pnr_timing.rpt")
     keys = [
         ("routing violations", "detailedroute__route__drc_errors"),
         ("antenna violating nets", "detailedroute__antenna__violating__nets"),
         ("cells", "finish__design__instance__count__stdcell"),
+        ("area (um2)", "finish__design__instance__area"),
         ("macros", "finish__design__instance__count__macros"),
-        ("worst setup slack (ps)", "finish__timing__setup__ws"),
-        ("worst hold slack (ps)", "finish__timing__hold__ws"),
     ]
     missing = [key for _, key in keys if key not in data]
     if missing:
         sys.exit(f"FAIL summary: metrics missing: {', '.join(missing)}")
     rows = [(label, data[key]) for label, key in keys]
+    slacks = re.findall(r"^corner (\w+) (setup|hold) slack (-?[0-9.]+) from (\S+) to (\S+)$", timing, re.M)
+    if not slacks:
+        sys.exit("FAIL summary: no corner in pnr_timing.rpt")
+    unrouted = re.search(r"^unrouted nets (\d+)$", timing, re.M)
+    if not unrouted:
+        sys.exit("FAIL summary: no unrouted net count in pnr_timing.rpt")
+    rows += [(f"{check} slack {corner} (ps)", slack) for corner, check, slack, _, _ in slacks]
+    rows += [("unrouted nets", unrouted.group(1))]
+    rows += [
+        (f"worst {check} {corner}", f"{start} -> {end}")
+        for corner, check, slack, start, end in slacks
+        if float(slack) < 0
+    ]
+    wall = pathlib.Path(work) / "wall_seconds"
+    if wall.is_file():
+        seconds = int(wall.read_text())
+        rows += [("wall time", f"{seconds // 60} min {seconds % 60} s")]
     clean = (
         data["detailedroute__route__drc_errors"] == 0
         and data["detailedroute__antenna__violating__nets"] == 0
-        and data["finish__timing__setup__ws"] >= 0
-        and data["finish__timing__hold__ws"] >= 0
+        and int(unrouted.group(1)) == 0
+        and all(float(slack) >= 0 for _, _, slack, _, _ in slacks)
     )
     return rows, clean
 

@@ -46,17 +46,33 @@ synth-layout: syn-flow-check
 	@python3 syn/summary.py $(SYN_WORK)/layout synth
 
 # -----------------------------------------------------------------------------
-# Layout of the reduced configuration
+# Layout of the reduced configuration, one unit at a time
 # -----------------------------------------------------------------------------
 
-pnr: syn-flow-check
-	@mkdir -p $(SYN_WORK)/layout
-	@echo "pnr: log in $(SYN_WORK)/layout/flow.log"
-	@$(SYN_FLOW) WORK_HOME=$(abspath $(SYN_WORK)/layout) \
-	  STV_DEFINES="$(SYN_PNR_DEFINES)" finish \
-	  > $(SYN_WORK)/layout/flow.log 2>&1 \
-	  || { tail -30 $(SYN_WORK)/layout/flow.log; echo "FAIL pnr"; exit 1; }
-	@python3 syn/summary.py $(SYN_WORK)/layout pnr
+# Each unit is laid out as its own top level, with the layout configuration
+# passed in as its Cfg parameter and the same config and constraints as the
+# whole block. pnr runs every unit of the list, pnr-NAME one unit.
+PNR_UNITS  ?= abt snp ras tag wb fab mshr sig txs
+PNR_PARAMS := Cfg stv_pkg::StvLayoutCfg
+
+# stv_snp carries whole lines on its ports, and at the default utilization
+# its die edge holds 2,208 pin positions for 2,891 pins, so it gets a larger die.
+PNR_UTILIZATION_snp := 20
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+
+pnr-%: syn-flow-check
+	@mkdir -p $(SYN_WORK)/pnr/$*
+	@echo "pnr-$*: log in $(SYN_WORK)/pnr/$*/flow.log"
+	@start=$$(date +%s); \
+	  $(SYN_FLOW) WORK_HOME=$(abspath $(SYN_WORK)/pnr/$*) DESIGN_NAME=stv_$* \
+	    STV_DEFINES="$(SYN_PNR_DEFINES)" STV_TOP_PARAMS="$(PNR_PARAMS)" \
+	    $(if $(PNR_UTILIZATION_$*),CORE_UTILIZATION=$(PNR_UTILIZATION_$*)) \
+	    finish run RUN_SCRIPT=$(abspath syn/pnr_timing.tcl) \
+	    > $(SYN_WORK)/pnr/$*/flow.log 2>&1 \
+	    || { tail -30 $(SYN_WORK)/pnr/$*/flow.log; echo "FAIL pnr-$*"; exit 1; }; \
+	  echo $$(( $$(date +%s) - start )) > $(SYN_WORK)/pnr/$*/wall_seconds
+	@python3 syn/summary.py $(SYN_WORK)/pnr/$* pnr
 
 # -----------------------------------------------------------------------------
 # One 512x72 data bank, to check the macro tiling on its own

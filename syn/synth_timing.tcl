@@ -39,3 +39,21 @@ foreach corner $::env(CORNERS) {
   close $file_handle
   report_checks -path_delay max -corner $corner -group_path_count 3 >> $report_file
 }
+
+# -----------------------------------------------------------------------------
+# After buffering
+# -----------------------------------------------------------------------------
+
+# The mapped netlist drives wide write enables and selects from one gate, and
+# such a net shows microseconds of slew until floorplan buffers it. The design
+# is buffered here for slew, capacitance and fanout, as the floorplan step
+# does, and timed again. The buffered netlist is not saved.
+repair_design
+
+foreach corner $::env(CORNERS) {
+  set worst [lindex [find_timing_paths -path_delay max -corner $corner] 0]
+  set file_handle [open $report_file a]
+  puts $file_handle "corner $corner buffered setup slack [sta::format_time [$worst slack] 1]"
+  close $file_handle
+  report_checks -path_delay max -corner $corner -group_path_count 3 >> $report_file
+}

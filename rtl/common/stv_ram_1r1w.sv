@@ -16,21 +16,18 @@ module stv_ram_1r1w #(
     input  logic [        Width-1:0] wr_mask_i
 );
 
-  localparam int unsigned FlopBitsMax = 4096;
-  localparam bit Small = Depth * Width <= FlopBitsMax;
+  localparam int unsigned TileDepth = 32;
+  localparam bit Shallow = Depth <= TileDepth;
   localparam bit Shape128x264 = Depth == 128 && Width == 264;
-  localparam bit Shape16x576 = Depth == 16 && Width == 576;
-  localparam bit Shape18x512 = Depth == 18 && Width == 512;
-  localparam bit Shape32x512 = Depth == 32 && Width == 512;
 
   // Shapes without a tiling are refused in simulation as well, so that a new
   // array is caught long before synthesis.
-  if (!(Small || Shape128x264 || Shape16x576 || Shape18x512 || Shape32x512)) begin : gen_shape_error
+  if (!(Shallow || Shape128x264)) begin : gen_shape_error
     $error("stv_ram_1r1w: no ASAP7 macro tiling for %0dx%0d", Depth, Width);
   end
 
 `ifdef STV_ASAP7
-  localparam bit UseMacros = !Small;
+  localparam bit UseMacros = 1'b1;
 `else
   localparam bit UseMacros = 1'b0;
 `endif
@@ -38,7 +35,7 @@ module stv_ram_1r1w #(
   if (!UseMacros) begin : gen_model
 
     // ========================================================================
-    // Behavioural model and small flop arrays
+    // Behavioural model
     // ========================================================================
 
     logic [Width-1:0] memory[Depth];
@@ -61,10 +58,11 @@ module stv_ram_1r1w #(
     // ASAP7 register-file macros
     // ========================================================================
 
-    // 128x264 uses 128x64 tiles and the other shapes 32x46 tiles. The macros
-    // are taken to read before they write when one address meets in a cycle.
+    // 128x264 uses 128x64 tiles and the shallow shapes 32x46 tiles, with the
+    // top rows unused below 32 entries. The macros are taken to read before
+    // they write when one address meets in a cycle.
     localparam bit Tall = Shape128x264;
-    localparam int unsigned MacroDepth = Tall ? 128 : 32;
+    localparam int unsigned MacroDepth = Tall ? 128 : TileDepth;
     localparam int unsigned SliceWidth = Tall ? 64 : 46;
     localparam int unsigned Slices = (Width + SliceWidth - 1) / SliceWidth;
     localparam int unsigned PaddedWidth = SliceWidth * Slices;

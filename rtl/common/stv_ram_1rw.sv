@@ -14,19 +14,18 @@ module stv_ram_1rw #(
     output logic [        Width-1:0] rdata_o
 );
 
-  localparam int unsigned FlopBitsMax = 4096;
-  localparam bit Small = Depth * Width <= FlopBitsMax;
+  localparam int unsigned TileDepth = 32;
+  localparam bit Shallow = Depth <= TileDepth;
   localparam bit Shape512x72 = Depth == 512 && Width == 72;
-  localparam bit Shape32x576 = Depth == 32 && Width == 576;
 
   // Shapes without a tiling are refused in simulation as well, so that a new
   // array is caught long before synthesis.
-  if (!(Small || Shape512x72 || Shape32x576)) begin : gen_shape_error
+  if (!(Shallow || Shape512x72)) begin : gen_shape_error
     $error("stv_ram_1rw: no ASAP7 macro tiling for %0dx%0d", Depth, Width);
   end
 
 `ifdef STV_ASAP7
-  localparam bit UseMacros = !Small;
+  localparam bit UseMacros = 1'b1;
 `else
   localparam bit UseMacros = 1'b0;
 `endif
@@ -38,7 +37,7 @@ module stv_ram_1rw #(
   if (!UseMacros) begin : gen_model
 
     // ========================================================================
-    // Behavioural model and small flop arrays
+    // Behavioural model
     // ========================================================================
 
     logic [Width-1:0] memory[Depth];
@@ -122,29 +121,33 @@ module stv_ram_1rw #(
 
       assign macro_rdata = {high_rdata, low_rdata[half_select_q]};
 
-    end else begin : gen_32x576
+    end else begin : gen_32xn
 
-      // Thirteen 32x46 side by side, the top 22 bits unused
-      localparam int unsigned SliceWidth = 46;
-      localparam int unsigned Slices = 13;
-      localparam int unsigned PaddedWidth = SliceWidth * Slices;
+      // 32x46 tiles side by side. Shallower arrays leave the top rows unused
+      // and the last tile pads its unused bits.
+      localparam int unsigned TileWidth = 46;
+      localparam int unsigned TileAddrBits = $clog2(TileDepth);
+      localparam int unsigned Tiles = (Width + TileWidth - 1) / TileWidth;
+      localparam int unsigned PaddedWidth = TileWidth * Tiles;
 
-      logic [PaddedWidth-1:0] padded_wdata;
-      // The padding bits of the last slice are never read.
+      logic [TileAddrBits-1:0] tile_addr;
+      logic [ PaddedWidth-1:0] padded_wdata;
+      // The padding bits of the last tile are never read.
       // verilator lint_off UNUSEDSIGNAL
-      logic [PaddedWidth-1:0] padded_rdata;
+      logic [ PaddedWidth-1:0] padded_rdata;
       // verilator lint_on UNUSEDSIGNAL
 
+      assign tile_addr    = TileAddrBits'(addr_i);
       assign padded_wdata = PaddedWidth'(wdata_i);
 
-      for (genvar slice = 0; slice < Slices; slice++) begin : gen_slice
-        fakeram_32x46 u_slice (
+      for (genvar tile = 0; tile < Tiles; tile++) begin : gen_tile
+        fakeram_32x46 u_tile (
             .clk    (clk_i),
             .ce_in  (req_i),
             .we_in  (we_i),
-            .addr_in(addr_i),
-            .wd_in  (padded_wdata[slice*SliceWidth+:SliceWidth]),
-            .rd_out (padded_rdata[slice*SliceWidth+:SliceWidth])
+            .addr_in(tile_addr),
+            .wd_in  (padded_wdata[tile*TileWidth+:TileWidth]),
+            .rd_out (padded_rdata[tile*TileWidth+:TileWidth])
         );
       end
 

@@ -4,7 +4,7 @@
 
 module tb_ram;
 
-  localparam int unsigned Checks = 17;
+  localparam int unsigned Checks = 22;
   localparam int unsigned TimeoutCycles = 200000;
 
   logic               clk;
@@ -174,6 +174,55 @@ module tb_ram;
       .clk_i   (clk),
       .done_o  (done[16]),
       .errors_o(errors[16])
+  );
+
+  // --------------------------------------------------------------------------
+  // Shapes of the layout configuration
+  // --------------------------------------------------------------------------
+
+  tb_ram_1rw_check #(
+      .Depth(32),
+      .Width(72)
+  ) u_1rw_32x72 (
+      .clk_i   (clk),
+      .done_o  (done[17]),
+      .errors_o(errors[17])
+  );
+
+  tb_ram_1rw_check #(
+      .Depth(4),
+      .Width(576)
+  ) u_1rw_4x576 (
+      .clk_i   (clk),
+      .done_o  (done[18]),
+      .errors_o(errors[18])
+  );
+
+  tb_ram_1r1w_check #(
+      .Depth(16),
+      .Width(144)
+  ) u_1r1w_16x144 (
+      .clk_i   (clk),
+      .done_o  (done[19]),
+      .errors_o(errors[19])
+  );
+
+  tb_ram_1r1w_check #(
+      .Depth(6),
+      .Width(512)
+  ) u_1r1w_6x512 (
+      .clk_i   (clk),
+      .done_o  (done[20]),
+      .errors_o(errors[20])
+  );
+
+  tb_ram_1r1w_check #(
+      .Depth(4),
+      .Width(576)
+  ) u_1r1w_4x576 (
+      .clk_i   (clk),
+      .done_o  (done[21]),
+      .errors_o(errors[21])
   );
 
   // --------------------------------------------------------------------------

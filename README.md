@@ -59,9 +59,10 @@ software is `sw/stv_regs.h`.
 ## Running
 
 The test command is `make lint elab test SEED=11`. `.ci/run` runs it on a
-clean clone, followed by `make formal` and `make mutants`, and ends with one
-line `N passed, N failed`. The EDA tools (Verilator 5.052, slang, Yosys with
-read_slang, SymbiYosys, eqy) are expected on the PATH. One random run of the harness is
+clean clone, followed by `make coverage`, `make formal` and `make mutants`,
+and ends with one line `N passed, N failed`. The EDA tools (Verilator 5.052,
+slang, Yosys with read_slang, SymbiYosys, eqy) are expected on the PATH. One
+random run of the harness is
 `./vstv --seed 11 --agents 8 --conflict 0.2 --inject 1e-3` after `make vstv`.
 
 | Target | What it does |
@@ -69,11 +70,13 @@ read_slang, SymbiYosys, eqy) are expected on the PATH. One random run of the har
 | `make lint` | Verilator `-Wall` and slang on the default and layout builds |
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop or a multiply driven net |
 | `make test SEED=11` | unit tests and every top-level test, ending with `N passed, N failed` |
-| `make formal` | SymbiYosys proofs: commit atomicity (`formal-abt`) and no two MSHRs for one line (`formal-mshr`) |
 | `make coverage` | line, branch and cover-point coverage of the RTL over the top-level tests |
+| `make formal` | SymbiYosys proofs: commit atomicity (`formal-abt`) and no two MSHRs for one line (`formal-mshr`) |
 | `make mutants` | the 30 one-line deliberate test faults of `dv/mutants/mutants.tsv`, each on a copy of the tree |
-| `make model` | the two Murphi models in rumur (outside CI; apt package `rumur`) |
-| `make synth`, `make synth-layout`, `make pnr` | the OpenROAD flow on ASAP7 at full size, at the layout configuration, and through layout (outside CI; `doc/synthesis.rst`) |
+| `make model` | the Murphi models in rumur (outside CI; apt package `rumur`) |
+| `make synth`, `make synth-layout` | the OpenROAD flow's synthesis on ASAP7 at full size and at the layout configuration (outside CI; `doc/synthesis.rst`) |
+| `make pnr`, `make pnr-NAME` | every unit, or one, at the layout configuration through routing (outside CI; `doc/synthesis.rst`) |
+| `make gate` | the synthesized layout netlist in Icarus, from X through reset and a miss and a hit (outside CI) |
 
 ## Features
 
