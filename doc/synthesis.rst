@@ -350,7 +350,10 @@ The layout configuration is laid out one unit at a time, because the whole
 block is above 40,000 cells. Each unit is synthesized as its own top level
 with ``Cfg`` set to ``StvLayoutCfg``, and the same configuration and
 constraints as the whole block, so its ports carry the block's input and
-output delays. The results are given in the following table. Slack is in ps,
+output delays. The runs were made on the RTL of the units before the snoop
+plan stage, the overlapped installs and the scrubber lock were added, and
+have not been repeated since. The results are given in the following table.
+Slack is in ps,
 and the wall time covers synthesis to the timing report, with up to three
 runs sharing the machine with other work.
 
@@ -494,7 +497,9 @@ The results are given in the following table.
 
 ``make synth`` finishes for the default configuration. It was run with the
 rewritten ``stv_txs`` together with the ``stv_top`` and ``stv_sig`` changes
-that the rewrite needs. The results are given in the following table.
+that the rewrite needs, and with the other units as they were before the
+snoop plan stage, the overlapped installs, the scrubber lock and the
+victim-buffer search were added. It has not been repeated since. The results are given in the following table.
 
 .. list-table::
    :header-rows: 1

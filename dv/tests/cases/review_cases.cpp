@@ -3,46 +3,19 @@
 // =============================================================================
 #include <vector>
 
+#include "case_tools.h"
 #include "env.h"
 #include "inject.h"
 #include "regs.h"
 
 using namespace stv;
+using namespace stv::cases;
 
 namespace {
 
 constexpr uint64_t kBase = 0x800a0000ull;
 constexpr uint64_t kWayStride = 0x2000ull;  // 128 sets of 64 bytes
 constexpr int kSetWays = 8;
-
-void bring_up(Env& env) {
-  env.reset(8);
-  env.run(40);
-}
-
-uint32_t read(Env& env, uint32_t addr) {
-  uint32_t v = 0;
-  env.apb_read(addr, &v);
-  return v;
-}
-
-bool arm(Env& env, int target, int flip, int pos0, int pos1) {
-  env.apb_write(reg::kIrqStatus, reg::kIrqInjDone);
-  env.apb_write(reg::kInjPos, reg::inj_pos(pos0, pos1));
-  env.apb_write(reg::kInjCtrl, reg::kInjArm | reg::inj_target(target) | reg::inj_flip(flip));
-  uint32_t ctrl = read(env, reg::kInjCtrl);
-  EXPECT(env, ctrl & reg::kInjArm, "INJ_CTRL reads 0x%08x after arming", ctrl);
-  return (ctrl & reg::kInjArm) != 0;
-}
-
-bool injected(Env& env) {
-  for (int i = 0; i < 50; ++i) {
-    if (read(env, reg::kIrqStatus) & reg::kIrqInjDone) return true;
-    env.run(4);
-  }
-  STV_FAIL(env.cycle(), "the armed injection never flipped its bits (IRQ_STATUS.INJ_DONE stayed low)");
-  return false;
-}
 
 // A clean line whose word 0 holds a double-bit error, flipped in the install
 // of its fill. The scrubber is stopped first.

@@ -86,45 +86,50 @@ The following features are built and run at the top level under `make test`:
 - transactions with flat nesting to 15, suspend and resume, doomed transactions, explicit abort with a code, TXSTAT with cause, code, conflict address, retry hint and depth;
 - requester-wins conflict detection against R and W bits, signatures, the victim buffer and in-flight accesses, for sibling loads and stores, own untracked stores and snoops;
 - one-cycle commit and abort flashes, clean copy before speculation, the 32-line constrained limit, escalation through the token with a 2,048-cycle RETRY window;
-- 16 MSHRs with coalescing, upgrades, RETRY backoff, the 2-line install buffer and eviction by kind into the writeback buffer, the signatures or the victim buffer;
+- 16 MSHRs with coalescing, upgrades (granted only by GRANT_E, and completed without a line change when the line was lost meanwhile), RETRY backoff, the 2-line install buffer with two overlapped installs, and eviction by kind into the writeback buffer, the signatures or the victim buffer;
+- a snoop pipe that looks up one snoop per cycle and plans the next action while the previous one answers, and misses that wait for committed victim-buffer entries and writebacks of their line;
 - the fabric channels with credits, transaction ids, the single timed-out resend and the reset handshake;
-- SECDED with inline correction, poison, the scrubber, parity on tags, state words and signatures, the error log, counters and injection registers behind APB.
+- SECDED with inline correction, poison, the scrubber with its own line lock, whole-line reads bounded by taking load banks, parity on tags, state words and signatures, the error log with the line address of every data and tag error, counters and injection registers behind APB;
+- read-set bits of a line invalidated for an uncorrectable error moved into the signatures.
 
 ## Measured results
 
-The figures below come from one run of each make target on the current main.
+The figures below come from one run of each make target on the current main,
+except where the row says otherwise.
 
 | Target | Requirement | Measured | Make target (test) |
 |---|---|---|---|
-| Hit throughput, random hits in transactions, 20,000 cycles | at least 1.9 loads and 1 store per cycle | 1.919 loads, 0.959 stores per cycle (0.008 clean copies per store) | `make test` (`perf_hit_throughput`) |
+| Hit throughput, random hits in transactions, 20,000 cycles | at least 1.9 loads and 1 store per cycle | 1.926 loads, 0.963 stores per cycle (0.008 clean copies per store); misses the store half (known issue 1) | `make test` (`perf_hit_throughput`) |
 | Abort latency, snoop accept to abort note | 12 cycles or fewer at write sets of 1 and 400 lines | 4 and 4 cycles | `make test` (`perf_abort_latency_1`, `perf_abort_latency_400`) |
 | Error injection, one per 1,000 accesses over 200,000 accesses | no silent corruption, every single-bit error corrected | 200 injected, 200 handled as specified, none missed | `make test` (`inject_errors`) |
-| Progress, 8 agents on one line | every escalated constrained transaction commits within 5 attempts | worst 5 attempts | `make test` (`progress_one_line`) |
-| Line and branch coverage of `rtl/` | 90% | 96.7% of lines, 92.7% of branches | `make coverage` |
-| Test-plan cover points | all hit | 12 of 13 (`c_poison_out` not hit) | `make coverage` |
-| Mutants, 30 one-line faults across the units | every one killed, proved equivalent or waived (at most two) | 21 killed, 2 proved equivalent by eqy, 7 survive (known issue) | `make mutants` |
+| Progress, 8 agents on one line | every escalated constrained transaction commits within 5 attempts | worst 5 attempts (423 escalated L1 commits) | `make test` (`progress_one_line`) |
+| Miss bandwidth, 16 MSHRs at a 128-cycle fabric latency | 8 B per cycle | 7.843 B per cycle; misses (known issue 2) | `make test` (`perf_miss_bandwidth`) |
+| Install rate at a 32-cycle fabric latency | not stated | 11.704 B per cycle (5.47 cycles per line) | `make test` (`perf_install_rate`) |
+| Line and branch coverage of `rtl/` | 90% | COVERAGE_FIGURES | `make coverage` |
+| Test-plan cover points | all hit | COVER_FIGURES | `make coverage` |
+| Mutants, 30 one-line faults across the units | every one killed, proved equivalent or waived (at most two) | MUTANT_FIGURES | `make mutants` |
 | Commit atomicity, 2 sets and 2 ways | proved | proved unbounded (abc pdr) | `make formal` (`formal-abt`) |
 | No two MSHRs for one line, 2 sets and 2 ways | proved | proved unbounded (k-induction, depth 4) | `make formal` (`formal-mshr`) |
-| Protocol models | checked at three caches by two lines | every run of `make model` passes; the largest sizes reached are three caches by one line and two caches by two lines | `make model` |
-| Synthesis, ASAP7 at 425 MHz (2.353 ns) | full size synthesized and timed | the full size does not finish (the flow's ABC step on `stv_txs` ran past 26 minutes); the layout configuration synthesizes to 598,500 cells with -1,574.8 ps of setup slack at the slow corner | `make synth`, `make synth-layout` |
+| Protocol models | escalation and RETRY checked at three caches by two lines | MODEL_FIGURES | `make model` |
+| Synthesis at full size, ASAP7 at 425 MHz (2.353 ns) | synthesized and timed, no negative slack | finishes at 656,285 cells, 106 macros; setup slack -2,065.3 ps (WC) and -168.1 ps (BC) after sizing (known issue 3). Measured on the new `stv_txs` with the other units as they were before this round's changes | `make synth` |
+| Layout, unit by unit at the layout configuration | every net routed, no DRC violation, no negative setup or hold slack at both corners | `stv_abt` and `stv_snp` pass; `stv_tag` routed with 0 DRC violations but -1.5 ps setup at WC; the other units not run (known issue 4). Measured on the units as they were before this round's changes (`stv_snp` without its plan stage) | `make pnr-abt`, `make pnr-snp`, `make pnr-tag` |
+| Gate-level check | the netlist leaves reset from X with every control output known, and passes one top-level test | the layout netlist leaves reset with every control output known and serves a miss and a hit; no harness test was run on it | `make gate` |
 
 ## Known issues
 
 Each line is a failing test, a missed target or a feature not yet built, with its reason.
 
-1. `perf_hit_throughput` fails its store half: 0.959 stores per cycle against the target of 1, lost to clean-copy parks and full store queues. The load half (1.919 per cycle) meets its target.
-2. `ecc_partial_store_uncorrectable`, `ecc_line_read_single_bit` and `tag_parity_all_copies` fail: data and tag errors are logged without their address, and the ECC abort for a tag error in every copy carries no conflict address.
-3. Seven of the 30 mutants survive (rows 1, 3, 6, 10, 15, 22 and 25 of `dv/mutants/mutants.tsv`). Each row names the test it still needs; three of those tests exist and fail for item 3, and rows 3 and 22 need a fairness rule in the specification first.
-4. Full-size synthesis does not finish, and the layout configuration misses timing by 1.57 ns. The per-line update logic of `stv_txs` (six chained 1,024-wide write stages per bit plane, and parity over every line in every cycle) is 68% of the generic gates and most of the critical path. `make pnr` has not been run, and neither has the gate-level check in Icarus.
-5. Arrays in the layout configuration are all under 4,096 bits, so they stay flops (319,483 of the 598,500 cells). The RAM wrappers do not yet map small arrays to the 32-deep macros.
-6. The test-plan cover point `c_poison_out` (poisoned data leaving on the fabric) is not hit by any test, so `make coverage` fails its cover-point check, and coverage is not part of CI.
-7. A clean line invalidated for an uncorrectable error loses its R bits instead of moving them into the signatures, so a later snoop of that line can miss a conflict with the reading transaction.
-8. Scrubber invalidates and ECC aborts are not interlocked with accesses in flight, and a whole-line read waits for loads to leave its bank free, so its 16-cycle bound holds only when they do.
-9. The install sequencer takes one line at a time, 12 to 17 cycles per line, about half the rate that 16 MSHRs at 8 bytes per cycle need. Miss bandwidth is not measured by any test.
-10. A swap-back of a committed victim-buffer entry can race that entry's drain, because the victim buffer does not see the install lock.
-11. Snoop actions run one at a time, 3 to 4 cycles each. Lookups are one per cycle.
-12. The specification and the protocol model differ on three points: the generation bit of the next request after a resend, GRANT_E or COMP as the dataless answer to a sharer's UPGRADE, and whether a shared line with an UPGRADE outstanding may be evicted.
-13. The protocol model does not reach three caches by two lines, and no run covers a lost or repeated RETRY answer.
-14. A poisoned word with one more flipped bit decodes as corrected on 16 of its 72 bit positions, a limit of the code (see the SECDED section of `doc/ras_codes.rst`).
-15. Scrubber, store-merge and fill-poison error events carry no address.
-16. `./vstv --seed 11 --agents 8 --conflict 0.2 --inject 1e-3` makes few injections (7 in its default 100,000 cycles), because the random run makes few accesses. The injection target is measured by `inject_errors`.
+1. `perf_hit_throughput` misses its store half: 0.963 stores per cycle against the target of 1. The test's stream presents one store after every two loads of a thread, so stores cannot run faster than half the load rate, and the specification's port-1 bank-conflict replays keep loads near 1.93 per cycle. Each clean copy also costs the parked store one more pipe pass, which the copy interlock requires. The store half has now had two rounds of work; the remaining step is to let a store wait in the store data buffer while its clean copy runs, which touches the data array, the MSHR unit and the snoop unit.
+2. `perf_miss_bandwidth` misses: 7.843 B per cycle against 8 at a 128-cycle fabric latency. Each MSHR is held about 130.6 cycles per line (allocation, 128 cycles to the first beat, the second beat, reuse), so 16 MSHRs cannot give 8 B per cycle. The install path is not the limit (`perf_install_rate`).
+3. Full-size synthesis misses setup by 2.07 ns at the slow corner after sizing. The worst paths are the unbuffered fill-buffer enable net in `stv_mshr` (from `fab_rdat_i`) and a same-cycle path from the `stv_txs` state read through the tag lookup, the pipes, MSHR allocation and the writeback match to `fab_req_o`. `stv_txs` alone is 230,807 cells.
+4. Layout: `stv_tag` misses setup by 1.5 ps at WC (`sdb_slot_i` through the victim choice to `victim_rsp_o` in one cycle), `stv_ras` did not finish routing (-18.8 ps after global routing, the 32-bit saturating counter add), and wb, fab, mshr, sig and txs have not been laid out. `stv_data` and `stv_req` are over 40,000 cells and must be laid out by submodule. `make synth-layout` and `make gate` were last run before the new `stv_txs`.
+5. No harness test has been run on a synthesized netlist.
+6. MODEL_ISSUE
+7. A poisoned word with one more flipped bit decodes as corrected on 16 of its 72 bit positions, a limit of the code (see the SECDED section of `doc/ras_codes.rst`).
+8. The drain of a line's store data buffer entries before a whole-line read has no bound while loads keep the banks of those entries busy. The bank steal bounds only the read itself.
+9. A state-word parity error found outside a flash is logged without its address.
+10. `upgrade_lost_evicted` does not reach the eviction of a shared line with an UPGRADE outstanding, because the parked store's store data buffer slot keeps that way from being chosen. The eviction path of a lost UPGRADE is covered only by reading the RTL.
+11. A store parked on a miss is retried on every MSHR wake, also those of other lines, which costs store pipe passes under many misses.
+12. Snoop data reads are not overlapped with each other, because the snoop unit has one line buffer. Planning overlaps answering, so the pipe sustains one snoop every two cycles without data.
+13. The line-state array decodes only the update kinds that each update port is specified to send. A kind outside that table is caught by an assertion in simulation and ignored in silicon.
+14. The synthesis and layout figures were measured before this round's changes to the other units, so the new paths have not been timed: the store pipe's hold of a younger store (S2 conflict check to the S0 thread pick), the MSHR's miss search over the writeback buffer and the committed victim-buffer entries, the overlapped installs, the snoop plan stage and the scrubber's tag read and lock.
