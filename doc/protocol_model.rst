@@ -5,22 +5,25 @@ Silverton-HTM Protocol and Pipeline Models
 1. Design
 =========
 
-Two Murphi models check the coherence and escalation protocol of Silverton-HTM
-before the RTL of stv_snp, stv_mshr and stv_abt is written. The protocol model
-(``model/stv_protocol.m``) holds L1 caches, a home node with memory and the
-fabric messages between them. The pipeline model (``model/stv_pipeline.m``)
-holds one L1 cycle by cycle: its snoop, load, store, commit, abort and fill
-paths with their tables.
+Three Murphi models check the coherence and escalation protocol of
+Silverton-HTM. The protocol model (``model/stv_protocol.m``) holds L1 caches,
+a home node with memory and the fabric messages between them. The escalation
+model (``model/stv_escalation.m``) is a cut-down protocol model for the
+escalation token and the RETRY window at three caches and two lines. The
+pipeline model (``model/stv_pipeline.m``) holds one L1 cycle by cycle: its
+snoop, load, store, commit, abort and fill paths with their tables.
 
-Both are checked with rumur. ``make model`` generates the C verifier of each
-run, compiles it with ``cc -O2 -mcx16``, runs it under a time limit of 300 s
-and fails on any error, deadlock, liveness failure, unreached cover point or
-time-out. It is not part of CI. The make fragment is ``model/model.mk`` and
-also runs alone as ``make -f model/model.mk model`` from the repository root.
+All three are checked with rumur. ``make model`` generates the C verifier of
+each run, compiles it with ``cc -O2 -mcx16``, runs it under a time limit of
+300 s and fails on any error, deadlock, liveness failure, unreached cover
+point or time-out. It is not part of CI. The make fragment is
+``model/model.mk`` and also runs alone as ``make -f model/model.mk model``
+from the repository root.
 
 A message that a state does not expect stops the check with an assertion or an
-``error`` statement. Nothing is dropped silently except an answer that the
-plan itself says is dropped (the second answer of a resent request).
+``error`` statement. Nothing is dropped silently except what the
+specification itself says is dropped: the second answer of a resent request,
+and a resend whose original is still in progress.
 
 2. Protocol Model
 =================
@@ -41,14 +44,15 @@ Thread 0                    transactions with tracked loads and stores, commit,
 Token-only threads          TOKEN_ACQ and TOKEN_REL without line accesses:
                             thread 1, and thread 0 as well in the timeout run
 MSHR                        one per line, one outstanding per cache (the core
-                            waits on a miss), generation bit, resend flag,
-                            abstract victim of another set on a load or store
-                            miss
+                            waits on a miss), generation bit kept between
+                            requests, resend flag, abstract victim of another
+                            set on a load or store miss
 Writeback buffer            one entry per cache: WB_FULL, WB_KEEP_EXCL (clean
                             copy), WB_KEEP_SHARED (dirty read-set eviction),
                             and an abstract victim of another set
 Evictions                   silent drop of clean lines (R into the signature),
-                            dirty lines through the writeback buffer
+                            dirty lines through the writeback buffer, never of
+                            a line with a request outstanding (L1)
 Snoops                      SNP_SHARED, SNP_INV, answered ACK, ACK_DATA or
                             RETRY after the conflict decision
 RETRY window                opens at the first conflict of the token holder,
@@ -65,9 +69,10 @@ Faults                      one timeout with a resend per run, which a lost
                             per run
 ==========================  ===================================================
 
-Every field that an idle record does not use is undefined, and a transaction
-id with no message in flight restarts at generation 0, so that idle entries add
-no states.
+Every field that an idle record does not use is undefined, so that idle
+entries add no states. The generation bit of an id is kept from one request to
+the next, as section 7.2 of the interface specification requires, and is 0
+only after reset.
 
 2.2 Properties
 --------------
@@ -91,7 +96,9 @@ Token                                at most one thread holds the token, and
                                      the home node records its cache
 RETRY                                sent only by the token holder inside its
                                      window
-Unexpected messages                  assertion or ``error`` in every receiver
+Unexpected messages                  assertion or ``error`` in every receiver,
+                                     including a dataless RSP_GRANT_E to a
+                                     read or to a line already exclusive
 Progress                             rumur liveness: from every state, a state
                                      with every cache idle and every line free
                                      is reachable
@@ -119,64 +126,269 @@ resent TOKEN_REL while the sibling holds the token     resend must not release
 2.3 Runs
 --------
 
-The requirement of three caches and two lines has not been reached. Three
-caches with two lines and every part enabled ran past five minutes (more than
-8 million states after 290 s, even without writebacks and data). The largest
-size that completes is two caches and two lines, in the writeback run, and
-only with tracked loads removed: with them that run had explored more than
-8.8 million states when it was stopped at 290 s.
+This model does not reach three caches and two lines. Three caches with two
+lines and every part enabled ran past five minutes (more than 8 million states
+after 290 s, even without writebacks and data). The largest size that
+completes is two caches and two lines, in the writeback run, and only with
+tracked loads removed: with them that run had explored more than 8.8 million
+states when it was stopped at 290 s. The escalation model of section 3 is a
+smaller model of the RETRY part for that size.
 
-The model is therefore run in seven configurations. Each fixes the cache count,
+The model is therefore run in the configurations listed below. Each fixes the cache count,
 the line count and a scenario constant. A cache that is idle may start new work
 only while fewer than two caches are busy, so the third cache of a three-cache
 run holds lines and answers snoops while two others collide.
 
 The runs are listed in the following table.
 
-===============  ======  =====  ==================================  ================================
-Run              Caches  Lines  Enabled                             Left out
-===============  ======  =====  ==================================  ================================
-escalation       3       1      transactions, token, RETRY window   writebacks, data values (stores
-                                                                    keep the value), faults
-data             3       1      transactions, all writeback kinds,  token, RETRY, faults
-                                clean copies, data values
-escalation_data  2       1      transactions, token, RETRY,         third cache, faults
-                                writebacks, data values
-timeout          2       1      one timeout with resend, one lost   writebacks, escalated TXBEGIN,
-                                answer, token-only threads (two     RETRY, token traffic during line
-                                per cache), data values             traffic
-writeback        2       2      transactions with stores only,      tracked loads and read sets,
-                                WB_FULL, abstract victims that      UPGRADE, clean copies,
-                                need the one writeback entry        WB_KEEP_SHARED, data values,
-                                                                    token, faults
-reset            2       1      one L1 reset in mid-traffic,        token, RETRY, timeouts
-                                writebacks, data values
-===============  ======  =====  ==================================  ================================
+================  ======  =====  ==================================  ================================
+Run               Caches  Lines  Enabled                             Left out
+================  ======  =====  ==================================  ================================
+escalation        3       1      transactions, token, RETRY window   writebacks, data values (stores
+                                                                     keep the value), faults
+data              3       1      transactions, all writeback kinds,  token, RETRY, faults
+                                 clean copies, data values
+escalation_data   2       1      transactions, token, RETRY,         third cache, faults
+                                 writebacks, data values
+timeout           2       1      one timeout with resend, one lost   writebacks, escalated TXBEGIN,
+                                 answer, token-only threads (two     RETRY, token traffic during line
+                                 per cache), data values             traffic
+writeback         2       2      transactions with stores only,      tracked loads and read sets,
+                                 WB_FULL, abstract victims that      UPGRADE, clean copies,
+                                 need the one writeback entry        WB_KEEP_SHARED, data values,
+                                                                     token, faults
+reset             2       1      one L1 reset in mid-traffic,        token, RETRY, timeouts
+                                 writebacks, data values
+upgrade_eviction  3       1      as the data run, but a shared line  token, RETRY, faults
+                                 with an UPGRADE outstanding can be
+                                 evicted, as the specification
+                                 allows (section 8)
+================  ======  =====  ==================================  ================================
 
 2.4 Left out
 ------------
 
 Every protocol run also leaves out the following:
 
-* Three caches with two lines (section 2.3). Cross-line cases other than full
-  writeback buffers are left to the pipeline model and to directed tests.
+* Three caches with two lines (section 2.3). The escalation model checks the
+  RETRY protocol at that size only without the holder's evictions and clean
+  copies (section 3.3).
+  Other cross-line cases than full writeback buffers are left to the pipeline
+  model and to directed tests.
 * The victim buffer. A W line stays in its way, which the home node cannot
   tell apart from a victim buffer entry. The pipeline model covers the buffer.
 * Suspended accesses, nesting, explicit aborts and capacity aborts.
 * TOKEN_ACQ arrival order. Any waiting TOKEN_ACQ can be granted next, so
   fairness of the token queue is not checked.
-* Snoop credits (rule 7 of the plan). Each line has its own snoop slot.
+* Snoop credits. Each line has its own snoop slot.
 * More than one fault per run, and a lost request. Only answers are lost.
 * A second timeout. A request that can never be answered shows up as a
   liveness failure instead of the fatal log.
 * Abstract victims outside the writeback run.
 * A lost or repeated RETRY answer, because RETRY and timeouts are never
-  enabled in the same run.
+  enabled in the same run. The escalation model covers both (section 3).
 
-3. Pipeline Model
-=================
+3. Escalation Model
+===================
 
 3.1 Contents
+------------
+
+The escalation model keeps the parts of the protocol model that the token and
+the RETRY window use, and makes the rest atomic so that three caches with two
+lines can be explored. Its contents are listed in the following table.
+
+==========================  ===================================================
+Part                        Modelled as
+==========================  ===================================================
+L1 line                     MESI state, a data value (0 or 1), R, W and the
+                            signature bit of the modelled thread
+Escalated transaction       loads and stores on both lines, commit, abort by a
+                            conflict once its window has closed, eviction of a
+                            read line into the signature (WB_KEEP_SHARED when
+                            dirty), clean copy (WB_KEEP_EXCL) before the first
+                            store to a dirty line
+Other transactions          constrained, one load or store that commits in the
+                            step that performs it. Their TXBEGIN is merged into
+                            the first step (the miss or the access). The count
+                            of consecutive aborts is left out, so an idle
+                            cache can send TOKEN_ACQ at any time
+Token                       TOKEN_ACQ waits at the home node while the token
+                            is held, TOKEN_REL at commit or abort of the
+                            escalated transaction, in flight only in the
+                            retry_lost run
+RETRY window                opens at the first conflict of the holder and
+                            closes at any later step (for the 2,048-cycle
+                            bound), once per escalated transaction, with any
+                            number of RETRY answers while it is open
+MSHR                        one per cache, so one transaction id serves both
+                            lines, generation bit kept between requests,
+                            RSP_RETRY followed by a backoff and the same
+                            request as a new one
+Home node                   directory per line, kept answer per id, snoops
+                            delivered and answered in the step that takes the
+                            request, line busy from grant to install
+Writebacks                  only those of the token holder, taken at once and
+                            kept only from the recorded owner
+Cache without the token     holds one line at a time and drops a clean line to
+                            make room
+Faults                      retry_lost run only: one timeout, taken by any
+                            waiting request or spent by a lost RSP_RETRY whose
+                            request times out in the same step
+==========================  ===================================================
+
+A resent id carries no new request, and no request after backoff, until no
+message of that id is in flight (L3). COMP_ACK, the writeback RSP_COMP and the
+token answers take effect in the step that sends them.
+
+The runs without faults take three further steps at once. Each removes only
+the time that a message spends in flight while nothing else can act on it,
+so every state that the properties look at is still reached:
+
+* An answer is taken, installed and acknowledged in the step in which the
+  home node sends it. The line is busy until then, and the requester waits
+  on the miss.
+* TOKEN_REL takes effect in the step that sends it. While it is in flight it
+  only delays the next TOKEN_ACQ grant.
+* RD_SHARED and RD_UNIQUE are taken by the home node in the step that sends
+  them, because the requester holds no copy of the line and waits on the
+  miss. UPGRADE stays in flight, because a snoop can invalidate its line on
+  the way (rule 4 of section 7.5 of the interface specification).
+
+3.2 Properties
+--------------
+
+The checked properties are listed in the following table.
+
+=========================================  ====================================
+Property                                   Check
+=========================================  ====================================
+Token exclusive                            invariant: at most one cache holds
+                                           the token, the home node records
+                                           it, and only the holder runs an
+                                           escalated transaction
+RETRY only inside the window               assertion at every SRSP_RETRY that
+                                           the answering cache holds the token
+                                           and its window is open, and an
+                                           invariant that only the holder's
+                                           window is open
+Holder not aborted inside its window       assertion in every conflict abort
+Ownership                                  single writer or many readers, every
+                                           exclusive copy is the recorded owner
+                                           and every shared copy a recorded
+                                           sharer, on both lines
+Data                                       every valid copy outside a write
+                                           set, every load, install, ACK_DATA
+                                           and writeback carries the last
+                                           committed value, and memory holds
+                                           it once no dirty copy is left
+Serializability                            the escalated transaction commits
+                                           only if no other commit wrote a
+                                           line of its sets (ghost sets)
+Progress                                   liveness: a state with every cache
+                                           idle, no token held and every line
+                                           free is reachable from every state,
+                                           and rumur deadlock detection
+=========================================  ====================================
+
+Every cover point of the following table must be reached. The last three hold
+trivially in a run without faults, those that need a third cache or a second
+line hold trivially in a smaller run, and the two on the holder's clean copy
+and signature hold trivially in the retry_without_evictions run.
+
+=================================================  ===========================
+Cover point                                        Case shown
+=================================================  ===========================
+two requesters backing off after RETRY             two caches wait out one
+                                                   window
+requesters of both lines backing off               RETRY on both lines in one
+                                                   window
+RETRY and an invalidated third copy in one         H2 with three caches
+request
+RETRY while the holder's clean copy is in flight   copy data reaches memory
+                                                   although the snoop is not
+                                                   answered
+RETRY on a line held only in the holder's          signature conflict answered
+signature                                          RETRY
+escalated commit after RETRY inside the window     the holder commits
+lost RETRY answer repeated to the resend           lost answer, kept answer
+two RETRY answers in flight for one request        repeated answer
+backoff held until the second RETRY is dropped     L3 hold after a repeated
+                                                   RETRY
+=================================================  ===========================
+
+3.3 Runs and left out
+---------------------
+
+The runs are listed in the following table. The retry run is the size of the
+requirement with every part enabled and does not finish within five minutes
+(section 9). The retry_without_evictions run finishes at that size without
+the holder's evictions and clean copies, and the retry_one_line run checks
+those at three caches and one line. The escalation protocol with every part
+at three caches and two lines is therefore still not checked.
+
+=======================  ======  =====  =========================================
+Run                      Caches  Lines  Enabled
+=======================  ======  =====  =========================================
+retry                    3       2      every part of section 3.1 except faults
+retry_without_evictions  3       2      as retry, without evictions and clean
+                                        copies by the holder
+retry_one_line           3       1      as retry
+retry_lost               2       1      every part of section 3.1
+=======================  ======  =====  =========================================
+
+The sizes in the following table were tried by hand with the same checker and
+flags on one thread, with other jobs sharing the host. The first four rows
+are without the steps at once of section 3.1, with the count of aborts and
+with a separate TXBEGIN of other transactions. None of them had finished when
+it was stopped, and the queue of each was still growing. The count given is
+the last one the checker reported.
+
+==========================================================  ======  =====  ===================
+Parts removed                                               Caches  Lines  Explored when stopped
+==========================================================  ======  =====  ===================
+none, without faults                                        2       2      1.36 million at 80 s
+clean copies, evictions, drops and other transactions'      3       2      2.44 million at 144 s
+data, without faults
+clean copies, evictions, drops and other transactions'      2       2      1.82 million at 101 s
+data, with faults
+none, with faults                                           3       1      1.36 million at 91 s
+none, without faults, as the retry run                      3       2      1.79 million at 225 s
+evictions by the holder, without faults                     3       2      0.44 million at 52 s
+clean copies by the holder, without faults                  3       2      0.44 million at 57 s
+drops, without faults                                       3       2      0.90 million at 102 s
+==========================================================  ======  =====  ===================
+
+Exhaustive symmetry reduction (``--symmetry-reduction exhaustive``) of the
+retry run explored about 3,700 states per second against about 8,600 for the
+default heuristic reduction, and was not pursued.
+
+Every escalation run leaves out the following:
+
+* Read and write sets of transactions without the token, so conflicts among
+  them are not checked here. The protocol model checks their conflicts.
+* The count of consecutive aborts. Aborts of a transaction without the token
+  change nothing outside its cache, so an idle cache can send TOKEN_ACQ at
+  any time, which covers every count.
+* The sibling thread, whose loads get REPLAY and whose stores park inside the
+  window. The pipeline model checks them.
+* Snoop timing. A snoop is answered in the step in which the home node takes
+  the request, so the window cannot close between a snoop and its conflict
+  decision. The window can still close before or after any request is taken,
+  which carries that race instead.
+* A resend that meets its original in progress, which the home node drops.
+  It cannot occur, because the home node answers in the step that takes a
+  request.
+* COMP_ACK, writeback RSP_COMP and token answers in flight, TOKEN_ACQ arrival
+  order, and timeouts of writebacks and of TOKEN_REL.
+* WB_FULL, and writebacks and clean copies of caches without the token.
+* More than one fault per run, a second timeout and a lost request.
+* The victim buffer, nesting, suspend and explicit aborts of the holder.
+
+4. Pipeline Model
+=================
+
+4.1 Contents
 ------------
 
 The pipeline model is one clock rule whose parameters are the core operation
@@ -212,11 +424,11 @@ Escalation            thread 0 can begin escalated; the window opens at the
 Home node             memory, whether the L1 is recorded as holder and owner
 ====================  =========================================================
 
-The cross-pipe compares of the plan (load T+1 against S1 and S2, store S1
+The cross-pipe compares of the microarchitecture specification (load T+1 against S1 and S2, store S1
 against T+1 and T+2, snoop lookup against T+1, T+2, S1 and S2) count as R or W
 in every conflict decision.
 
-3.2 Properties
+4.2 Properties
 --------------
 
 The checked properties are listed in the following table.
@@ -247,7 +459,7 @@ Progress                                   liveness: both threads idle and the
 Deadlock                                   rumur stuttering deadlock detection
 =========================================  ====================================
 
-3.3 Runs and left out
+4.3 Runs and left out
 ---------------------
 
 The pipeline_victim run did not finish within five minutes (more than 8.9
@@ -279,14 +491,15 @@ The pipeline model leaves out the following:
 * Swapping a victim back into the L1. The owner's load or store hits the
   victim buffer entry in place.
 
-4. Rules
+5. Rules
 ========
 
-4.1 Home Node
+5.1 Home Node
 -------------
 
-The home node must follow these rules. They replace rules 5 and 8 of the
-plan's fabric section and add to the others.
+The home node must follow these rules. They are the home-node rules of
+section 7.5 of the interface specification as the models apply them, with the
+differences noted in section 2.4.
 
 H1. One transaction per line is processed at a time. The line stays busy until
 the requester's completion acknowledgement, or until a RETRY answer is sent.
@@ -297,8 +510,9 @@ transaction are removed, and ACK_DATA data is written to memory.
 
 H3. A read from the agent recorded as owner is served from memory.
 
-H4. An UPGRADE from an agent that is no longer a sharer is answered GRANT_E
-with data. A sharer's UPGRADE is answered COMP.
+H4. An UPGRADE from an agent that is no longer a sharer is answered with data
+(RDAT with exclusive set). A sharer's UPGRADE is answered RSP_GRANT_E without
+data, and the L1 sends COMP_ACK after it as after any grant.
 
 H5. An agent that answers SNP_SHARED stays recorded as a sharer whatever its
 answer, and the requester then gets GRANT_S. A sharer is removed only by its
@@ -311,9 +525,9 @@ same transaction replaces it.
 
 H7. The home node keeps each transaction id's last answer until that id carries
 a new request. A marked resend is answered with the kept answer and is never
-acted on. A resend that arrives while its original is still in progress is
-answered, with the same answer, when the original completes, so that both
-generations get an answer.
+acted on. A resend that arrives while its original is still in its snoop
+phase is dropped, because the original's answer is still to come and the
+requester takes either generation.
 
 H8. One token exists. TOKEN_REL is answered COMP, also when it comes from an
 agent that does not hold the token, which then changes nothing. A resent
@@ -329,21 +543,28 @@ H10. The fabric delivers the requests of one transaction id to the home node in
 the order they were sent. H7 depends on it, because an original that arrived
 after its resend would look like a new request.
 
-4.2 L1
+5.2 L1
 ------
 
 The L1 must follow these rules.
 
 L1. A miss to a line with a writeback in flight holds its request until that
 writeback's COMP, and a line with an outstanding request is never evicted.
+The one exception, checked only by the upgrade_eviction run, is a shared line
+with an UPGRADE outstanding. The interface specification allows its eviction
+(section 8), and the UPGRADE then completes as described in section 8 of this
+document.
 
 L2. A writeback entry whose line has been written again in the L1 after the
 entry was made (a committed transactional store, or a plain store) is marked
 superseded. It completes its writeback but never answers a snoop with data.
 
-L3. The first answer of either generation is taken. The next request on that
-id uses the generation of the answer taken, so the other answer is recognized
-as stale and dropped.
+L3. The first answer of either generation is taken. A new request keeps the
+generation its id last used, so after a resend it carries the flipped bit.
+After a resent request has taken its answer, its id carries no new request
+until the other answer has arrived or FAB_TIMEOUT cycles have passed, so a
+stale answer never meets a request of its own generation. The models wait
+until no message of the id is in flight, which L11 makes equivalent.
 
 L4. An id carries one request at a time. Each thread has its own token id, and
 a thread sends TOKEN_ACQ only after its previous TOKEN_REL has been answered.
@@ -378,14 +599,15 @@ L11. The request timeout must be longer than the longest time an answer can
 stay in the fabric, because a stale answer of the previous request on an id
 must be gone before that id can be resent again.
 
-5. Decisions
+6. Decisions
 ============
 
 The following decisions were made while writing the models.
 
 * Transaction ids are per line in the protocol model. In the RTL they are per
   MSHR, so the generation compare of L3 must also cover a stale answer that
-  meets a request for another line.
+  meets a request for another line. The escalation model has one id per cache
+  for both lines and checks that case.
 * SNP_SHARED to a valid exclusive or modified line is answered ACK_DATA and the
   line is kept shared. A plain ACK then means that the L1 holds no copy, which
   is the situation of review case a.
@@ -412,14 +634,15 @@ The following decisions were made while writing the models.
 * The RETRY window is a count of RETRY answers (protocol) or of cycles
   (pipeline), with a length of one to keep the state count inside the time
   limit. Its expiry at any time in the protocol model stands for the
-  2,048-cycle bound.
+  2,048-cycle bound. The escalation model has no count, so any number of
+  RETRY answers can be given before its window closes.
 * The model forgets a kept answer (H7) once no resend can use it. The home node
   itself keeps it until the id carries a new request.
 
-6. Review Cases
+7. Review Cases
 ===============
 
-The three cases raised in the second review of the plan were settled as shown
+The three cases raised in the second review of the Design Review were settled as shown
 in the following table. Each "without rule" run of ``make model`` removes the
 rule and must find the counterexample.
 
@@ -441,7 +664,8 @@ b       held     Without H6 the writeback run at two caches and two lines
                  entry and each grant arrives, then each install waits for
                  its own writeback entry and each writeback waits for the
                  other busy line. With H6 the writeback run passes. Rule H6
-                 adopted, with the owner check of plan rule 5. PM3 tests it.
+                 adopted, with the owner check of rule 5 in section 7.5 of
+                 the interface specification. PM3 tests it.
 c       held     Without H7 the timeout run at two caches finds the TOKEN_REL
                  failure first: thread 0 of A releases, its COMP is late, the
                  timeout resends TOKEN_REL, the sibling thread of A gets the
@@ -463,34 +687,91 @@ The RETRY window and the held sibling accesses (finding 10) are checked by the
 escalation runs for snoops and by the pipeline run for sibling loads and
 stores, whose held stores must replay for the liveness check to pass.
 
-7. Results
+8. Specification Points
+=======================
+
+The models followed their own rules on four points where the interface
+specification differed. They now follow the specification, as given in the
+following table.
+
+==============================  ===========================  ===========================================
+Point                           Specification                Model result
+==============================  ===========================  ===========================================
+Generation of the next request  the generation the id last   passes (timeout, retry_lost). Without the
+after a resend                  used, and no new request on  hold the timeout_without_hold run finds a
+                                a resent id until its other  stale answer of the same generation as the
+                                answer has gone (sections    next request
+                                7.2 and 7.6)
+Dataless answer to a sharer's   RSP_GRANT_E (section 7.3)    passes in every finished run with UPGRADE
+UPGRADE
+Eviction of a shared line with  allowed, and the UPGRADE      passes (upgrade_eviction)
+an UPGRADE outstanding          completes without changing
+                                any line, its COMP_ACK is
+                                sent and the store misses
+                                again (section 8)
+Resend that meets its original  dropped (rule 10 of section  passes (timeout)
+in progress                     7.5)
+==============================  ===========================  ===========================================
+
+The timeout_without_hold run drops the hold of L3. L1 B reads X with gen 0,
+times out and resends with gen 1. The home node answers the original, and B
+installs X and sends COMP_ACK. B evicts X, and the resend reaches the home
+node, which repeats the kept answer with gen 1. B misses on X again and sends
+RD_SHARED with gen 1, its last generation, while the repeated answer is still
+in flight. B takes that answer as the grant and sends a second COMP_ACK for a
+transaction that the home node has not started.
+
+In the upgrade_eviction run L1 A and L1 B share X. A stores X and sends
+UPGRADE, then evicts X as a clean victim (R into the signature), which the
+home node does not see. The home node still records A as a sharer, invalidates
+B and answers A with RSP_GRANT_E without data. A changes no line, sends
+COMP_ACK and is recorded as owner without a copy. The store misses again, and
+its RD_UNIQUE is served from memory under rule 3 of section 7.5 of the
+interface specification. A snoop of X to A in the meantime finds no copy and
+is answered ACK without data. A cover point shows that the run reaches the
+dataless grant to an evicted line, and every ownership and data property
+holds. Every other run keeps the line until the UPGRADE completes (L1).
+
+9. Results
 ==========
 
 The results of ``make model`` are given in the following table. States are
 those explored after symmetry reduction over caches and lines, and times are
-the checker's run time with two threads on a shared host.
+the seconds that ``make model`` measured for each run, with two threads on a
+shared host.
 
-====================  ======  =====  =========  ========  ===========================
-Run                   Caches  Lines  States     Time (s)  Result
-====================  ======  =====  =========  ========  ===========================
-case_a_without_rule   2       1      2,520      0         counterexample, as required
-                                                          (stale read committed)
-case_b_without_rule   2       2      242,791    24        counterexample, as required
-                                                          (liveness, writeback cycle)
-case_c_without_rule   2       1      1,089      0         counterexample, as required
-                                                          (token holder lost)
-escalation            3       1      975,782    109       pass
-data                  3       1      93,960     10        pass
-escalation_data       2       1      971,972    63        pass
-timeout               2       1      724,419    44        pass, every cover point
-                                                          reached
-writeback             2       2      337,558    35        pass
-reset                 2       1      145,764    10        pass
-pipeline              1       1      1,618,202  104       pass
-====================  ======  =====  =========  ========  ===========================
+=======================  =====  ======  =====  =========  ============  ====  ======================================
+Run                      Model  Caches  Lines  States     Rules fired   Time  Result
+=======================  =====  ======  =====  =========  ============  ====  ======================================
+case_a_without_rule      prot.  2       1      4,634      15,276        1     counterexample, as required (stale
+                                                                              read committed)
+case_b_without_rule      prot.  2       2      242,791    1,369,253     23    counterexample, as required (liveness,
+                                                                              writeback cycle)
+case_c_without_rule      prot.  2       1      1,170      3,097         0     counterexample, as required (token
+                                                                              holder lost)
+timeout_without_hold     prot.  2       1      1,789      4,939         0     counterexample, as required (stale
+                                                                              grant taken by the next request)
+escalation               prot.  3       1      975,782    5,064,697     101   pass
+data                     prot.  3       1      93,960     417,826       11    pass
+escalation_data          prot.  2       1      971,972    5,250,084     66    pass
+timeout                  prot.  2       1      485,211    1,962,402     25    pass, every cover point reached
+writeback                prot.  2       2      337,558    1,955,927     30    pass
+reset                    prot.  2       1      145,764    676,364       10    pass
+upgrade_eviction         prot.  3       1      105,342    475,468       13    pass, cover point reached
+retry                    esc.   3       2      4,440,000  not reported  300   FAIL, time limit reached, states
+                                                                              explored at that point
+retry_without_evictions  esc.   3       2      667,738    3,676,370     83    pass, every cover point reached
+retry_one_line           esc.   3       1      100,279    551,362       8     pass, every cover point reached
+retry_lost               esc.   2       1      310,772    1,308,520     12    pass, every cover point reached
+pipeline                 pipe.  1       1      1,618,202  7,160,910     108   pass
+=======================  =====  ======  =====  =========  ============  ====  ======================================
 
-8. Directed Tests
-=================
+The models are the protocol model (prot.), the escalation model (esc.) and
+the pipeline model (pipe.). The time of a run that fails on an error is the
+time to its first counterexample.
+
+10. Directed Tests
+==================
 
 Every counterexample found while the models were written is a directed test
 for the testbench. They are listed in the following table.
@@ -541,6 +822,31 @@ for the testbench. They are listed in the following table.
      - The home node repeats GRANT_E with the same data (H7). A installs X and
        sends the completion acknowledgement, X's busy period ends, and no
        second timeout occurs.
+   * - PM6
+     - upgrade_eviction
+     - L1 B holds X exclusive. A reads X in a transaction (both sharers), stores
+       X so that UPGRADE is sent, and misses on lines of X's set until X is
+       the victim.
+     - If X is kept (L1), A installs X exclusive on RSP_GRANT_E and sends
+       COMP_ACK. If X is evicted, A sends COMP_ACK without changing a line,
+       the store misses again, and its RD_UNIQUE returns the committed value
+       of X from memory. In both cases the store is performed once.
+   * - PM7
+     - timeout_without_hold
+     - Thread 0 of A releases the token and its COMP is held past the timeout,
+       so TOKEN_REL is resent with the flipped generation. The original COMP is
+       delivered, the repeated COMP is held, and thread 0 escalates again.
+     - The next TOKEN_ACQ waits until the repeated COMP has arrived and been
+       dropped, or FAB_TIMEOUT cycles have passed, and then carries the
+       flipped generation.
+   * - PM8
+     - timeout_without_hold
+     - A sends RD_SHARED for X with gen 0, and the grant is held past the
+       timeout, so the request is resent with gen 1. The original grant is
+       delivered, A installs X, and the repeated grant is held. A evicts X and
+       misses on X again.
+     - The new RD_SHARED waits until the repeated grant has arrived and been
+       dropped, or FAB_TIMEOUT cycles have passed, and then carries gen 1.
    * - PP1
      - pipeline
      - Thread 1 plain store to X in S2 in the same cycle as thread 0's plain

@@ -35,33 +35,35 @@ where each entry carries its reason. The file has no entries.
 1.2 Results
 -----------
 
-The figures below were measured by ``make coverage SEED=11`` on 84 tests, of
-which 82 printed PASS. The two that failed (inject_state_parity and
-inject_state_parity_abort) contributed their data.
+The figures below were measured by ``make coverage SEED=11 COV_JOBS=4`` on
+the 114 tests of the test list, in the CI run on a clean clone. Two runs
+(``perf_hit_throughput`` and ``perf_miss_bandwidth``, both listed known
+failures) printed FAIL and contributed their data. The target counts a run as
+clean when it ends on its own and leaves its data file, and the tests' own
+verdicts are counted by ``make test``.
 
 ========  ================  =======  ================  =======
 Unit      Lines             %        Branches          %
 ========  ================  =======  ================  =======
 abt       122 / 130         93.8     86 / 88           97.7
 common    24 / 24           100.0    16 / 16           100.0
-data      203 / 206         98.5     124 / 140         88.6
-fab       94 / 94           100.0    79 / 84           94.0
-mshr      471 / 488         96.5     296 / 318         93.1
-ras       97 / 98           99.0     46 / 52           88.5
-req       386 / 407         94.8     194 / 208         93.3
-sig       146 / 146         100.0    86 / 90           95.6
-snp       96 / 106          90.6     102 / 112         91.1
-tag       171 / 172         99.4     67 / 72           93.1
-txs       126 / 132         95.5     31 / 34           91.2
-wb        84 / 87           96.6     60 / 66           90.9
-total     2020 / 2090       96.7     1187 / 1280       92.7
+data      252 / 252         100.0    149 / 160         93.1
+fab       97 / 100          97.0     81 / 86           94.2
+mshr      628 / 655         95.9     356 / 378         94.2
+ras       97 / 98           99.0     49 / 52           94.2
+req       407 / 419         97.1     201 / 210         95.7
+sig       164 / 164         100.0    95 / 98           96.9
+snp       106 / 114         93.0     111 / 120         92.5
+tag       173 / 174         99.4     77 / 80           96.2
+top       3 / 3             100.0    0 / 0             n/a
+txs       160 / 160         100.0    32 / 32           100.0
+wb        88 / 91           96.7     62 / 68           91.2
+total     2321 / 2384       97.4     1315 / 1388       94.7
 ========  ================  =======  ================  =======
 
-Line and branch coverage both meet the target. The target still fails,
-because the simulated design and testbench contain no cover property. The
-one ``cover`` in the RTL (``f_every_mshr_busy`` in stv_mshr_file) is compiled
-only for the formal proof. The check passes once the test plan's cover points
-are written as cover properties and every one of them is hit.
+Line and branch coverage both meet the target, and all 13 cover properties of
+the test plan in the testbench top were hit. The 114 runs took 80 s with four
+jobs.
 
 2 Mutants
 =========

@@ -21,6 +21,12 @@ const
   -- Home node repeats an id's last answer to a marked resend
   RULE_REPEAT      : true;
 
+  -- L1 sends nothing new on a resent id until its other answer is gone
+  RULE_ID_HOLD     : true;
+
+  -- L1 never evicts a shared line while its UPGRADE is outstanding
+  RULE_UPGRADE_LINE_KEPT : true;
+
   -- Run: 0 escalation, 1 data, 2 escalation with data, 3 full writeback
   -- buffers with stores only, 4 timeout and lost answer, 5 reset
   SCENARIO : 1;
@@ -48,7 +54,7 @@ type
 
   l1_state_t  : enum { L1_I, L1_S, L1_E, L1_M };
   req_op_t    : enum { RD_SHARED, RD_UNIQUE, UPGRADE };
-  rsp_op_t    : enum { GRANT_S, GRANT_E, COMP, RSP_RETRY };
+  rsp_op_t    : enum { DATA_S, DATA_E, GRANT_E, RSP_RETRY };
   snp_op_t    : enum { SNP_SHARED, SNP_INV };
   srsp_op_t   : enum { ACK, ACK_DATA, SRSP_RETRY };
   wb_kind_t   : enum { WB_FULL, WB_KEEP_EXCL, WB_KEEP_SHARED, WB_OTHER };
@@ -166,7 +172,6 @@ type
     pend    : array[cache_t] of boolean;
     retried : boolean;
     cancel  : boolean;
-    dup     : boolean;
     last    : array[cache_t] of last_answer_t;
   end;
 
@@ -364,22 +369,27 @@ begin
   undefine a.data;
 end;
 
--- An id with no message in flight restarts at generation 0, so that an old
--- generation bit adds no states
-procedure settle_mshr(c : cache_t; l : line_t);
+-- A resent id carries no new request until its other answer is gone
+function mshr_id_free(c : cache_t; l : line_t) : boolean;
 begin
-  if !cache[c].mshr[l].busy
-     & !(exists g : gen_t do req_net[c][l][g].valid | rsp_net[c][l][g].valid end) then
-    cache[c].mshr[l].gen := 0;
+  if RULE_ID_HOLD then
+    return !(exists g : gen_t do req_net[c][l][g].valid | rsp_net[c][l][g].valid end);
+  else
+    -- Without the hold only the request slot of the model must be free
+    return !(exists g : gen_t do req_net[c][l][g].valid end);
   end;
 end;
 
-procedure settle_tok(c : cache_t; t : thread_t);
+function wb_id_free(c : cache_t) : boolean;
 begin
-  if cache[c].tok[t].state = TOK_NONE
-     & !(exists g : gen_t do tokq_net[c][t][g].valid | toka_net[c][t][g].valid end) then
-    cache[c].tok[t].gen := 0;
-  end;
+  return !(exists g : gen_t do wb_net[c][g].valid | (RULE_ID_HOLD & comp_net[c][g]) end);
+end;
+
+function tok_id_free(c : cache_t; t : thread_t) : boolean;
+begin
+  return !(exists g : gen_t do
+             tokq_net[c][t][g].valid | (RULE_ID_HOLD & toka_net[c][t][g].valid)
+           end);
 end;
 
 procedure end_transaction(l : line_t);
@@ -394,7 +404,6 @@ begin
   end;
   home[l].retried := false;
   home[l].cancel := false;
-  home[l].dup := false;
 end;
 
 procedure clear_ghost_tx(c : cache_t);
@@ -508,7 +517,7 @@ begin
   send_tok(c, t, TOKEN_REL, true);
 end;
 
--- Home answer to requester r, repeated to the resend's generation as well
+-- Home answer to requester r
 procedure home_answer(l : line_t; r : cache_t; op : rsp_op_t; v : value_t);
 var g : gen_t;
 begin
@@ -516,20 +525,13 @@ begin
   assert !rsp_net[r][l][g].valid "response slot busy";
   rsp_net[r][l][g].valid := true;
   rsp_net[r][l][g].op := op;
-  if op = GRANT_S | op = GRANT_E then
+  if op = DATA_S | op = DATA_E then
     rsp_net[r][l][g].data := v;
   end;
-  if home[l].dup then
-    assert !rsp_net[r][l][1-g].valid "response slot busy";
-    rsp_net[r][l][1-g] := rsp_net[r][l][g];
-  end;
-  -- Model only: a kept answer that no resend can use is not kept
-  if RULE_REPEAT & home[l].dup then
-    clear_last(home[l].last[r]);
-  elsif RULE_REPEAT then
+  if RULE_REPEAT then
     home[l].last[r].valid := true;
     home[l].last[r].op := op;
-    if op = GRANT_S | op = GRANT_E then
+    if op = DATA_S | op = DATA_E then
       home[l].last[r].data := v;
     else
       undefine home[l].last[r].data;
@@ -559,7 +561,6 @@ begin
   home[l].gen := g;
   home[l].retried := false;
   home[l].cancel := false;
-  home[l].dup := false;
   if RULE_REPEAT then
     clear_last(home[l].last[r]);
   end;
@@ -671,7 +672,7 @@ ruleset c : cache_t do
   -- Escalated TXBEGIN after an abort waits for the token
   rule "txbegin escalated"
     ESCALATION & !cache[c].in_reset & cache[c].tx = TX_IDLE & cache[c].aborted & may_start(c)
-    & cache[c].tok[0].state = TOK_NONE
+    & cache[c].tok[0].state = TOK_NONE & tok_id_free(c, 0)
   ==>
   begin
     cache[c].tx := TX_TOKEN_WAIT;
@@ -740,7 +741,7 @@ ruleset c : cache_t do
     ruleset victim : boolean do
       rule "tracked load miss"
         TRACKED_LOADS & core_free(c) & cache[c].tx = TX_ACTIVE & !line_valid(c, l)
-        & !wb_holds(c, l) & (VICTIMS | !victim)
+        & !wb_holds(c, l) & (VICTIMS | !victim) & mshr_id_free(c, l)
       ==>
       begin
         alloc_mshr(c, l, RD_SHARED, victim);
@@ -749,7 +750,7 @@ ruleset c : cache_t do
       rule "tracked store miss"
         core_free(c) & cache[c].tx = TX_ACTIVE
         & (cache[c].line[l].state = L1_I | (UPGRADES & cache[c].line[l].state = L1_S))
-        & !wb_holds(c, l) & (VICTIMS | !victim)
+        & !wb_holds(c, l) & (VICTIMS | !victim) & mshr_id_free(c, l)
       ==>
       begin
         if cache[c].line[l].state = L1_S then
@@ -765,7 +766,8 @@ ruleset c : cache_t do
         !cache[c].in_reset & cache[c].tx = TX_ACTIVE
         & (cache[c].line[l].state = L1_E | cache[c].line[l].state = L1_M)
         & !cache[c].line[l].w
-        & (cache[c].line[l].state = L1_E | (WRITEBACKS & UPGRADES & !cache[c].wb.valid))
+        & (cache[c].line[l].state = L1_E
+           | (WRITEBACKS & UPGRADES & !cache[c].wb.valid & wb_id_free(c)))
       ==>
       begin
         -- Clean copy of a dirty line before its first speculative store
@@ -782,7 +784,7 @@ ruleset c : cache_t do
 
     -- Associativity eviction of a line that is not in a write set
     rule "evict clean"
-      !cache[c].in_reset & !cache[c].mshr[l].busy & may_start(c)
+      !cache[c].in_reset & !(RULE_UPGRADE_LINE_KEPT & cache[c].mshr[l].busy) & may_start(c)
       & (cache[c].line[l].r | cache[c].tx = TX_IDLE)
       & (cache[c].line[l].state = L1_S | cache[c].line[l].state = L1_E)
     ==>
@@ -797,6 +799,7 @@ ruleset c : cache_t do
 
     rule "evict dirty"
       WRITEBACKS & !cache[c].in_reset & !cache[c].mshr[l].busy & !cache[c].wb.valid & may_start(c)
+      & wb_id_free(c)
       & cache[c].line[l].state = L1_M & !cache[c].line[l].w
     ==>
     begin
@@ -834,28 +837,26 @@ ruleset c : cache_t; l : line_t; g : gen_t do
       if !cache[c].mshr[l].resent then
         clear_last(home[l].last[c]);
       end;
-      cache[c].mshr[l].gen := g;
       if m.op = RSP_RETRY then
         clear_mshr(cache[c].mshr[l]);
-        cache[c].mshr[l].gen := g;
       else
-        if m.op = COMP then
-          assert cache[c].mshr[l].op = UPGRADE "COMP to a read";
-          assert cache[c].line[l].state = L1_S "COMP to an UPGRADE of a line not shared";
+        if m.op = GRANT_E then
+          assert cache[c].mshr[l].op = UPGRADE "dataless grant to a read";
+          assert cache[c].line[l].state = L1_S | cache[c].line[l].state = L1_I
+            "dataless grant to a line already exclusive";
         else
           assert cache[c].line[l].state = L1_I
                | (cache[c].line[l].state = L1_S & cache[c].mshr[l].op = UPGRADE)
                  "grant to a line already valid";
-          assert m.op = GRANT_E | cache[c].mshr[l].op = RD_SHARED "GRANT_S to a write";
+          assert m.op = DATA_E | cache[c].mshr[l].op = RD_SHARED "GRANT_S to a write";
         end;
         cache[c].mshr[l].got := true;
         cache[c].mshr[l].rsp := m.op;
-        if m.op != COMP then
+        if m.op != GRANT_E then
           cache[c].mshr[l].data := m.data;
         end;
       end;
     end;
-    settle_mshr(c, l);
   end;
 end;
 
@@ -864,29 +865,34 @@ ruleset c : cache_t; l : line_t do
   -- Install: the abstract victim of another set needs a writeback entry
   rule "l1 install"
     !cache[c].in_reset & cache[c].mshr[l].busy & cache[c].mshr[l].got
-    & (!cache[c].mshr[l].victim | !cache[c].wb.valid)
+    & (!cache[c].mshr[l].victim | (!cache[c].wb.valid & wb_id_free(c)))
   ==>
   begin
     if cache[c].mshr[l].victim then
       alloc_wb(c, WB_OTHER, l, 0);
     end;
     switch cache[c].mshr[l].rsp
-    case GRANT_S:
+    case DATA_S:
       cache[c].line[l].state := L1_S;
       cache[c].line[l].data := cache[c].mshr[l].data;
-    case GRANT_E:
+    case DATA_E:
       cache[c].line[l].state := L1_E;
       cache[c].line[l].data := cache[c].mshr[l].data;
-    case COMP:
-      cache[c].line[l].state := L1_E;
+    case GRANT_E:
+      -- A line evicted while its UPGRADE was outstanding stays invalid, and
+      -- the store misses again
+      if cache[c].line[l].state = L1_S then
+        cache[c].line[l].state := L1_E;
+      end;
     else
       error "install of an unexpected answer";
     end;
-    check_committed(l, cache[c].line[l].data);
+    if line_valid(c, l) then
+      check_committed(l, cache[c].line[l].data);
+    end;
     assert !ack_net[c][l] "ack slot busy";
     ack_net[c][l] := true;
     clear_mshr(cache[c].mshr[l]);
-    settle_mshr(c, l);
   end;
 
   rule "l1 request timeout"
@@ -980,7 +986,6 @@ ruleset c : cache_t; g : gen_t do
     comp_net[c][g] := false;
     if cache[c].wb.valid & (g = cache[c].wb.gen | cache[c].wb.resent) then
       clear_wb(cache[c].wb);
-      cache[c].wb.gen := g;
     end;
   end;
 end;
@@ -1004,7 +1009,7 @@ ruleset c : cache_t; t : thread_t do
   -- modelled (thread 1, and thread 0 too in runs without escalation)
   rule "sibling token acquire"
     !cache[c].in_reset & (t = 1 | !ESCALATION) & cache[c].tok[t].state = TOK_NONE
-    & sibling_left > 0
+    & sibling_left > 0 & tok_id_free(c, t)
     & may_start(c)
     & (!TOKENS_APART | lines_idle())
   ==>
@@ -1055,10 +1060,8 @@ ruleset c : cache_t; t : thread_t do
           tok_last[c][t] := false;
         end;
         cache[c].tok[t].state := TOK_NONE;
-        cache[c].tok[t].gen := g;
         cache[c].tok[t].resent := false;
       end;
-      settle_tok(c, t);
     end;
   end;
 end;
@@ -1087,12 +1090,13 @@ ruleset c : cache_t; l : line_t; g : gen_t do
     elsif RULE_REPEAT then
       clear_req(req_net[c][l][g]);
       if home[l].busy & home[l].req = c & home[l].phase = PH_SNOOP then
-        home[l].dup := true;
+        -- The original is still in progress and will answer, so the resend
+        -- is dropped
       elsif home[l].last[c].valid then
         assert !rsp_net[c][l][g].valid "response slot busy";
         rsp_net[c][l][g].valid := true;
         rsp_net[c][l][g].op := home[l].last[c].op;
-        if home[l].last[c].op = GRANT_S | home[l].last[c].op = GRANT_E then
+        if home[l].last[c].op = DATA_S | home[l].last[c].op = DATA_E then
           rsp_net[c][l][g].data := home[l].last[c].data;
         end;
         clear_last(home[l].last[c]);
@@ -1100,7 +1104,7 @@ ruleset c : cache_t; l : line_t; g : gen_t do
         error "resend without an answered original";
       end;
     else
-      -- Plan rule 8: drop a resend whose original is held, else act on it
+      -- Without H7: drop a resend whose original is held, else act on it
       if home[l].busy & home[l].req = c then
         clear_req(req_net[c][l][g]);
       else
@@ -1108,7 +1112,6 @@ ruleset c : cache_t; l : line_t; g : gen_t do
         home_start(l, c, m.op, g);
       end;
     end;
-    settle_mshr(c, l);
   end;
 end;
 
@@ -1129,15 +1132,15 @@ ruleset l : line_t do
       home[l].phase := PH_ACK;
       if home[l].op = RD_SHARED then
         if home[l].owned & home[l].owner = r then
-          home_answer(l, r, GRANT_E, home[l].mem);
+          home_answer(l, r, DATA_E, home[l].mem);
         elsif other_sharer(l, r) then
           home[l].sharer[r] := true;
-          home_answer(l, r, GRANT_S, home[l].mem);
+          home_answer(l, r, DATA_S, home[l].mem);
         else
           home[l].owned := true;
           home[l].owner := r;
           home[l].sharer[r] := false;
-          home_answer(l, r, GRANT_E, home[l].mem);
+          home_answer(l, r, DATA_E, home[l].mem);
         end;
       else
         for d : cache_t do
@@ -1146,9 +1149,9 @@ ruleset l : line_t do
         home[l].owned := true;
         home[l].owner := r;
         if home[l].op = UPGRADE then
-          home_answer(l, r, COMP, 0);
+          home_answer(l, r, GRANT_E, 0);
         else
-          home_answer(l, r, GRANT_E, home[l].mem);
+          home_answer(l, r, DATA_E, home[l].mem);
         end;
       end;
     end;
@@ -1263,7 +1266,6 @@ ruleset c : cache_t; t : thread_t; g : gen_t do
     assert !toka_net[c][t][g].valid "token answer slot busy";
     toka_net[c][t][g].valid := true;
     toka_net[c][t][g].op := m.op;
-    settle_tok(c, t);
   end;
 end;
 
@@ -1453,8 +1455,8 @@ cover "repeated grant after a lost answer"
   | exists c : cache_t do exists l : line_t do
       cache[c].mshr[l].busy & cache[c].mshr[l].resent & losses_left = 0
       & rsp_net[c][l][cache[c].mshr[l].gen].valid
-      & (rsp_net[c][l][cache[c].mshr[l].gen].op = GRANT_S
-         | rsp_net[c][l][cache[c].mshr[l].gen].op = GRANT_E)
+      & (rsp_net[c][l][cache[c].mshr[l].gen].op = DATA_S
+         | rsp_net[c][l][cache[c].mshr[l].gen].op = DATA_E)
     end end;
 
 cover "late original answer after the resend"
@@ -1476,3 +1478,14 @@ cover "resent TOKEN_REL while the sibling holds the token"
       tokq_net[c][t][g].valid & tokq_net[c][t][g].resend
       & cache[c].tok[1-t].state = TOK_HELD
     end end end;
+
+-- ----------------------------------------------------------------------------
+-- Upgrade cover point
+-- ----------------------------------------------------------------------------
+
+cover "dataless grant to an UPGRADE whose line was evicted"
+  RULE_UPGRADE_LINE_KEPT
+  | exists c : cache_t do exists l : line_t do
+      cache[c].mshr[l].busy & cache[c].mshr[l].got & cache[c].mshr[l].rsp = GRANT_E
+      & cache[c].line[l].state = L1_I
+    end end;

@@ -105,8 +105,8 @@ except where the row says otherwise.
 | Progress, 8 agents on one line | every escalated constrained transaction commits within 5 attempts | worst 5 attempts (423 escalated L1 commits) | `make test` (`progress_one_line`) |
 | Miss bandwidth, 16 MSHRs at a 128-cycle fabric latency | 8 B per cycle | 7.843 B per cycle; misses (known issue 2) | `make test` (`perf_miss_bandwidth`) |
 | Install rate at a 32-cycle fabric latency | not stated | 11.704 B per cycle (5.47 cycles per line) | `make test` (`perf_install_rate`) |
-| Line and branch coverage of `rtl/` | 90% | COVERAGE_FIGURES | `make coverage` |
-| Test-plan cover points | all hit | COVER_FIGURES | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% | 97.4% of lines, 94.7% of branches, no exclusions | `make coverage` |
+| Test-plan cover points | all hit | 13 of 13 | `make coverage` |
 | Mutants, 30 one-line faults across the units | every one killed, proved equivalent or waived (at most two) | MUTANT_FIGURES | `make mutants` |
 | Commit atomicity, 2 sets and 2 ways | proved | proved unbounded (abc pdr) | `make formal` (`formal-abt`) |
 | No two MSHRs for one line, 2 sets and 2 ways | proved | proved unbounded (k-induction, depth 4) | `make formal` (`formal-mshr`) |
