@@ -814,8 +814,10 @@ The home node obeys the following rules, and the L1 relies on them:
    newer snoop data replaces it.
 10. A resend is never acted on twice. The home node keeps the last answer of
     each transaction id until that id carries a new request and repeats that
-    answer to a resend without acting again. A resend whose original is still
-    being processed is dropped.
+    answer to a resend without acting again. A resend whose original has not
+    been answered yet is dropped. A resend that arrives after the answer was
+    sent, also while the line waits for COMP_ACK, is answered with the kept
+    answer.
 11. While ``fab_reset_o`` is high, the home node cancels the L1's outstanding
     requests and partial writebacks, discards answers to it, completes its
     own snoops to it as ACK without data, releases the token if the L1 held it

@@ -773,17 +773,20 @@ time to its first counterexample.
 10. Directed Tests
 ==================
 
-Every counterexample found while the models were written is a directed test
-for the testbench. They are listed in the following table.
+Every counterexample found while the models were written is a case for the
+testbench. The cases and the tests that cover them are listed in the following
+table. A harness test is named as in ``dv/tests/test_list.txt``, and a unit
+test by its testbench and test name.
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 12 46 36
+   :widths: 5 9 32 26 28
 
    * - Test
      - Found by
      - Stimulus
      - Expected outcome
+     - Covered by
    * - PM1
      - data run
      - L1 A holds X modified. A transaction of A stores X (clean copy WB_KEEP_EXCL
@@ -792,6 +795,7 @@ for the testbench. They are listed in the following table.
        before A's COMP arrives.
      - A answers the SNP_INV with ACK and no data (L2). Memory and C's line hold
        A's committed value, and the late WB_KEEP_EXCL is discarded.
+     - No test yet.
    * - PM2
      - case a
      - A's transaction reads X and gets GRANT_E. A evicts X into the signature.
@@ -799,6 +803,9 @@ for the testbench. They are listed in the following table.
        commits, then A tries to commit.
      - B gets GRANT_S (H5). B's UPGRADE snoops A with SNP_INV, A aborts with
        CONFLICT_EXT, and A's TXEND returns ABORTED.
+     - Partly: ``evict_read_set_snoop_evicted_line`` checks that an SNP_INV of a
+       read-set line evicted into the signature aborts with CONFLICT_EXT. The
+       SNP_SHARED step and B's GRANT_S are not driven.
    * - PM3
      - case b, by hand
      - A and B each have one writeback entry and a set full of dirty lines.
@@ -808,6 +815,7 @@ for the testbench. They are listed in the following table.
        writebacks are released to the home node.
      - Both writebacks get COMP at once although P and Q are busy (H6). Both
        installs complete, both busy periods end and no request times out.
+     - No test yet.
    * - PM4
      - case c, token
      - Thread 0 of A holds the token and sends TOKEN_REL. Its COMP is held
@@ -815,6 +823,7 @@ for the testbench. They are listed in the following table.
        TOKEN_ACQ and gets the token. Then the resend reaches the home node.
      - The home node repeats COMP without acting (H7). Thread 1 keeps the
        token, and B's TOKEN_ACQ waits until thread 1 releases it.
+     - No test yet.
    * - PM5
      - timeout run
      - A sends RD_UNIQUE for X. The home node grants GRANT_E and the fabric
@@ -822,6 +831,9 @@ for the testbench. They are listed in the following table.
      - The home node repeats GRANT_E with the same data (H7). A installs X and
        sends the completion acknowledgement, X's busy period ends, and no
        second timeout occurs.
+     - ``fabric_timeout_resend``, for loads and stores, with the answers held
+       past the timeout instead of dropped. ``tb_mshr`` test ``resend``, for a
+       load miss whose request is dropped.
    * - PM6
      - upgrade_eviction
      - L1 B holds X exclusive. A reads X in a transaction (both sharers), stores
@@ -831,6 +843,8 @@ for the testbench. They are listed in the following table.
        COMP_ACK. If X is evicted, A sends COMP_ACK without changing a line,
        the store misses again, and its RD_UNIQUE returns the committed value
        of X from memory. In both cases the store is performed once.
+     - ``upgrade_lost_evicted``, outside a transaction, with X granted shared
+       by the home node instead of held exclusive by B.
    * - PM7
      - timeout_without_hold
      - Thread 0 of A releases the token and its COMP is held past the timeout,
@@ -839,6 +853,7 @@ for the testbench. They are listed in the following table.
      - The next TOKEN_ACQ waits until the repeated COMP has arrived and been
        dropped, or FAB_TIMEOUT cycles have passed, and then carries the
        flipped generation.
+     - No test yet.
    * - PM8
      - timeout_without_hold
      - A sends RD_SHARED for X with gen 0, and the grant is held past the
@@ -847,18 +862,25 @@ for the testbench. They are listed in the following table.
        misses on X again.
      - The new RD_SHARED waits until the repeated grant has arrived and been
        dropped, or FAB_TIMEOUT cycles have passed, and then carries gen 1.
+     - Partly: ``fabric_resend_id_quarantine`` and ``tb_mshr`` test ``id_rest``
+       check the wait for the other answer or FAB_TIMEOUT cycles, and the
+       harness checks the generation of the next request. They deliver the
+       answer to the resend first and hold the original, and send no new miss
+       for the same line.
    * - PP1
      - pipeline
      - Thread 1 plain store to X in S2 in the same cycle as thread 0's plain
        load of X in T+1.
      - The load returns the stored value, forwarded from the store data buffer
        in T+2 (L7).
+     - No test yet.
    * - PP2
      - pipeline
      - Thread 0 load of X in T+1 in the same cycle as a fill of Y is ready to
        install into the way that holds X.
      - The install waits until the load has read its data in T+2 (L8). The
        load returns X's data.
+     - No test yet.
    * - PP3
      - pipeline
      - Thread 0 transaction reads X (shared) and stores X (UPGRADE sent).
@@ -866,6 +888,7 @@ for the testbench. They are listed in the following table.
      - The install sets no W (L9). The replayed store of thread 0 conflicts
        with thread 1's R in S1, thread 1 aborts with CONFLICT_SIB, then the
        store is performed.
+     - No test yet.
    * - PP4
      - pipeline
      - Thread 1 transactional store to X performed, thread 0's plain store
@@ -873,12 +896,17 @@ for the testbench. They are listed in the following table.
        loads X.
      - The load gets REPLAY (L6) and its reissue returns the pre-transaction
        value of X.
+     - Partly: ``sibling_load_hits_write_set`` checks that a load that requests
+       the writer's abort gets REPLAY and returns the pre-transaction value. A
+       load after a plain store's abort request is not driven.
    * - PP5
      - pipeline
      - Thread 1 transactional store to a dirty X waits for its clean copy while
        thread 0's plain store to X is in S2.
      - The clean copy starts a cycle later (L10) and copies the line with
        thread 0's store in it. An abort of thread 1 leaves thread 0's value.
+     - ``meet_store_during_copy``, with thread 0 storing in the transaction and
+       thread 1 storing plainly.
    * - PP6
      - pipeline
      - Thread 0 transactional store to a dirty X makes a clean copy, then
@@ -887,20 +915,27 @@ for the testbench. They are listed in the following table.
      - The snoop returns thread 1's value from the line. The copy entry is
        superseded (L2), later snoops get no data from it, and memory keeps
        thread 1's value after the COMP.
+     - Partly: ``meet_store_during_copy`` checks that memory keeps the plain
+       store's value after the abort. Its snoop is SNP_INV and is sent after the
+       copy's COMP, so the superseded copy entry is not reached.
    * - PP7
      - pipeline_victim
      - Thread 1 transaction has W on X, its TXEND commit flash falls in the
        cycle a fill of Y would move X into the victim buffer.
      - The install waits one cycle (L8) and X moves as a committed entry. A
        snoop for X then returns thread 1's committed value.
+     - No test yet.
    * - PP8
      - pipeline_victim
      - Thread 1 transaction has W on X and X is in the victim buffer. Thread 1
        stores X again.
      - The store hits the victim buffer entry, and no request for X is sent.
+     - Partly: ``vb_two_entries_readback`` checks that the owner's loads hit its
+       victim buffer entries and send no request. A store is not driven.
    * - PP9
      - pipeline_victim
      - A load of X in T+1 hits a committed victim buffer entry in the cycle the
        entry would drain into the writeback buffer.
      - The drain waits until the load has read its data in T+2 (L8). The load
        returns the committed value.
+     - No test yet.

@@ -110,7 +110,7 @@ except where the row says otherwise.
 | Mutants, 30 one-line faults across the units | every one killed, proved equivalent or waived (at most two) | MUTANT_FIGURES | `make mutants` |
 | Commit atomicity, 2 sets and 2 ways | proved | proved unbounded (abc pdr) | `make formal` (`formal-abt`) |
 | No two MSHRs for one line, 2 sets and 2 ways | proved | proved unbounded (k-induction, depth 4) | `make formal` (`formal-mshr`) |
-| Protocol models | escalation and RETRY checked at three caches by two lines | MODEL_FIGURES | `make model` |
+| Protocol models | escalation and RETRY checked at three caches by two lines | every run of `make model` ends as expected except `retry`: the escalation model at three caches by two lines with every part enabled stops at the 300 s limit (4.44 million states). It passes at three caches by two lines without the holder's evictions and clean copies (`retry_without_evictions`, 667,738 states) and at three caches by one line with every part (`retry_one_line`); lost and repeated RETRY answers pass at two caches by one line (`retry_lost`) (known issue 6) | `make model` |
 | Synthesis at full size, ASAP7 at 425 MHz (2.353 ns) | synthesized and timed, no negative slack | finishes at 656,285 cells, 106 macros; setup slack -2,065.3 ps (WC) and -168.1 ps (BC) after sizing (known issue 3). Measured on the new `stv_txs` with the other units as they were before this round's changes | `make synth` |
 | Layout, unit by unit at the layout configuration | every net routed, no DRC violation, no negative setup or hold slack at both corners | `stv_abt` and `stv_snp` pass; `stv_tag` routed with 0 DRC violations but -1.5 ps setup at WC; the other units not run (known issue 4). Measured on the units as they were before this round's changes (`stv_snp` without its plan stage) | `make pnr-abt`, `make pnr-snp`, `make pnr-tag` |
 | Gate-level check | the netlist leaves reset from X with every control output known, and passes one top-level test | the layout netlist leaves reset with every control output known and serves a miss and a hit; no harness test was run on it | `make gate` |
@@ -124,7 +124,7 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 3. Full-size synthesis misses setup by 2.07 ns at the slow corner after sizing. The worst paths are the unbuffered fill-buffer enable net in `stv_mshr` (from `fab_rdat_i`) and a same-cycle path from the `stv_txs` state read through the tag lookup, the pipes, MSHR allocation and the writeback match to `fab_req_o`. `stv_txs` alone is 230,807 cells.
 4. Layout: `stv_tag` misses setup by 1.5 ps at WC (`sdb_slot_i` through the victim choice to `victim_rsp_o` in one cycle), `stv_ras` did not finish routing (-18.8 ps after global routing, the 32-bit saturating counter add), and wb, fab, mshr, sig and txs have not been laid out. `stv_data` and `stv_req` are over 40,000 cells and must be laid out by submodule. `make synth-layout` and `make gate` were last run before the new `stv_txs`.
 5. No harness test has been run on a synthesized netlist.
-6. MODEL_ISSUE
+6. The escalation and RETRY model does not finish at three caches by two lines with every part enabled (`retry`, 4.44 million states at the 300 s limit, with symmetry reduction), so `make model` fails. The holder's evictions and clean copies are what keep the state space growing; without them the same size passes (`retry_without_evictions`). Lost and repeated RETRY answers are checked only at two caches by one line. `doc/protocol_model.rst` lists every cut.
 7. A poisoned word with one more flipped bit decodes as corrected on 16 of its 72 bit positions, a limit of the code (see the SECDED section of `doc/ras_codes.rst`).
 8. The drain of a line's store data buffer entries before a whole-line read has no bound while loads keep the banks of those entries busy. The bank steal bounds only the read itself.
 9. A state-word parity error found outside a flash is logged without its address.
@@ -132,4 +132,5 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 11. A store parked on a miss is retried on every MSHR wake, also those of other lines, which costs store pipe passes under many misses.
 12. Snoop data reads are not overlapped with each other, because the snoop unit has one line buffer. Planning overlaps answering, so the pipe sustains one snoop every two cycles without data.
 13. The line-state array decodes only the update kinds that each update port is specified to send. A kind outside that table is caught by an assertion in simulation and ignored in silicon.
-14. The synthesis and layout figures were measured before this round's changes to the other units, so the new paths have not been timed: the store pipe's hold of a younger store (S2 conflict check to the S0 thread pick), the MSHR's miss search over the writeback buffer and the committed victim-buffer entries, the overlapped installs, the snoop plan stage and the scrubber's tag read and lock.
+14. Nine of the 17 cases that the protocol and pipeline models found (PM1, PM3, PM4, PM7, PP1, PP2, PP3, PP7 and PP9 in section 10 of `doc/protocol_model.rst`) have no directed test yet, and five more are covered only in part. The harness never holds a token answer back, so a resent TOKEN_REL is not exercised.
+15. The synthesis and layout figures were measured before this round's changes to the other units, so the new paths have not been timed: the store pipe's hold of a younger store (S2 conflict check to the S0 thread pick), the MSHR's miss search over the writeback buffer and the committed victim-buffer entries, the overlapped installs, the snoop plan stage and the scrubber's tag read and lock.
