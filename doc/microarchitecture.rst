@@ -101,9 +101,9 @@ Answer   in queue order, downgrades or invalidates, reads the data after the sto
 Lookup never stalls, so the conflict decision is at most 6 cycles after the
 snoop is accepted (3 snoops ahead of it, then P0 and P1). The next snoop is
 planned while the previous one answers, and RETRY and answers without data
-leave straight from the plan. Each snoop uses the snoop tag copy twice, so
+leave straight from the plan stage. Each snoop uses the snoop tag copy twice, so
 the pipe sustains one snoop every two cycles. The interlock holds the line
-from P1 until the response, and its set from the plan until the response.
+from P1 until the response, and its set from the plan stage until the response.
 
 3.4 Misses, install and eviction
 --------------------------------
