@@ -130,136 +130,66 @@ difference that no port or register can see.
 2.2 Results
 -----------
 
-The results below were measured by ``make mutants`` with all eleven units in
-``MUTANT_UNITS``. Rows 13 and 27 were run again after their status was set
-to ``equivalent``, and eqy then proved each mutated module equal to the
-unchanged one at its ports and registers. The line numbers are those of the
-draw. Ten rows had moved by the time of the run and were found by their old
-text.
+The results below were measured by ``make mutants MUTANT_JOBS=4
+MUTANT_BUILD=2`` in the CI run on a clean clone, with all eleven units in
+``MUTANT_UNITS``. The lines are those at which the runner found each row's
+old text in that run.
 
-==  ====  =======  =========================  ===============  ================================================  ==========
-ID  Unit  Kind     Line                       Operator         Tests                                             Result
-==  ====  =======  =========================  ===============  ================================================  ==========
-1   req   control  stv_req_sdb.sv:312         true-to-false    unit-core inject_double_bit_dirty inject_errors   survived
-2   req   control  stv_req_sdb.sv:125         and-to-or        unit-core hit_store hit_sizes                     killed
-3   req   data     stv_req_store_pipe.sv:270  drop-not         unit-core sibling_same_cycle perf_hit_throughput  survived
-4   req   data     stv_req_miss_table.sv:47   eq-to-ne         unit-core hit_both_ports_same_cycle miss_fill     killed
-5   data  control  stv_data_sched.sv:107      zeros-to-ones    unit-core hit_store bank_conflict                 killed
-6   data  control  stv_data_line_rd.sv:243    bitor-to-bitand  unit-core inject_single_bit                       survived
-7   data  data     stv_data.sv:483            zeros-to-ones    unit-core hit_load_port0 inject_single_bit        killed
-8   tag   control  stv_tag.sv:202             and-to-or        unit-txs-abt                                      killed
-9   tag   data     stv_tag.sv:216             zeros-to-ones    unit-txs-abt                                      killed
-10  txs   control  stv_txs.sv:235             false-to-true    unit-txs-abt                                      survived
-11  txs   data     stv_txs.sv:185             zeros-to-ones    unit-txs-abt                                      killed
-12  abt   control  stv_abt_thread.sv:142      true-to-false    unit-txs-abt                                      killed
-13  abt   data     stv_abt_thread.sv:154      zeros-to-ones    unit-txs-abt                                      equivalent
-14  sig   control  stv_sig.sv:182             true-to-false    unit-snp                                          killed
-15  sig   data     stv_sig_victim.sv:231      zeros-to-ones    unit-snp                                          survived
-16  sig   data     stv_sig_victim.sv:283      eq-to-ne         unit-snp                                          killed
-17  mshr  control  stv_mshr_file.sv:811       eq-to-ne         unit-mshr                                         killed
-18  mshr  control  stv_mshr_file.sv:712       true-to-false    unit-mshr                                         killed
-19  mshr  data     stv_mshr_install.sv:884    false-to-true    unit-mshr                                         killed
-20  mshr  data     stv_mshr_install.sv:293    false-to-true    unit-mshr                                         killed
-21  wb    control  stv_wb.sv:214              false-to-true    unit-mshr                                         killed
-22  wb    data     stv_wb.sv:142              drop-not         unit-mshr                                         survived
-23  fab   control  stv_fab.sv:229             and-to-or        unit-mshr                                         killed
-24  fab   control  stv_fab_track.sv:311       eq-to-ne         unit-mshr                                         killed
-25  fab   data     stv_fab_track.sv:290       zeros-to-ones    unit-mshr                                         survived
-26  snp   control  stv_snp.sv:529             eq-to-ne         unit-snp                                          killed
-27  snp   data     stv_snp.sv:643             zeros-to-ones    unit-snp                                          equivalent
-28  snp   data     stv_snp.sv:619             true-to-false    unit-snp                                          killed
-29  ras   control  stv_ras.sv:130             true-to-false    unit-snp                                          killed
-30  ras   data     stv_ras.sv:199             ne-to-eq         unit-snp                                          killed
-==  ====  =======  =========================  ===============  ================================================  ==========
+Rows 10, 11, 20 and 26 left the table because their lines were rewritten
+(the line-state array was rebuilt, the install sequence was split and the
+snoop action was pipelined). Rows 31 to 34 replaced them, each drawn with
+``scripts/mutants.py draw --replace UNIT:KIND`` from the unit and kind of the
+row it replaced.
 
-The run ended with 23 passed and 7 failed. Every failure is a surviving
-mutant, and none of the rows was waived. Each surviving row now carries the
-test it still needs in its status column, and ``make mutants`` prints such a
-row as a known failure that does not fail CI until that test exists and
-kills it. The tests for rows 1, 6 and 10 have since been written
-(``ecc_partial_store_uncorrectable``, ``ecc_line_read_single_bit`` and
-``tag_parity_all_copies``), but each fails on the unmutated design for a
-reason of its own, so they cannot yet be assigned to their rows. Rows 15 and
-25 now also run ``vb_two_entries_readback`` and
-``fabric_resend_id_quarantine``. The surviving mutants and the test
-that each one needs are listed in the following table. Section numbers refer
-to the Silverton-HTM L1 Data Cache Interface.
+==  ====  =======  ===========================  ===============  ================================================  ==========
+ID  Unit  Kind     Line                         Operator         Tests                                             Result
+==  ====  =======  ===========================  ===============  ================================================  ==========
+1   req   control  stv_req_sdb.sv:315           true-to-false    ecc_partial_store_uncorrectable                   killed
+2   req   control  stv_req_sdb.sv:123           and-to-or        unit-core hit_store hit_sizes                     killed
+3   req   data     stv_req_store_pipe.sv:282    drop-not         unit-core                                         killed
+4   req   data     stv_req_miss_table.sv:47     eq-to-ne         unit-core hit_both_ports_same_cycle miss_fill     killed
+5   data  control  stv_data_sched.sv:112        zeros-to-ones    unit-core hit_store bank_conflict                 killed
+6   data  control  stv_data_line_rd.sv:244      bitor-to-bitand  ecc_line_read_single_bit                          killed
+7   data  data     stv_data.sv:508              zeros-to-ones    unit-core hit_load_port0 inject_single_bit        killed
+8   tag   control  stv_tag.sv:225               and-to-or        unit-txs-abt                                      killed
+9   tag   data     stv_tag.sv:239               zeros-to-ones    unit-txs-abt                                      killed
+12  abt   control  stv_abt_thread.sv:142        true-to-false    unit-txs-abt                                      killed
+13  abt   data     stv_abt_thread.sv:154        zeros-to-ones    unit-txs-abt                                      equivalent
+14  sig   control  stv_sig.sv:189               true-to-false    unit-snp                                          killed
+15  sig   data     stv_sig_victim.sv:255        zeros-to-ones    unit-snp vb_two_entries_readback                  killed
+16  sig   data     stv_sig_victim.sv:330        eq-to-ne         unit-snp                                          killed
+17  mshr  control  stv_mshr_file.sv:716         eq-to-ne         unit-mshr                                         killed
+18  mshr  control  stv_mshr_file.sv:617         true-to-false    unit-mshr                                         killed
+19  mshr  data     stv_mshr_install.sv:519      false-to-true    unit-mshr                                         killed
+21  wb    control  stv_wb.sv:214                false-to-true    unit-mshr                                         killed
+22  wb    data     stv_wb.sv:142                drop-not         unit-mshr                                         killed
+23  fab   control  stv_fab.sv:229               and-to-or        unit-mshr                                         killed
+24  fab   control  stv_fab_track.sv:324         eq-to-ne         unit-mshr                                         killed
+25  fab   data     stv_fab_track.sv:303         zeros-to-ones    unit-mshr                                         killed
+27  snp   data     stv_snp.sv:733               zeros-to-ones    unit-snp                                          equivalent
+28  snp   data     stv_snp.sv:709               true-to-false    unit-snp                                          killed
+29  ras   control  stv_ras.sv:129               true-to-false    unit-snp                                          killed
+30  ras   data     stv_ras.sv:192               ne-to-eq         unit-snp                                          killed
+31  txs   control  stv_txs.sv:307               bitand-to-bitor  unit-txs-abt                                      killed
+32  txs   data     stv_txs_capacity.sv:74       minus-to-plus    unit-txs-abt                                      killed
+33  snp   control  stv_snp.sv:576               eq-to-ne         unit-snp                                          killed
+34  mshr  data     stv_mshr_file.sv:279         plus-to-minus    unit-mshr                                         survived
+==  ====  =======  ===========================  ===============  ================================================  ==========
 
-.. list-table::
-   :header-rows: 1
-   :widths: 6 30 64
-
-   * - ID
-     - Fault
-     - Test needed
-   * - 1
-     - An uncorrectable word found by a tracked store merge never raises the
-       ECC abort.
-     - Thread 0 stores a full word to line L in a transaction, a double-bit
-       error is injected into that word, and thread 0 then stores one byte
-       of it. Thread 0 must abort with cause ECC, the line must be
-       invalidated and DATA_UE logged (sections 9.2 and 9.3).
-   * - 3
-     - The store pipe picks the thread it picked last, so one thread can hold
-       the pipe while the other waits.
-     - The specification leaves the order between the threads free. Once it
-       states that the pipe alternates when both threads have a store ready,
-       both threads store to hitting lines in every cycle for 2,000 cycles
-       and each must have half of the stores performed, within one.
-   * - 6
-     - A whole-line read enters its report state only for a word that is
-       both corrected and uncorrectable, so its errors are never reported.
-     - A single-bit error is injected into a word of a dirty line, which is
-       then evicted by filling its set. The writeback must carry the
-       corrected word, and DATA_CE must be counted once and logged with the
-       line address (section 9.2). No test of the list reaches the report
-       state at present.
-   * - 10
-     - A tag kill leaves the line's valid bit set in the state array.
-     - Thread 0 reads line L in a transaction and a tag parity error is
-       injected into every copy of its tag. Thread 0 must abort with ECC,
-       TAG_PARITY must be logged, and the next load of L must miss and
-       return the memory data (section 9.2).
-   * - 15
-     - With no insert, a victim-buffer lookup of the address left on the
-       insert port matches every valid entry.
-     - Two written lines A and B are moved into the victim buffer, B last,
-       with different data. With the insert port idle, loads of B and then
-       A must each return the data of their own stores (section 5.5).
-   * - 22
-     - The writeback buffer gives the allocation turn to the port that won
-       last, so one port can hold it.
-     - The order is not specified. If the microarchitecture states that the
-       ports take turns, unit-mshr presents both allocation ports in every
-       cycle and each port must win every other grant.
-   * - 25
-     - The quarantine timer of a resent request starts at its maximum, so
-       its id is reused at once.
-     - FAB_TIMEOUT is set to 64 and the home holds the answer to a miss past
-       it, answers the resend at once and withholds the original answer,
-       while 16 misses wait for ids. No request may reuse the id within 64
-       cycles of the answer (section 7.6).
+The run ended with 29 passed and 1 failed in 771 s. Rows 13 and 27 were
+proved equivalent by eqy, 27 rows were killed, and row 34 survived. Row 34
+reverses the search order of the rotating pick among MSHRs that wait for a
+writeback of their line, so a waiting MSHR whose writeback has completed can
+wait behind one whose writeback is still in flight. No test checks how soon
+such an MSHR sends its request, and the row now carries that test in its
+status column, so that ``make mutants`` prints it as a known failure. None
+of the rows is waived.
 
 3 Run times
 ===========
 
-The times below were measured on an 8-core machine that was shared with
-other builds, with two jobs at a time. A mutant row builds its tests on its
-own copy of the tree, so the build dominates its time.
-
-=====================================  ====================  ==============
-Run                                    Jobs                  Wall time
-=====================================  ====================  ==============
-``make coverage``                      ``COV_JOBS=2``        2 min 48 s
-``make mutants``, baseline of tests    ``MUTANT_JOBS=2``     about 6 min
-``make mutants``, all 30 rows          ``MUTANT_JOBS=2``     39 min 43 s
-``make mutants``, rows 13 and 27       ``MUTANT_JOBS=2``     49 s
-=====================================  ====================  ==============
-
-A row of the tag, txs, abt, sig, mshr, wb, fab, snp or ras units took 58 s
-to 159 s, 2,183 s in all for 23 rows, and the baselines of their three unit
-testbenches took 299 s. A req or data row builds both ``unit-core`` and the
-harness and took 208 s to 375 s, 1,787 s in all for 7 rows, with 250 s of
-baseline. With four workers on 8 cores, the 23 unit-testbench rows would take
-about 11 minutes and the whole table about 20 minutes. These two figures are
-estimates from the measured times and were not run.
+The CI run on a clean clone took about 24 minutes on an 8-core machine,
+with lint and elab, ``make test`` with one job per core, ``make coverage``
+with four jobs (114 runs in 80 s after its build), ``make formal``, and
+``make mutants`` with four rows at a time (771 s for 30 rows, baselines
+included).
