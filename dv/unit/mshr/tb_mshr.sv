@@ -105,6 +105,7 @@ module tb_mshr;
   logic            [            1:0] wb_alloc_ready;
   line_addr_t                        wb_search_addr;
   logic                              wb_search_hit;
+  logic                              wb_buffer_hit;
   logic                              sig_insert_valid;
   sig_insert_t                       sig_insert;
   logic                              vb_insert_valid;
@@ -262,7 +263,7 @@ module tb_mshr;
       .alloc_i             (wb_alloc),
       .alloc_ready_o       (wb_alloc_ready),
       .search_addr_i       (wb_search_addr),
-      .search_hit_o        (wb_search_hit),
+      .search_hit_o        (wb_buffer_hit),
       .snp_lookup_valid_i  (snp_lookup_valid),
       .snp_lookup_addr_i   (snp_lookup_addr),
       .snp_lookup_hit_o    (snp_lookup_hit),
@@ -348,6 +349,27 @@ module tb_mshr;
   // The victim-buffer drain port is idle here
   assign wb_alloc_valid[1] = 1'b0;
   assign wb_alloc[1]       = '0;
+
+  // Writebacks held open by a directed check
+  logic       [1:0] wb_hold_valid;
+  line_addr_t [1:0] wb_hold_line;
+  logic             wb_hold_hit;
+
+  initial begin
+    wb_hold_valid = '0;
+    wb_hold_line  = '0;
+  end
+
+  always_comb begin
+    wb_hold_hit = 1'b0;
+    for (int unsigned hold = 0; hold < 2; hold++) begin
+      if (wb_hold_valid[hold] && wb_hold_line[hold] == wb_search_addr) begin
+        wb_hold_hit = 1'b1;
+      end
+    end
+  end
+
+  assign wb_search_hit = wb_buffer_hit || wb_hold_hit;
 
   // ===========================================================================
   // Reference state
@@ -1965,10 +1987,68 @@ module tb_mshr;
     if (find_way(line) < 0) fail("upgrade answered with data did not install");
   endtask
 
+  // Two MSHRs wait on open writebacks, the lower one's line clears early and
+  // the higher one's stays open. The cleared line must be requested within
+  // two rounds of the writeback poll.
+  localparam int unsigned PollBound = 2 * 16;
+  localparam int unsigned ShortHold = 40;
+  localparam int unsigned LongHold = 400;
+
+  task automatic check_wb_poll();
+    line_addr_t early_line = pool_line(50);
+    line_addr_t late_line = pool_line(51);
+    int cleared;
+    int sent_at;
+
+    // Both misses meet an open writeback
+    wb_hold_line[0] = early_line;
+    wb_hold_line[1] = late_line;
+    wb_hold_valid   = 2'b11;
+    plan_load(0, 0, early_line, 1'b0);
+    plan_load(1, 1, late_line, 1'b0);
+    issue();
+    if (!(miss_accept[0] && miss_accept[1])) fail("wb_poll: misses to held lines refused");
+    one_cycle();
+    if (u_mshr.u_file.waiting[1:0] != 2'b11) fail("wb_poll: MSHRs 0 and 1 not waiting");
+
+    // Early line clears
+    run_cycles(ShortHold);
+    wb_hold_valid[0] = 1'b0;
+    cleared          = cycle;
+    sent_at          = -1;
+
+    // Late line stays open
+    while (cycle < cleared + LongHold) begin
+      one_cycle();
+      if (mshr_req_valid && mshr_req_ready && mshr_req.addr == early_line && sent_at < 0) begin
+        sent_at = cycle;
+      end
+      if (mshr_req_valid && mshr_req.addr == late_line) begin
+        fail("wb_poll: request for a line whose writeback is open");
+      end
+    end
+    if (sent_at < 0 || sent_at - cleared > int'(PollBound)) begin
+      fail($sformatf(
+           "wb_poll: line %h not requested within %0d cycles of its writeback clearing",
+           early_line,
+           PollBound
+           ));
+    end else begin
+      $display("wb_poll: line %h requested %0d cycles after its writeback cleared", early_line,
+               sent_at - cleared);
+    end
+
+    // Release and drain
+    wb_hold_valid = '0;
+    wait_idle(5000);
+  endtask
+
   task automatic test_wb_wait();
     line_addr_t line = pool_line(7);
     int way;
     int unsigned set = int'(line[1:0]);
+
+    check_wb_poll();
 
     // A dirty line leaves, and a miss to it waits for its writeback's COMP
     plan_load(0, 0, line, 1'b0);
