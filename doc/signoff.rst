@@ -180,10 +180,13 @@ The run ended with 29 passed and 1 failed in 771 s. Rows 13 and 27 were
 proved equivalent by eqy, 27 rows were killed, and row 34 survived. Row 34
 reverses the search order of the rotating pick among MSHRs that wait for a
 writeback of their line, so a waiting MSHR whose writeback has completed can
-wait behind one whose writeback is still in flight. No test checks how soon
-such an MSHR sends its request, and the row now carries that test in its
-status column, so that ``make mutants`` prints it as a known failure. None
-of the rows is waived.
+wait behind one whose writeback is still in flight. The unit-mshr check
+``wb_poll`` was then added: two MSHRs wait for writebacks, the first line
+clears after 40 cycles while the second stays busy, and the first MSHR must
+send its request within 32 cycles. ``python3 scripts/mutants.py run 17 18 19
+34`` then killed all four rows, row 34 with the message that the line was
+not requested within 32 cycles of its writeback clearing. The table above
+gives the clean-clone result for row 34. None of the rows is waived.
 
 3 Run times
 ===========

@@ -107,7 +107,7 @@ except where the row says otherwise.
 | Install rate at a 32-cycle fabric latency | not stated | 11.704 B per cycle (5.47 cycles per line) | `make test` (`perf_install_rate`) |
 | Line and branch coverage of `rtl/` | 90% | 97.4% of lines, 94.7% of branches, no exclusions | `make coverage` |
 | Test-plan cover points | all hit | 13 of 13 | `make coverage` |
-| Mutants, 30 one-line faults across the units | every one killed, proved equivalent or waived (at most two) | 27 killed, 2 proved equivalent by eqy, 1 survives (row 34, known issue 16); rows 10, 11, 20 and 26 left the table because their lines were rewritten and were replaced by rows 31 to 34 from the same unit and kind | `make mutants` |
+| Mutants, 30 one-line faults across the units | every one killed, proved equivalent or waived (at most two) | 28 killed, 2 proved equivalent by eqy, none waived. In the clean-clone run 27 were killed and row 34 survived; the unit-mshr check `wb_poll` was added after it, and `make mutants` on rows 17, 18, 19 and 34 then killed all four. Rows 10, 11, 20 and 26 left the table because their lines were rewritten and were replaced by rows 31 to 34 from the same unit and kind | `make mutants` |
 | Commit atomicity, 2 sets and 2 ways | proved | proved unbounded (abc pdr) | `make formal` (`formal-abt`) |
 | No two MSHRs for one line, 2 sets and 2 ways | proved | proved unbounded (k-induction, depth 4) | `make formal` (`formal-mshr`) |
 | Protocol models | escalation and RETRY checked at three caches by two lines | every run of `make model` ends as expected except `retry`: the escalation model at three caches by two lines with every part enabled stops at the 300 s limit (4.44 million states). It passes at three caches by two lines without the holder's evictions and clean copies (`retry_without_evictions`, 667,738 states) and at three caches by one line with every part (`retry_one_line`); lost and repeated RETRY answers pass at two caches by one line (`retry_lost`) (known issue 6) | `make model` |
@@ -134,4 +134,4 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 13. The line-state array decodes only the update kinds that each update port is specified to send. A kind outside that table is caught by an assertion in simulation and ignored in silicon.
 14. Nine of the 17 cases that the protocol and pipeline models found (PM1, PM3, PM4, PM7, PP1, PP2, PP3, PP7 and PP9 in section 10 of `doc/protocol_model.rst`) have no directed test yet, and five more are covered only in part. The harness never holds a token answer back, so a resent TOKEN_REL is not exercised.
 15. The synthesis and layout figures were measured before this round's changes to the other units, so the new paths have not been timed: the store pipe's hold of a younger store (S2 conflict check to the S0 thread pick), the MSHR's miss search over the writeback buffer and the committed victim-buffer entries, the overlapped installs, the snoop plan stage and the scrubber's tag read and lock.
-16. Mutant row 34 survives. It reverses the rotating pick among MSHRs that wait for a writeback of their line, and no test yet checks how soon such an MSHR sends its request once its writeback has completed while another keeps waiting. `make mutants` prints it as a known failure.
+16. The unit-mshr test `wb_wait` stops on the fill buffer's write-address assertion (`a_wr_addr_in_range`) when run at seed 13. Its cause has not been found. `make test` runs `wb_wait` at seed 11 only, where it passes.
