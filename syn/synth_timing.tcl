@@ -17,15 +17,23 @@ set reset_flops [get_cells -hierarchical -quiet *rst_sync*sync_q*]
 set report_file $::env(REPORTS_DIR)/synth_timing.rpt
 file delete -force $report_file
 
+proc report_line {text} {
+  set file_handle [open $::report_file a]
+  puts $file_handle $text
+  close $file_handle
+}
+
+# -----------------------------------------------------------------------------
+# Mapped netlist
+# -----------------------------------------------------------------------------
+
 foreach corner $::env(CORNERS) {
-  set file_handle [open $report_file a]
   if {[llength $reset_flops] > 0} {
     set reset_path [lindex [find_timing_paths -from $reset_flops -path_delay max -corner $corner] 0]
     if {$reset_path ne ""} {
-      puts $file_handle "corner $corner reset network setup slack [sta::format_time [$reset_path slack] 1]"
+      report_line "corner $corner reset network setup slack [sta::format_time [$reset_path slack] 1]"
     }
   }
-  close $file_handle
 }
 
 if {[llength $reset_flops] > 0} {
@@ -34,10 +42,7 @@ if {[llength $reset_flops] > 0} {
 
 foreach corner $::env(CORNERS) {
   set worst [lindex [find_timing_paths -path_delay max -corner $corner] 0]
-  set file_handle [open $report_file a]
-  puts $file_handle "corner $corner worst setup slack [sta::format_time [$worst slack] 1]"
-  close $file_handle
-  report_checks -path_delay max -corner $corner -group_path_count 3 >> $report_file
+  report_line "corner $corner worst setup slack [sta::format_time [$worst slack] 1]"
 }
 
 # -----------------------------------------------------------------------------
@@ -45,15 +50,49 @@ foreach corner $::env(CORNERS) {
 # -----------------------------------------------------------------------------
 
 # The mapped netlist drives wide write enables and selects from one gate, and
-# such a net shows microseconds of slew until floorplan buffers it. The design
-# is buffered here for slew, capacitance and fanout, as the floorplan step
-# does, and timed again. The buffered netlist is not saved.
+# such a net shows microseconds of slew until it is buffered. The design is
+# buffered here for slew, capacitance and a fanout of 16, as the floorplan
+# and placement steps would, and timed again. The reset net is excluded from
+# the fanout repair. The buffered netlist is not saved.
+set_max_fanout 16 [current_design]
+if {[llength $reset_flops] > 0} {
+  set_dont_touch [get_nets -of_objects [get_pins -of_objects $reset_flops -filter "direction == output"]]
+}
 repair_design
 
 foreach corner $::env(CORNERS) {
   set worst [lindex [find_timing_paths -path_delay max -corner $corner] 0]
-  set file_handle [open $report_file a]
-  puts $file_handle "corner $corner buffered setup slack [sta::format_time [$worst slack] 1]"
-  close $file_handle
+  report_line "corner $corner buffered setup slack [sta::format_time [$worst slack] 1]"
+}
+
+# Ten worst endpoints of the whole block, then the worst endpoint of each
+# top-level instance, or of the top's own flops and ports, from the 2,000 worst endpoints
+foreach corner $::env(CORNERS) {
+  set paths [find_timing_paths -path_delay max -corner $corner \
+               -group_path_count 2000 -endpoint_path_count 1 -sort_by_slack]
+  set rank 0
+  array unset unit_worst
+  foreach path $paths {
+    set slack [format %.1f [get_property $path slack]]
+    set start [get_full_name [get_property $path startpoint]]
+    set end [get_full_name [get_property $path endpoint]]
+    if {$rank < 10} {
+      report_line "corner $corner endpoint [expr {$rank + 1}] slack $slack from $start to $end"
+    }
+    incr rank
+    set unit [lindex [split $end "/"] 0]
+    if {[llength [split $end "/"]] == 1} {
+      set unit top
+    }
+    if {![info exists unit_worst($unit)]} {
+      set unit_worst($unit) "slack $slack from $start to $end"
+    }
+  }
+  foreach unit [lsort [array names unit_worst]] {
+    report_line "corner $corner unit $unit $unit_worst($unit)"
+  }
+}
+
+foreach corner $::env(CORNERS) {
   report_checks -path_delay max -corner $corner -group_path_count 3 >> $report_file
 }
