@@ -99,6 +99,37 @@ bool Core::final_loads_pending(int thread) const {
   return !loads_[thread].empty() || !replay_[thread].empty();
 }
 
+bool Core::load_pending(int thread, uint64_t addr) const {
+  auto same_word = [&](const OpP& op) { return op->kind == Op::LOAD && word_addr(op->ld.addr) == word_addr(addr); };
+  return std::any_of(loads_[thread].begin(), loads_[thread].end(), same_word) ||
+         std::any_of(replay_[thread].begin(), replay_[thread].end(), same_word) ||
+         std::any_of(presented_[thread].begin(), presented_[thread].end(), same_word);
+}
+
+// A stream op goes after the whole program of its thread, so every earlier op
+// must already be presented in this cycle, and none may be a TX operation
+bool Core::streamable(int thread) const {
+  for (auto& op : prog_[thread])
+    if (!op->presented || (op->kind == Op::STORE_PORT && op->st.op != OP_ST)) return false;
+  return true;
+}
+
+void Core::withdraw(const OpP& op) {
+  int t = op->thread;
+  if (op->kind == Op::LOAD) {
+    int p = ld_slot_[0] == op ? 0 : 1;
+    if (!op->accepted && op->replays == 0) id_used_[t][op->ld.id] = false;
+    ld_slot_[p].reset();
+  } else {
+    st_slot_.reset();
+  }
+  op->presented = false;
+  auto it = std::find(prog_[t].begin(), prog_[t].end(), op);
+  if (it != prog_[t].end()) prog_[t].erase(it);
+  auto at = std::find(presented_[t].begin(), presented_[t].end(), op);
+  if (at != presented_[t].end()) presented_[t].erase(at);
+}
+
 // =============================================================================
 // Presentation
 // =============================================================================
@@ -114,6 +145,7 @@ void Core::present(DutInputs& in, uint64_t cycle) {
 
   bool port_free[2] = {true, true};
   bool st_free = true;
+  bool store_presented[2] = {false, false};
   rr_ ^= 1;
   for (int k = 0; k < 2; ++k) {
     int t = (rr_ + k) & 1;
@@ -134,27 +166,56 @@ void Core::present(DutInputs& in, uint64_t cycle) {
     for (auto& op : prog_[t]) {
       if (op->not_before > cycle) break;
       if (op->kind == Op::LOAD) {
-        if (load_gated(t)) break;
+        // A load accepted with a store of its thread is ordered before it
+        if (load_gated(t) || store_presented[t]) break;
         int p = op->port;
         if (p < 0) p = port_free[0] ? 0 : (port_free[1] ? 1 : -1);
         if (p < 0 || !port_free[p]) break;
         port_free[p] = false;
         ld_slot_[p] = op;
       } else {
-        if (!st_free) {
-          if (loads_bypass_stores && op->st.op == OP_ST) continue;
-          break;
-        }
+        if (!st_free) break;
         if (waits_for_loads(op->st.op) && final_loads_pending(t)) break;
         bool older_loads_presented = false;
         for (auto& q : presented_[t]) older_loads_presented |= q->kind == Op::LOAD;
         if (op->st.op != OP_ST && older_loads_presented) break;
         st_free = false;
         st_slot_ = op;
+        store_presented[t] = true;
       }
       op->presented = true;
       presented_[t].push_back(op);
       if (op->kind == Op::STORE_PORT && op->st.op != OP_ST) break;
+    }
+  }
+
+  // Stream fill, loads before the store so that program order holds
+  if (stream) {
+    for (int p = 0; p < 2; ++p) {
+      for (int k = 0; k < 2 && port_free[p]; ++k) {
+        int t = (rr_ + p + k) & 1;
+        if (!streamable(t) || load_gated(t) || store_presented[t]) continue;
+        OpP op = stream(t, false);
+        if (!op) continue;
+        op->port = p;
+        op->streamed = true;
+        op->presented = true;
+        port_free[p] = false;
+        ld_slot_[p] = op;
+        presented_[t].push_back(op);
+      }
+    }
+    for (int k = 0; k < 2 && st_free; ++k) {
+      int t = (rr_ + k) & 1;
+      if (!streamable(t)) continue;
+      OpP op = stream(t, true);
+      if (!op) continue;
+      op->streamed = true;
+      op->presented = true;
+      st_free = false;
+      st_slot_ = op;
+      store_presented[t] = true;
+      presented_[t].push_back(op);
     }
   }
 
@@ -182,9 +243,11 @@ void Core::present(DutInputs& in, uint64_t cycle) {
 // Keep program order: an op is presented only if every earlier op of its
 // thread in this cycle is accepted too.
 void Core::finalize(DutInputs& in, const DutOutputs& r) {
+  bool store_refused = false;
   for (int t = 0; t < 2; ++t) {
     bool blocked = false;
-    for (auto& op : presented_[t]) {
+    auto list = presented_[t];
+    for (auto& op : list) {
       bool ready;
       if (op->kind == Op::LOAD) {
         int p = ld_slot_[0] == op ? 0 : 1;
@@ -193,6 +256,16 @@ void Core::finalize(DutInputs& in, const DutOutputs& r) {
         ready = r.st_ready[t];
       }
       bool is_replay = op->replays > 0 && op->kind == Op::LOAD;
+      if (op->streamed && (blocked || !ready)) {
+        if (!ready && op->kind == Op::LOAD) ++load_stalls;
+        store_refused |= !ready && op->kind == Op::STORE_PORT;
+        withdraw(op);
+        if (op->kind == Op::LOAD)
+          in.ld_valid[op->port] = false;
+        else
+          in.st_valid = false;
+        continue;
+      }
       if (blocked && !is_replay) {
         if (op->kind == Op::LOAD) {
           int p = ld_slot_[0] == op ? 0 : 1;
@@ -206,8 +279,7 @@ void Core::finalize(DutInputs& in, const DutOutputs& r) {
         op->presented = false;
         continue;
       }
-      bool bypassed = loads_bypass_stores && op->kind == Op::STORE_PORT && op->st.op == OP_ST;
-      if (!ready && !is_replay && !bypassed) blocked = true;
+      if (!ready && !is_replay) blocked = true;
     }
   }
 
@@ -215,7 +287,20 @@ void Core::finalize(DutInputs& in, const DutOutputs& r) {
   if (!st_slot_ || !r.st_ready[st_slot_->thread]) {
     for (int t = 0; t < 2; ++t) {
       if (st_slot_ && st_slot_->thread == t) continue;
-      if (!r.st_ready[t] || prog_[t].empty()) continue;
+      if (!r.st_ready[t]) continue;
+      if (stream && streamable(t)) {
+        OpP op = stream(t, true);
+        if (!op) continue;
+        if (st_slot_) st_slot_->presented = false;
+        op->streamed = true;
+        op->presented = true;
+        st_slot_ = op;
+        presented_[t].push_back(op);
+        in.st_valid = true;
+        in.st = op->st;
+        break;
+      }
+      if (prog_[t].empty()) continue;
       auto& op = prog_[t].front();
       if (op->kind != Op::STORE_PORT || op->presented) continue;
       if (waits_for_loads(op->st.op) && final_loads_pending(t)) continue;
@@ -230,6 +315,7 @@ void Core::finalize(DutInputs& in, const DutOutputs& r) {
       break;
     }
   }
+  if (store_refused && !st_slot_) ++store_stalls;
 }
 
 // =============================================================================
@@ -334,6 +420,7 @@ void Core::observe(const DutOutputs& out, uint64_t cycle) {
              size_bytes(op->ld.size), op->ld.id);
     if (on_accept) on_accept(cycle, op);
   }
+  if (!st_slot_) ++store_slots_idle;
   if (st_slot_) {
     OpP op = st_slot_;
     int t = op->thread;

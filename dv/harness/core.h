@@ -20,6 +20,7 @@ struct Op {
   LoadReq ld;
   StoreReq st;
   uint64_t not_before = 0;
+  bool streamed = false;  // made for a free slot, withdrawn if not accepted
 
   // Progress, filled by the core model
   bool presented = false;
@@ -62,6 +63,8 @@ class Core {
   size_t queued(int thread) const { return prog_[thread].size(); }
   size_t loads_in_flight(int thread) const { return loads_[thread].size(); }
   size_t tx_in_flight(int thread) const { return txs_[thread].size(); }
+  // An earlier load of the thread to this word has not answered yet
+  bool load_pending(int thread, uint64_t addr) const;
 
   // Per cycle: choose requests, then finalize them once readies are known
   void present(DutInputs& in, uint64_t cycle);
@@ -74,8 +77,10 @@ class Core {
   std::function<void(uint64_t, const OpP&)> on_tx_rsp;
   std::function<void(uint64_t, const AbortNote&)> on_abort;
 
+  // Random stream, asked for a load or a store whenever a slot is left free
+  std::function<OpP(int thread, bool store)> stream;
+
   bool enabled = true;
-  bool loads_bypass_stores = false;  // loads may pass older plain stores not yet accepted
   int replay_limit = 2000;
   uint64_t loads_ok = 0;
   uint64_t loads_replayed = 0;
@@ -83,12 +88,15 @@ class Core {
   uint64_t load_stalls = 0;   // presented loads not accepted
   uint64_t load_slots_idle = 0;  // load ports left without a request
   uint64_t store_stalls = 0;  // presented store-port ops not accepted
+  uint64_t store_slots_idle = 0;  // cycles without a store-port request
 
  private:
   int alloc_id(int thread);
   bool load_gated(int thread) const;
   static bool waits_for_loads(int op);
   bool final_loads_pending(int thread) const;
+  bool streamable(int thread) const;
+  void withdraw(const OpP& op);
 
   std::deque<OpP> prog_[2];
   std::deque<OpP> replay_[2];

@@ -229,74 +229,98 @@ STV_TEST(reset_in_transaction) {
 // =============================================================================
 // Hit throughput
 // =============================================================================
-// Each thread runs transactions of about 4,000 cycles over its own 32 lines,
-// with two loads and one store offered every cycle. The pass mark is on
-// loads, and the stores per cycle are reported. The first store to a
-// line in each transaction after the first needs a clean copy.
+// Both threads run one transaction that spans the window, so no TX operation
+// takes the store port while it is measured. Every cycle the core offers a
+// load on each load port and a store on the store port, made for whichever
+// thread may take the slot. Each thread's 32-line working set slides by one
+// line every 250 cycles over lines made dirty beforehand, so the first store
+// to each new line needs a clean copy at a steady rate.
 STV_TEST(perf_hit_throughput) {
   bring_up(env);
-  const int lines = 32;
   const uint64_t window = cycles_or(env, 20000);
-  auto addr = [&](int t, uint64_t r) {
-    return kTxRegion + uint64_t(t) * 0x10000 + (r % uint64_t(lines)) * kLineBytes + 8 * ((r >> 8) & 7);
-  };
-  for (int t = 0; t < 2; ++t)
-    for (int i = 0; i < lines; ++i) env.core.load(t, addr(t, uint64_t(i)));
-  env.wait_idle(100000);
-  env.core.loads_bypass_stores = true;
+  const uint64_t run_in = 1000;
+  const uint64_t set_lines = 32;
+  const uint64_t slide = 250;
+  const uint64_t lines = std::min<uint64_t>(set_lines + (run_in + window) / slide + 1, uint64_t(kSets));
+  auto line_addr = [&](int t, uint64_t i) { return kTxRegion + uint64_t(t) * 0x10000 + i * kLineBytes; };
 
-  uint64_t start = 0;
-  uint64_t loads0 = 0, stores0 = 0, copies0 = 0;
-  bool measuring = false;
-  uint64_t tx_len[2] = {0, 0};
-  bool first_tx[2] = {true, true};
-  env.per_cycle = [&](uint64_t c) {
-    for (int t = 0; t < 2; ++t) {
-      if (env.core.queued(t) > 24) continue;
-      if (tx_len[t] == 0) {
-        env.core.txop(t, OP_TXBEGIN);
-        // The threads' transaction boundaries are staggered by half a length
-        tx_len[t] = (first_tx[t] && t == 1) ? 2000 : 4000;
-        first_tx[t] = false;
-      }
-      for (int k = 0; k < 8; ++k) {
-        env.core.load(t, addr(t, env.rng.next()));
-        env.core.load(t, addr(t, env.rng.next()));
-        env.core.store(t, addr(t, env.rng.next()), env.rng.next() | 1);
-      }
-      tx_len[t] = tx_len[t] > 8 ? tx_len[t] - 8 : 0;
-      if (tx_len[t] == 0) env.core.txop(t, OP_TXEND);
-    }
-    (void)c;
+  // Resident and dirty
+  for (int t = 0; t < 2; ++t)
+    for (uint64_t i = 0; i < lines; ++i) env.core.load(t, line_addr(t, i));
+  env.wait_idle(200000);
+  for (int t = 0; t < 2; ++t)
+    for (uint64_t i = 0; i < lines; ++i) env.core.store(t, line_addr(t, i) + 8 * (i & 7), 0xd1e7000000ull | i);
+  env.wait_idle(200000);
+  env.do_tx(0, OP_TXBEGIN);
+  env.do_tx(1, OP_TXBEGIN);
+
+  // Random hits in the sliding set
+  uint64_t stream_start = env.cycle();
+  auto word = [&](int t) {
+    uint64_t first = std::min<uint64_t>((env.cycle() - stream_start) / slide, lines - set_lines);
+    return line_addr(t, first + env.rng.below(set_lines)) + 8 * env.rng.below(8);
   };
-  env.run(2000);
-  start = env.cycle();
-  loads0 = env.core.loads_ok;
-  stores0 = env.core.stores_accepted;
-  copies0 = env.home.stats().l1_reqs[REQ_WB_KEEP_EXCL];
-  uint64_t idle0 = env.core.load_slots_idle;
-  uint64_t replays0 = env.core.loads_replayed, lstall0 = env.core.load_stalls, sstall0 = env.core.store_stalls;
-  measuring = true;
+  env.core.stream = [&](int t, bool store) -> OpP {
+    if (!store) return env.core.load(t, word(t));
+    // A store waits behind an earlier load of its word, which could still be
+    // replayed, so another word is chosen instead
+    for (int tries = 0; tries < 8; ++tries) {
+      uint64_t a = word(t);
+      if (!env.core.load_pending(t, a)) return env.core.store(t, a, env.rng.next() | 1);
+    }
+    return nullptr;
+  };
+  env.run(run_in);
+
+  // Port 1 loads that meet port 0 on another word of its bank
+  uint64_t bank_conflicts = 0;
+  env.per_cycle = [&](uint64_t) {
+    const DutInputs& in = env.in_;
+    if (!in.ld_valid[0] || !in.ld_valid[1] || !env.out_.ld_ready[0] || !env.out_.ld_ready[1]) return;
+    uint64_t word0 = in.ld[0].addr >> 3, word1 = in.ld[1].addr >> 3;
+    bank_conflicts += (word0 & 15) == (word1 & 15) && word0 != word1;
+  };
+
+  uint64_t start = env.cycle();
+  uint64_t loads0 = env.core.loads_ok, stores0 = env.core.stores_accepted;
+  uint64_t copies0 = env.home.stats().l1_reqs[REQ_WB_KEEP_EXCL];
+  uint64_t idle0 = env.core.load_slots_idle, replays0 = env.core.loads_replayed;
+  uint64_t store_idle0 = env.core.store_slots_idle;
+  uint64_t load_stalls0 = env.core.load_stalls, store_stalls0 = env.core.store_stalls;
   env.run(window);
-  uint64_t used = env.cycle() - start;
-  double lpc = double(env.core.loads_ok - loads0) / double(used);
-  double spc = double(env.core.stores_accepted - stores0) / double(used);
-  uint64_t copies = env.home.stats().l1_reqs[REQ_WB_KEEP_EXCL] - copies0;
-  printf("perf_hit_throughput: %llu idle load slots, %llu load replays, %llu load-port stalls, %llu store-port stalls in the window\n", (unsigned long long)(env.core.load_slots_idle - idle0),
-         (unsigned long long)(env.core.loads_replayed - replays0), (unsigned long long)(env.core.load_stalls - lstall0),
-         (unsigned long long)(env.core.store_stalls - sstall0));
   env.per_cycle = nullptr;
-  (void)measuring;
+  uint64_t used = env.cycle() - start;
+  uint64_t loads = env.core.loads_ok - loads0;
+  uint64_t stores = env.core.stores_accepted - stores0;
+  uint64_t copies = env.home.stats().l1_reqs[REQ_WB_KEEP_EXCL] - copies0;
+  env.core.stream = nullptr;
+
+  // Figures
+  double load_rate = double(loads) / double(used);
+  double store_rate = double(stores) / double(used);
+  printf("perf_hit_throughput: %llu idle load slots, %llu idle store slots, %llu load replays (%llu port-1 bank "
+         "conflicts), %llu load-port stalls, %llu store-port stalls in the window\n",
+         (unsigned long long)(env.core.load_slots_idle - idle0),
+         (unsigned long long)(env.core.store_slots_idle - store_idle0),
+         (unsigned long long)(env.core.loads_replayed - replays0), (unsigned long long)bank_conflicts,
+         (unsigned long long)(env.core.load_stalls - load_stalls0),
+         (unsigned long long)(env.core.store_stalls - store_stalls0));
   printf("perf_hit_throughput: %.3f loads/cycle, %.3f stores/cycle over %llu cycles, %llu clean copies "
-         "(%.4f copies per store, 32 lines per thread)\n",
-         lpc, spc, (unsigned long long)used, (unsigned long long)copies,
-         (env.core.stores_accepted - stores0) ? double(copies) / double(env.core.stores_accepted - stores0) : 0.0);
-  EXPECT(env, lpc >= 1.9, "hit throughput %.3f loads/cycle, target 1.9", lpc);
-  EXPECT(env, spc >= 1.0, "store throughput %.3f stores/cycle, target 1", spc);
-  for (int t = 0; t < 2; ++t) env.core.flush_program(t);
+         "(%.4f copies per store, %.1f stores per copied line, %llu lines per thread)\n",
+         load_rate, store_rate, (unsigned long long)used, (unsigned long long)copies,
+         stores ? double(copies) / double(stores) : 0.0, copies ? double(stores) / double(copies) : 0.0,
+         (unsigned long long)lines);
+  EXPECT(env, copies > 0, "no clean copy in the window, the stream did not reach its dirty lines");
+  EXPECT(env, load_rate >= 1.9, "hit throughput %.3f loads/cycle, target 1.9", load_rate);
+  EXPECT(env, store_rate >= 1.0, "store throughput %.3f stores/cycle, target 1", store_rate);
+
+  // Close both transactions
+  env.run_until([&] { return env.core.loads_in_flight(0) == 0 && env.core.loads_in_flight(1) == 0 &&
+                             env.core.idle(); }, 20000, "the stream to drain");
   for (int t = 0; t < 2; ++t) {
-    env.run_until([&] { return env.core.tx_in_flight(t) == 0 && env.core.loads_in_flight(t) == 0; }, 20000, "drain");
-    for (int d = env.ref.thread(t).depth; d > 0; --d) env.do_tx(t, OP_TXEND);
+    OpP end = env.do_tx(t, OP_TXEND);
+    EXPECT(env, end->tx_rsp.status == TX_OK, "thread %d: TXEND after the stream returned status %d cause %s", t,
+           end->tx_rsp.status, cause_name(end->tx_rsp.cause));
   }
 }
 
