@@ -873,14 +873,18 @@ test by its testbench and test name.
        load of X in T+1.
      - The load returns the stored value, forwarded from the store data buffer
        in T+2 (L7).
-     - No test yet.
+     - ``pipe_sibling_store_forward``, with a load of X accepted in each of 12
+       cycles around the store. A load accepted after another load has
+       returned the stored value must return it too.
    * - PP2
      - pipeline
      - Thread 0 load of X in T+1 in the same cycle as a fill of Y is ready to
        install into the way that holds X.
      - The install waits until the load has read its data in T+2 (L8). The
        load returns X's data.
-     - No test yet.
+     - ``pipe_install_victim_load``, with X the only way of the set without R
+       or W and the load of X accepted 0 to 15 cycles after Y's last fill
+       beat.
    * - PP3
      - pipeline
      - Thread 0 transaction reads X (shared) and stores X (UPGRADE sent).
@@ -888,7 +892,10 @@ test by its testbench and test name.
      - The install sets no W (L9). The replayed store of thread 0 conflicts
        with thread 1's R in S1, thread 1 aborts with CONFLICT_SIB, then the
        store is performed.
-     - No test yet.
+     - ``pipe_upgrade_install_sibling_load``, with thread 1's load accepted 0
+       to 11 cycles after RSP_GRANT_E. Exactly one thread must abort, with
+       CONFLICT_SIB, because the order of the load and the replayed store
+       depends on the offset.
    * - PP4
      - pipeline
      - Thread 1 transactional store to X performed, thread 0's plain store
@@ -896,9 +903,10 @@ test by its testbench and test name.
        loads X.
      - The load gets REPLAY (L6) and its reissue returns the pre-transaction
        value of X.
-     - Partly: ``sibling_load_hits_write_set`` checks that a load that requests
-       the writer's abort gets REPLAY and returns the pre-transaction value. A
-       load after a plain store's abort request is not driven.
+     - ``pipe_plain_store_abort_load``, with thread 0's load accepted 1 to 6
+       cycles after its plain store, to another word of X or to the word of
+       thread 1's store. ``sibling_load_hits_write_set`` covers a load that
+       requests the abort itself.
    * - PP5
      - pipeline
      - Thread 1 transactional store to a dirty X waits for its clean copy while
@@ -915,27 +923,32 @@ test by its testbench and test name.
      - The snoop returns thread 1's value from the line. The copy entry is
        superseded (L2), later snoops get no data from it, and memory keeps
        thread 1's value after the COMP.
-     - Partly: ``meet_store_during_copy`` checks that memory keeps the plain
-       store's value after the abort. Its snoop is SNP_INV and is sent after the
-       copy's COMP, so the superseded copy entry is not reached.
+     - ``pipe_superseded_copy_snoop``, with the copy's RSP_COMP held for 3,000
+       cycles and an SNP_SHARED and then an SNP_INV sent while it is held.
+       Both answers must carry thread 1's value. ``meet_store_during_copy``
+       covers the store racing the copy's read-out.
    * - PP7
      - pipeline_victim
      - Thread 1 transaction has W on X, its TXEND commit flash falls in the
        cycle a fill of Y would move X into the victim buffer.
      - The install waits one cycle (L8) and X moves as a committed entry. A
        snoop for X then returns thread 1's committed value.
-     - No test yet.
+     - ``pipe_commit_victim_install``, with every way of the set written by
+       thread 1 and its TXEND accepted 0 to 12 cycles after Y's last fill
+       beat.
    * - PP8
      - pipeline_victim
      - Thread 1 transaction has W on X and X is in the victim buffer. Thread 1
        stores X again.
      - The store hits the victim buffer entry, and no request for X is sent.
-     - Partly: ``vb_two_entries_readback`` checks that the owner's loads hit its
-       victim buffer entries and send no request. A store is not driven.
+     - ``pipe_victim_store_hit``, with 16 lines of one set written, so that
+       8 move to the victim buffer, and full and partial stores to them.
    * - PP9
      - pipeline_victim
      - A load of X in T+1 hits a committed victim buffer entry in the cycle the
        entry would drain into the writeback buffer.
      - The drain waits until the load has read its data in T+2 (L8). The load
        returns the committed value.
-     - No test yet.
+     - ``pipe_committed_victim_drain_load``, with 8 of 16 written lines in
+       the victim buffer and loads of all 16 accepted from 1 to 12 cycles
+       after the TXEND response.
