@@ -1,0 +1,128 @@
+// =============================================================================
+// store_drain_busy_banks.cpp : line read behind a store on a busy bank
+// =============================================================================
+#include <string>
+
+#include "pipe_tools.h"
+
+using namespace stv;
+using namespace stv::cases;
+
+namespace {
+
+constexpr uint64_t kBase = 0x80160000ull;
+
+// The specification does not bound the drain of a line's store data buffer
+// entries yet, so 64 cycles is used until it does. The whole-line read after
+// the drain has the 16-cycle bound of the meeting-point table.
+constexpr uint64_t kDrainBound = 64;
+constexpr uint64_t kLineReadBound = 16;
+constexpr uint64_t kNever = ~uint64_t(0);
+constexpr uint64_t kWait = 3000;
+
+std::string cycles(uint64_t n) {
+  return n == kNever ? "more than " + std::to_string(kWait) + " cycles" : std::to_string(n) + " cycles";
+}
+
+struct Hammer {
+  Env& env;
+  uint64_t word;
+  bool on = false;
+  Hammer(Env& e, uint64_t w) : env(e), word(w) {
+    env.core.stream = [this](int t, bool store) -> OpP {
+      if (!on || store || t != 0) return nullptr;
+      return env.core.load(0, word);
+    };
+  }
+  ~Hammer() { env.core.stream = nullptr; }
+};
+
+}  // namespace
+
+// Thread 0 reads word 3 of another line on both load ports in every cycle,
+// so bank 3 is never left free. Thread 1's plain store to word 3 of X then
+// waits in the store data buffer, and a whole-line read of X must drain it
+// first. The snoop data case times an SNP_SHARED of dirty X from the snoop
+// to its answer, and the clean copy case times a tracked store to dirty X
+// from its acceptance to the answer of the TXSTAT behind it. Each time with
+// the loads may exceed the time without them by the drain bound and the line
+// read bound at most.
+STV_TEST(store_drain_busy_banks) {
+  bring_up(env);
+  PortWatch watch(env);
+  const uint64_t hot = kBase + 0x4000 + 3 * 8;
+  Hammer hammer(env, hot);
+  env.do_load(0, hot);
+  env.wait_idle();
+
+  auto hammer_on = [&] {
+    hammer.on = true;
+    env.run(20);
+  };
+  auto hammer_off = [&] {
+    hammer.on = false;
+    env.run_until([&] { return env.core.idle(0); }, 2000, "the loads on the busy bank to finish");
+  };
+
+  // Snoop data
+  auto snoop_time = [&](uint64_t x, bool loads) -> uint64_t {
+    env.do_store(1, x, 0x1616000000000000ull | x);
+    env.do_tx(1, OP_TXSTAT);
+    env.wait_idle();
+    if (loads) hammer_on();
+    env.do_store(1, x + 3 * 8, 0x3333000000000000ull | x);
+    env.run(4);
+    const uint64_t asked = env.cycle();
+    const PortWatch::Snoop& s = watch.snoop(line_of(x));
+    env.home.send_snoop_to_l1(SNP_SHARED, line_of(x), asked);
+    env.run_until([&] { return s.sent >= asked && s.answered != 0; }, kWait, "the snoop answer");
+    uint64_t took = s.answered && s.sent >= asked ? s.answered - s.sent : kNever;
+    EXPECT(env, s.answer == SRSP_ACK_DATA, "SNP_SHARED of dirty X answered %d, ACK_DATA expected", s.answer);
+    if (loads) hammer_off();
+    env.wait_idle();
+    return took;
+  };
+  const uint64_t snoop_quiet = snoop_time(kBase, false);
+  const uint64_t snoop_loaded = snoop_time(kBase + 0x40 * 2, true);
+  printf("store_drain_busy_banks: snoop answered %s after it was sent without loads, %s with loads on the "
+         "bank of its stored word\n",
+         cycles(snoop_quiet).c_str(), cycles(snoop_loaded).c_str());
+  EXPECT(env,
+         snoop_loaded != kNever && snoop_quiet != kNever &&
+             snoop_loaded <= snoop_quiet + kDrainBound + kLineReadBound,
+         "snoop data: answered after %s with loads on the bank and %s without, %llu cycles more at most",
+         cycles(snoop_loaded).c_str(), cycles(snoop_quiet).c_str(), (unsigned long long)(kDrainBound + kLineReadBound));
+
+  if (Log::get().stopped()) return;
+
+  // Clean copy
+  auto copy_time = [&](uint64_t x, bool loads) -> uint64_t {
+    env.do_store(1, x, 0x1919000000000000ull | x);
+    env.do_tx(1, OP_TXBEGIN);
+    env.do_tx(1, OP_TXEND);
+    env.wait_idle();
+    if (loads) hammer_on();
+    env.do_store(1, x + 3 * 8, 0x3939000000000000ull | x);
+    env.do_tx(1, OP_TXBEGIN);
+    OpP tracked = env.do_store(1, x + 5 * 8, 0x5959000000000000ull | x);
+    OpP stat = env.core.txop(1, OP_TXSTAT);
+    env.run_until([&] { return stat->done; }, kWait, "the tracked store behind the clean copy");
+    uint64_t took = stat->done ? stat->done_cycle - tracked->accept_cycle : kNever;
+    if (loads) hammer_off();
+    env.wait(stat);
+    OpP end = env.do_tx(1, OP_TXEND);
+    EXPECT(env, end->tx_rsp.status == TX_OK, "TXEND after the clean copy returned %d cause %s", end->tx_rsp.status,
+           cause_name(end->tx_rsp.cause));
+    env.wait_idle();
+    return took;
+  };
+  const uint64_t copy_quiet = copy_time(kBase + 0x40 * 4, false);
+  const uint64_t copy_loaded = copy_time(kBase + 0x40 * 6, true);
+  printf("store_drain_busy_banks: tracked store performed %s after acceptance without loads, %s with loads "
+         "on the bank of the line's stored word\n",
+         cycles(copy_quiet).c_str(), cycles(copy_loaded).c_str());
+  EXPECT(env,
+         copy_loaded != kNever && copy_quiet != kNever && copy_loaded <= copy_quiet + kDrainBound + kLineReadBound,
+         "clean copy: store performed after %s with loads on the bank and %s without, %llu cycles more at most",
+         cycles(copy_loaded).c_str(), cycles(copy_quiet).c_str(), (unsigned long long)(kDrainBound + kLineReadBound));
+}
