@@ -59,6 +59,12 @@ class PortWatch {
       if (g.line == line && g.cycle >= from) return g.cycle;
     return 0;
   }
+  // Cycle of the last WDAT beat of a writeback of the line
+  uint64_t written(uint64_t line, uint64_t from = 0) const {
+    for (const auto& w : written_)
+      if (w.line == line && w.cycle >= from) return w.cycle;
+    return 0;
+  }
   // Last snoop of the line sent to the L1
   const Snoop& snoop(uint64_t line) { return snoops_[line]; }
 
@@ -76,7 +82,10 @@ class PortWatch {
         id_line_[out.req.id] = out.req.line;
         beats_[out.req.id] = 0;
       }
+      if (out.req.op >= REQ_WB_FULL && out.req.op <= REQ_WB_KEEP_SHARED) wb_line_[out.req.id] = out.req.line;
     }
+    if (out.wdat_valid && !out.wdat.snoop && out.wdat.beat == 1 && wb_line_.count(out.wdat.id))
+      written_.push_back({c, REQ_WB_FULL, wb_line_[out.wdat.id]});
 
     // Grants
     if (in.rdat_valid && id_line_.count(in.rdat.id) && ++beats_[in.rdat.id] == 2)
@@ -105,6 +114,8 @@ class PortWatch {
   Env& env_;
   std::vector<Sent> sent_;
   std::vector<Sent> grants_;
+  std::vector<Sent> written_;
+  std::map<int, uint64_t> wb_line_;
   std::map<int, uint64_t> id_line_;
   std::map<int, int> beats_;
   std::map<int, uint64_t> snoop_line_;

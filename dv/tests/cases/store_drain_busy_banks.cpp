@@ -1,6 +1,7 @@
 // =============================================================================
 // store_drain_busy_banks.cpp : line read behind a store on a busy bank
 // =============================================================================
+#include <algorithm>
 #include <string>
 
 #include "pipe_tools.h"
@@ -44,9 +45,11 @@ struct Hammer {
 // waits in the store data buffer, and a whole-line read of X must drain it
 // first. The snoop data case times an SNP_SHARED of dirty X from the snoop
 // to its answer, and the clean copy case times a tracked store to dirty X
-// from its acceptance to the answer of the TXSTAT behind it. Each time with
-// the loads may exceed the time without them by the drain bound and the line
-// read bound at most.
+// from its acceptance to the answer of the TXSTAT behind it. The writeback
+// case stores to word 3 of every way of a set, then misses on a ninth line
+// of the set, and times the eviction from the last fill beat to the last
+// data beat of the victim's writeback. Each time with the loads may exceed
+// the time without them by the drain bound and the line read bound at most.
 STV_TEST(store_drain_busy_banks) {
   bring_up(env);
   PortWatch watch(env);
@@ -125,4 +128,39 @@ STV_TEST(store_drain_busy_banks) {
          copy_loaded != kNever && copy_quiet != kNever && copy_loaded <= copy_quiet + kDrainBound + kLineReadBound,
          "clean copy: store performed after %s with loads on the bank and %s without, %llu cycles more at most",
          cycles(copy_loaded).c_str(), cycles(copy_quiet).c_str(), (unsigned long long)(kDrainBound + kLineReadBound));
+  if (Log::get().stopped()) return;
+
+  // Writeback
+  auto evict_time = [&](uint64_t set_base, bool loads) -> uint64_t {
+    auto way_line = [&](int i) { return set_base + kWayStride * uint64_t(i); };
+    for (int i = 0; i < kWays; ++i) env.do_load(1, way_line(i));
+    env.wait_idle();
+    if (loads) hammer_on();
+    for (int i = 0; i < kWays; ++i) env.do_store(1, way_line(i) + 3 * 8, 0x7373000000000000ull | uint64_t(i));
+    env.run(4);
+    const uint64_t from = env.cycle();
+    OpP miss = env.core.load(1, way_line(kWays));
+    auto evicted = [&] {
+      uint64_t last = 0;
+      for (int i = 0; i < kWays; ++i) last = std::max(last, watch.written(line_of(way_line(i)), from));
+      return last;
+    };
+    env.run_until([&] { return watch.granted(line_of(way_line(kWays)), from) && evicted(); }, kWait,
+                  "the eviction of a way with a store data buffer entry");
+    uint64_t granted = watch.granted(line_of(way_line(kWays)), from);
+    uint64_t took = granted && evicted() ? evicted() - granted : kNever;
+    if (loads) hammer_off();
+    env.wait(miss);
+    env.wait_idle();
+    return took;
+  };
+  const uint64_t evict_quiet = evict_time(kBase + 0x400, false);
+  const uint64_t evict_loaded = evict_time(kBase + 0x480, true);
+  printf("store_drain_busy_banks: victim written back %s after the fill without loads, %s with loads on the bank of "
+         "its stored words\n",
+         cycles(evict_quiet).c_str(), cycles(evict_loaded).c_str());
+  EXPECT(env,
+         evict_loaded != kNever && evict_quiet != kNever && evict_loaded <= evict_quiet + kDrainBound + kLineReadBound,
+         "writeback: victim written back after %s with loads on the bank and %s without, %llu cycles more at most",
+         cycles(evict_loaded).c_str(), cycles(evict_quiet).c_str(), (unsigned long long)(kDrainBound + kLineReadBound));
 }
