@@ -117,6 +117,12 @@ void Agent::commit(uint64_t cycle) {
 }
 
 void Agent::step(uint64_t cycle) {
+  if (holding_token_ && home_.token_holder() != index_ && !token_fault_reported_) {
+    STV_FAIL(cycle, "token: agent %d runs escalated while the home node records agent %d as holder", index_,
+             home_.token_holder());
+    token_fault_reported_ = true;
+  }
+
   switch (state_) {
     case IDLE:
       if (outstanding_ || cycle < next_time_) return;

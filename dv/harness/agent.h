@@ -103,6 +103,7 @@ class Agent : public FabricClient {
   std::vector<WordRef> writes_;
   int consec_aborts_ = 0;
   bool holding_token_ = false;
+  bool token_fault_reported_ = false;
   bool window_open_ = false;
   uint64_t window_start_ = 0;
   uint64_t counter_ = 0;

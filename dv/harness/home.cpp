@@ -290,6 +290,7 @@ void HomeNode::finish(const std::shared_ptr<Txn>& t, uint64_t cycle) {
     d.sharers = 0;
   }
   ++stats_.fills;
+  if (on_grant) on_grant(cycle, r.agent, r.line, exclusive);
   t->granted = true;
   t->grant_cycle = cycle;
   LineData data = memory(r.line);
@@ -364,6 +365,28 @@ void HomeNode::answer(int agent, int id, int gen, uint64_t line, int rsp_op, boo
     s.answered = true;
     s.last_op = with_data ? 16 + int(exclusive) : rsp_op;
     s.last_data = data;
+
+    // Token answers lost or late
+    int action = answer_rule ? answer_rule(id, s.req.op, repeat) : int(ANSWER_SEND);
+    if (!answer_rule && id == kFabIdToken && !repeat) {
+      if (s.req.op == REQ_TOKEN_REL && cfg_.token_rel_loss > 0 && rng_.chance(cfg_.token_rel_loss)) {
+        action = ANSWER_LOSE;
+      } else if (cfg_.token_late > 0 && rng_.chance(cfg_.token_late)) {
+        // Late by less than two timeouts, so that the other answer of a
+        // resent TOKEN_REL still arrives while the L1 keeps the id resting
+        when += cfg_.fab_timeout + uint64_t(rng_.below(cfg_.fab_timeout / 2 + 1));
+        ++stats_.token_answers_late;
+      }
+    }
+    if (action == ANSWER_LOSE) {
+      STV_INFO(cycle, "home: answer to id %d lost", id);
+      if (id == kFabIdToken) ++stats_.token_answers_lost;
+      return;
+    }
+    const bool hold = action == ANSWER_HOLD;
+
+    HeldAnswer held;
+    held.data = with_data;
     if (with_data) {
       Beat beats[2];
       split_line(data, beats);
@@ -379,21 +402,35 @@ void HomeNode::answer(int agent, int id, int gen, uint64_t line, int rsp_op, boo
         if (cfg_.poison_fill > 0)
           for (int w = 0; w < 4; ++w)
             if (rng_.chance(cfg_.poison_fill)) rd.data.poison |= uint8_t(1u << w);
-        rdat_q_.emplace(when + uint64_t(k) * uint64_t(rng_.range(0, 2)), rd);
+        uint64_t at = when + uint64_t(k) * uint64_t(rng_.range(0, 2));
+        if (hold)
+          held.rdat[k] = rd;
+        else
+          rdat_q_.emplace(at, rd);
       }
+      if (hold) held_answers_[id].push_back(held);
     } else {
       FabRsp rsp;
       rsp.op = rsp_op;
       rsp.id = id;
       rsp.gen = gen;
-      rsp_q_.emplace(when, rsp);
+      if (hold) {
+        held.rsp = rsp;
+        held_answers_[id].push_back(held);
+      } else {
+        rsp_q_.emplace(when, rsp);
+      }
     }
     return;
   }
   if (!clients_.count(agent)) {
-    schedule(when, [this, line]() {
+    // Only the directed requester's own transaction ends here, never one
+    // that a writeback COMP of that requester meets on the line
+    auto t = dir(line).busy;
+    if (!t || t->req.agent != agent) return;
+    schedule(when, [this, line, t]() {
       Dir& d = dir(line);
-      d.busy.reset();
+      if (d.busy == t) d.busy.reset();
     });
     return;
   }
@@ -408,6 +445,54 @@ void HomeNode::answer(int agent, int id, int gen, uint64_t line, int rsp_op, boo
       if (d.busy == t) d.busy.reset();
     });
   }
+}
+
+// =============================================================================
+// Directed-test holds
+// =============================================================================
+int HomeNode::release_answers(int id, int count) {
+  auto it = held_answers_.find(id);
+  if (it == held_answers_.end()) return 0;
+  auto& list = it->second;
+  int released = 0;
+  uint64_t at = now_ + 1;
+  while (!list.empty() && (count < 0 || released < count)) {
+    const HeldAnswer& h = list.front();
+    if (h.data) {
+      rdat_q_.emplace(at++, h.rdat[0]);
+      rdat_q_.emplace(at++, h.rdat[1]);
+    } else {
+      rsp_q_.emplace(at++, h.rsp);
+    }
+    list.erase(list.begin());
+    ++released;
+  }
+  if (list.empty()) held_answers_.erase(it);
+  return released;
+}
+
+int HomeNode::held_answers(int id) const {
+  auto it = held_answers_.find(id);
+  return it == held_answers_.end() ? 0 : int(it->second.size());
+}
+
+int HomeNode::release_requests(int id) {
+  auto it = held_requests_.find(id);
+  if (it == held_requests_.end()) return 0;
+  auto list = std::move(it->second);
+  held_requests_.erase(it);
+  for (const auto& r : list) l1_request(r.first, r.second, now_);
+  auto beats = held_wdat_.find(id);
+  if (beats != held_wdat_.end()) {
+    for (const auto& w : beats->second) wb_beat(w, now_);
+    held_wdat_.erase(beats);
+  }
+  return int(list.size());
+}
+
+int HomeNode::held_requests(int id) const {
+  auto it = held_requests_.find(id);
+  return it == held_requests_.end() ? 0 : int(it->second.size());
 }
 
 // =============================================================================
@@ -502,6 +587,9 @@ void HomeNode::l1_reset_cleanup(uint64_t cycle) {
   wb_pending_.clear();
   rsp_q_.clear();
   rdat_q_.clear();
+  held_answers_.clear();
+  held_requests_.clear();
+  held_wdat_.clear();
 
   auto snoops = l1_snoops_;
   l1_snoops_.clear();
@@ -550,6 +638,71 @@ void HomeNode::l1_reset_cleanup(uint64_t cycle) {
   if (on_l1_reset) on_l1_reset(cycle);
 }
 
+void HomeNode::l1_request(const FabReq& q, uint64_t sent, uint64_t cycle) {
+  IdState& s = ids_[q.id & 63];
+  if (q.resend) {
+    ++stats_.resends;
+    if (s.mute) {
+      // Held back like its original
+    } else if (s.active && !s.answered) {
+      // The original is still being processed: drop the resend
+    } else if (s.active && s.answered && q.op != REQ_COMP_ACK) {
+      if (s.last_op >= 16) {
+        answer(kL1, q.id, q.gen, s.line, RSP_GRANT_E, true, s.last_op == 17, s.last_data, cycle, true);
+      } else {
+        answer(kL1, q.id, q.gen, s.line, s.last_op, false, false, LineData(), cycle, true);
+      }
+    }
+  } else if (q.op == REQ_COMP_ACK) {
+    auto it = await_ack_.find(q.line);
+    if (it != await_ack_.end()) {
+      Dir& d = dir(it->second->req.line);
+      if (d.busy == it->second) d.busy.reset();
+      await_ack_.erase(it);
+    }
+  } else {
+    s = IdState();
+    s.active = true;
+    s.req = q;
+    s.sent = sent;
+    s.line = q.line;
+    last_req_cycle_[q.id & 63] = sent;
+    Request r;
+    r.agent = kL1;
+    r.op = q.op;
+    r.id = q.id;
+    r.gen = q.gen;
+    r.line = q.line;
+    r.ready = cycle + uint64_t(latency() / 2);
+    if (is_read(q.op) && cfg_.mute_l1_reads > 0) {
+      // Never answered: the L1 must time out twice and fail the request
+      --cfg_.mute_l1_reads;
+      s.mute = true;
+      s.answered = true;
+    } else if (is_wb(q.op)) {
+      r.data_done = false;
+      wb_pending_[q.id] = r;
+    } else {
+      r.data_done = true;
+      waiting_.push_back(r);
+    }
+  }
+}
+
+void HomeNode::wb_beat(const FabWdat& w, uint64_t cycle) {
+  auto it = wb_pending_.find(w.id);
+  if (it == wb_pending_.end()) return;
+  Request& r = it->second;
+  for (int i = 0; i < 4; ++i) r.data.word[4 * w.beat + i] = w.data.word[i];
+  r.data.poison |= uint8_t(w.data.poison << (4 * w.beat));
+  if (++r.beats == 2) {
+    r.data_done = true;
+    r.ready = std::max(r.ready, cycle + 1);
+    waiting_.push_back(r);
+    wb_pending_.erase(it);
+  }
+}
+
 void HomeNode::observe(const DutOutputs& out, uint64_t cycle) {
   if (out.fab_reset) {
     if (!l1_in_reset_ || !cleanup_done_) {
@@ -567,6 +720,13 @@ void HomeNode::observe(const DutOutputs& out, uint64_t cycle) {
     wdat_open_id_ = -1;
   }
   l1_in_reset_ = false;
+
+  // Token exclusivity
+  if (l1_escalated && !token_fault_reported_ && l1_escalated() && token_holder_ != kL1) {
+    STV_FAIL(cycle, "token: an L1 thread runs an escalated transaction while %s holds the token",
+             token_holder_ < 0 ? "nobody" : "another agent");
+    token_fault_reported_ = true;
+  }
 
   // Snoop credits: one in each of the first four cycles out of reset
   if (cycle < reset_fall_ + uint64_t(kSnoopQueueDepth) && !out.snp_credit)
@@ -590,53 +750,13 @@ void HomeNode::observe(const DutOutputs& out, uint64_t cycle) {
              (unsigned long long)q.line);
     check_l1_request(q, cycle);
     if (on_l1_request) on_l1_request(cycle, q);
-    IdState& s = ids_[q.id & 63];
-    if (q.resend) {
-      ++stats_.resends;
-      if (s.mute) {
-        // Held back like its original
-      } else if (s.active && !s.answered) {
-        // The original is still being processed: drop the resend
-      } else if (s.active && s.answered && q.op != REQ_COMP_ACK) {
-        if (s.last_op >= 16) {
-          answer(kL1, q.id, q.gen, s.line, RSP_GRANT_E, true, s.last_op == 17, s.last_data, cycle, true);
-        } else {
-          answer(kL1, q.id, q.gen, s.line, s.last_op, false, false, LineData(), cycle, true);
-        }
-      }
-    } else if (q.op == REQ_COMP_ACK) {
-      auto it = await_ack_.find(q.line);
-      if (it != await_ack_.end()) {
-        Dir& d = dir(it->second->req.line);
-        if (d.busy == it->second) d.busy.reset();
-        await_ack_.erase(it);
-      }
+    if (q.op == REQ_TOKEN_REL && q.resend) ++stats_.token_resends;
+    auto held = held_requests_.find(q.id);
+    if ((held != held_requests_.end() && !held->second.empty()) || (hold_request && hold_request(q))) {
+      STV_INFO(cycle, "home: REQ id %d held in the fabric", q.id);
+      held_requests_[q.id].push_back({q, cycle});
     } else {
-      s = IdState();
-      s.active = true;
-      s.req = q;
-      s.sent = cycle;
-      s.line = q.line;
-      last_req_cycle_[q.id & 63] = cycle;
-      Request r;
-      r.agent = kL1;
-      r.op = q.op;
-      r.id = q.id;
-      r.gen = q.gen;
-      r.line = q.line;
-      r.ready = cycle + uint64_t(latency() / 2);
-      if (is_read(q.op) && cfg_.mute_l1_reads > 0) {
-        // Never answered: the L1 must time out twice and fail the request
-        --cfg_.mute_l1_reads;
-        s.mute = true;
-        s.answered = true;
-      } else if (is_wb(q.op)) {
-        r.data_done = false;
-        wb_pending_[q.id] = r;
-      } else {
-        r.data_done = true;
-        waiting_.push_back(r);
-      }
+      l1_request(q, cycle, cycle);
     }
   }
 
@@ -664,19 +784,10 @@ void HomeNode::observe(const DutOutputs& out, uint64_t cycle) {
           if (txn) snoop_answer(txn, kL1, SRSP_ACK_DATA, inv, &data, cycle);
         }
       }
+    } else if (held_requests(w.id) > 0) {
+      held_wdat_[w.id].push_back(w);
     } else {
-      auto it = wb_pending_.find(w.id);
-      if (it != wb_pending_.end()) {
-        Request& r = it->second;
-        for (int i = 0; i < 4; ++i) r.data.word[4 * w.beat + i] = w.data.word[i];
-        r.data.poison |= uint8_t(w.data.poison << (4 * w.beat));
-        if (++r.beats == 2) {
-          r.data_done = true;
-          r.ready = std::max(r.ready, cycle + 1);
-          waiting_.push_back(r);
-          wb_pending_.erase(it);
-        }
-      }
+      wb_beat(w, cycle);
     }
   }
 
@@ -800,14 +911,24 @@ void HomeNode::check_l1_wdat(const FabWdat& w, uint64_t cycle) {
     if (w.beat != it->second.beats) STV_FAIL(cycle, "fabric: snoop data beat %d out of order", w.beat);
   } else {
     auto it = wb_pending_.find(w.id);
-    if (it == wb_pending_.end()) {
+    auto held = held_requests_.find(w.id);
+    if (held != held_requests_.end() && !held->second.empty()) {
+      int beats = held_wdat_.count(w.id) ? int(held_wdat_[w.id].size()) : 0;
+      if (w.beat != beats) STV_FAIL(cycle, "fabric: writeback data beat %d out of order", w.beat);
+    } else if (it == wb_pending_.end()) {
       STV_FAIL(cycle, "fabric: writeback data for id %d without its REQ", w.id);
       return;
-    }
-    if (w.beat != it->second.beats)
+    } else if (w.beat != it->second.beats) {
       STV_FAIL(cycle, "fabric: writeback data beat %d out of order", w.beat);
+    }
   }
-  uint64_t line = w.snoop ? l1_snoops_[w.id].snp.line : wb_pending_[w.id].line;
+  uint64_t line = 0;
+  if (w.snoop)
+    line = l1_snoops_[w.id].snp.line;
+  else if (held_requests(w.id) > 0)
+    line = held_requests_[w.id].back().first.line;
+  else
+    line = wb_pending_[w.id].line;
   for (int i = 0; i < 4; ++i) {
     if ((w.data.poison >> i) & 1) continue;
     uint64_t waddr = (line << kOffsetBits) + 8 * (4 * w.beat + i);

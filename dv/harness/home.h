@@ -45,7 +45,12 @@ struct HomeConfig {
   double retry_l1 = 0.0;        // chance that an L1 read is answered RSP_RETRY
   int mute_l1_reads = 0;        // next L1 reads that get no answer at all, resend included
   uint64_t fab_timeout = 0x1000;  // FAB_TIMEOUT as programmed in the L1
+  double token_rel_loss = 0.0;    // chance that the COMP to an L1 TOKEN_REL is lost
+  double token_late = 0.0;        // chance that the COMP to an L1 TOKEN_ACQ or TOKEN_REL is held past FAB_TIMEOUT
 };
+
+// What a directed test does with one answer to the L1
+enum AnswerAction { ANSWER_SEND, ANSWER_HOLD, ANSWER_LOSE };
 
 struct HomeStats {
   uint64_t l1_reqs[9] = {0, 0, 0, 0, 0, 0, 0, 0, 0};
@@ -56,6 +61,9 @@ struct HomeStats {
   uint64_t tokens_granted = 0;
   uint64_t fills = 0;
   uint64_t poisoned_beats = 0;  // WDAT beats from the L1 with a poison bit set
+  uint64_t token_answers_lost = 0;
+  uint64_t token_answers_late = 0;
+  uint64_t token_resends = 0;
 };
 
 class HomeNode {
@@ -81,6 +89,22 @@ class HomeNode {
   bool l1_quiet() const;
   std::string describe_busy() const;
   int token_holder() const { return token_holder_; }
+
+  // Answers to the L1 held back or lost by a directed test. The rule sees the
+  // id, the opcode of the request on that id and whether the answer repeats
+  // a kept one for a resend.
+  std::function<int(int id, int op, bool repeat)> answer_rule;
+  int release_answers(int id, int count = -1);  // oldest first
+  int held_answers(int id) const;
+
+  // L1 requests kept in the fabric by a directed test. Every later request of
+  // the same id queues behind a held one, so the order per id is kept.
+  std::function<bool(const FabReq&)> hold_request;
+  int release_requests(int id);
+  int held_requests(int id) const;
+
+  // Tells the home node that an L1 thread runs an escalated transaction
+  std::function<bool()> l1_escalated;
   void final_checks(uint64_t cycle);
   const HomeStats& stats() const { return stats_; }
 
@@ -88,6 +112,7 @@ class HomeNode {
   std::function<void(uint64_t, const FabSnp&)> on_snoop_sent;
   std::function<void(uint64_t, const FabSnp&, int)> on_snoop_answered;
   std::function<void(uint64_t, const FabReq&)> on_l1_request;
+  std::function<void(uint64_t, int agent, uint64_t line, bool exclusive)> on_grant;
   std::function<void(uint64_t, int agent)> on_token_grant;
   std::function<void(uint64_t, int agent)> on_token_release;
   std::function<void(uint64_t)> on_l1_reset;
@@ -172,7 +197,9 @@ class HomeNode {
   void token_request(int agent, int gen, uint64_t cycle);
   void token_release(int agent, int gen, uint64_t cycle);
   void l1_reset_cleanup(uint64_t cycle);
+  void l1_request(const FabReq& q, uint64_t sent, uint64_t cycle);
   void check_l1_request(const FabReq& req, uint64_t cycle);
+  void wb_beat(const FabWdat& w, uint64_t cycle);
   void check_l1_wdat(const FabWdat& w, uint64_t cycle);
   void check_l1_srsp(const FabSrsp& s, uint64_t cycle);
   void credit_step(DutInputs& in, uint64_t cycle);
@@ -221,8 +248,19 @@ class HomeNode {
   std::map<std::pair<int, uint64_t>, std::shared_ptr<Txn>> agent_ack_;
   int next_snoop_id_ = 0;
 
+  // Directed-test holds
+  struct HeldAnswer {
+    bool data = false;
+    FabRsp rsp;
+    FabRdat rdat[2];
+  };
+  std::map<int, std::vector<HeldAnswer>> held_answers_;
+  std::map<int, std::deque<std::pair<FabReq, uint64_t>>> held_requests_;
+  std::map<int, std::vector<FabWdat>> held_wdat_;
+
   // Token
   int token_holder_ = -1;
+  bool token_fault_reported_ = false;
   std::deque<std::pair<int, int>> token_queue_;  // (agent, gen)
 };
 
