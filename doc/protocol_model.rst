@@ -795,7 +795,8 @@ test by its testbench and test name.
        before A's COMP arrives.
      - A answers the SNP_INV with ACK and no data (L2). Memory and C's line hold
        A's committed value, and the late WB_KEEP_EXCL is discarded.
-     - No test yet.
+     - ``model_copy_superseded_snoop``, with B and C as directed requesters
+       of the home node and the WB_KEEP_EXCL kept in the fabric.
    * - PM2
      - case a
      - A's transaction reads X and gets GRANT_E. A evicts X into the signature.
@@ -803,9 +804,8 @@ test by its testbench and test name.
        commits, then A tries to commit.
      - B gets GRANT_S (H5). B's UPGRADE snoops A with SNP_INV, A aborts with
        CONFLICT_EXT, and A's TXEND returns ABORTED.
-     - Partly: ``evict_read_set_snoop_evicted_line`` checks that an SNP_INV of a
-       read-set line evicted into the signature aborts with CONFLICT_EXT. The
-       SNP_SHARED step and B's GRANT_S are not driven.
+     - ``model_signature_shared_upgrade``, with B as a directed requester.
+       ``evict_read_set_snoop_evicted_line`` checks the SNP_INV step alone.
    * - PM3
      - case b, by hand
      - A and B each have one writeback entry and a set full of dirty lines.
@@ -815,7 +815,8 @@ test by its testbench and test name.
        writebacks are released to the home node.
      - Both writebacks get COMP at once although P and Q are busy (H6). Both
        installs complete, both busy periods end and no request times out.
-     - No test yet.
+     - ``model_crossed_writebacks``, with all 16 writeback entries of A held
+       in the fabric and B as a directed requester.
    * - PM4
      - case c, token
      - Thread 0 of A holds the token and sends TOKEN_REL. Its COMP is held
@@ -823,7 +824,10 @@ test by its testbench and test name.
        TOKEN_ACQ and gets the token. Then the resend reaches the home node.
      - The home node repeats COMP without acting (H7). Thread 1 keeps the
        token, and B's TOKEN_ACQ waits until thread 1 releases it.
-     - No test yet.
+     - ``model_token_release_resend``. The L1 has one token id for both
+       threads, so thread 1's TOKEN_ACQ follows the resend (H10) and the
+       resend reaches the home node first. ``token_answer_lost`` loses the
+       COMP instead.
    * - PM5
      - timeout run
      - A sends RD_UNIQUE for X. The home node grants GRANT_E and the fabric
@@ -853,7 +857,8 @@ test by its testbench and test name.
      - The next TOKEN_ACQ waits until the repeated COMP has arrived and been
        dropped, or FAB_TIMEOUT cycles have passed, and then carries the
        flipped generation.
-     - No test yet.
+     - ``model_token_id_rest``, with the repeated COMP delivered half a
+       timeout later in one round and lost in the other.
    * - PM8
      - timeout_without_hold
      - A sends RD_SHARED for X with gen 0, and the grant is held past the
@@ -862,11 +867,10 @@ test by its testbench and test name.
        misses on X again.
      - The new RD_SHARED waits until the repeated grant has arrived and been
        dropped, or FAB_TIMEOUT cycles have passed, and then carries gen 1.
-     - Partly: ``fabric_resend_id_quarantine`` and ``tb_mshr`` test ``id_rest``
-       check the wait for the other answer or FAB_TIMEOUT cycles, and the
-       harness checks the generation of the next request. They deliver the
-       answer to the resend first and hold the original, and send no new miss
-       for the same line.
+     - ``model_grant_id_rest_new_miss``, with X invalidated by a snoop
+       instead of evicted, because no miss that could evict it is sent while
+       the id rests. ``fabric_resend_id_quarantine`` and ``tb_mshr`` test
+       ``id_rest`` hold the original answer instead.
    * - PP1
      - pipeline
      - Thread 1 plain store to X in S2 in the same cycle as thread 0's plain

@@ -1,0 +1,93 @@
+// =============================================================================
+// model_crossed_writebacks.cpp : crossed reads of lines whose writebacks wait
+// =============================================================================
+#include "model_steps.h"
+
+using namespace stv;
+using namespace stv::cases;
+
+namespace {
+
+constexpr uint64_t kSetP = 0x80100000ull;
+constexpr uint64_t kSetQ = 0x80100040ull;
+constexpr uint64_t kTimeout = 30000;
+
+bool is_writeback(int op) { return op == REQ_WB_FULL || op == REQ_WB_KEEP_EXCL || op == REQ_WB_KEEP_SHARED; }
+
+}  // namespace
+
+// The L1 holds P modified and B holds Q modified. The L1's writebacks are kept
+// in the fabric until its writeback buffer is full, P among them. The set of Q
+// is full of dirty lines, so the install of Q needs a writeback entry. The L1
+// reads Q and B reads P, whose snoop is answered from the writeback buffer.
+// B's writeback of Q reaches the home node while Q waits for the L1's
+// COMP_ACK. Then the L1's writebacks are released. Every writeback must get
+// its COMP, the install of Q must complete, every busy line must end, and no
+// request may time out.
+STV_TEST(model_crossed_writebacks) {
+  bring_up(env);
+  set_timeout(env, kTimeout);
+  FabricLog log(env);
+  env.per_cycle = [&](uint64_t c) { log.sample(c); };
+  const uint64_t p = kSetP;
+  const uint64_t q = kSetQ;
+
+  // Q's set full of dirty lines, Q owned by B
+  for (int k = 1; k <= kWays; ++k) env.do_store(0, q + kSetStride * uint64_t(k), 0x9000 + uint64_t(k));
+  env.home.agent_request(kPhantomB, REQ_RD_UNIQUE, line_of(q), env.cycle());
+  env.wait_idle();
+
+  // P modified, then dirty evictions of P's set fill the writeback buffer
+  env.home.hold_request = [](const FabReq& r) { return is_writeback(r.op); };
+  env.do_store(0, p, 0x5005);
+  const uint64_t filled_from = env.cycle();
+  std::vector<OpP> stores;
+  for (int k = 1; k <= kWays + kWbEntries && !Log::get().stopped(); ++k)
+    stores.push_back(env.core.store(1, p + kSetStride * uint64_t(k), 0x6000 + uint64_t(k)));
+  env.run_until([&] { return log.count(REQ_WB_FULL, ~uint64_t(0), filled_from) >= kWbEntries; }, 8000,
+                "the writeback buffer to fill");
+  env.run(200);
+  const int held = log.count(REQ_WB_FULL, ~uint64_t(0), filled_from);
+  EXPECT(env, held == kWbEntries, "%d writebacks left the L1 with %d entries", held, kWbEntries);
+  EXPECT(env, log.count(REQ_WB_FULL, line_of(p), filled_from) == 1, "P was not among the held writebacks");
+
+  // Crossed reads
+  OpP read_q = env.core.load(0, q + 8);
+  env.run_until([&] { return log.count(REQ_RD_SHARED, line_of(q), filled_from) == 1; }, 2000, "the L1's read of Q");
+  std::vector<int> p_answers;
+  env.home.on_snoop_answered = [&](uint64_t c, const FabSnp& snp, int op) {
+    env.ref.snoop_answered(c, snp, op);
+    if (snp.line == line_of(p)) p_answers.push_back(op);
+  };
+  env.home.agent_request(kPhantomB, REQ_RD_SHARED, line_of(p), env.cycle());
+  env.run_until([&] { return !p_answers.empty(); }, 2000, "the snoop of P");
+  env.run(300);
+  EXPECT(env, !read_q->done, "the load of Q finished with the writeback buffer full");
+
+  // B's writeback of Q meets the busy line, then the L1's writebacks arrive
+  env.home.agent_writeback(kPhantomB, REQ_WB_FULL, line_of(q), env.home.memory(line_of(q)), env.cycle());
+  env.run(100);
+  env.home.hold_request = nullptr;
+  int released = 0;
+  for (int id = kFabIdWbBase; id < kFabIdWbBase + kWbEntries; ++id) released += env.home.release_requests(id);
+  env.wait(read_q, 4000);
+  for (auto& op : stores) env.wait(op, 4000);
+  env.wait_idle(20000);
+  env.home.on_snoop_answered = [&env](uint64_t c, const FabSnp& s, int a) { env.ref.snoop_answered(c, s, a); };
+  env.per_cycle = nullptr;
+
+  const uint32_t timeouts = read(env, reg::cnt_err(reg::kFabTimeoutClass));
+  printf("model_crossed_writebacks: %d writebacks held and released, snoop of P answered %d, load of Q %s, "
+         "%u fabric timeouts\n",
+         released, p_answers.empty() ? -1 : p_answers[0], status_name(read_q->ld_rsp.status), timeouts);
+  EXPECT(env, p_answers.size() == 1 && p_answers[0] == SRSP_ACK_DATA,
+         "the snoop of P, whose writeback was in flight, was answered %d", p_answers.empty() ? -1 : p_answers[0]);
+  EXPECT(env, env.home.memory(line_of(p)).word[0] == env.serial.committed(p),
+         "memory holds 0x%llx for P, 0x%llx expected", (unsigned long long)env.home.memory(line_of(p)).word[0],
+         (unsigned long long)env.serial.committed(p));
+  EXPECT(env, read_q->done && read_q->ld_rsp.status == LD_OK, "the load of Q never completed");
+  EXPECT(env, timeouts == 0, "%u fabric timeouts", timeouts);
+  EXPECT(env, env.home.idle(), "the home node is still busy: %s", env.home.describe_busy().c_str());
+  env.do_load(1, p);
+  for (int k = 1; k <= kWays; ++k) env.do_load(1, q + kSetStride * uint64_t(k));
+}
