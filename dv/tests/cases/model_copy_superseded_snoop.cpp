@@ -1,5 +1,5 @@
 // =============================================================================
-// model_copy_superseded_snoop.cpp : snoop meets a clean copy that is out of date
+// model_copy_superseded_snoop.cpp : snoop after a superseded clean copy
 // =============================================================================
 #include "model_steps.h"
 

@@ -79,9 +79,10 @@ class FabricLog {
 // =============================================================================
 // Escalation
 // =============================================================================
-// Four constrained aborts of the thread, each from a snoop of its read line
+// Constrained aborts of the thread, each from a snoop of its read line,
+// until its count has reached 4
 inline void saturate_aborts(Env& env, int thread, uint64_t addr) {
-  for (int attempt = 0; attempt < kEscalateAborts && !Log::get().stopped(); ++attempt) {
+  while (env.ref.thread(thread).consecutive < kEscalateAborts && !Log::get().stopped()) {
     env.do_tx(thread, OP_TXBEGIN, true);
     env.do_load(thread, addr);
     env.home.send_snoop_to_l1(SNP_INV, line_of(addr), env.cycle());
