@@ -332,3 +332,25 @@ failing case before it was fixed.
      - Only the R bits of threads in a transaction are inserted, on an
        eviction, a flush or an invalidate for a data error.
      - ``review_state_upset_idle_reader``
+   * - 11
+     - Full-size synthesis times a path from the line-state read through the
+       tag lookup, the pipes, MSHR allocation and the writeback-buffer match
+       to ``fab_req_o``, because a new miss sent its request in its
+       allocation cycle.
+     - high
+     - A new MSHR is written in its allocation cycle and sends its request
+       from its own flops one cycle later at the earliest. The search over
+       the writeback buffer and the committed victim-buffer entries still
+       runs in the allocation cycle.
+     - ``make synth`` (not run again yet), and ``unit-mshr``,
+       ``formal-mshr``, ``miss_fill`` and ``perf_miss_bandwidth`` for the
+       behaviour
+   * - 12
+     - The write enable, address and mask of the fill buffer's 12 macros
+       were decoded from the RDAT input in the cycle of the beat.
+     - high
+     - Beats and swap-back lines are written one cycle after they arrive,
+       from flops. An assertion checks that the install never reads a slot
+       in the cycle its write is still pending.
+     - ``make synth`` (not run again yet), and ``unit-mshr``
+       (``a_fill_written_before_read``) and ``miss_fill`` for the behaviour

@@ -108,17 +108,25 @@ from P1 until the response, and its set from the plan stage until the response.
 3.4 Misses, install and eviction
 --------------------------------
 
-A miss allocates an MSHR and sends its request in the same cycle, unless the
-line has a writeback in flight, in which case the request waits for that
-writeback's RSP_COMP. The MSHR is freed when the last data beat lands, and
-the line moves to the 2-line install buffer. Each install buffer entry has
-its own install sequence, so two installs overlap. They share the victim,
-line read, line write and state update ports, oldest first, and never work in
-one set at the same time. An install takes the victim way
-from stv_tag, moves the victim out, writes the line into its 8 banks in free
-bank cycles, writes the tag into all four copies and sets R or W for the
-current undoomed transaction of each tracked target. COMP_ACK follows, and
-the load targets are issued again through their pipes.
+A miss allocates an MSHR, and the MSHR sends its request from its own flops in
+a later cycle, the next one at the earliest. In the allocation cycle the line
+of the first miss is searched in the writeback buffer and among the committed
+victim-buffer entries. An MSHR whose line was found there, or that was
+allocated for a miss other than the first of its cycle, waits. A waiting MSHR
+is searched again in a cycle without a miss or with every MSHR busy, in
+rotating order, and its request waits for the writeback's RSP_COMP. The MSHR
+is freed when the last data beat lands, and the line moves to the 2-line
+install buffer, so the MSHR can be allocated again in the next cycle. Data
+beats and swap-back lines are written into the fill buffer from flops one
+cycle after they arrive, and the install reads a slot no earlier than two
+cycles after it takes the line. Each install buffer entry has its own install
+sequence, so two installs overlap. They share the victim, line read, line
+write and state update ports, oldest first, and never work in one set at the
+same time. An install takes the victim way from stv_tag, moves the victim out,
+writes the line into its 8 banks in free bank cycles, writes the tag into all
+four copies and sets R or W for the current undoomed transaction of each
+tracked target. COMP_ACK follows, and the load targets are issued again
+through their pipes.
 
 Victims are chosen in this order: an invalid way, a way without R or W (by
 PLRU), a way with R only, and last a W way. A clean victim is dropped, a dirty
@@ -197,7 +205,7 @@ Target                                        Budget
 1.9 loads and 1 store per cycle on hits       16 banks give 1.94 loads per cycle on a uniform stream, and the store buffer, copies, scrub and installs use free banks only
 Clean copies in that stream                   a copy holds a writeback entry for about one round trip, so 16 entries sustain one copy per 8 cycles
 Abort note within 12 cycles of snoop accept   6 cycles to the decision, 1 to stv_abt, 1 to the registered notification, independent of the write-set size
-8 B per cycle at 128-cycle fabric latency     request sent at allocation and MSHR freed at the last beat, so 16 lines of 64 B per 128 cycles
+8 B per cycle at 128-cycle fabric latency     16 lines of 64 B per 128 cycles leaves no cycle for the second beat or the MSHR's own 2 cycles (allocation and send), so 16 MSHRs give at most 7.82 B per cycle
 Escalated transaction commits in 5 attempts   token after 4 aborts, RETRY window of 2,048 cycles from the first conflict (about 15 serial misses)
 3-cycle hit at 425 MHz                        one SRAM access per stage, only the syndrome flag on the T+2 path, correction in T+3
 ============================================  ================================================================================================

@@ -251,19 +251,26 @@ module stv_mshr
   // Fill and install buffer
   // ===========================================================================
 
-  line_data_t             vb_hold_data_q;
-  line_mask_t             vb_hold_poison_q;
-  line_mask_t [Slots-1:0] slot_poison_q;
-  logic                   ram_wr;
+  line_data_t                    vb_hold_data_q;
+  line_mask_t                    vb_hold_poison_q;
+  line_mask_t [       Slots-1:0] slot_poison_q;
+  logic                          ram_rd;
   // Slot numbers are sized for the largest configuration
   // verilator lint_off UNUSEDSIGNAL
-  slot_t                  ram_wr_slot;
-  line_data_t             ram_wr_data;
-  line_data_t             ram_wr_mask;
-  logic                   ram_rd;
-  slot_t                  ram_rd_slot;
+  slot_t                         ram_rd_slot;
   // verilator lint_on UNUSEDSIGNAL
-  line_data_t             ram_rd_data;
+  line_data_t                    ram_rd_data;
+  line_data_t                    ram_wr_mask;
+
+  // Registered fill write
+  logic                          wr_q;
+  logic                          wr_vb_q;
+  logic       [             1:0] wr_half_q;
+  // verilator lint_off UNUSEDSIGNAL
+  slot_t                         wr_slot_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic       [ FabDataBits-1:0] wr_beat_q;
+  logic       [FabBeatWords-1:0] wr_beat_poison_q;
 
   always_ff @(posedge clk_i) begin
     if (vb_hold_load) begin
@@ -272,19 +279,38 @@ module stv_mshr
     end
   end
 
-  // A data beat always writes. The swap-back line waits for a cycle without one.
-  always_comb begin
-    ram_wr      = fab_rdat_valid_i || vb_hold_write;
-    ram_wr_slot = fab_rdat_valid_i ? rdat_slot : vb_hold_slot;
-    if (fab_rdat_valid_i) begin
-      ram_wr_data = {fab_rdat_i.data, fab_rdat_i.data};
-      ram_wr_mask = fab_rdat_i.beat ? {{FabDataBits{1'b1}}, {FabDataBits{1'b0}}} :
-                                      {{FabDataBits{1'b0}}, {FabDataBits{1'b1}}};
+  // Beats and swap-back lines are written one cycle after they arrive, from
+  // flops, so that the enable and mask of the 12 fill macros do not follow the
+  // fabric decode in one cycle. The install reads a slot two or more cycles
+  // after its hand-over, when the write is done. A data beat always writes,
+  // and the swap-back line waits for a cycle without one.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_q      <= 1'b0;
+      wr_vb_q   <= 1'b0;
+      wr_half_q <= '0;
+      wr_slot_q <= '0;
     end else begin
-      ram_wr_data = vb_hold_data_q;
-      ram_wr_mask = '1;
+      wr_q    <= fab_rdat_valid_i || vb_hold_write;
+      wr_vb_q <= !fab_rdat_valid_i;
+      if (fab_rdat_valid_i) begin
+        wr_half_q <= fab_rdat_i.beat ? 2'b10 : 2'b01;
+        wr_slot_q <= rdat_slot;
+      end else begin
+        wr_half_q <= 2'b11;
+        wr_slot_q <= vb_hold_slot;
+      end
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (fab_rdat_valid_i) begin
+      wr_beat_q        <= fab_rdat_i.data;
+      wr_beat_poison_q <= fab_rdat_i.poison;
+    end
+  end
+
+  assign ram_wr_mask = {{FabDataBits{wr_half_q[1]}}, {FabDataBits{wr_half_q[0]}}};
 
   stv_ram_1r1w #(
       .Depth(Slots),
@@ -294,23 +320,23 @@ module stv_mshr
       .rd_en_i  (ram_rd),
       .rd_addr_i(SlotIndexBits'(ram_rd_slot)),
       .rd_data_o(ram_rd_data),
-      .wr_en_i  (ram_wr),
-      .wr_addr_i(SlotIndexBits'(ram_wr_slot)),
-      .wr_data_i(ram_wr_data),
+      .wr_en_i  (wr_q),
+      .wr_addr_i(SlotIndexBits'(wr_slot_q)),
+      .wr_data_i(wr_vb_q ? vb_hold_data_q : {wr_beat_q, wr_beat_q}),
       .wr_mask_i(ram_wr_mask)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_poison_q <= '0;
-    end else if (fab_rdat_valid_i) begin
-      if (fab_rdat_i.beat) begin
-        slot_poison_q[SlotIndexBits'(rdat_slot)][LineWords-1:HalfWords] <= fab_rdat_i.poison;
+    end else if (wr_q && wr_vb_q) begin
+      slot_poison_q[SlotIndexBits'(wr_slot_q)] <= vb_hold_poison_q;
+    end else if (wr_q) begin
+      if (wr_half_q[1]) begin
+        slot_poison_q[SlotIndexBits'(wr_slot_q)][LineWords-1:HalfWords] <= wr_beat_poison_q;
       end else begin
-        slot_poison_q[SlotIndexBits'(rdat_slot)][HalfWords-1:0] <= fab_rdat_i.poison;
+        slot_poison_q[SlotIndexBits'(wr_slot_q)][HalfWords-1:0] <= wr_beat_poison_q;
       end
-    end else if (vb_hold_write) begin
-      slot_poison_q[SlotIndexBits'(vb_hold_slot)] <= vb_hold_poison_q;
     end
   end
 
@@ -582,6 +608,10 @@ module stv_mshr
 
   a_line_rd_answered_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) line_rd_rsp_valid_i |-> line_rd_busy_q);
+
+  a_fill_written_before_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ram_rd && wr_q |-> SlotIndexBits'(ram_rd_slot) != SlotIndexBits'(wr_slot_q));
 
   a_one_swap_back :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

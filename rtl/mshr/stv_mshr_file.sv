@@ -259,8 +259,10 @@ module stv_mshr_file
   index_t             poll_ptr_q;
   logic   [Mshrs-1:0] waiting;
 
+  // A miss can take an MSHR only while one is free, so with every MSHR busy
+  // the search polls a waiting MSHR instead
   always_comb begin
-    search_for_miss = |miss_valid_i;
+    search_for_miss = |miss_valid_i && !(&valid);
     search_port = miss_valid_i[0] ? 2'd0 : (miss_valid_i[1] ? 2'd1 : 2'd2);
   end
 
@@ -292,10 +294,7 @@ module stv_mshr_file
   // Fabric requests
   // ===========================================================================
 
-  logic     alloc_send;
-  fab_req_t alloc_req;
   fab_req_t pending_req;
-  logic     pick_alloc;
   logic     pick_ack;
   logic     pick_pending;
   logic     req_accept;
@@ -309,19 +308,9 @@ module stv_mshr_file
     return req;
   endfunction
 
-  // A new miss goes out in its allocation cycle when it needs no writeback wait
-  assign alloc_send = new_alloc[search_port] && !swap_back[search_port] && search_clear;
-
-  always_comb begin
-    fab_req_op_e op;
-    if (miss_i[search_port].store || group_store[search_port]) begin
-      op = miss_i[search_port].upgrade && miss_i[search_port].store ? REQ_UPGRADE : REQ_RD_UNIQUE;
-    end else begin
-      op = REQ_RD_SHARED;
-    end
-    alloc_req = mshr_req(op, int'(new_index[search_port]), line[search_port]);
-  end
-
+  // Requests leave only from the entry flops, so a new MSHR sends one cycle
+  // after its allocation at the earliest. This keeps the pipes' lookup and
+  // the writeback match off the path to the fabric port.
   always_comb begin
     pending_any   = 1'b0;
     pending_index = '0;
@@ -335,13 +324,10 @@ module stv_mshr_file
   end
 
   always_comb begin
-    pick_alloc   = 1'b0;
     pick_ack     = 1'b0;
     pick_pending = 1'b0;
     if (!hold_q) begin
-      if (alloc_send) begin
-        pick_alloc = 1'b1;
-      end else if (ack_valid_i) begin
+      if (ack_valid_i) begin
         pick_ack = 1'b1;
       end else if (pending_any) begin
         pick_pending = 1'b1;
@@ -350,11 +336,9 @@ module stv_mshr_file
   end
 
   always_comb begin
-    fab_req_valid_o = hold_q || pick_alloc || pick_ack || pick_pending;
+    fab_req_valid_o = hold_q || pick_ack || pick_pending;
     if (hold_q) begin
       fab_req_o = hold_req_q;
-    end else if (pick_alloc) begin
-      fab_req_o = alloc_req;
     end else if (pick_ack) begin
       fab_req_o = ack_i;
     end else begin
@@ -374,7 +358,7 @@ module stv_mshr_file
     end else if (fab_req_valid_o && !fab_req_ready_i && !hold_q) begin
       hold_q       <= 1'b1;
       hold_ack_q   <= pick_ack;
-      hold_index_q <= pick_alloc ? new_index[search_port] : pending_index;
+      hold_index_q <= pending_index;
       hold_req_q   <= fab_req_o;
     end else if (req_accept) begin
       hold_q <= 1'b0;
@@ -387,7 +371,7 @@ module stv_mshr_file
 
   always_comb begin
     sent       = req_accept && !(hold_q ? hold_ack_q : pick_ack);
-    sent_index = hold_q ? hold_index_q : (pick_alloc ? new_index[search_port] : pending_index);
+    sent_index = hold_q ? hold_index_q : pending_index;
   end
 
   // ===========================================================================
@@ -607,7 +591,7 @@ module stv_mshr_file
       end
 
       // Request sent
-      if (sent && (state_q[sent_index] == M_SEND || (!hold_q && pick_alloc))) begin
+      if (sent && state_q[sent_index] == M_SEND) begin
         state_q[sent_index] <= M_OUT;
       end
 

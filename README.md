@@ -103,7 +103,7 @@ except where the row says otherwise.
 | Abort latency, snoop accept to abort note | 12 cycles or fewer at write sets of 1 and 400 lines | 4 and 4 cycles | `make test` (`perf_abort_latency_1`, `perf_abort_latency_400`) |
 | Error injection, one per 1,000 accesses over 200,000 accesses | no silent corruption, every single-bit error corrected | 200 injected, 200 handled as specified, none missed | `make test` (`inject_errors`) |
 | Progress, 8 agents on one line | every escalated constrained transaction commits within 5 attempts | worst 5 attempts (423 escalated L1 commits) | `make test` (`progress_one_line`) |
-| Miss bandwidth, 16 MSHRs at a 128-cycle fabric latency | 8 B per cycle | 7.843 B per cycle; misses (known issue 2) | `make test` (`perf_miss_bandwidth`) |
+| Miss bandwidth, 16 MSHRs at a 128-cycle fabric latency | 8 B per cycle | 7.787 B per cycle, 131.5 cycles per MSHR use (129.35 from REQ to the last RDAT beat, 2.15 in the L1); misses (known issue 2) | `make test` (`perf_miss_bandwidth`) |
 | Install rate at a 32-cycle fabric latency | not stated | 11.704 B per cycle (5.47 cycles per line) | `make test` (`perf_install_rate`) |
 | Line and branch coverage of `rtl/` | 90% | 97.4% of lines, 94.7% of branches, no exclusions | `make coverage` |
 | Test-plan cover points | all hit | 13 of 13 | `make coverage` |
@@ -120,8 +120,8 @@ except where the row says otherwise.
 Each line is a failing test, a missed target or a feature not yet built, with its reason.
 
 1. `perf_hit_throughput` misses its store half: 0.963 stores per cycle against the target of 1. The test's stream presents one store after every two loads of a thread, so stores cannot run faster than half the load rate, and the specification's port-1 bank-conflict replays keep loads near 1.93 per cycle. Each clean copy also costs the parked store one more pipe pass, which the copy interlock requires. The store half has now had two rounds of work; the remaining step is to let a store wait in the store data buffer while its clean copy runs, which touches the data array, the MSHR unit and the snoop unit.
-2. `perf_miss_bandwidth` misses: 7.843 B per cycle against 8 at a 128-cycle fabric latency. Each MSHR is held about 130.6 cycles per line (allocation, 128 cycles to the first beat, the second beat, reuse), so 16 MSHRs cannot give 8 B per cycle. The install path is not the limit (`perf_install_rate`).
-3. Full-size synthesis misses setup by 2.07 ns at the slow corner after sizing. The worst paths are the unbuffered fill-buffer enable net in `stv_mshr` (from `fab_rdat_i`) and a same-cycle path from the `stv_txs` state read through the tag lookup, the pipes, MSHR allocation and the writeback match to `fab_req_o`. `stv_txs` alone is 230,807 cells.
+2. `perf_miss_bandwidth` misses: 7.787 B per cycle against 8 at a 128-cycle fabric latency. 8 B per cycle needs every MSHR turned over in 128 cycles, which leaves nothing for the second beat or the L1 itself. A use takes 131.5 cycles, 129.35 from the REQ to the last RDAT beat and 2.15 in the L1, of which 2 are the minimum (allocation, then the REQ from the MSHR flops). The figure was 7.843 before the REQ moved off the allocation cycle. Registering the fabric boundary will add its own cycles per use. The install path is not the limit (`perf_install_rate`).
+3. Full-size synthesis misses setup by 2.07 ns at the slow corner after sizing. The worst paths were the unbuffered fill-buffer enable net in `stv_mshr` (from `fab_rdat_i`) and a same-cycle path from the `stv_txs` state read through the tag lookup, the pipes, MSHR allocation and the writeback match to `fab_req_o`. Both are now cut in `stv_mshr` (the fill buffer is written from flops, and an MSHR sends from its flops after the allocation cycle), but synthesis has not been run again. `stv_txs` alone is 230,807 cells.
 4. Layout: `stv_tag` misses setup by 1.5 ps at WC (`sdb_slot_i` through the victim choice to `victim_rsp_o` in one cycle), `stv_ras` did not finish routing (-18.8 ps after global routing, the 32-bit saturating counter add), and wb, fab, mshr, sig and txs have not been laid out. `stv_data` and `stv_req` are over 40,000 cells and must be laid out by submodule. `make synth-layout` and `make gate` were last run before the new `stv_txs`.
 5. No harness test has been run on a synthesized netlist.
 6. The escalation and RETRY model does not finish at three caches by two lines with every part enabled (`retry`, 4.44 million states at the 300 s limit, with symmetry reduction), so `make model` fails. The holder's evictions and clean copies are what keep the state space growing; without them the same size passes (`retry_without_evictions`). Lost and repeated RETRY answers are checked only at two caches by one line. `doc/protocol_model.rst` lists every cut.
