@@ -354,3 +354,23 @@ failing case before it was fixed.
        in the cycle its write is still pending.
      - ``make synth`` (not run again yet), and ``unit-mshr``
        (``a_fill_written_before_read``) and ``miss_fill`` for the behaviour
+   * - 13
+     - ``wb_wait`` in ``unit-mshr`` stops on ``a_wr_addr_in_range`` of the
+       fill buffer at simulator seed 13, at the first clock edge. The
+       testbench started ``rst_n`` low, so when its random start value was
+       already 0 there was no falling edge, and the flops kept random values
+       until that edge. The testbench broke the asynchronous reset of
+       section 11 of the interface specification. The RTL was not at fault.
+     - low
+     - The testbench raises ``rst_n`` and drops it before the first clock
+       edge, and checks that every MSHR is free and the fill buffer is not
+       written before that edge and during reset.
+     - ``unit-mshr`` (``reset_start`` and ``wb_wait`` at seeds 11, 12 and 13)
+   * - 14
+     - The ``unit-mshr`` testbench drove its inputs only from the first
+       cycle of stimulus, so at the first edge out of reset they held random
+       start values, and a line-read answer without a request could appear.
+     - low
+     - The testbench sets every input to its idle value when it asserts
+       reset.
+     - ``unit-mshr``

@@ -11,11 +11,14 @@ MSHR_VFLAGS    := --binary --timing --timescale 1ns/1ps --assert -Wall -Wno-fata
                   -Wno-UNUSEDPARAM -j 2 \
                   --x-assign unique --x-initial unique --output-split 5000 --output-split-cfuncs 500 \
                   -CFLAGS -O1
-MSHR_RUNFLAGS  := +verilator+seed+$(MSHR_SEED) +verilator+rand+reset+2
+MSHR_RUNFLAGS  := +verilator+rand+reset+2
 MSHR_TESTS     := coalesce full store_join upgrade_data wb_wait tracked retry resend timeout reset \
-                  wb_fair id_rest \
+                  wb_fair id_rest reset_start \
                   random random_tx random_vb random_rate
+# The random tests, and the directed ones whose stimulus is the flops' random
+# start values, run at three fixed seeds. Each run seeds the simulator too.
 MSHR_RANDOM_SEEDS := 11 12 13
+MSHR_SEEDED_TESTS := wb_wait reset_start
 
 MSHR_SRC := rtl/common/stv_pkg.sv \
             rtl/common/stv_secded_pkg.sv \
@@ -54,10 +57,11 @@ unit-mshr:
 	@status=0; \
 	for test in $(MSHR_TESTS); do \
 	  seeds="$(MSHR_SEED)"; \
+	  case " $(MSHR_SEEDED_TESTS) " in *" $$test "*) seeds="$(MSHR_RANDOM_SEEDS)";; esac; \
 	  case $$test in random*) seeds="$(MSHR_RANDOM_SEEDS)";; esac; \
 	  for seed in $$seeds; do \
 	    log=$(MSHR_BUILD)/$$test.$$seed.log; \
-	    timeout 300 $(MSHR_BUILD)/test_mshr +test=$$test +seed=$$seed $(MSHR_RUNFLAGS) > $$log 2>&1; \
+	    timeout 300 $(MSHR_BUILD)/test_mshr +test=$$test +seed=$$seed +verilator+seed+$$seed $(MSHR_RUNFLAGS) > $$log 2>&1; \
 	    if grep -q '%Error' $$log; then \
 	      echo "FAIL unit-mshr $$test seed $$seed (assertion, see $$log)"; status=1; \
 	    elif grep -q "^PASS tb_mshr" $$log; then \

@@ -1842,10 +1842,61 @@ module tb_mshr;
   // Tests
   // ===========================================================================
 
+  // Inputs hold idle values until the first cycle of stimulus, which follows
+  // the first edge out of reset
+  function automatic void idle_inputs();
+    miss_valid        = '0;
+    miss              = '0;
+    lookup_rsp        = '0;
+    vb_lookup_rsp     = '0;
+    wake_ready        = '0;
+    copy_valid        = 1'b0;
+    copy              = '0;
+    snp_set_lock      = '0;
+    victim_ready      = 1'b0;
+    victim_rsp_valid  = 1'b0;
+    victim_rsp        = '0;
+    update_all_valid  = '0;
+    update_all        = '0;
+    line_rd_ready     = 1'b0;
+    line_rd_rsp_valid = 1'b0;
+    line_rd_rsp       = '0;
+    line_wr_ready     = 1'b0;
+    line_wr_done      = 1'b0;
+    vb_insert_ready   = 1'b0;
+    vb_read_ready     = 1'b0;
+    vb_read_rsp_valid = 1'b0;
+    vb_read_rsp       = '0;
+    fab_req_credit    = 1'b0;
+    fab_wdat_credit   = 1'b0;
+    fab_srsp_credit   = 1'b0;
+    fab_rsp_valid     = 1'b0;
+    fab_rsp           = '0;
+    fab_rdat_valid    = 1'b0;
+    fab_rdat          = '0;
+    thread_state      = '0;
+    snp_lookup_valid  = 1'b0;
+    snp_lookup_addr   = '0;
+    snp_read_valid    = 1'b0;
+    snp_read_addr     = '0;
+    token_valid       = 1'b0;
+    token_release     = 1'b0;
+    srsp_valid        = 1'b0;
+    srsp              = '0;
+    sdat_valid        = 1'b0;
+    sdat              = '0;
+  endfunction
+
+  // rst_n starts from a random value. It is raised first so that its fall
+  // resets the flops before the first clock edge, as the asynchronous reset
+  // does in silicon. Held low from time 0 it has no falling edge, and the
+  // flops keep their random start values until the first edge.
   task automatic reset_all();
+    rst_n = 1'b1;
+    #1;
     rst_n = 1'b0;
-    miss_valid = '0;
-    miss = '0;
+    idle_inputs();
+    #1;
     errors = 0;
     cycle = 0;
     ts = '0;
@@ -1882,7 +1933,16 @@ module tb_mshr;
     srsp_pending = 0;
     srsp_credits = 0;
     snoop_set_hold = 0;
-    repeat (3) @(negedge clk);
+
+    // Reset state before the first clock edge
+    if (u_mshr.u_file.valid != '0) fail("an MSHR is busy after the fall of rst_n");
+    if (u_mshr.u_fill.wr_en_i) fail("the fill buffer is written after the fall of rst_n");
+
+    // Reset cycles
+    repeat (3) begin
+      @(negedge clk);
+      if (u_mshr.u_fill.wr_en_i || mshr_req_valid) fail("fill write or request in reset");
+    end
     rst_n = 1'b1;
     running = 1'b1;
     reset_release = 1;
@@ -2069,6 +2129,18 @@ module tb_mshr;
     home_latency = 40;
     wait_idle(20000);
     if (evictions_dirty == 0) fail("no dirty eviction");
+  endtask
+
+  // The reset checks of reset_all, then one miss. The make file runs this case
+  // at several simulator seeds, because the flops' start values are its stimulus.
+  task automatic test_reset_start();
+    line_addr_t line = pool_line(13);
+
+    plan_load(0, 0, line, 1'b0);
+    issue();
+    if (!miss_accept[0]) fail("first miss after reset refused");
+    wait_idle(5000);
+    if (find_way(line) < 0) fail("first miss after reset not installed");
   endtask
 
   task automatic test_tracked();
@@ -2682,6 +2754,7 @@ module tb_mshr;
       "store_join": test_store_join();
       "upgrade_data": test_upgrade_data();
       "wb_wait": test_wb_wait();
+      "reset_start": test_reset_start();
       "tracked": test_tracked();
       "retry": test_retry();
       "timeout": test_timeout();

@@ -134,4 +134,3 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 13. The line-state array decodes only the update kinds that each update port is specified to send. A kind outside that table is caught by an assertion in simulation and ignored in silicon.
 14. Nine of the 17 cases that the protocol and pipeline models found (PM1, PM3, PM4, PM7, PP1, PP2, PP3, PP7 and PP9 in section 10 of `doc/protocol_model.rst`) have no directed test yet, and five more are covered only in part. The harness never holds a token answer back, so a resent TOKEN_REL is not exercised.
 15. The synthesis and layout figures were measured before this round's changes to the other units, so the new paths have not been timed: the store pipe's hold of a younger store (S2 conflict check to the S0 thread pick), the MSHR's miss search over the writeback buffer and the committed victim-buffer entries, the overlapped installs, the snoop plan stage and the scrubber's tag read and lock.
-16. The unit-mshr test `wb_wait` stops on the fill buffer's write-address assertion (`a_wr_addr_in_range`) when run at seed 13. Its cause has not been found. `make test` runs `wb_wait` at seed 11 only, where it passes.
