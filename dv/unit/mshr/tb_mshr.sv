@@ -588,6 +588,16 @@ module tb_mshr;
   bit          wb_allocated    [line_addr_t];
   bit          fab_rdat_busy;
 
+  // Knobs of directed checks: answers of one line held back, a preferred
+  // victim line, and counts of line updates and RD_UNIQUE requests
+  bit          hold_answers;
+  line_addr_t  held_line;
+  bit          prefer_victim;
+  line_addr_t  victim_line;
+  int          updates_seen;
+  int          uniques_sent;
+  int          acks_seen;
+
   // ===========================================================================
   // Stimulus and checks, one pass per cycle
   // ===========================================================================
@@ -689,7 +699,7 @@ module tb_mshr;
     fab_rdat_valid  = 1'b0;
     fab_rdat        = '0;
     foreach (answers[i]) begin
-      if (answers[i].due <= cycle) begin
+      if (answers[i].due <= cycle && !(hold_answers && answers[i].addr == held_line)) begin
         if (answers[i].data && !fab_rdat_valid) begin
           line_data_t data = mem_get(answers[i].addr);
           fab_rdat_valid     = 1'b1;
@@ -799,6 +809,9 @@ module tb_mshr;
         if (req.op == REQ_UPGRADE) begin
           upgrades_sent++;
         end
+        if (req.op == REQ_RD_UNIQUE && !req.resend) begin
+          uniques_sent++;
+        end
         if (req.resend) begin
           resends_seen++;
           if (!last_req.exists(
@@ -887,6 +900,7 @@ module tb_mshr;
         end
         line_busy.delete(req.addr);
         granted.delete(req.addr);
+        acks_seen++;
       end
 
       default: fail($sformatf("unexpected request op %0d", req.op));
@@ -1192,6 +1206,11 @@ module tb_mshr;
       for (int unsigned w = 0; w < Ways; w++) begin
         if (way < 0 && !cache[set][w].valid) way = int'(w);
       end
+      for (int unsigned w = 0; w < Ways; w++) begin
+        if (prefer_victim && cache[set][w].valid && cache[set][w].addr == victim_line) begin
+          way = int'(w);
+        end
+      end
       if (way < 0) way = int'($urandom_range(Ways - 1));
       victim_rsp_due = chance(p_victim_drop) ? -1 : cycle + 1;
       victim_rsp_set = set;
@@ -1318,6 +1337,7 @@ module tb_mshr;
 
     // Line state updates
     if (update_valid) begin
+      updates_seen++;
       apply_update(update);
     end
 
@@ -1933,6 +1953,11 @@ module tb_mshr;
     srsp_pending = 0;
     srsp_credits = 0;
     snoop_set_hold = 0;
+    hold_answers = 1'b0;
+    prefer_victim = 1'b0;
+    updates_seen = 0;
+    uniques_sent = 0;
+    acks_seen = 0;
 
     // Reset state before the first clock edge
     if (u_mshr.u_file.valid != '0) fail("an MSHR is busy after the fall of rst_n");
@@ -2045,6 +2070,96 @@ module tb_mshr;
     if (!miss_accept[2]) fail("upgrade refused");
     wait_idle(5000);
     if (find_way(line) < 0) fail("upgrade answered with data did not install");
+  endtask
+
+  // A store to a shared line sends UPGRADE, and the line is evicted before the
+  // home node answers. The home node still counts the L1 as a sharer, so it
+  // answers RSP_GRANT_E without data. That answer must change no line, the
+  // UPGRADE must send its COMP_ACK, and the store must miss again with one
+  // RD_UNIQUE.
+  task automatic test_upgrade_lost();
+    line_addr_t  line = pool_line(6);
+    line_addr_t  intruder = pool_line(6 + 4 * Ways);
+    int unsigned set = int'(line[1:0]);
+    int          upgrades;
+    int          uniques;
+    int          stores;
+    int          changes;
+    int          acks;
+    int          start;
+    int          way;
+    bit          lost;
+
+    // Fill the set with shared lines
+    p_excl  = 0;
+    p_retry = 0;
+    for (int unsigned k = 0; k < Ways; k++) begin
+      plan_load(0, 0, pool_line(6 + 4 * k), 1'b0);
+      issue();
+    end
+    wait_idle(5000);
+    way = find_way(line);
+    if (way < 0 || cache[set][way].excl) begin
+      fail("upgrade_lost: line not held shared");
+      return;
+    end
+
+    // UPGRADE out, answer held back
+    hold_answers = 1'b1;
+    held_line    = line;
+    upgrades     = upgrades_sent;
+    plan_store(0, line);
+    issue();
+    if (!miss_accept[2]) fail("upgrade_lost: store to the shared line refused");
+    start = cycle;
+    while (upgrades_sent == upgrades && cycle - start < 500) one_cycle();
+    if (upgrades_sent != upgrades + 1) fail("upgrade_lost: no UPGRADE sent");
+
+    // Evict the line
+    prefer_victim = 1'b1;
+    victim_line   = line;
+    plan_load(1, 1, intruder, 1'b0);
+    issue();
+    start = cycle;
+    while (find_way(intruder) < 0 && cycle - start < 2000) one_cycle();
+    prefer_victim = 1'b0;
+    if (find_way(line) >= 0) fail("upgrade_lost: line not evicted");
+    if (find_way(intruder) < 0) fail("upgrade_lost: evicting line not installed");
+
+    // The MSHR takes the eviction at the edge after the install update
+    one_cycle();
+    lost = 1'b0;
+    for (int unsigned m = 0; m < Cfg.Mshrs; m++) begin
+      if (u_mshr.u_file.valid[m] && u_mshr.u_file.addr_q[m] == line && u_mshr.u_file.lost_q[m]) begin
+        lost = 1'b1;
+      end
+    end
+    if (!lost) fail("upgrade_lost: the eviction did not mark the UPGRADE lost");
+
+    // RSP_GRANT_E without data, then one RD_UNIQUE
+    uniques      = uniques_sent;
+    stores       = stores_done;
+    changes      = updates_seen;
+    acks         = acks_seen;
+    hold_answers = 1'b0;
+    start        = cycle;
+    while (uniques_sent == uniques && cycle - start < 2000) one_cycle();
+    if (updates_seen != changes) begin
+      fail($sformatf("upgrade_lost: %0d line updates on the grant", updates_seen - changes));
+    end
+    if (!dataless_grant.exists(line)) fail("upgrade_lost: the UPGRADE was answered with data");
+    if (acks_seen == acks) fail("upgrade_lost: no COMP_ACK before the RD_UNIQUE");
+    wait_idle(5000);
+    if (uniques_sent - uniques != 1) begin
+      fail($sformatf("upgrade_lost: %0d RD_UNIQUE after the grant, expected 1",
+                     uniques_sent - uniques));
+    end
+    if (upgrades_sent != upgrades + 1) fail("upgrade_lost: UPGRADE sent again");
+    way = find_way(line);
+    if (way < 0 || !cache[set][way].excl) fail("upgrade_lost: line not exclusive after the store");
+    if (stores_done == stores) fail("upgrade_lost: store never performed");
+    way = find_way(intruder);
+    if (way >= 0 && cache[set][way].excl) fail("upgrade_lost: the evicting line became exclusive");
   endtask
 
   // Two MSHRs wait on open writebacks, the lower one's line clears early and
@@ -2755,6 +2870,7 @@ module tb_mshr;
       "upgrade_data": test_upgrade_data();
       "wb_wait": test_wb_wait();
       "reset_start": test_reset_start();
+      "upgrade_lost": test_upgrade_lost();
       "tracked": test_tracked();
       "retry": test_retry();
       "timeout": test_timeout();

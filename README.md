@@ -128,7 +128,7 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 7. A poisoned word with one more flipped bit decodes as corrected on 16 of its 72 bit positions, a limit of the code (see the SECDED section of `doc/ras_codes.rst`).
 8. The drain of a line's store data buffer entries before a whole-line read has no bound while loads keep the banks of those entries busy. The bank steal bounds only the read itself.
 9. A state-word parity error found outside a flash is logged without its address.
-10. `upgrade_lost_evicted` does not reach the eviction of a shared line with an UPGRADE outstanding, because the parked store's store data buffer slot keeps that way from being chosen. The eviction path of a lost UPGRADE is covered only by reading the RTL.
+10. `upgrade_lost_evicted` does not reach the eviction of a shared line with an UPGRADE outstanding, because the parked store's store data buffer slot keeps that way from being chosen. The eviction path of a lost UPGRADE is covered at the unit level only (`unit-mshr` case `upgrade_lost`).
 11. A store parked on a miss is retried on every MSHR wake, also those of other lines, which costs store pipe passes under many misses.
 12. Snoop data reads are not overlapped with each other, because the snoop unit has one line buffer. Planning overlaps answering, so the pipe sustains one snoop every two cycles without data.
 13. The line-state array decodes only the update kinds that each update port is specified to send. A kind outside that table is caught by an assertion in simulation and ignored in silicon.
