@@ -3,7 +3,7 @@
 # =============================================================================
 
 CORE_BUILD  := build/core
-CORE_SEED   ?= $(or $(SEED),11)
+CORE_SEEDS  := 11 12 13
 # The testbench models keep their state in blocking assignments inside
 # clocked processes, share the error count between processes and leave
 # fields of the DUT structs unread, and test the reset as a condition; the
@@ -28,9 +28,16 @@ $(CORE_BUILD)/obj/tb_core: $(CORE_SRC) dv/unit/core/core.mk
 
 .PHONY: unit-core
 
+# The random part runs at three fixed seeds
 unit-core: $(CORE_BUILD)/obj/tb_core
-	@$(CORE_BUILD)/obj/tb_core +seed=$(CORE_SEED) +verilator+seed+$(CORE_SEED) \
-	  +verilator+rand+reset+2 > $(CORE_BUILD)/run.log 2>&1; status=$$?; \
-	  grep -E '^(PASS|FAIL|unit-core)' $(CORE_BUILD)/run.log | head -40; \
-	  grep -q '^PASS unit-core' $(CORE_BUILD)/run.log && [ $$status -eq 0 ] \
-	  || { grep -m5 -E 'Assertion|%Error' $(CORE_BUILD)/run.log; echo "FAIL unit-core"; exit 1; }
+	@result=0; \
+	for seed in $(CORE_SEEDS); do \
+	  log=$(CORE_BUILD)/run.$$seed.log; \
+	  $(CORE_BUILD)/obj/tb_core +seed=$$seed +verilator+seed+$$seed \
+	    +verilator+rand+reset+2 > $$log 2>&1; status=$$?; \
+	  echo "unit-core seed $$seed"; \
+	  grep -E '^(PASS|FAIL|unit-core)' $$log | head -40; \
+	  grep -q '^PASS unit-core' $$log && [ $$status -eq 0 ] \
+	  || { grep -m5 -E 'Assertion|%Error' $$log; echo "FAIL unit-core seed $$seed"; result=1; }; \
+	done; \
+	exit $$result

@@ -7,7 +7,9 @@ SNP_SEED      ?= $(or $(SEED),11)
 SNP_VERILATOR ?= verilator
 SNP_VFLAGS    := --binary --timing --timescale 1ns/1ps --assert -Wall -Wno-fatal -j 2 \
                  --x-assign unique --x-initial unique
-SNP_RUNFLAGS  := +seed=$(SNP_SEED) +verilator+seed+$(SNP_SEED) +verilator+rand+reset+2 +verilator+error+limit+1000
+SNP_RUNFLAGS  := +verilator+rand+reset+2 +verilator+error+limit+1000
+# The snoop tests at both configurations run at three fixed seeds
+SNP_SEEDS     := 11 12 13
 
 SNP_SRC := rtl/common/stv_pkg.sv \
            rtl/common/stv_secded_pkg.sv \
@@ -51,12 +53,23 @@ unit-snp:
 	  $(SNP_BUILD)-small/test_snp $(SNP_BUILD)-ras/test_ras \
 	  > $(SNP_BUILD)/build.log 2>&1 \
 	  || { tail -30 $(SNP_BUILD)/build.log; echo "FAIL unit-snp (build)"; exit 1; }
-	@$(SNP_BUILD)/test_snp $(SNP_RUNFLAGS) | tee $(SNP_BUILD)/run.log
-	@! grep -q '%Error' $(SNP_BUILD)/run.log || { echo "FAIL unit-snp (assertion)"; exit 1; }
-	@grep -q '^PASS tb_snp' $(SNP_BUILD)/run.log
-	@$(SNP_BUILD)-small/test_snp $(SNP_RUNFLAGS) | tee $(SNP_BUILD)/small.log
-	@! grep -q '%Error' $(SNP_BUILD)/small.log || { echo "FAIL unit-snp (small assertion)"; exit 1; }
-	@grep -q '^PASS tb_snp' $(SNP_BUILD)/small.log
-	@$(SNP_BUILD)-ras/test_ras $(SNP_RUNFLAGS) | tee $(SNP_BUILD)/ras.log
+	@status=0; \
+	for seed in $(SNP_SEEDS); do \
+	  for size in full small; do \
+	    binary=$(SNP_BUILD)/test_snp; \
+	    [ $$size = small ] && binary=$(SNP_BUILD)-small/test_snp; \
+	    log=$(SNP_BUILD)/$$size.$$seed.log; \
+	    $$binary +seed=$$seed +verilator+seed+$$seed $(SNP_RUNFLAGS) > $$log 2>&1; \
+	    grep -E '^(PASS|FAIL)' $$log; \
+	    if grep -q '%Error' $$log; then \
+	      echo "FAIL unit-snp $$size seed $$seed (assertion, see $$log)"; status=1; \
+	    elif ! grep -q '^PASS tb_snp' $$log; then \
+	      echo "FAIL unit-snp $$size seed $$seed (see $$log)"; status=1; \
+	    fi; \
+	  done; \
+	done; \
+	exit $$status
+	@$(SNP_BUILD)-ras/test_ras +seed=$(SNP_SEED) +verilator+seed+$(SNP_SEED) $(SNP_RUNFLAGS) \
+	  | tee $(SNP_BUILD)/ras.log
 	@! grep -q '%Error' $(SNP_BUILD)/ras.log || { echo "FAIL unit-snp (ras assertion)"; exit 1; }
 	@grep -q '^PASS tb_ras' $(SNP_BUILD)/ras.log

@@ -3,8 +3,7 @@
 # =============================================================================
 
 TXS_ABT_BUILD := build/unit/txs_abt
-TXS_ABT_SEED  ?= $(or $(SEED),11)
-TXS_ABT_SEEDS ?= $(TXS_ABT_SEED) 23 57
+TXS_ABT_SEEDS ?= 11 12 13 23 57
 TXS_ABT_CYCLES ?= 20000
 
 TXS_ABT_SRC := rtl/common/stv_pkg.sv \
