@@ -29,6 +29,13 @@ Env::Env(const Options& o, int argc, char** argv)
   home.on_token_release = [this](uint64_t c, int agent) {
     if (agent == kL1) ref.token(c, false);
   };
+  home.l1_escalated = [this] {
+    for (int t = 0; t < 2; ++t) {
+      const RefThread& th = ref.thread(t);
+      if (th.escalated && th.depth > 0 && !th.doomed) return true;
+    }
+    return false;
+  };
   in_.rst_n = false;
 }
 

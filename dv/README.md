@@ -67,6 +67,7 @@ The checks that run in every test are given in the following table.
 | Speculative data | WDAT or snoop data carries a value that no committed transaction wrote |
 | Fabric rules | credits, ids, generations, resend timing, COMP_ACK, WDAT beat order, one writeback per line, one MSHR request per line, snoop answers, RETRY only with the token and inside the window |
 | Reset | a ready, response or PREADY high in reset, fab_reset_o timing, snoop credits in the first four cycles out of reset |
+| Token | an escalated L1 transaction runs while the home node records another holder, or two agents hold the token at once |
 
 ## 4 Targets
 
