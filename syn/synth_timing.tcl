@@ -50,46 +50,58 @@ foreach corner $::env(CORNERS) {
 # -----------------------------------------------------------------------------
 
 # The mapped netlist drives wide write enables and selects from one gate, and
-# such a net shows microseconds of slew until it is buffered. The design is
-# buffered here for slew, capacitance and a fanout of 16, as the floorplan
-# and placement steps would, and timed again. The reset net is excluded from
-# the fanout repair. The buffered netlist is not saved.
+# such a net shows microseconds of slew until it is buffered. Without a
+# placement repair_design only resizes, so its pre-placement gain buffering is
+# used here, with a fanout limit of 16, and the design is timed again. The
+# reset net is left to placement. The buffered netlist is not saved.
 set_max_fanout 16 [current_design]
 if {[llength $reset_flops] > 0} {
   set_dont_touch [get_nets -of_objects [get_pins -of_objects $reset_flops -filter "direction == output"]]
 }
-repair_design
+repair_design -pre_placement
 
 foreach corner $::env(CORNERS) {
   set worst [lindex [find_timing_paths -path_delay max -corner $corner] 0]
   report_line "corner $corner buffered setup slack [sta::format_time [$worst slack] 1]"
 }
 
-# Ten worst endpoints of the whole block, then the worst endpoint of each
-# top-level instance, or of the top's own flops and ports, from the 2,000 worst endpoints
+# Ten worst endpoints of the whole block
 foreach corner $::env(CORNERS) {
   set paths [find_timing_paths -path_delay max -corner $corner \
-               -group_path_count 2000 -endpoint_path_count 1 -sort_by_slack]
+               -group_path_count 10 -endpoint_path_count 1 -sort_by_slack]
   set rank 0
-  array unset unit_worst
   foreach path $paths {
+    incr rank
     set slack [format %.1f [get_property $path slack]]
     set start [get_full_name [get_property $path startpoint]]
     set end [get_full_name [get_property $path endpoint]]
-    if {$rank < 10} {
-      report_line "corner $corner endpoint [expr {$rank + 1}] slack $slack from $start to $end"
-    }
-    incr rank
-    set unit [lindex [split $end "/"] 0]
-    if {[llength [split $end "/"]] == 1} {
-      set unit top
-    }
-    if {![info exists unit_worst($unit)]} {
-      set unit_worst($unit) "slack $slack from $start to $end"
-    }
+    report_line "corner $corner endpoint $rank slack $slack from $start to $end"
   }
-  foreach unit [lsort [array names unit_worst]] {
-    report_line "corner $corner unit $unit $unit_worst($unit)"
+}
+
+# Worst path into each top-level instance, and into the top's own flops and
+# output ports
+array unset unit_pins
+foreach pin [all_registers -data_pins] {
+  set parts [split [get_full_name $pin] "/"]
+  if {[llength $parts] > 2} {
+    set unit [lindex $parts 0]
+  } else {
+    set unit top
+  }
+  lappend unit_pins($unit) $pin
+}
+lappend unit_pins(top) {*}[all_outputs]
+foreach corner $::env(CORNERS) {
+  foreach unit [lsort [array names unit_pins]] {
+    set path [lindex [find_timing_paths -path_delay max -corner $corner -to $unit_pins($unit)] 0]
+    if {$path eq ""} {
+      continue
+    }
+    set slack [format %.1f [get_property $path slack]]
+    set start [get_full_name [get_property $path startpoint]]
+    set end [get_full_name [get_property $path endpoint]]
+    report_line "corner $corner unit $unit slack $slack from $start to $end"
   }
 }
 
