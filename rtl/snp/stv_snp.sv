@@ -27,6 +27,7 @@ module stv_snp
     output logic                         wb_lookup_valid_o,
     output line_addr_t                   wb_lookup_addr_o,
     input  logic                         wb_lookup_hit_i,
+    input  logic                         wb_lookup_busy_i,
 
     // Cross-pipe compares and interlocks
     input  inflight_t  [InflightSlots-1:0] inflight_i,
@@ -459,8 +460,11 @@ module stv_snp
   assign line_flashed = |flash_i.commit || |flash_i.rollback;
   assign check_request = hold != '0 ? hold : conflict;
 
+  // A clean line answers with data while any writeback of it is in flight,
+  // superseded or not, so that an older copy held at the home node is
+  // replaced. A superseded entry itself never answers with data.
   always_comb begin
-    if (line_copy && (lookup_rsp_i.state.dirty || line_poisoned || wb_lookup_hit_i)) begin
+    if (line_copy && (lookup_rsp_i.state.dirty || line_poisoned || wb_lookup_busy_i)) begin
       check_source = SRC_L1;
     end else if (vb_lookup_rsp_i.hit && vb_lookup_rsp_i.committed) begin
       check_source = SRC_VB;

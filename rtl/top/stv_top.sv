@@ -229,6 +229,7 @@ module stv_top
   logic                                            wb_lookup_valid;
   line_addr_t                                      wb_lookup_addr;
   logic                                            wb_lookup_hit;
+  logic                                            wb_lookup_busy;
   logic                                            wb_read_valid;
   line_addr_t                                      wb_read_addr;
   logic                                            wb_read_rsp_valid;
@@ -658,6 +659,7 @@ module stv_top
       .snp_lookup_valid_i  (wb_lookup_valid),
       .snp_lookup_addr_i   (wb_lookup_addr),
       .snp_lookup_hit_o    (wb_lookup_hit),
+      .snp_lookup_busy_o   (wb_lookup_busy),
       .snp_read_valid_i    (wb_read_valid),
       .snp_read_addr_i     (wb_read_addr),
       .snp_read_rsp_valid_o(wb_read_rsp_valid),
@@ -762,6 +764,7 @@ module stv_top
       .wb_lookup_valid_o  (wb_lookup_valid),
       .wb_lookup_addr_o   (wb_lookup_addr),
       .wb_lookup_hit_i    (wb_lookup_hit),
+      .wb_lookup_busy_i   (wb_lookup_busy),
       .inflight_i         (inflight),
       .mshr_lock_i        (mshr_lock),
       .lock_o             (snp_lock),

@@ -24,6 +24,7 @@ module stv_wb
     input  logic           snp_lookup_valid_i,
     input  line_addr_t     snp_lookup_addr_i,
     output logic           snp_lookup_hit_o,
+    output logic           snp_lookup_busy_o,
     input  logic           snp_read_valid_i,
     input  line_addr_t     snp_read_addr_i,
     output logic           snp_read_rsp_valid_o,
@@ -492,18 +493,27 @@ module stv_wb
     end
   end
 
+  logic snoop_live;
+  logic snoop_busy;
   logic snoop_lookup_hit_q;
+  logic snoop_lookup_busy_q;
+
+  // Busy counts superseded entries too, for the snoop plan of a clean line
+  assign snoop_live = |match(snp_lookup_addr_i, snoopable, addr_q) || |alloc_match_snoop;
+  assign snoop_busy = |match(snp_lookup_addr_i, valid, addr_q) || |alloc_match_snoop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      snoop_lookup_hit_q <= 1'b0;
+      snoop_lookup_hit_q  <= 1'b0;
+      snoop_lookup_busy_q <= 1'b0;
     end else begin
-      snoop_lookup_hit_q <= snp_lookup_valid_i &&
-          (|match(snp_lookup_addr_i, snoopable, addr_q) || |alloc_match_snoop);
+      snoop_lookup_hit_q  <= snp_lookup_valid_i && snoop_live;
+      snoop_lookup_busy_q <= snp_lookup_valid_i && snoop_busy;
     end
   end
 
-  assign snp_lookup_hit_o = snoop_lookup_hit_q;
+  assign snp_lookup_hit_o  = snoop_lookup_hit_q;
+  assign snp_lookup_busy_o = snoop_lookup_busy_q;
 
   // ===========================================================================
   // Error events

@@ -67,6 +67,7 @@ module tb_snp;
   logic                               wb_lookup_valid;
   line_addr_t                         wb_lookup_addr;
   logic                               wb_lookup_hit;
+  logic                               wb_lookup_busy;
   inflight_t      [InflightSlots-1:0] inflight;
   line_lock_t     [    LockSlots-1:0] mshr_lock;
   line_lock_t     [    LockSlots-1:0] snp_lock;
@@ -148,6 +149,7 @@ module tb_snp;
       .wb_lookup_valid_o  (wb_lookup_valid),
       .wb_lookup_addr_o   (wb_lookup_addr),
       .wb_lookup_hit_i    (wb_lookup_hit),
+      .wb_lookup_busy_i   (wb_lookup_busy),
       .inflight_i         (inflight),
       .mshr_lock_i        (mshr_lock),
       .lock_o             (snp_lock),
@@ -236,6 +238,7 @@ module tb_snp;
     way_t       way;
     line_data_t data;
     bit         wb_valid;
+    bit         wb_superseded;
     line_data_t wb_data;
   } line_t;
 
@@ -285,9 +288,11 @@ module tb_snp;
   // Lookup answer for the snoop port, built after this edge's updates
   lookup_rsp_t lookup_rsp_q;
   logic        wb_hit_q;
+  logic        wb_busy_q;
 
   assign lookup_rsp = lookup_rsp_q;
   assign wb_lookup_hit = wb_hit_q;
+  assign wb_lookup_busy = wb_busy_q;
 
   // Abort decisions as the specification states them for stv_abt
   task automatic take_abort(abort_req_t request);
@@ -318,6 +323,7 @@ module tb_snp;
       commit_q   = '0;
       lookup_rsp_q <= '0;
       wb_hit_q     <= 1'b0;
+      wb_busy_q    <= 1'b0;
     end else begin
       // Flashes valid in this cycle take effect at this edge
       for (int thread = 0; thread < Threads; thread++) begin
@@ -373,6 +379,7 @@ module tb_snp;
       // Answer the lookup issued in this cycle
       lookup_rsp_q <= '0;
       wb_hit_q     <= 1'b0;
+      wb_busy_q    <= 1'b0;
       if (lookup_valid[LookupSnp]) begin
         int index;
         index = find_line(lookup_req[LookupSnp].addr);
@@ -384,7 +391,8 @@ module tb_snp;
           lookup_rsp_q.state.excl  <= lines[index].excl;
           lookup_rsp_q.state.rd    <= lines[index].rd;
           lookup_rsp_q.state.wr    <= lines[index].wr;
-          wb_hit_q                 <= lines[index].wb_valid;
+          wb_hit_q                 <= lines[index].wb_valid && !lines[index].wb_superseded;
+          wb_busy_q                <= lines[index].wb_valid;
         end
       end
     end
@@ -448,7 +456,7 @@ module tb_snp;
           index = find_line(wb_rd_addr);
           wb_rd_busy <= 1'b0;
           wb_read_rsp_valid <= 1'b1;
-          wb_read_rsp.hit <= index >= 0 && lines[index].wb_valid;
+          wb_read_rsp.hit <= index >= 0 && lines[index].wb_valid && !lines[index].wb_superseded;
           wb_read_rsp.data_valid <= 1'b1;
           wb_read_rsp.data <= (index >= 0) ? lines[index].wb_data : '0;
           wb_read_rsp.poison <= '0;
@@ -863,6 +871,50 @@ module tb_snp;
     wait_answer(id);
     expect_answer("clean with writeback", id, SRSP_ACK_DATA, lines[4].data);
     expect_line("clean with writeback", 4, 1'b0, 1'b0, 1'b0);
+  endtask
+
+  // A clean copy superseded by a later store into the line. While the copy
+  // is in flight the line answers with its own data in every state, and once
+  // the line is gone the copy itself gives no data.
+  task automatic test_superseded_writeback();
+    int id;
+    clear_model();
+    add_line(5, AddrA, 1'b1, 1'b1, 1'b1, 2'b00, 2'b00);
+    lines[5].wb_valid      = 1'b1;
+    lines[5].wb_superseded = 1'b1;
+    lines[5].wb_data       = pattern(line_of(AddrA), 7);
+
+    // Modified, then shared clean
+    send_snoop(SNP_SHARED, AddrA, id);
+    wait_answer(id);
+    expect_answer("superseded modified", id, SRSP_ACK_DATA, lines[5].data);
+    expect_line("superseded modified", 5, 1'b1, 1'b0, 1'b0);
+
+    send_snoop(SNP_INV, AddrA, id);
+    wait_answer(id);
+    expect_answer("superseded shared", id, SRSP_ACK_DATA, lines[5].data);
+    expect_line("superseded shared", 5, 1'b0, 1'b0, 1'b0);
+
+    send_snoop(SNP_INV, AddrA, id);
+    wait_answer(id);
+    expect_answer("superseded only", id, SRSP_ACK, '0);
+
+    // Exclusive clean
+    add_line(5, AddrA, 1'b1, 1'b0, 1'b1, 2'b00, 2'b00);
+    send_snoop(SNP_SHARED, AddrA, id);
+    wait_answer(id);
+    expect_answer("superseded exclusive", id, SRSP_ACK_DATA, lines[5].data);
+    expect_line("superseded exclusive", 5, 1'b1, 1'b0, 1'b0);
+
+    // Shared clean in a read set, which the invalidate aborts
+    begin_tx(1, 1'b0);
+    add_line(5, AddrA, 1'b1, 1'b0, 1'b0, 2'b10, 2'b00);
+    send_snoop(SNP_INV, AddrA, id);
+    wait_answer(id);
+    expect_answer("superseded read set", id, SRSP_ACK_DATA, lines[5].data);
+    expect_aborts("superseded read set", 1);
+    expect_line("superseded read set", 5, 1'b0, 1'b0, 1'b0);
+    end_tx(1);
   endtask
 
   task automatic test_escalated(bit window_closed);
@@ -1530,8 +1582,9 @@ module tb_snp;
       present[index] = chance(75);
       dirty[index] = present[index] && chance(50);
       add_line(index, addr, present[index], dirty[index], present[index], 2'b00, 2'b00);
-      lines[index].wb_valid = chance(30);
-      lines[index].wb_data  = pattern(line_of(addr), 500 + index);
+      lines[index].wb_valid      = chance(30);
+      lines[index].wb_superseded = lines[index].wb_valid && chance(40);
+      lines[index].wb_data       = pattern(line_of(addr), 500 + index);
     end
     for (int step = 0; step < count; step++) begin
       int index;
@@ -1543,7 +1596,7 @@ module tb_snp;
       if (present[index] && (dirty[index] || lines[index].wb_valid)) begin
         expect_op.push_back(SRSP_ACK_DATA);
         expect_data.push_back(lines[index].data);
-      end else if (lines[index].wb_valid) begin
+      end else if (lines[index].wb_valid && !lines[index].wb_superseded) begin
         expect_op.push_back(SRSP_ACK_DATA);
         expect_data.push_back(lines[index].wb_data);
       end else begin
@@ -1616,8 +1669,9 @@ module tb_snp;
         dirty = 1'b0;
       end
       add_line(index, addrs[index], present, dirty, excl, rd, wr);
-      lines[index].wb_valid = chance(25);
-      lines[index].wb_data  = pattern(line_of(addrs[index]), 1000 + iteration);
+      lines[index].wb_valid      = chance(25);
+      lines[index].wb_superseded = lines[index].wb_valid && chance(40);
+      lines[index].wb_data       = pattern(line_of(addrs[index]), 1000 + iteration);
 
       // Expected outcome
       for (int thread = 0; thread < Threads; thread++) begin
@@ -1632,7 +1686,7 @@ module tb_snp;
         expect_op = SRSP_ACK_DATA;
         expect_data = 1'b1;
         expect_line_data = lines[index].data;
-      end else if (lines[index].wb_valid) begin
+      end else if (lines[index].wb_valid && !lines[index].wb_superseded) begin
         expect_op = SRSP_ACK_DATA;
         expect_data = 1'b1;
         expect_line_data = lines[index].wb_data;
@@ -1710,6 +1764,7 @@ module tb_snp;
       test_victim_speculative();
       test_victim_committed();
       test_writeback();
+      test_superseded_writeback();
       test_escalated(1'b0);
       test_escalated(1'b1);
       test_inflight();
