@@ -332,3 +332,18 @@ failing case before it was fixed.
      - Only the R bits of threads in a transaction are inserted, on an
        eviction, a flush or an invalidate for a data error.
      - ``review_state_upset_idle_reader``
+   * - 11
+     - Thread 0 stores to its dirty line X in a transaction, which sends a
+       clean copy, and a plain store of thread 1 aborts it and is performed
+       into X. An SNP_SHARED is answered with data and leaves X shared and
+       clean. An SNP_INV of X before the copy's RSP_COMP is then answered
+       SRSP_ACK without data, because the plan counted only writeback entries
+       that still answer snoops. A home node that keeps the copy's data
+       until a newer snoop answer would keep stale data.
+     - high
+     - The writeback buffer tells the plan whether any entry of the line is
+       in flight, superseded or not, and a valid line outside every write
+       set answers with its own data while one is. A superseded entry still
+       never answers with data.
+     - ``pipe_superseded_copy_snoop``, ``unit-snp``
+       (``test_superseded_writeback``)

@@ -34,4 +34,5 @@ current RTL. Their tests stay in the suite.
 | meet_two_misses_one_line | a load and a store to one missing line in one cycle sent RD_SHARED (section 8) |
 | ecc_partial_store_uncorrectable, ecc_line_read_single_bit | the first-error log kept no address for a data error, ADDR_VALID low (section 9.5) |
 | tag_parity_all_copies | the ECC abort for a tag error in every copy had conflict_valid low, and the log kept no address (sections 5.8, 9.2 and 9.5) |
+| pipe_superseded_copy_snoop | an SNP_INV of a shared clean line whose superseded clean copy was still in flight was answered SRSP_ACK without data (section 7.4) |
 | evict_write_set_victim_buffer | a load of a line draining from the victim buffer was not answered within 20,000 cycles (seen once, not reproduced since) |
