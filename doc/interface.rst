@@ -714,6 +714,26 @@ snoop only against a credit. RSP and RDAT carry only answers to requests whose
 buffers were reserved before the request left, so they are accepted in every
 cycle.
 
+Every fabric output is driven from a flop, and every fabric input is captured
+in a flop before any logic of the L1 uses it. The cycles that these flops add
+at each port are given in the following table. Every latency in section 7
+is counted at the ports.
+
+========================================================  ======  ===============================================================
+Ports                                                     Added   Timing at the port
+========================================================  ======  ===============================================================
+fab_req_*, fab_wdat_*, fab_srsp_*                         1       a message leaves in the cycle after it is granted
+fab_req_credit_i, fab_wdat_credit_i, fab_srsp_credit_i    1       a credit can be used from the cycle after its pulse, so the
+                                                                  first message on it leaves two cycles after the pulse
+fab_snp_valid_i, fab_snp_i                                1       a snoop enters the snoop queue in the cycle after it arrives
+fab_snp_credit_o                                          1       a credit leaves two cycles after its snoop leaves the queue
+fab_rsp_*, fab_rdat_*                                     1       an answer is acted on in the cycle after it arrives
+fab_reset_o                                               0       see section 7.7
+========================================================  ======  ===============================================================
+
+A snoop in its input flop still holds the queue entry of the credit it was
+sent against, so the snoop queue needs no entry beyond the four credits.
+
 7.2 Transaction ids
 -------------------
 
@@ -750,7 +770,10 @@ the L1 the exclusive owner of a clean line.
 
 Each writeback sends its two WDAT beats (snoop low, id of the request, beat 0
 first, the two beats in consecutive WDAT transfers) no earlier than the cycle
-after its REQ. The timeout resend of a writeback repeats only the REQ.
+after its REQ. The timeout resend of a writeback repeats only the REQ. The two
+beats belong to the original request, and the writeback buffer entry keeps its
+line until both beats have left, even when its RSP_COMP or a failed timeout
+ends the request first.
 
 COMP_ACK carries the id, gen and line address of the request it completes, and
 the home node matches it by address. It is sent for every grant (RDAT or
@@ -828,15 +851,18 @@ The home node obeys the following rules, and the L1 relies on them:
 ---------------------------
 
 Every outstanding request except TOKEN_ACQ and COMP_ACK has a timer, which
-starts when the request is sent and stops at the first RSP or the first RDAT
-beat that answers it. When the timer reaches FAB_TIMEOUT cycles, the request
-is sent once more with gen flipped and resend high, and the timer restarts.
-The first answer of either generation is taken and any later answer for the
-same request is dropped. After a resent request has taken its answer, its id
-is not used again until the other answer arrives or FAB_TIMEOUT cycles pass,
-whichever is first. An answer for an id with no request outstanding is
-dropped, and so is a dataless answer that the table of section 7.3 does not
-list for the request outstanding on its id.
+starts in the cycle the request leaves and stops at the first RSP or the first
+RDAT beat that answers it. Let the request leave in cycle t. An answer that
+arrives in cycle t + FAB_TIMEOUT or earlier stops the timer. Otherwise the
+request is sent once more with gen flipped and resend high, no earlier than
+cycle t + FAB_TIMEOUT + 3, and the timer of the resend starts in the cycle it
+leaves. The first answer of either generation is taken and any later answer
+for the same request is dropped. After a resent request has taken its answer,
+its id is not used again until the other answer arrives or FAB_TIMEOUT cycles
+pass, whichever is first. An answer for an id with no request outstanding is
+dropped, and so is an answer that arrives no later than the cycle in which
+the request on its id leaves. A dataless answer that the table of section 7.3
+does not list for the request outstanding on its id is dropped as well.
 
 When the timer of the resend reaches FAB_TIMEOUT, the error is logged as
 FAB_FATAL and the request completes as failed. A failed MSHR returns LD_ERROR
@@ -856,7 +882,9 @@ After RSP_RETRY, the MSHR issues the same request again as a new request
 edge after reset ends (section 11). The L1 sends nothing on REQ, WDAT or SRSP
 until the fabric has returned credits. ``fab_snp_credit_o`` is high in the
 first four cycles in which ``fab_reset_o`` is low, which grants the snoop
-credits, one per snoop queue entry.
+credits, one per snoop queue entry. Every fabric input is ignored while
+``fab_reset_o`` is high. An input presented in the first cycle in which
+``fab_reset_o`` is low is taken, and is acted on one cycle later (section 7.1).
 
 8 Meeting points
 ================
@@ -1225,7 +1253,8 @@ reset of the block alone is a reset of everything behind its ports, and the
 fabric sees it through ``fab_reset_o``.
 
 The outputs during reset are given in the following table. Inputs other than
-``rst_ni`` are ignored during reset.
+``rst_ni`` are ignored during reset. The fabric inputs are also ignored in the
+first cycle after reset, because ``fab_reset_o`` is still high in it.
 
 =======================================  ===============================================
 Output                                   In reset

@@ -730,10 +730,10 @@ void HomeNode::check_l1_request(const FabReq& q, uint64_t cycle) {
       STV_FAIL(cycle, "fabric: resend of id %d kept generation %d", q.id, q.gen);
     else if (cfg_.fab_timeout == 0)
       STV_FAIL(cycle, "fabric: resend of id %d with the timers disabled", q.id);
-    else if (cycle < s.sent + cfg_.fab_timeout)
-      STV_FAIL(cycle, "fabric: id %d resent %llu cycles after it was sent, FAB_TIMEOUT is %llu", q.id,
-               (unsigned long long)(cycle - s.sent), (unsigned long long)cfg_.fab_timeout);
-    else if (s.first_answer && s.first_answer < s.sent + cfg_.fab_timeout)
+    else if (cycle < s.sent + cfg_.fab_timeout + 3)
+      STV_FAIL(cycle, "fabric: id %d resent %llu cycles after it was sent, FAB_TIMEOUT + 3 is %llu", q.id,
+               (unsigned long long)(cycle - s.sent), (unsigned long long)(cfg_.fab_timeout + 3));
+    else if (s.first_answer && s.first_answer <= s.sent + cfg_.fab_timeout)
       STV_FAIL(cycle, "fabric: id %d resent although its answer arrived in cycle %llu", q.id,
                (unsigned long long)s.first_answer);
     last_gen_[q.id & 63] = q.gen;

@@ -85,6 +85,7 @@ module stv_fab
 );
 
   localparam int unsigned MaxCredits = 16;
+  localparam int unsigned BoundaryCycles = 2;
   localparam int unsigned CreditBits = $clog2(MaxCredits + 1);
   localparam int unsigned SnoopCredits = Cfg.SnoopQueueDepth;
   localparam int unsigned SnoopCountBits = $clog2(SnoopCredits + 1);
@@ -108,35 +109,99 @@ module stv_fab
   assign fab_reset_o = fab_reset_q;
 
   // ===========================================================================
+  // Input flops
+  // ===========================================================================
+
+  // Nothing is taken while fab_reset_o is high, so the cycle after the block
+  // leaves reset ignores the ports like the reset itself.
+  logic      snp_valid_q;
+  fab_snp_t  snp_q;
+  logic      rsp_valid_q;
+  fab_rsp_t  rsp_q;
+  logic      rdat_valid_q;
+  fab_rdat_t rdat_q;
+  logic      req_credit_q;
+  logic      wdat_credit_q;
+  logic      srsp_credit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snp_valid_q   <= 1'b0;
+      snp_q         <= '0;
+      rsp_valid_q   <= 1'b0;
+      rsp_q         <= '0;
+      rdat_valid_q  <= 1'b0;
+      req_credit_q  <= 1'b0;
+      wdat_credit_q <= 1'b0;
+      srsp_credit_q <= 1'b0;
+    end else begin
+      snp_valid_q   <= fab_snp_valid_i && !fab_reset_q;
+      rsp_valid_q   <= fab_rsp_valid_i && !fab_reset_q;
+      rdat_valid_q  <= fab_rdat_valid_i && !fab_reset_q;
+      req_credit_q  <= fab_req_credit_i && !fab_reset_q;
+      wdat_credit_q <= fab_wdat_credit_i && !fab_reset_q;
+      srsp_credit_q <= fab_srsp_credit_i && !fab_reset_q;
+      if (fab_snp_valid_i) begin
+        snp_q <= fab_snp_i;
+      end
+      if (fab_rsp_valid_i) begin
+        rsp_q <= fab_rsp_i;
+      end
+    end
+  end
+
+  // Data beats are not reset, only their valid is
+  always_ff @(posedge clk_i) begin
+    if (fab_rdat_valid_i) begin
+      rdat_q <= fab_rdat_i;
+    end
+  end
+
+  // ===========================================================================
   // Snoops and snoop credits
   // ===========================================================================
 
   // The initial grant and later returns share one counter, so that a return
-  // during the first grant cycles is never lost.
+  // during the first grant cycles is never lost. A return is passed on at
+  // once and the counter holds only credits still owed.
   snoop_count_t snoop_credit_q;
+  logic         snoop_credit_send;
+  logic         snoop_credit_out_q;
 
-  assign fab_snp_credit_o = !fab_reset_q && snoop_credit_q != '0;
+  assign snoop_credit_send = snoop_credit_q != '0 || snp_credit_return_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      snoop_credit_q <= snoop_count_t'(SnoopCredits);
-    end else if (snp_credit_return_i && !fab_snp_credit_o) begin
-      snoop_credit_q <= snoop_credit_q + 1'b1;
-    end else if (fab_snp_credit_o && !snp_credit_return_i) begin
-      snoop_credit_q <= snoop_credit_q - 1'b1;
+      snoop_credit_q     <= snoop_count_t'(SnoopCredits);
+      snoop_credit_out_q <= 1'b0;
+    end else begin
+      snoop_credit_out_q <= snoop_credit_send;
+      if (snoop_credit_q != '0 && !snp_credit_return_i) begin
+        snoop_credit_q <= snoop_credit_q - 1'b1;
+      end
     end
   end
 
-  assign snp_valid_o = fab_snp_valid_i && !fab_reset_q;
-  assign snp_o       = fab_snp_i;
+  assign fab_snp_credit_o = snoop_credit_out_q;
+  assign snp_valid_o      = snp_valid_q;
+  assign snp_o            = snp_q;
 
   // ===========================================================================
   // Credit counters
   // ===========================================================================
 
+  // A credit pulse in its input flop can be spent in the same cycle. The
+  // counters see only the net change, so a spend at zero with a pulse in the
+  // flop leaves them at zero.
   logic                  req_credit;
   logic                  wdat_credit;
   logic                  srsp_credit;
+  logic                  req_take;
+  logic                  wdat_take;
+  logic                  srsp_take;
+  logic                  req_credit_held;
+  logic                  wdat_credit_held;
+  logic                  srsp_credit_held;
   logic [CreditBits-1:0] req_credit_count;
   logic [CreditBits-1:0] wdat_credit_count;
   logic [CreditBits-1:0] srsp_credit_count;
@@ -146,9 +211,9 @@ module stv_fab
   ) u_req_credit (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .credit_return_i   (fab_req_credit_i && !fab_reset_q),
-      .credit_take_i     (fab_req_valid_o),
-      .credit_available_o(req_credit),
+      .credit_return_i   (req_credit_q && !req_take),
+      .credit_take_i     (req_take && !req_credit_q),
+      .credit_available_o(req_credit_held),
       .count_o           (req_credit_count)
   );
 
@@ -157,9 +222,9 @@ module stv_fab
   ) u_wdat_credit (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .credit_return_i   (fab_wdat_credit_i && !fab_reset_q),
-      .credit_take_i     (fab_wdat_valid_o),
-      .credit_available_o(wdat_credit),
+      .credit_return_i   (wdat_credit_q && !wdat_take),
+      .credit_take_i     (wdat_take && !wdat_credit_q),
+      .credit_available_o(wdat_credit_held),
       .count_o           (wdat_credit_count)
   );
 
@@ -168,11 +233,15 @@ module stv_fab
   ) u_srsp_credit (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .credit_return_i   (fab_srsp_credit_i && !fab_reset_q),
-      .credit_take_i     (fab_srsp_valid_o),
-      .credit_available_o(srsp_credit),
+      .credit_return_i   (srsp_credit_q && !srsp_take),
+      .credit_take_i     (srsp_take && !srsp_credit_q),
+      .credit_available_o(srsp_credit_held),
       .count_o           (srsp_credit_count)
   );
+
+  assign req_credit  = req_credit_held || req_credit_q;
+  assign wdat_credit = wdat_credit_held || wdat_credit_q;
+  assign srsp_credit = srsp_credit_held || srsp_credit_q;
 
   // ===========================================================================
   // Request channel
@@ -249,17 +318,37 @@ module stv_fab
   end
 
   assign req_send = |src_grant;
+  assign req_take = req_send;
+
+  fab_req_t req_next;
 
   always_comb begin
-    fab_req_o = '0;
+    req_next = '0;
     for (int unsigned s = 0; s < ReqSources; s++) begin
       if (src_grant[s]) begin
-        fab_req_o = src_req[s];
+        req_next = src_req[s];
       end
     end
   end
 
-  assign fab_req_valid_o  = req_send;
+  // Output flop
+  logic     req_valid_q;
+  fab_req_t req_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+      req_q       <= '0;
+    end else begin
+      req_valid_q <= req_send;
+      if (req_send) begin
+        req_q <= req_next;
+      end
+    end
+  end
+
+  assign fab_req_valid_o  = req_valid_q;
+  assign fab_req_o        = req_q;
   assign mshr_req_ready_o = src_grant[SRC_MSHR];
   assign wb_req_ready_o   = src_grant[SRC_WB];
   assign token_ready_o    = src_grant[SRC_TOKEN];
@@ -284,23 +373,24 @@ module stv_fab
   logic rdat_take;
 
   stv_fab_track #(
-      .fab_req_t (fab_req_t),
-      .fab_rsp_t (fab_rsp_t),
-      .fab_rdat_t(fab_rdat_t)
+      .fab_req_t     (fab_req_t),
+      .fab_rsp_t     (fab_rsp_t),
+      .fab_rdat_t    (fab_rdat_t),
+      .BoundaryCycles(BoundaryCycles)
   ) u_track (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .sent_i              (req_send && !src_grant[SRC_RESEND]),
-      .sent_req_i          (fab_req_o),
+      .sent_req_i          (req_next),
       .id_busy_o           (id_busy),
       .id_gen_o            (id_gen),
       .resend_valid_o      (resend_valid),
       .resend_o            (resend_req),
       .resend_sent_i       (src_grant[SRC_RESEND]),
-      .rsp_valid_i         (fab_rsp_valid_i && !fab_reset_q),
-      .rsp_i               (fab_rsp_i),
-      .rdat_valid_i        (fab_rdat_valid_i && !fab_reset_q),
-      .rdat_i              (fab_rdat_i),
+      .rsp_valid_i         (rsp_valid_q),
+      .rsp_i               (rsp_q),
+      .rdat_valid_i        (rdat_valid_q),
+      .rdat_i              (rdat_q),
       .rsp_take_o          (rsp_take),
       .rdat_take_o         (rdat_take),
       .token_grant_o       (token_grant_o),
@@ -312,13 +402,13 @@ module stv_fab
       .err_o               (err_o)
   );
 
-  assign mshr_rsp_valid_o = rsp_take && int'(fab_rsp_i.id) < FabIdWbBase;
-  assign mshr_rsp_o = fab_rsp_i;
-  assign mshr_rdat_valid_o = rdat_take && int'(fab_rdat_i.id) < FabIdWbBase;
-  assign mshr_rdat_o = fab_rdat_i;
-  assign wb_comp_valid_o   = rsp_take && int'(fab_rsp_i.id) >= FabIdWbBase &&
-                             int'(fab_rsp_i.id) < FabIdToken && fab_rsp_i.op == RSP_COMP;
-  assign wb_comp_id_o = fab_rsp_i.id;
+  assign mshr_rsp_valid_o = rsp_take && int'(rsp_q.id) < FabIdWbBase;
+  assign mshr_rsp_o = rsp_q;
+  assign mshr_rdat_valid_o = rdat_take && int'(rdat_q.id) < FabIdWbBase;
+  assign mshr_rdat_o = rdat_q;
+  assign wb_comp_valid_o   = rsp_take && int'(rsp_q.id) >= FabIdWbBase &&
+                             int'(rsp_q.id) < FabIdToken && rsp_q.op == RSP_COMP;
+  assign wb_comp_id_o = rsp_q.id;
 
   // ===========================================================================
   // Data channel
@@ -333,6 +423,8 @@ module stv_fab
   wdat_owner_e wdat_owner_q;
   logic        wdat_last_wb_q;
   logic        wdat_go;
+  logic        wdat_send;
+  fab_wdat_t   wdat_next;
   logic        pick_wb;
   logic        pick_snoop;
 
@@ -356,18 +448,19 @@ module stv_fab
     endcase
   end
 
-  assign wdat_go          = wdat_credit && !fab_reset_q;
-  assign wb_wdat_ready_o  = wdat_go && pick_wb;
-  assign sdat_ready_o     = wdat_go && pick_snoop;
-  assign fab_wdat_valid_o = wb_wdat_ready_o || sdat_ready_o;
-  assign fab_wdat_o       = pick_snoop ? sdat_i : wb_wdat_i;
+  assign wdat_go         = wdat_credit && !fab_reset_q;
+  assign wb_wdat_ready_o = wdat_go && pick_wb;
+  assign sdat_ready_o    = wdat_go && pick_snoop;
+  assign wdat_send       = wb_wdat_ready_o || sdat_ready_o;
+  assign wdat_take       = wdat_send;
+  assign wdat_next       = pick_snoop ? sdat_i : wb_wdat_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wdat_owner_q   <= WDAT_FREE;
       wdat_last_wb_q <= 1'b0;
-    end else if (fab_wdat_valid_o) begin
-      if (!fab_wdat_o.beat) begin
+    end else if (wdat_send) begin
+      if (!wdat_next.beat) begin
         wdat_owner_q   <= pick_wb ? WDAT_WB : WDAT_SNOOP;
         wdat_last_wb_q <= pick_wb;
       end else begin
@@ -376,13 +469,51 @@ module stv_fab
     end
   end
 
+  // Output flop
+  logic      wdat_valid_q;
+  fab_wdat_t wdat_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wdat_valid_q <= 1'b0;
+    end else begin
+      wdat_valid_q <= wdat_send;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wdat_send) begin
+      wdat_q <= wdat_next;
+    end
+  end
+
+  assign fab_wdat_valid_o = wdat_valid_q;
+  assign fab_wdat_o       = wdat_q;
+
   // ===========================================================================
   // Snoop response channel
   // ===========================================================================
 
-  assign srsp_ready_o     = srsp_credit && !fab_reset_q;
-  assign fab_srsp_valid_o = srsp_valid_i && srsp_ready_o;
-  assign fab_srsp_o       = srsp_i;
+  logic      srsp_valid_q;
+  fab_srsp_t srsp_q;
+
+  assign srsp_ready_o = srsp_credit && !fab_reset_q;
+  assign srsp_take    = srsp_valid_i && srsp_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      srsp_valid_q <= 1'b0;
+      srsp_q       <= '0;
+    end else begin
+      srsp_valid_q <= srsp_take;
+      if (srsp_take) begin
+        srsp_q <= srsp_i;
+      end
+    end
+  end
+
+  assign fab_srsp_valid_o = srsp_valid_q;
+  assign fab_srsp_o       = srsp_q;
 
   // ===========================================================================
   // Assertions
@@ -392,34 +523,58 @@ module stv_fab
   logic                       wdat_first_snoop_q;
   fab_id_t                    wdat_first_id_q;
   logic    [SnoopCountBits:0] snoops_granted_q;
+  logic    [    CreditBits:0] req_port_credits_q;
+  logic    [    CreditBits:0] wdat_port_credits_q;
+  logic    [    CreditBits:0] srsp_port_credits_q;
 
   always_ff @(posedge clk_i) begin
-    if (fab_wdat_valid_o && !fab_wdat_o.beat) begin
-      wdat_first_snoop_q <= fab_wdat_o.snoop;
-      wdat_first_id_q    <= fab_wdat_o.id;
+    if (wdat_send && !wdat_next.beat) begin
+      wdat_first_snoop_q <= wdat_next.snoop;
+      wdat_first_id_q    <= wdat_next.id;
     end
   end
 
+  // Credits and snoops as the fabric counts them at the ports
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      snoops_granted_q <= '0;
+      snoops_granted_q    <= '0;
+      req_port_credits_q  <= '0;
+      wdat_port_credits_q <= '0;
+      srsp_port_credits_q <= '0;
     end else begin
       snoops_granted_q <= snoops_granted_q + (SnoopCountBits + 1)'(fab_snp_credit_o) -
           (SnoopCountBits + 1)'(fab_snp_valid_i && !fab_reset_q);
+      req_port_credits_q <= req_port_credits_q +
+          (CreditBits + 1)'(fab_req_credit_i && !fab_reset_q) - (CreditBits + 1)'(fab_req_valid_o);
+      wdat_port_credits_q <= wdat_port_credits_q +
+          (CreditBits + 1)'(fab_wdat_credit_i && !fab_reset_q) - (CreditBits + 1)'(fab_wdat_valid_o);
+      srsp_port_credits_q <= srsp_port_credits_q +
+          (CreditBits + 1)'(fab_srsp_credit_i && !fab_reset_q) - (CreditBits + 1)'(fab_srsp_valid_o);
     end
   end
 
   // The assertions sample rst_ni as a condition, which is not a synchronous reset.
   // verilator lint_off SYNCASYNCNET
   a_req_needs_credit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fab_req_valid_o |-> req_credit && req_credit_count != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_send |-> req_credit);
 
   a_wdat_needs_credit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fab_wdat_valid_o |-> wdat_credit);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wdat_send |-> wdat_credit);
 
   a_srsp_needs_credit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fab_srsp_valid_o |-> srsp_credit);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) srsp_take |-> srsp_credit);
+
+  a_req_port_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fab_req_valid_o |-> req_port_credits_q != '0);
+
+  a_wdat_port_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fab_wdat_valid_o |-> wdat_port_credits_q != '0);
+
+  a_srsp_port_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fab_srsp_valid_o |-> srsp_port_credits_q != '0);
 
   a_nothing_sent_in_reset :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -428,7 +583,8 @@ module stv_fab
 
   a_credit_counts_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      int'(wdat_credit_count) <= MaxCredits && int'(srsp_credit_count) <= MaxCredits);
+      int'(req_credit_count) <= MaxCredits && int'(wdat_credit_count) <= MaxCredits &&
+      int'(srsp_credit_count) <= MaxCredits);
 
   a_snoop_within_credit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -436,7 +592,8 @@ module stv_fab
 
   a_snoop_credits_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      int'(snoops_granted_q) + int'(snoop_credit_q) <= SnoopCredits);
+      int'(snoops_granted_q) + int'(snoop_credit_q) + int'(snoop_credit_out_q) + int'(snp_valid_q) <=
+      SnoopCredits);
 
   a_one_request_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(src_grant));
@@ -479,12 +636,12 @@ module stv_fab
 
   a_wdat_beat_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fab_wdat_valid_o |-> fab_wdat_o.beat == (wdat_owner_q != WDAT_FREE));
+      wdat_send |-> wdat_next.beat == (wdat_owner_q != WDAT_FREE));
 
   a_wdat_no_interleave :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fab_wdat_valid_o && fab_wdat_o.beat |->
-      fab_wdat_o.snoop == wdat_first_snoop_q && fab_wdat_o.id == wdat_first_id_q);
+      wdat_send && wdat_next.beat |->
+      wdat_next.snoop == wdat_first_snoop_q && wdat_next.id == wdat_first_id_q);
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -5,9 +5,11 @@
 module stv_fab_track
   import stv_pkg::*;
 #(
-    parameter type fab_req_t  = stv_pkg::fab_req_t,
-    parameter type fab_rsp_t  = stv_pkg::fab_rsp_t,
-    parameter type fab_rdat_t = stv_pkg::fab_rdat_t
+    parameter type         fab_req_t      = stv_pkg::fab_req_t,
+    parameter type         fab_rsp_t      = stv_pkg::fab_rsp_t,
+    parameter type         fab_rdat_t     = stv_pkg::fab_rdat_t,
+    // Flop stages between this tracker and the ports, out and back
+    parameter int unsigned BoundaryCycles = 0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -51,7 +53,7 @@ module stv_fab_track
 
   localparam int unsigned Ids = FabIdToken + 1;
 
-  typedef logic [15:0] timer_t;
+  typedef logic [16:0] timer_t;
 
   // ===========================================================================
   // Per-id state
@@ -78,6 +80,12 @@ module stv_fab_track
   // ===========================================================================
   // Answer acceptance
   // ===========================================================================
+
+  logic        sent_tracked;
+  int unsigned sent_id;
+
+  assign sent_tracked = sent_i && sent_req_i.op != REQ_COMP_ACK && int'(sent_req_i.id) < Ids;
+  assign sent_id      = sent_tracked ? int'(sent_req_i.id) : 0;
 
   logic rsp_known;
   logic rdat_known;
@@ -108,6 +116,47 @@ module stv_fab_track
 
   assign rsp_fits = answers(op_q[rsp_id], rsp_i.op);
 
+  // An answer that reached the port before its request had left it is
+  // stale. Requests of the last BoundaryCycles cycles take no answer, so a
+  // late answer held in an input flop never matches a new use of its id.
+  logic rdat_recent;
+  logic rsp_recent;
+
+  if (BoundaryCycles > 0) begin : gen_recent
+    logic    [BoundaryCycles-1:0] recent_valid_q;
+    fab_id_t [BoundaryCycles-1:0] recent_id_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        recent_valid_q <= '0;
+        recent_id_q    <= '0;
+      end else begin
+        recent_valid_q[0] <= sent_tracked;
+        recent_id_q[0]    <= sent_req_i.id;
+        for (int unsigned stage = 1; stage < BoundaryCycles; stage++) begin
+          recent_valid_q[stage] <= recent_valid_q[stage-1];
+          recent_id_q[stage]    <= recent_id_q[stage-1];
+        end
+      end
+    end
+
+    always_comb begin
+      rdat_recent = 1'b0;
+      rsp_recent  = 1'b0;
+      for (int unsigned stage = 0; stage < BoundaryCycles; stage++) begin
+        if (recent_valid_q[stage] && recent_id_q[stage] == rdat_i.id) begin
+          rdat_recent = 1'b1;
+        end
+        if (recent_valid_q[stage] && recent_id_q[stage] == rsp_i.id) begin
+          rsp_recent = 1'b1;
+        end
+      end
+    end
+  end else begin : gen_no_recent
+    assign rdat_recent = 1'b0;
+    assign rsp_recent  = 1'b0;
+  end
+
   // An RDAT beat and an RSP for one id in one cycle are two answers to one
   // request. The data beat is taken, and the RSP counts as the other answer.
   always_comb begin
@@ -118,7 +167,8 @@ module stv_fab_track
     rsp_quar    = 1'b0;
 
     if (rdat_known) begin
-      if (out_q[rdat_id] && (resent_q[rdat_id] || rdat_i.gen == gen_q[rdat_id])) begin
+      if (out_q[rdat_id] && !rdat_recent &&
+          (resent_q[rdat_id] || rdat_i.gen == gen_q[rdat_id])) begin
         rdat_first = 1'b1;
       end else if (data_q[rdat_id] && rdat_i.gen == take_gen_q[rdat_id] &&
                    rdat_i.beat != take_beat_q[rdat_id]) begin
@@ -129,7 +179,8 @@ module stv_fab_track
     end
 
     if (rsp_known) begin
-      if (out_q[rsp_id] && (resent_q[rsp_id] || rsp_i.gen == gen_q[rsp_id]) && rsp_fits &&
+      if (out_q[rsp_id] && !rsp_recent && (resent_q[rsp_id] || rsp_i.gen == gen_q[rsp_id]) &&
+          rsp_fits &&
           !(rdat_first && rdat_id == rsp_id)) begin
         rsp_first = 1'b1;
       end else if (quar_q[rsp_id] && rsp_i.gen == quar_gen_q[rsp_id]) begin
@@ -152,13 +203,22 @@ module stv_fab_track
   logic        [Ids-1:0] quar_expire;
   logic                  expire_any;
   int unsigned           expire_id;
+  timer_t                answer_limit;
+  timer_t                rest_limit;
+
+  // A request is seen here one cycle before it leaves and its answer one
+  // cycle after it arrives, so the timeout is stretched by BoundaryCycles.
+  // An answer that arrived in the last cycle of the timeout then waits in its
+  // input flop when the timer runs out, and cancels the expiry of its id.
+  assign answer_limit = timer_t'(timeout_i) + timer_t'(BoundaryCycles);
+  assign rest_limit   = timer_t'(timeout_i);
 
   always_comb begin
     for (int unsigned i = 0; i < Ids; i++) begin
       expire[i] = out_q[i] && timed_q[i] && !resend_pend_q[i] && timeout_i != '0 &&
-                  timer_q[i] + 16'd1 >= timeout_i &&
+                  timer_q[i] + 1'b1 >= answer_limit &&
                   !(rsp_first && rsp_id == i) && !(rdat_first && rdat_id == i);
-      quar_expire[i] = quar_q[i] && timeout_i != '0 && timer_q[i] + 16'd1 >= timeout_i;
+      quar_expire[i] = quar_q[i] && timeout_i != '0 && timer_q[i] + 1'b1 >= rest_limit;
     end
   end
 
@@ -205,12 +265,6 @@ module stv_fab_track
   // State update
   // ===========================================================================
 
-  logic        sent_tracked;
-  int unsigned sent_id;
-
-  assign sent_tracked = sent_i && sent_req_i.op != REQ_COMP_ACK && int'(sent_req_i.id) < Ids;
-  assign sent_id      = sent_tracked ? int'(sent_req_i.id) : 0;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_q         <= '0;
@@ -232,7 +286,7 @@ module stv_fab_track
       // Timers run while waiting for an answer and during quarantine
       for (int unsigned i = 0; i < Ids; i++) begin
         if ((out_q[i] && !resend_pend_q[i]) || quar_q[i]) begin
-          timer_q[i] <= timer_q[i] + 16'd1;
+          timer_q[i] <= timer_q[i] + 1'b1;
         end
         if (quar_expire[i]) begin
           quar_q[i] <= 1'b0;

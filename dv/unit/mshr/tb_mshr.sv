@@ -578,6 +578,8 @@ module tb_mshr;
   int          srsp_credits;
   int          srsp_pending;
   int          srsp_sent;
+  bit          srsp_taken;
+  fab_srsp_t   srsp_taken_rsp;
   snoop_id_t   srsp_id;
   int          credit_hold;
   int          snoop_credits;
@@ -1070,13 +1072,17 @@ module tb_mshr;
       end
     end
     if (fab_srsp_credit) srsp_credits++;
+    // The SRSP leaves from its output flop one cycle after it was taken
     if (fab_srsp_valid) begin
       if (srsp_credits == 0) fail("snoop response without credit");
       srsp_credits--;
-      if (!(srsp_valid && srsp_ready) || fab_srsp != srsp)
-        fail("snoop response changed on its way");
+      if (!srsp_taken || fab_srsp != srsp_taken_rsp) fail("snoop response changed on its way");
       srsp_sent++;
+    end else if (srsp_taken) begin
+      fail("snoop response taken but not sent");
     end
+    srsp_taken     = srsp_valid && srsp_ready;
+    srsp_taken_rsp = srsp;
     if (srsp_valid && srsp_ready) srsp_pending = 0;
 
     if (token_valid && token_ready) begin
@@ -1880,6 +1886,7 @@ module tb_mshr;
     snoop_read_pending = 1'b0;
     token_step = TOKEN_IDLE;
     srsp_pending = 0;
+    srsp_taken   = 0;
     srsp_credits = 0;
     snoop_set_hold = 0;
     repeat (3) @(negedge clk);
@@ -2150,6 +2157,7 @@ module tb_mshr;
     snoop_read_pending = 1'b0;
     token_step = TOKEN_IDLE;
     srsp_pending = 0;
+    srsp_taken   = 0;
     srsp_credits = 0;
     snoop_set_hold = 0;
     copy_pending = 1'b0;
