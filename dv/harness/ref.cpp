@@ -448,7 +448,13 @@ void RefModel::tx_response(uint64_t cycle, const OpP& op) {
     case OP_TXBEGIN:
       if (th.pending_overflow > 0 && th.depth >= kMaxDepth) --th.pending_overflow;
       if (th.depth == 0) {
+        // Snoops sent while the TXBEGIN was pending belong to the new
+        // transaction, since the L1 may look them up after it began
+        std::vector<std::pair<uint64_t, uint64_t>> early;
+        for (const auto& s : th.snoop_lines)
+          if (s.first >= op->accept_cycle) early.push_back(s);
         begin(t, cycle, op->st.constrained);
+        th.snoop_lines = early;
         if (th.escalated && !token_held_)
           STV_FAIL(cycle, "ref: escalated TXBEGIN of thread %d answered before the token was granted", t);
         depth_after = 1;
