@@ -332,3 +332,21 @@ failing case before it was fixed.
      - Only the R bits of threads in a transaction are inserted, on an
        eviction, a flush or an invalidate for a data error.
      - ``review_state_upset_idle_reader``
+   * - 11
+     - The fabric answers are captured in flops. A writeback's timer runs out
+       in the cycle its RSP_COMP arrives at the port, so the resend leaves
+       while the COMP waits in its flop. The COMP then frees the entry, a clean
+       copy of another line takes the entry's data row and id, and a resend
+       that read its data from the row would send that line's data under the
+       first line's address. A late answer could also complete the new
+       request on the id.
+     - high
+     - The timers inside the L1 run two cycles past FAB_TIMEOUT, so an answer
+       that arrived in the last cycle of the timeout cancels the expiry of its
+       id from its input flop. The resend of a writeback repeats only the REQ,
+       and the entry keeps its line until both WDAT beats have left. A resent
+       id rests until the other answer arrives or FAB_TIMEOUT cycles pass, and
+       an answer that arrived before its request left is dropped (interface
+       sections 7.3 and 7.6).
+     - ``fabric_resend_comp_boundary``, ``fabric_resend_id_quarantine``,
+       ``unit-mshr`` (``id_rest``)
