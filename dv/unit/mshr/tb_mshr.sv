@@ -553,6 +553,8 @@ module tb_mshr;
   line_data_t       snoop_read_data;
   int               sdat_beat;
   int               sdat_id;
+  bit               sdat_taken;
+  fab_wdat_t        sdat_taken_beat;
   int               snoop_lookups;
   int               snoop_reads;
   int               snoop_beats;
@@ -1062,8 +1064,9 @@ module tb_mshr;
     if (fab_wdat_valid) begin
       if (wdat_credits == 0) fail("data beat without credit");
       wdat_credits--;
+      // Snoop data leaves from the WDAT output flop one cycle after it was taken
       if (fab_wdat.snoop) begin
-        if (int'(fab_wdat.id) != sdat_id || fab_wdat.beat != (sdat_beat == 2)) begin
+        if (!sdat_taken || fab_wdat != sdat_taken_beat) begin
           fail("snoop data beat out of order");
         end
         snoop_beats++;
@@ -1100,12 +1103,16 @@ module tb_mshr;
       tokens_released++;
     end
 
+    if (sdat_taken && !(fab_wdat_valid && fab_wdat.snoop)) fail("snoop data taken but not sent");
+    sdat_taken      = sdat_valid && sdat_ready;
+    sdat_taken_beat = sdat;
     if (sdat_valid && sdat_ready) begin
       sdat_beat = sdat_beat == 1 ? 2 : 0;
     end
 
-    if (fab_rsp_valid && fab_rsp.op == RSP_COMP && int'(fab_rsp.id) >= FabIdWbBase) begin
-      int id = int'(fab_rsp.id);
+    // The writeback buffer sees its COMP one cycle after the port
+    if (wb_comp_valid) begin
+      int id = int'(wb_comp_id);
       if (wb_expect_addr.exists(id)) begin
         wb_open.delete(wb_expect_addr[id]);
         wb_live.delete(wb_expect_addr[id]);
@@ -1882,11 +1889,12 @@ module tb_mshr;
     credit_hold = 0;
     snoop_credits = 0;
     sdat_beat = 0;
+    sdat_taken = 0;
     snoop_lookup_pending = 1'b0;
     snoop_read_pending = 1'b0;
     token_step = TOKEN_IDLE;
     srsp_pending = 0;
-    srsp_taken   = 0;
+    srsp_taken = 0;
     srsp_credits = 0;
     snoop_set_hold = 0;
     repeat (3) @(negedge clk);
@@ -2153,11 +2161,12 @@ module tb_mshr;
     wb_super.delete();
     wb_spec.delete();
     sdat_beat = 0;
+    sdat_taken = 0;
     snoop_lookup_pending = 1'b0;
     snoop_read_pending = 1'b0;
     token_step = TOKEN_IDLE;
     srsp_pending = 0;
-    srsp_taken   = 0;
+    srsp_taken = 0;
     srsp_credits = 0;
     snoop_set_hold = 0;
     copy_pending = 1'b0;
