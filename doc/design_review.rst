@@ -389,6 +389,7 @@ failing case before it was fixed.
        never answers with data.
      - ``pipe_superseded_copy_snoop``, ``unit-snp``
        (``test_superseded_writeback``)
+   * - 16
      - The fabric answers are captured in flops. A writeback's timer runs out
        in the cycle its RSP_COMP arrives at the port, so the resend leaves
        while the COMP waits in its flop. The COMP then frees the entry, a clean
