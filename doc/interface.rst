@@ -1091,13 +1091,15 @@ error found by a flash, a signature error, a token request). Writing 1 to
 VALID clears the whole log and ERR_OVERFLOW.
 
 Every counter is 32 bits wide and saturates at 0xFFFF_FFFF. Each error event
-increments the counter of its class. Each abort increments the counter of its
+increments the counter of its class, so several events of one class in one
+cycle increment it by their number. Each abort increments the counter of its
 thread and recorded cause, each commit point increments the commit counter of
 its thread, and each abort whose conflict was found only in the thread's
 signature increments its signature-hit counter. CNT_RETRY_SENT counts
 SRSP_RETRY answers and CNT_TOKEN_ACQ counts token grants. Writing 1 to
 CTRL.CNT_CLEAR clears every counter, and an event in the same cycle as the
-clear is lost.
+clear is lost. A counter includes an event from the second cycle after it,
+so a read in the cycle after the event returns the count from before it.
 
 9.6 Injection
 -------------

@@ -18,14 +18,27 @@ module stv_ras_counters #(
   localparam int unsigned CountBits = 32;
   localparam logic [CountBits-1:0] CountMax = '1;
 
+  logic [Counters-1:0][ StepBits-1:0] step_q;
   logic [Counters-1:0][CountBits-1:0] count_q;
   logic [Counters-1:0][CountBits-1:0] count_next;
+
+  // Steps are added one cycle after their events. A clear drops the step in
+  // flight as well as the events of its own cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q <= '0;
+    end else if (clear_i) begin
+      step_q <= '0;
+    end else begin
+      step_q <= step_i;
+    end
+  end
 
   always_comb begin
     for (int unsigned index = 0; index < Counters; index++) begin
       logic [CountBits:0] sum;
 
-      sum = {1'b0, count_q[index]} + (CountBits + 1)'(step_i[index]);
+      sum = {1'b0, count_q[index]} + (CountBits + 1)'(step_q[index]);
       count_next[index] = sum[CountBits] ? CountMax : sum[CountBits-1:0];
     end
   end
@@ -57,6 +70,13 @@ module stv_ras_counters #(
     a_never_wraps :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !clear_i |=> count_q[index] >= $past(
         count_q[index]
+    ));
+
+    a_step_added :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !clear_i && count_q[index] <= CountMax - CountBits'(step_q[index]) |=>
+        count_q[index] == $past(
+        count_q[index] + CountBits'(step_q[index])
     ));
   end
   // verilator lint_on SYNCASYNCNET

@@ -346,6 +346,48 @@ module tb_ras;
     write_reg(RegErrStatus, 32'h1);
   endtask
 
+  // One event in a cycle and two in the next are all counted. The read in
+  // the cycle after the first event returns the count from before it.
+  task automatic test_counter_timing();
+    logic [31:0] rdata;
+    err_event_t value;
+    value = '{
+        cls: ERR_DATA_CE,
+        unit: UNIT_DATA,
+        addr_valid: 1'b1,
+        addr: 44'h8,
+        syndrome: 8'h3
+    };
+    write_reg(RegCtrl, 32'h3);
+
+    @(negedge clk);
+    err_valid = '0;
+    err_valid[ErrSrcData] = 1'b1;
+    err[ErrSrcData] = value;
+    apb_req.psel = 1'b1;
+    apb_req.penable = 1'b0;
+    apb_req.pwrite = 1'b0;
+    apb_req.paddr = cnt_err(1);
+    @(negedge clk);
+    err_valid[ErrSrcTxs] = 1'b1;
+    err[ErrSrcTxs] = value;
+    apb_req.penable = 1'b1;
+    @(posedge clk);
+    rdata = apb_rsp.prdata;
+    @(negedge clk);
+    err_valid = '0;
+    apb_req   = '0;
+    if (rdata != 32'd0) begin
+      $error("CNT_ERR_DATA_CE read in the cycle after the event: 0x%08h, expected 0", rdata);
+      errors++;
+    end
+    expect_read(cnt_err(1), 32'd3, "CNT_ERR_DATA_CE after events in consecutive cycles");
+
+    write_reg(RegCtrl, 32'h3);
+    write_reg(RegErrStatus, 32'h1);
+    write_reg(RegIrqStatus, 32'hFF);
+  endtask
+
   task automatic test_interrupts();
     write_reg(RegIrqStatus, 32'hFF);
     write_reg(RegIrqEnable, 32'h01);
@@ -451,6 +493,7 @@ module tb_ras;
     test_control();
     test_error_log();
     test_counters();
+    test_counter_timing();
     test_interrupts();
     test_injection();
 
