@@ -332,3 +332,17 @@ failing case before it was fixed.
      - Only the R bits of threads in a transaction are inserted, on an
        eviction, a flush or an invalidate for a data error.
      - ``review_state_upset_idle_reader``
+   * - 11
+     - The victim choice is split over two cycles for timing, with the
+       blocked ways and the state words registered when the request is
+       accepted. A tracked store in S2 that sets W and takes a store data
+       buffer slot in that cycle is then missed, and its speculative data
+       leaves as WB_FULL. A load that sets R in that cycle is missed as well,
+       and the R line leaves without entering the signature.
+     - high
+     - Only the blocked ways are registered. They are built from the slots
+       of the acceptance cycle and the store update of that cycle, which has
+       no slot yet. The state words are still read in the answer cycle, so
+       they carry every update of the acceptance cycle. Both naive versions
+       (slots alone, and slots with registered state words) fail the test.
+     - ``unit-txs-abt`` (``victim meet``)

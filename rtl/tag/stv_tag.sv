@@ -249,11 +249,30 @@ module stv_tag
   set_index_t                victim_set_q;
   logic                      victim_forced_q;
   logic       [ WayBits-1:0] victim_forced_way_q;
-  way_mask_t                 victim_blocked;
+  way_mask_t                 victim_blocked_d;
+  way_mask_t                 victim_blocked_q;
   way_mask_t                 victim_bad;
   logic       [Cfg.Ways-2:0] victim_plru;
   logic                      victim_found;
   logic       [ WayBits-1:0] victim_way;
+
+  // Ways with store data waiting, registered at acceptance to keep the store
+  // data buffer off the answer path. A store performed in the acceptance cycle
+  // has no slot until the next edge, so its way is taken from the store
+  // update port.
+  always_comb begin
+    victim_blocked_d = '0;
+    for (int slot = 0; slot < Cfg.StoreBufferEntries; slot++) begin
+      if (sdb_slot_i[slot].valid &&
+          sdb_slot_i[slot].set[SetBits-1:0] == victim_i.set[SetBits-1:0]) begin
+        victim_blocked_d[sdb_slot_i[slot].way[WayBits-1:0]] = 1'b1;
+      end
+    end
+    if (update_valid_i[UpdateSt] && update_i[UpdateSt].kind == UPD_SET_WRITE &&
+        update_i[UpdateSt].set[SetBits-1:0] == victim_i.set[SetBits-1:0]) begin
+      victim_blocked_d[update_i[UpdateSt].way[WayBits-1:0]] = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -261,12 +280,14 @@ module stv_tag
       victim_set_q        <= '0;
       victim_forced_q     <= 1'b0;
       victim_forced_way_q <= '0;
+      victim_blocked_q    <= '0;
     end else begin
       victim_accept_q <= victim_accept;
       if (victim_accept) begin
         victim_set_q        <= victim_i.set[SetBits-1:0];
         victim_forced_q     <= victim_i.forced;
         victim_forced_way_q <= victim_i.way[WayBits-1:0];
+        victim_blocked_q    <= victim_blocked_d;
       end
     end
   end
@@ -275,12 +296,6 @@ module stv_tag
   assign victim_set_o = repair_check ? set_t'(repair_set) : set_t'(victim_set_q);
 
   always_comb begin
-    victim_blocked = '0;
-    for (int slot = 0; slot < Cfg.StoreBufferEntries; slot++) begin
-      if (sdb_slot_i[slot].valid && sdb_slot_i[slot].set[SetBits-1:0] == victim_set_q) begin
-        victim_blocked[sdb_slot_i[slot].way[WayBits-1:0]] = 1'b1;
-      end
-    end
     for (int way = 0; way < Cfg.Ways; way++) begin
       victim_bad[way] = victim_state_i[way].valid && entry_bad(copy_rd_data[LookupSnp][way]);
     end
@@ -291,7 +306,7 @@ module stv_tag
   ) u_victim (
       .state_i  (victim_state_i),
       .plru_i   (victim_plru),
-      .blocked_i(victim_blocked),
+      .blocked_i(victim_blocked_q),
       .found_o  (victim_found),
       .way_o    (victim_way)
   );
@@ -302,7 +317,7 @@ module stv_tag
   // A forced request is answered for its own way, whatever its class, once no
   // store data waits for that way
   assign victim_rsp_valid_o = victim_accept_q &&
-                              (victim_forced_q ? !victim_blocked[victim_forced_way_q] :
+                              (victim_forced_q ? !victim_blocked_q[victim_forced_way_q] :
                                                  victim_found);
 
   always_comb begin
@@ -524,12 +539,28 @@ module stv_tag
 
   a_victim_not_blocked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      victim_rsp_valid_o |-> !victim_blocked[victim_way]);
+      victim_rsp_valid_o |-> !victim_blocked_q[victim_way]);
+
+  // The registered blocked ways must cover every slot present at the answer
+  way_mask_t victim_live_blocked;
+
+  always_comb begin
+    victim_live_blocked = '0;
+    for (int slot = 0; slot < Cfg.StoreBufferEntries; slot++) begin
+      if (sdb_slot_i[slot].valid && sdb_slot_i[slot].set[SetBits-1:0] == victim_set_q) begin
+        victim_live_blocked[sdb_slot_i[slot].way[WayBits-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  a_victim_no_pending_store :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      victim_rsp_valid_o |-> !victim_live_blocked[victim_pick]);
 
   // A W way is chosen only when every other way is blocked or also has W
   a_victim_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      victim_rsp_valid_o && victim_written[victim_way] |-> (victim_blocked | victim_written) == '1);
+      victim_rsp_valid_o && victim_written[victim_way] |-> (victim_blocked_q | victim_written) == '1);
 
   a_one_install :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(install_valid) <= 1);

@@ -232,6 +232,8 @@ module tb_txs_abt;
   logic                                       prev_victim_accept;
   victim_req_t                                prev_victim;
   sdb_slot_t     [Cfg.StoreBufferEntries-1:0] prev_sdb_slot;
+  logic                                       prev_store_push;
+  line_update_t                               prev_store;
   logic          [               Threads-1:0] expect_capacity;
   logic          [               Threads-1:0] expect_parity;
   logic          [               Threads-1:0] expect_ecc;
@@ -705,6 +707,8 @@ module tb_txs_abt;
     prev_victim_accept = victim_valid && victim_ready;
     prev_victim        = victim;
     prev_sdb_slot      = sdb_slot;
+    prev_store_push    = update_valid[UpdateSt] && update[UpdateSt].kind == UPD_SET_WRITE;
+    prev_store         = update[UpdateSt];
     if (tag_inject_done || txs_inject_done) inject_taken = 1;
     if (tag_err_valid) tag_events++;
     if (txs_err_valid) txs_events++;
@@ -761,6 +765,10 @@ module tb_txs_abt;
           blocked[way] = 1;
         end
       end
+      // A store performed in the acceptance cycle has its slot from the next
+      if (prev_store_push && int'(prev_store.set) == set && int'(prev_store.way) == way) begin
+        blocked[way] = 1;
+      end
       if (!blocked[way] && victim_class(lines[set*Ways+way]) < best) begin
         best = victim_class(lines[set*Ways+way]);
       end
@@ -782,6 +790,13 @@ module tb_txs_abt;
              ),
              best
              ));
+      end
+      if (victim_rsp.state.valid != lines[set*Ways+way].valid ||
+          victim_rsp.state.rd != lines[set*Ways+way].rd ||
+          victim_rsp.state.wr != lines[set*Ways+way].wr ||
+          victim_rsp.state.dirty != lines[set*Ways+way].dirty) begin
+        fail($sformatf(
+             "victim way %0d state %p, expected %p", way, victim_rsp.state, lines[set*Ways+way]));
       end
       if (lines[set*Ways+way].valid && victim_rsp.addr != lines[set*Ways+way].addr) begin
         fail($sformatf("victim address %h, expected %h", victim_rsp.addr, lines[set*Ways+way].addr

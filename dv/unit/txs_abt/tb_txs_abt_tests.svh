@@ -530,6 +530,71 @@ task automatic test_victim();
   close_thread(1);
 endtask
 
+// A store or load updates a way in the cycle its set's victim request is
+// accepted. The answer must see the new W or R bit and the new store data
+// buffer entry, which reaches sdb_slot_i only in the answer cycle.
+task automatic victim_meet(int set, line_update_e kind, int port, bit [1:0] rd, bit [1:0] wr,
+                           bit slot, int want_way);
+  int index = set * Ways + Ways - 1;
+  victim_valid = 1;
+  victim.set = set_t'(set);
+  set_bits(port, kind, index, rd, wr);
+  update[port].addr = lines[index].addr;
+  step();
+  if (slot) begin
+    sdb_slot[0].valid = 1;
+    sdb_slot[0].set = set_t'(set);
+    sdb_slot[0].way = way_t'(Ways - 1);
+  end
+  #1;
+  checks++;
+  if (!victim_rsp_valid) begin
+    fail($sformatf("no victim in set %0d", set));
+  end else if (want_way >= 0 && int'(victim_rsp.way) != want_way) begin
+    fail($sformatf("set %0d victim way %0d, expected %0d", set, victim_rsp.way, want_way));
+  end else if (want_way < 0 && int'(victim_rsp.way) == Ways - 1) begin
+    fail($sformatf("set %0d victim is the way updated at acceptance", set));
+  end else if (int'(victim_rsp.way) == Ways - 1 &&
+             ((victim_rsp.state.rd & rd) != rd || (victim_rsp.state.wr & wr) != wr)) begin
+    fail($sformatf("set %0d victim state %p misses the update", set, victim_rsp.state));
+  end
+  step();
+  sdb_slot = '0;
+endtask
+
+task automatic test_victim_meet();
+  phase = "victim meet";
+  fill_cache();
+  check_lookups = 1;
+  begin_tx(0);
+  begin_tx(1);
+
+  // Sets 7, 8 and 9: every way but the last read by thread 1
+  for (int set = 7; set <= 8; set++) begin
+    for (int way = 0; way < Ways - 1; way++) begin
+      set_bits(UpdateLd0, UPD_SET_READ, set * Ways + way, 2'b10, 2'b00);
+      step();
+    end
+  end
+
+  // A tracked store sets W and takes a slot: an R way is chosen
+  victim_meet(7, UPD_SET_WRITE, UpdateSt, 2'b00, 2'b01, 1, -1);
+
+  // An untracked store takes a slot: its untracked way is passed over
+  victim_meet(8, UPD_SET_WRITE, UpdateSt, 2'b00, 2'b00, 1, -1);
+
+  // Set 9: every way but the last written by thread 1, then a load of the
+  // last sets R, which the answer must carry
+  for (int way = 0; way < Ways - 1; way++) begin
+    set_bits(UpdateMshr, UPD_SET_WRITE, 9 * Ways + way, 2'b00, 2'b10);
+    step();
+  end
+  victim_meet(9, UPD_SET_READ, UpdateLd0, 2'b01, 2'b00, 0, Ways - 1);
+
+  close_thread(0);
+  close_thread(1);
+endtask
+
 task automatic test_tag_repair();
   int index = 6 * Ways + 2;
   line_addr_t addr = addr_for(6, 4321);
@@ -740,6 +805,7 @@ task automatic reset_model();
   prev_token_grant = 0;
   prev_lookup_valid = '0;
   prev_victim_accept = 0;
+  prev_store_push = 0;
   expect_capacity = '0;
   expect_parity = '0;
   expect_ecc = '0;
@@ -805,6 +871,8 @@ initial begin
   test_lookup();
   reset_dut();
   test_victim();
+  reset_dut();
+  test_victim_meet();
   reset_dut();
   test_tag_repair();
   reset_dut();
