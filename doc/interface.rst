@@ -1086,9 +1086,17 @@ later event while VALID is high increments ERR_OVERFLOW. When several events
 arrive in one cycle with the log empty, one with the lowest unit code is
 captured (which one is free) and the others count as overflow. The address is
 the word address for data errors and the line address otherwise. ADDR_VALID is
-low, and the address reads zero, when the address is unknown (a state-word
-error found by a flash, a signature error, a token request). Writing 1 to
+low, and the address reads zero, when the address is unknown (a signature
+error, a token request, a state-word error as given below). Writing 1 to
 VALID clears the whole log and ERR_OVERFLOW.
+
+A state-word parity error is logged once the tag of its line has been read
+through the snoop tag copy, which waits while snoop lookups use that copy.
+State words that fail in one cycle are one event, logged with the line
+address of the lowest set and way among them. The event has no address when
+that way is installed or its tag is lost before the read, or when its tag
+fails parity. An error found while an earlier one still waits for its tag
+read is logged without an address after it.
 
 Every counter is 32 bits wide and saturates at 0xFFFF_FFFF. Each error event
 increments the counter of its class, so several events of one class in one

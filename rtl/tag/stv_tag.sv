@@ -36,6 +36,17 @@ module stv_tag
     output line_addr_t scrub_addr_o,
     output logic       scrub_tag_error_o,
 
+    // Tag of a line whose state word failed parity, for the error log
+    input  logic       locate_valid_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input  set_t       locate_set_i,
+    input  way_t       locate_way_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic       locate_ready_o,
+    output logic       locate_rsp_valid_o,
+    output line_addr_t locate_addr_o,
+    output logic       locate_tag_error_o,
+
     // Line state updates (tag written on install)
     input logic         [UpdatePorts-1:0] update_valid_i,
     input line_update_t [UpdatePorts-1:0] update_i,
@@ -137,11 +148,16 @@ module stv_tag
   entry_t     [  Copies-1:0][Cfg.Ways-1:0] copy_wr_data;
   way_mask_t  [  Copies-1:0]               copy_wr_ways;
 
-  // The victim read borrows the snoop copy, and a repair read takes every copy
-  assign victim_ready_o = !lookup_valid_i[LookupSnp] && !repair_read;
+  // The snoop copy serves its lookups first, then a repair read, which takes
+  // every copy, then a locate, a victim and a scrub read in that order
+  logic                                    locate_accept;
+
+  assign locate_ready_o = !lookup_valid_i[LookupSnp] && !repair_read;
+  assign locate_accept  = locate_valid_i && locate_ready_o;
+
+  assign victim_ready_o = locate_ready_o && !locate_valid_i;
   assign victim_accept  = victim_valid_i && victim_ready_o;
 
-  // The scrubber takes the snoop copy last
   logic scrub_accept;
 
   assign scrub_ready_o = victim_ready_o && !victim_valid_i;
@@ -162,6 +178,10 @@ module stv_tag
     if (scrub_accept) begin
       copy_rd_en[LookupSnp]  = 1'b1;
       copy_rd_set[LookupSnp] = scrub_set_i[SetBits-1:0];
+    end
+    if (locate_accept) begin
+      copy_rd_en[LookupSnp]  = 1'b1;
+      copy_rd_set[LookupSnp] = locate_set_i[SetBits-1:0];
     end
   end
 
@@ -356,6 +376,33 @@ module stv_tag
   assign scrub_tag_error_o = entry_bad(copy_rd_data[LookupSnp][scrub_way_q]);
 
   // ===========================================================================
+  // Locate read
+  // ===========================================================================
+
+  logic                     locate_accept_q;
+  set_index_t               locate_set_q;
+  logic       [WayBits-1:0] locate_way_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      locate_accept_q <= 1'b0;
+    end else begin
+      locate_accept_q <= locate_accept;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (locate_accept) begin
+      locate_set_q <= locate_set_i[SetBits-1:0];
+      locate_way_q <= locate_way_i[WayBits-1:0];
+    end
+  end
+
+  assign locate_rsp_valid_o = locate_accept_q;
+  assign locate_addr_o      = {copy_rd_data[LookupSnp][locate_way_q][TagBits-1:0], locate_set_q};
+  assign locate_tag_error_o = entry_bad(copy_rd_data[LookupSnp][locate_way_q]);
+
+  // ===========================================================================
   // PLRU
   // ===========================================================================
 
@@ -532,7 +579,12 @@ module stv_tag
 
   a_scrub_one_reader :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      scrub_accept |-> !victim_accept && !repair_read && !lookup_valid_i[LookupSnp]);
+      scrub_accept |-> !victim_accept && !locate_accept && !repair_read &&
+      !lookup_valid_i[LookupSnp]);
+
+  a_locate_one_reader :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      locate_accept |-> !victim_accept && !repair_read && !lookup_valid_i[LookupSnp]);
 
   a_victim_handshake :
   assert property (@(posedge clk_i) disable iff (!rst_ni) victim_rsp_valid_o |-> victim_accept_q);

@@ -177,6 +177,13 @@ module stv_top
   logic                                            scrub_tag_rsp_valid;
   line_addr_t                                      scrub_tag_addr;
   logic                                            scrub_tag_error;
+  logic                                            locate_valid;
+  set_t                                            locate_set;
+  way_t                                            locate_way;
+  logic                                            locate_ready;
+  logic                                            locate_rsp_valid;
+  line_addr_t                                      locate_addr;
+  logic                                            locate_tag_error;
   line_addr_t                                      sdb_rd_line;
   logic             [Banks-1:0]                    ld_bank_steal;
 
@@ -447,6 +454,13 @@ module stv_top
       .scrub_rsp_valid_o (scrub_tag_rsp_valid),
       .scrub_addr_o      (scrub_tag_addr),
       .scrub_tag_error_o (scrub_tag_error),
+      .locate_valid_i    (locate_valid),
+      .locate_set_i      (locate_set),
+      .locate_way_i      (locate_way),
+      .locate_ready_o    (locate_ready),
+      .locate_rsp_valid_o(locate_rsp_valid),
+      .locate_addr_o     (locate_addr),
+      .locate_tag_error_o(locate_tag_error),
       .update_valid_i    (update_valid),
       .update_i          (update),
       .state_set_o       (state_set),
@@ -494,6 +508,13 @@ module stv_top
       .flush_valid_o     (flush_valid),
       .flush_set_o       (flush_set),
       .flush_way_o       (flush_way),
+      .locate_valid_o    (locate_valid),
+      .locate_set_o      (locate_set),
+      .locate_way_o      (locate_way),
+      .locate_ready_i    (locate_ready),
+      .locate_rsp_valid_i(locate_rsp_valid),
+      .locate_addr_i     (locate_addr),
+      .locate_tag_error_i(locate_tag_error),
       .inject_valid_i    (inject_valid),
       .inject_i          (inject),
       .inject_done_o     (inject_done[INJ_STATE]),

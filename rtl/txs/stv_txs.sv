@@ -45,6 +45,15 @@ module stv_txs
     output set_t flush_set_o,
     output way_t flush_way_o,
 
+    // Tag read of a line that failed parity
+    output logic       locate_valid_o,
+    output set_t       locate_set_o,
+    output way_t       locate_way_o,
+    input  logic       locate_ready_i,
+    input  logic       locate_rsp_valid_i,
+    input  line_addr_t locate_addr_i,
+    input  logic       locate_tag_error_i,
+
     // RAS
     input  logic        inject_valid_i,
     // The tag copy select of the command does not apply to state words
@@ -556,14 +565,37 @@ module stv_txs
     end
   end
 
-  // The line address is not held here, so the event carries none
-  assign err_valid_o = parity_error_q;
+  // ===========================================================================
+  // Parity error address and event
+  // ===========================================================================
 
-  always_comb begin
-    err_o      = '0;
-    err_o.cls  = ERR_STATE_PARITY;
-    err_o.unit = UNIT_TXS;
-  end
+  logic install_valid;
+
+  assign install_valid = update_valid_i[UpdateMshr] && update_i[UpdateMshr].kind == UPD_INSTALL;
+
+  stv_txs_locate #(
+      .Cfg(Cfg)
+  ) u_locate (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .bad_i             (bad),
+      .parity_error_i    (parity_error_q),
+      .install_valid_i   (install_valid),
+      .install_set_i     (update_i[UpdateMshr].set),
+      .install_way_i     (update_i[UpdateMshr].way),
+      .kill_valid_i      (kill_valid_i),
+      .kill_set_i        (kill_set_i),
+      .kill_way_i        (kill_way_i),
+      .locate_valid_o    (locate_valid_o),
+      .locate_set_o      (locate_set_o),
+      .locate_way_o      (locate_way_o),
+      .locate_ready_i    (locate_ready_i),
+      .locate_rsp_valid_i(locate_rsp_valid_i),
+      .locate_addr_i     (locate_addr_i),
+      .locate_tag_error_i(locate_tag_error_i),
+      .err_valid_o       (err_valid_o),
+      .err_o             (err_o)
+  );
 
   // ===========================================================================
   // Assertions

@@ -182,6 +182,16 @@ STV_TEST(inject_tag_parity) {
 // A state word with bad parity, found by the commit flash that clears it:
 // both threads in a transaction abort with TXS_PARITY, the abort wins over
 // the commit, and the line leaves poisoned
+// The first error log holds the state-word error with the address of its line
+static void expect_state_parity_log(Env& env, uint64_t line) {
+  uint32_t status = read(env, reg::kErrStatus);
+  uint64_t addr = err_addr(env);
+  EXPECT(env, (status & 1) && ((status >> 4) & 15) == uint32_t(reg::kStateParity) && ((status >> 8) & 7) == 3 &&
+                  (status & 4) && addr == line,
+         "ERR_STATUS 0x%08x ERR_ADDR 0x%llx, STATE_PARITY in unit TXS at 0x%llx expected", status,
+         (unsigned long long)addr, (unsigned long long)line);
+}
+
 STV_TEST(inject_state_parity) {
   bring_up(env);
   Injector inj(env);
@@ -193,6 +203,7 @@ STV_TEST(inject_state_parity) {
   env.do_tx(0, OP_TXBEGIN);
   env.do_tx(1, OP_TXBEGIN);
   env.do_load(1, kBase + 0xA400);
+  env.apb_write(reg::kErrStatus, 1);
   uint32_t c0 = read(env, reg::cnt_err(reg::kStateParity));
   uint64_t poisoned0 = env.home.stats().poisoned_beats;
   if (!arm(env, reg::kInjState, 1, 8, 8)) return;
@@ -208,6 +219,7 @@ STV_TEST(inject_state_parity) {
   uint32_t c1 = read(env, reg::cnt_err(reg::kStateParity));
   EXPECT(env, c1 == c0 + 1, "CNT_ERR_STATE_PARITY rose by %u, 1 expected", c1 - c0);
   EXPECT(env, env.home.stats().poisoned_beats >= poisoned0 + 2, "the line was not written back poisoned");
+  expect_state_parity_log(env, a);
 }
 
 // A signature word with bad parity: a snoop lookup finds it and both threads
@@ -244,6 +256,7 @@ STV_TEST(inject_state_parity_abort) {
   env.do_tx(1, OP_TXBEGIN);
   env.do_load(1, kBase + 0xC400);
   env.do_tx(0, OP_TXBEGIN);
+  env.apb_write(reg::kErrStatus, 1);
   uint32_t c0 = read(env, reg::cnt_err(reg::kStateParity));
   uint64_t poisoned0 = env.home.stats().poisoned_beats;
   if (!arm(env, reg::kInjState, 1, 8, 8)) return;
@@ -258,6 +271,7 @@ STV_TEST(inject_state_parity_abort) {
   uint32_t c1 = read(env, reg::cnt_err(reg::kStateParity));
   EXPECT(env, c1 == c0 + 1, "CNT_ERR_STATE_PARITY rose by %u, 1 expected", c1 - c0);
   EXPECT(env, env.home.stats().poisoned_beats >= poisoned0 + 2, "the line was not written back poisoned");
+  expect_state_parity_log(env, a);
 }
 
 // A read that is never answered: resent once, then failed. Its loads return

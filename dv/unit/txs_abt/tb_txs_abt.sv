@@ -80,6 +80,13 @@ module tb_txs_abt;
   err_event_t                                           tag_err;
   logic                                                 txs_err_valid;
   err_event_t                                           txs_err;
+  logic                                                 locate_valid;
+  set_t                                                 locate_set;
+  way_t                                                 locate_way;
+  logic                                                 locate_ready;
+  logic                                                 locate_rsp_valid;
+  line_addr_t                                           locate_addr;
+  logic                                                 locate_tag_error;
 
   stv_tag #(
       .Cfg(Cfg)
@@ -102,6 +109,13 @@ module tb_txs_abt;
       .victim_set_o      (victim_set),
       .victim_state_i    (victim_state),
       .sdb_slot_i        (sdb_slot),
+      .locate_valid_i    (locate_valid),
+      .locate_set_i      (locate_set),
+      .locate_way_i      (locate_way),
+      .locate_ready_o    (locate_ready),
+      .locate_rsp_valid_o(locate_rsp_valid),
+      .locate_addr_o     (locate_addr),
+      .locate_tag_error_o(locate_tag_error),
       .kill_valid_o      (kill_valid),
       .kill_set_o        (kill_set),
       .kill_way_o        (kill_way),
@@ -136,6 +150,13 @@ module tb_txs_abt;
       .thread_state_i    (thread_state),
       .abort_valid_o     (txs_abort_valid),
       .abort_o           (txs_abort),
+      .locate_valid_o    (locate_valid),
+      .locate_set_o      (locate_set),
+      .locate_way_o      (locate_way),
+      .locate_ready_i    (locate_ready),
+      .locate_rsp_valid_i(locate_rsp_valid),
+      .locate_addr_i     (locate_addr),
+      .locate_tag_error_i(locate_tag_error),
       .inject_valid_i    (inject_valid),
       .inject_i          (inject),
       .inject_done_o     (txs_inject_done),
@@ -234,6 +255,7 @@ module tb_txs_abt;
   sdb_slot_t     [Cfg.StoreBufferEntries-1:0] prev_sdb_slot;
   logic                                       prev_store_push;
   line_update_t                               prev_store;
+  err_event_t                                 last_txs_err;
   logic          [               Threads-1:0] expect_capacity;
   logic          [               Threads-1:0] expect_parity;
   logic          [               Threads-1:0] expect_ecc;
@@ -711,7 +733,10 @@ module tb_txs_abt;
     prev_store         = update[UpdateSt];
     if (tag_inject_done || txs_inject_done) inject_taken = 1;
     if (tag_err_valid) tag_events++;
-    if (txs_err_valid) txs_events++;
+    if (txs_err_valid) begin
+      txs_events++;
+      last_txs_err = txs_err;
+    end
   endtask
 
   task automatic check_lookup(int port, line_addr_t addr);

@@ -424,6 +424,8 @@ task automatic test_state_parity();
   expect_eq("kept valid", lines[index].valid, 1);
   expect_eq("error mark", lines[index].error, 1);
   expect_eq("state parity event", txs_events, 1);
+  expect_eq("state parity address known", last_txs_err.addr_valid, 1);
+  expect_eq("state parity address", last_txs_err.addr, {lines[index].addr, 6'd0});
   close_thread(0);
   close_thread(1);
   sweep();
@@ -431,6 +433,33 @@ task automatic test_state_parity();
   // The mark stays until the line is invalidated
   set_bits(UpdateSnp, UPD_INVALIDATE, index, 2'b00, 2'b00);
   step();
+  sweep();
+
+  // Snoop lookups hold the tag read off while the line is reinstalled, so
+  // the event carries no address
+  index = 13;
+  inject_valid = 1;
+  inject = '0;
+  inject.target = INJ_STATE;
+  inject.bits = 2'b01;
+  inject.pos0 = 7'd5;
+  set_bits(UpdateLd0, UPD_SET_READ, index, 2'b00, 2'b00);
+  lookup_valid[LookupSnp] = 1;
+  lookup_req[LookupSnp].addr = lines[index].addr;
+  step();
+  lines[index].excl = !lines[index].excl;
+  seal_line = index;
+  seal_at = cycle;
+  for (int wait_cycle = 0; wait_cycle < 4; wait_cycle++) begin
+    lookup_valid[LookupSnp] = 1;
+    lookup_req[LookupSnp].addr = lines[index].addr;
+    if (wait_cycle == 1) expect_parity = '1;
+    if (wait_cycle == 2) install(index / Ways, index % Ways, addr_for(index / Ways, 777));
+    step();
+  end
+  idle(4);
+  expect_eq("second state parity event", txs_events, 2);
+  expect_eq("address of a reinstalled line", last_txs_err.addr_valid, 0);
   sweep();
 endtask
 
