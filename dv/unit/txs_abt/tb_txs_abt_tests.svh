@@ -566,14 +566,14 @@ task automatic victim_meet(int set, line_update_e kind, int port, bit [1:0] rd, 
                            bit slot, int want_way);
   int index = set * Ways + Ways - 1;
   victim_valid = 1;
-  victim.set = set_t'(set);
+  victim.set   = set_t'(set);
   set_bits(port, kind, index, rd, wr);
   update[port].addr = lines[index].addr;
   step();
   if (slot) begin
     sdb_slot[0].valid = 1;
-    sdb_slot[0].set = set_t'(set);
-    sdb_slot[0].way = way_t'(Ways - 1);
+    sdb_slot[0].set   = set_t'(set);
+    sdb_slot[0].way   = way_t'(Ways - 1);
   end
   #1;
   checks++;
