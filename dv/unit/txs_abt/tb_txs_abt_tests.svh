@@ -598,7 +598,7 @@ task automatic test_victim_meet();
   begin_tx(0);
   begin_tx(1);
 
-  // Sets 7, 8 and 9: every way but the last read by thread 1
+  // Every way but the last of sets 7 and 8 read by thread 1
   for (int set = 7; set <= 8; set++) begin
     for (int way = 0; way < Ways - 1; way++) begin
       set_bits(UpdateLd0, UPD_SET_READ, set * Ways + way, 2'b10, 2'b00);
@@ -606,13 +606,13 @@ task automatic test_victim_meet();
     end
   end
 
-  // A tracked store sets W and takes a slot: an R way is chosen
+  // A tracked store that sets W and takes a slot leaves an R way as victim
   victim_meet(7, UPD_SET_WRITE, UpdateSt, 2'b00, 2'b01, 1, -1);
 
-  // An untracked store takes a slot: its untracked way is passed over
+  // An untracked store that takes a slot has its untracked way passed over
   victim_meet(8, UPD_SET_WRITE, UpdateSt, 2'b00, 2'b00, 1, -1);
 
-  // Set 9: every way but the last written by thread 1, then a load of the
+  // Every way but the last of set 9 written by thread 1, then a load of the
   // last sets R, which the answer must carry
   for (int way = 0; way < Ways - 1; way++) begin
     set_bits(UpdateMshr, UPD_SET_WRITE, 9 * Ways + way, 2'b00, 2'b10);
