@@ -381,7 +381,7 @@ module stv_ras
     counter_step[CntCommit1]   = StepBits'(tm_event_i.commit[1]);
     counter_step[CntSigHit0]   = StepBits'(tm_event_i.signature_abort[0]);
     counter_step[CntSigHit1]   = StepBits'(tm_event_i.signature_abort[1]);
-    counter_step[CntRetrySent] = StepBits'(retry_sent_i || tm_event_i.retry_sent);
+    counter_step[CntRetrySent] = StepBits'(retry_sent_i) + StepBits'(tm_event_i.retry_sent);
     counter_step[CntTokenAcq]  = StepBits'(tm_event_i.token_acquired);
   end
 

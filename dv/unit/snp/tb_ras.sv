@@ -351,6 +351,7 @@ module tb_ras;
   task automatic test_counter_timing();
     logic [31:0] rdata;
     err_event_t value;
+    tm_event_t tm_value;
     value = '{
         cls: ERR_DATA_CE,
         unit: UNIT_DATA,
@@ -382,6 +383,12 @@ module tb_ras;
       errors++;
     end
     expect_read(cnt_err(1), 32'd3, "CNT_ERR_DATA_CE after events in consecutive cycles");
+
+    // Both sources of an SRSP_RETRY in one cycle
+    tm_value = '0;
+    tm_value.retry_sent = 1'b1;
+    pulse_tm(tm_value, 1'b1);
+    expect_read(RegCntRetrySent, 32'd2, "CNT_RETRY_SENT from both sources in one cycle");
 
     write_reg(RegCtrl, 32'h3);
     write_reg(RegErrStatus, 32'h1);
