@@ -1092,11 +1092,11 @@ VALID clears the whole log and ERR_OVERFLOW.
 
 A state-word parity error is logged once the tag of its line has been read
 through the snoop tag copy, which waits while snoop lookups use that copy.
-State words that fail in one cycle are one event, logged with the line
-address of the lowest set and way among them. The event has no address when
-that way is installed or its tag is lost before the read, or when its tag
-fails parity. An error found while an earlier one still waits for its tag
-read is logged without an address after it.
+State words that fail in one cycle are one event, logged with the set, the
+way and the line address of the lowest set and way among them. The event has
+no address when that way is installed or its tag is lost before the read, or
+when its tag fails parity. An error found while an earlier one still waits
+for its tag read is logged after it without a set, a way or an address.
 
 Every counter is 32 bits wide and saturates at 0xFFFF_FFFF. Each error event
 increments the counter of its class, so several events of one class in one
@@ -1178,7 +1178,7 @@ Offset             Name                Access  Reset        Fields
 0x008              CTRL                RW      0x0000_0001  [0] SCRUB_EN, [1] CNT_CLEAR (WO)
 0x00C              SCRUB_INTERVAL      RW      0x0000_0400  [15:0] INTERVAL, cycles between scrubbed lines
 0x010              FAB_TIMEOUT         RW      0x0000_1000  [15:0] TIMEOUT, cycles, 0 disables the timers
-0x020              ERR_STATUS          mixed   0x0000_0000  [0] VALID (W1C), [1] FATAL, [2] ADDR_VALID, [7:4] CLASS, [10:8] UNIT, [23:16] SYNDROME
+0x020              ERR_STATUS          mixed   0x0000_0000  [0] VALID (W1C), [1] FATAL, [2] ADDR_VALID, [7:4] CLASS, [10:8] UNIT, [14:12] WAY, [23:16] SYNDROME, [30:24] SET
 0x024              ERR_ADDR_LO         RO      0x0000_0000  [31:0] ADDR[31:0]
 0x028              ERR_ADDR_HI         RO      0x0000_0000  [11:0] ADDR[43:32]
 0x02C              ERR_OVERFLOW        RO      0x0000_0000  [31:0] COUNT, events while VALID was set
@@ -1201,7 +1201,8 @@ Offsets 0x100, 0x200 and 0x240 are not mapped, because class and cause value
 0 mean none. CONFIG reads the values of the instantiated configuration, so its
 reset value above is that of the default configuration. ERR_STATUS.FATAL is
 high when CLASS is TAG_FATAL or FAB_FATAL, and SYNDROME holds the SECDED
-syndrome of a data error and zero otherwise.
+syndrome of a data error and zero otherwise. SET and WAY name the state word
+of a STATE_PARITY event (section 9.5) and are zero otherwise.
 
 10.3 Interrupts
 ---------------

@@ -108,8 +108,12 @@
 #define STV_ERR_CLASS_MASK          UINT32_C(0x000000F0)
 #define STV_ERR_UNIT_SHIFT          8u
 #define STV_ERR_UNIT_MASK           UINT32_C(0x00000700)
+#define STV_ERR_WAY_SHIFT           12u
+#define STV_ERR_WAY_MASK            UINT32_C(0x00007000)
 #define STV_ERR_SYNDROME_SHIFT      16u
 #define STV_ERR_SYNDROME_MASK       UINT32_C(0x00FF0000)
+#define STV_ERR_SET_SHIFT           24u
+#define STV_ERR_SET_MASK            UINT32_C(0x7F000000)
 
 /* ERR_ADDR_HI */
 #define STV_ERR_ADDR_HI_SHIFT       0u

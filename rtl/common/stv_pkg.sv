@@ -692,6 +692,8 @@ package stv_pkg;
     logic       addr_valid;
     paddr_t     addr;
     logic [7:0] syndrome;
+    set_t       set;
+    way_t       way;
   } err_event_t;
 
   typedef enum logic [2:0] {

@@ -416,7 +416,9 @@ module stv_ras
         read_data[2]     = log_addr_valid;
         read_data[7:4]   = log_q.cls;
         read_data[10:8]  = log_q.unit;
+        read_data[14:12] = log_q.way;
         read_data[23:16] = log_syndrome;
+        read_data[30:24] = log_q.set;
       end
       AddrErrAddrLo:   read_data = log_addr_valid ? log_q.addr[31:0] : '0;
       AddrErrAddrHi:   read_data = log_addr_valid ? 32'(log_q.addr[PaddrBits-1:32]) : '0;

@@ -202,6 +202,10 @@ module stv_txs_locate
     err_o      = '0;
     err_o.cls  = ERR_STATE_PARITY;
     err_o.unit = UNIT_TXS;
+    if (locate_rsp_valid_i) begin
+      err_o.set = set_t'(locate_set_q);
+      err_o.way = way_t'(locate_way_q);
+    end
     if (locate_rsp_valid_i && located) begin
       err_o.addr_valid = 1'b1;
       err_o.addr       = {locate_addr_i, OffsetBits'(0)};

@@ -135,7 +135,9 @@ module tb_ras;
         unit: unit,
         addr_valid: cls != ERR_SIG_PARITY,
         addr: addr,
-        syndrome: syndrome
+        syndrome: syndrome,
+        set: '0,
+        way: '0
     };
     pulse_errors(valid, events);
   endtask
@@ -278,14 +280,18 @@ module tb_ras;
         addr_valid: 1'b1,
         unit: UNIT_TAG,
         addr: 44'h40,
-        syndrome: 8'h0
+        syndrome: 8'h0,
+        set: '0,
+        way: '0
     };
     events[ErrSrcSig] = '{
         cls: ERR_SIG_PARITY,
         addr_valid: 1'b0,
         unit: UNIT_SIG,
         addr: 44'h0,
-        syndrome: 8'h0
+        syndrome: 8'h0,
+        set: '0,
+        way: '0
     };
     pulse_errors(valid, events);
     expect_read(RegErrStatus, 32'h0000_0157, "ERR_STATUS tag fatal");
@@ -296,6 +302,24 @@ module tb_ras;
     pulse_error(ErrSrcSig, ERR_SIG_PARITY, UNIT_SIG, 44'h0, 8'h00);
     expect_read(RegErrStatus, 32'h0000_0471, "ERR_STATUS signature");
     expect_read(RegErrAddrLo, '0, "ERR_ADDR_LO unknown");
+    write_reg(RegErrStatus, 32'h1);
+
+    // A state-word error carries its set and way
+    foreach (events[index]) events[index] = '0;
+    valid = '0;
+    valid[ErrSrcTxs] = 1'b1;
+    events[ErrSrcTxs] = '{
+        cls: ERR_STATE_PARITY,
+        addr_valid: 1'b1,
+        unit: UNIT_TXS,
+        addr: 44'h1_2345_6740,
+        syndrome: 8'h5A,
+        set: 7'h5D,
+        way: 3'h6
+    };
+    pulse_errors(valid, events);
+    expect_read(RegErrStatus, 32'h5D00_6365, "ERR_STATUS state word");
+    expect_read(RegErrAddrLo, 32'h2345_6740, "ERR_ADDR_LO state word");
     write_reg(RegErrStatus, 32'h1);
   endtask
 
@@ -333,7 +357,9 @@ module tb_ras;
           addr_valid: 1'b1,
           unit: UNIT_DATA,
           addr: 44'h8,
-          syndrome: 8'h3
+          syndrome: 8'h3,
+          set: '0,
+          way: '0
       };
       pulse_errors(7'b0010110, events);
     end
@@ -357,7 +383,9 @@ module tb_ras;
         unit: UNIT_DATA,
         addr_valid: 1'b1,
         addr: 44'h8,
-        syndrome: 8'h3
+        syndrome: 8'h3,
+        set: '0,
+        way: '0
     };
     write_reg(RegCtrl, 32'h3);
 

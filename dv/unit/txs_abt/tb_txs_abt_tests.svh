@@ -426,6 +426,8 @@ task automatic test_state_parity();
   expect_eq("state parity event", txs_events, 1);
   expect_eq("state parity address known", last_txs_err.addr_valid, 1);
   expect_eq("state parity address", last_txs_err.addr, {lines[index].addr, 6'd0});
+  expect_eq("state parity set", last_txs_err.set, index / Ways);
+  expect_eq("state parity way", last_txs_err.way, index % Ways);
   close_thread(0);
   close_thread(1);
   sweep();
@@ -460,6 +462,8 @@ task automatic test_state_parity();
   idle(4);
   expect_eq("second state parity event", txs_events, 2);
   expect_eq("address of a reinstalled line", last_txs_err.addr_valid, 0);
+  expect_eq("set of a reinstalled line", last_txs_err.set, index / Ways);
+  expect_eq("way of a reinstalled line", last_txs_err.way, index % Ways);
   sweep();
 endtask
 
