@@ -407,3 +407,17 @@ failing case before it was fixed.
        sections 7.3 and 7.6).
      - ``fabric_resend_comp_boundary``, ``fabric_resend_id_quarantine``,
        ``unit-mshr`` (``id_rest``)
+   * - 17
+     - The victim choice is split over two cycles for timing, with the
+       blocked ways and the state words registered when the request is
+       accepted. A tracked store in S2 that sets W and takes a store data
+       buffer slot in that cycle is then missed, and its speculative data
+       leaves as WB_FULL. A load that sets R in that cycle is missed as well,
+       and the R line leaves without entering the signature.
+     - high
+     - Only the blocked ways are registered. They are built from the slots
+       of the acceptance cycle and the store update of that cycle, which has
+       no slot yet. The state words are still read in the answer cycle, so
+       they carry every update of the acceptance cycle. Both naive versions
+       (slots alone, and slots with registered state words) fail the test.
+     - ``unit-txs-abt`` (``victim meet``)

@@ -381,7 +381,7 @@ module stv_ras
     counter_step[CntCommit1]   = StepBits'(tm_event_i.commit[1]);
     counter_step[CntSigHit0]   = StepBits'(tm_event_i.signature_abort[0]);
     counter_step[CntSigHit1]   = StepBits'(tm_event_i.signature_abort[1]);
-    counter_step[CntRetrySent] = StepBits'(retry_sent_i || tm_event_i.retry_sent);
+    counter_step[CntRetrySent] = StepBits'(retry_sent_i) + StepBits'(tm_event_i.retry_sent);
     counter_step[CntTokenAcq]  = StepBits'(tm_event_i.token_acquired);
   end
 
@@ -416,7 +416,9 @@ module stv_ras
         read_data[2]     = log_addr_valid;
         read_data[7:4]   = log_q.cls;
         read_data[10:8]  = log_q.unit;
+        read_data[14:12] = log_q.way;
         read_data[23:16] = log_syndrome;
+        read_data[30:24] = log_q.set;
       end
       AddrErrAddrLo:   read_data = log_addr_valid ? log_q.addr[31:0] : '0;
       AddrErrAddrHi:   read_data = log_addr_valid ? 32'(log_q.addr[PaddrBits-1:32]) : '0;

@@ -36,6 +36,17 @@ module stv_tag
     output line_addr_t scrub_addr_o,
     output logic       scrub_tag_error_o,
 
+    // Tag of a line whose state word failed parity, for the error log
+    input  logic       locate_valid_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input  set_t       locate_set_i,
+    input  way_t       locate_way_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic       locate_ready_o,
+    output logic       locate_rsp_valid_o,
+    output line_addr_t locate_addr_o,
+    output logic       locate_tag_error_o,
+
     // Line state updates (tag written on install)
     input logic         [UpdatePorts-1:0] update_valid_i,
     input line_update_t [UpdatePorts-1:0] update_i,
@@ -137,11 +148,16 @@ module stv_tag
   entry_t     [  Copies-1:0][Cfg.Ways-1:0] copy_wr_data;
   way_mask_t  [  Copies-1:0]               copy_wr_ways;
 
-  // The victim read borrows the snoop copy, and a repair read takes every copy
-  assign victim_ready_o = !lookup_valid_i[LookupSnp] && !repair_read;
+  // The snoop copy serves its lookups first, then a repair read, which takes
+  // every copy, then a locate, a victim and a scrub read in that order
+  logic                                    locate_accept;
+
+  assign locate_ready_o = !lookup_valid_i[LookupSnp] && !repair_read;
+  assign locate_accept  = locate_valid_i && locate_ready_o;
+
+  assign victim_ready_o = locate_ready_o && !locate_valid_i;
   assign victim_accept  = victim_valid_i && victim_ready_o;
 
-  // The scrubber takes the snoop copy last
   logic scrub_accept;
 
   assign scrub_ready_o = victim_ready_o && !victim_valid_i;
@@ -162,6 +178,10 @@ module stv_tag
     if (scrub_accept) begin
       copy_rd_en[LookupSnp]  = 1'b1;
       copy_rd_set[LookupSnp] = scrub_set_i[SetBits-1:0];
+    end
+    if (locate_accept) begin
+      copy_rd_en[LookupSnp]  = 1'b1;
+      copy_rd_set[LookupSnp] = locate_set_i[SetBits-1:0];
     end
   end
 
@@ -249,11 +269,30 @@ module stv_tag
   set_index_t                victim_set_q;
   logic                      victim_forced_q;
   logic       [ WayBits-1:0] victim_forced_way_q;
-  way_mask_t                 victim_blocked;
+  way_mask_t                 victim_blocked_d;
+  way_mask_t                 victim_blocked_q;
   way_mask_t                 victim_bad;
   logic       [Cfg.Ways-2:0] victim_plru;
   logic                      victim_found;
   logic       [ WayBits-1:0] victim_way;
+
+  // Ways with store data waiting, registered at acceptance to keep the store
+  // data buffer off the answer path. A store performed in the acceptance cycle
+  // has no slot until the next edge, so its way is taken from the store
+  // update port.
+  always_comb begin
+    victim_blocked_d = '0;
+    for (int slot = 0; slot < Cfg.StoreBufferEntries; slot++) begin
+      if (sdb_slot_i[slot].valid &&
+          sdb_slot_i[slot].set[SetBits-1:0] == victim_i.set[SetBits-1:0]) begin
+        victim_blocked_d[sdb_slot_i[slot].way[WayBits-1:0]] = 1'b1;
+      end
+    end
+    if (update_valid_i[UpdateSt] && update_i[UpdateSt].kind == UPD_SET_WRITE &&
+        update_i[UpdateSt].set[SetBits-1:0] == victim_i.set[SetBits-1:0]) begin
+      victim_blocked_d[update_i[UpdateSt].way[WayBits-1:0]] = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -261,12 +300,14 @@ module stv_tag
       victim_set_q        <= '0;
       victim_forced_q     <= 1'b0;
       victim_forced_way_q <= '0;
+      victim_blocked_q    <= '0;
     end else begin
       victim_accept_q <= victim_accept;
       if (victim_accept) begin
         victim_set_q        <= victim_i.set[SetBits-1:0];
         victim_forced_q     <= victim_i.forced;
         victim_forced_way_q <= victim_i.way[WayBits-1:0];
+        victim_blocked_q    <= victim_blocked_d;
       end
     end
   end
@@ -275,12 +316,6 @@ module stv_tag
   assign victim_set_o = repair_check ? set_t'(repair_set) : set_t'(victim_set_q);
 
   always_comb begin
-    victim_blocked = '0;
-    for (int slot = 0; slot < Cfg.StoreBufferEntries; slot++) begin
-      if (sdb_slot_i[slot].valid && sdb_slot_i[slot].set[SetBits-1:0] == victim_set_q) begin
-        victim_blocked[sdb_slot_i[slot].way[WayBits-1:0]] = 1'b1;
-      end
-    end
     for (int way = 0; way < Cfg.Ways; way++) begin
       victim_bad[way] = victim_state_i[way].valid && entry_bad(copy_rd_data[LookupSnp][way]);
     end
@@ -291,7 +326,7 @@ module stv_tag
   ) u_victim (
       .state_i  (victim_state_i),
       .plru_i   (victim_plru),
-      .blocked_i(victim_blocked),
+      .blocked_i(victim_blocked_q),
       .found_o  (victim_found),
       .way_o    (victim_way)
   );
@@ -302,7 +337,7 @@ module stv_tag
   // A forced request is answered for its own way, whatever its class, once no
   // store data waits for that way
   assign victim_rsp_valid_o = victim_accept_q &&
-                              (victim_forced_q ? !victim_blocked[victim_forced_way_q] :
+                              (victim_forced_q ? !victim_blocked_q[victim_forced_way_q] :
                                                  victim_found);
 
   always_comb begin
@@ -339,6 +374,33 @@ module stv_tag
   assign scrub_rsp_valid_o = scrub_accept_q;
   assign scrub_addr_o      = {copy_rd_data[LookupSnp][scrub_way_q][TagBits-1:0], scrub_set_q};
   assign scrub_tag_error_o = entry_bad(copy_rd_data[LookupSnp][scrub_way_q]);
+
+  // ===========================================================================
+  // Locate read
+  // ===========================================================================
+
+  logic                     locate_accept_q;
+  set_index_t               locate_set_q;
+  logic       [WayBits-1:0] locate_way_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      locate_accept_q <= 1'b0;
+    end else begin
+      locate_accept_q <= locate_accept;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (locate_accept) begin
+      locate_set_q <= locate_set_i[SetBits-1:0];
+      locate_way_q <= locate_way_i[WayBits-1:0];
+    end
+  end
+
+  assign locate_rsp_valid_o = locate_accept_q;
+  assign locate_addr_o      = {copy_rd_data[LookupSnp][locate_way_q][TagBits-1:0], locate_set_q};
+  assign locate_tag_error_o = entry_bad(copy_rd_data[LookupSnp][locate_way_q]);
 
   // ===========================================================================
   // PLRU
@@ -517,19 +579,40 @@ module stv_tag
 
   a_scrub_one_reader :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      scrub_accept |-> !victim_accept && !repair_read && !lookup_valid_i[LookupSnp]);
+      scrub_accept |-> !victim_accept && !locate_accept && !repair_read &&
+      !lookup_valid_i[LookupSnp]);
+
+  a_locate_one_reader :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      locate_accept |-> !victim_accept && !repair_read && !lookup_valid_i[LookupSnp]);
 
   a_victim_handshake :
   assert property (@(posedge clk_i) disable iff (!rst_ni) victim_rsp_valid_o |-> victim_accept_q);
 
   a_victim_not_blocked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      victim_rsp_valid_o |-> !victim_blocked[victim_way]);
+      victim_rsp_valid_o |-> !victim_blocked_q[victim_way]);
+
+  // The registered blocked ways must cover every slot present at the answer
+  way_mask_t victim_live_blocked;
+
+  always_comb begin
+    victim_live_blocked = '0;
+    for (int slot = 0; slot < Cfg.StoreBufferEntries; slot++) begin
+      if (sdb_slot_i[slot].valid && sdb_slot_i[slot].set[SetBits-1:0] == victim_set_q) begin
+        victim_live_blocked[sdb_slot_i[slot].way[WayBits-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  a_victim_no_pending_store :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      victim_rsp_valid_o |-> !victim_live_blocked[victim_pick]);
 
   // A W way is chosen only when every other way is blocked or also has W
   a_victim_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      victim_rsp_valid_o && victim_written[victim_way] |-> (victim_blocked | victim_written) == '1);
+      victim_rsp_valid_o && victim_written[victim_way] |-> (victim_blocked_q | victim_written) == '1);
 
   a_one_install :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(install_valid) <= 1);

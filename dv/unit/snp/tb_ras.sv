@@ -135,7 +135,9 @@ module tb_ras;
         unit: unit,
         addr_valid: cls != ERR_SIG_PARITY,
         addr: addr,
-        syndrome: syndrome
+        syndrome: syndrome,
+        set: '0,
+        way: '0
     };
     pulse_errors(valid, events);
   endtask
@@ -278,14 +280,18 @@ module tb_ras;
         addr_valid: 1'b1,
         unit: UNIT_TAG,
         addr: 44'h40,
-        syndrome: 8'h0
+        syndrome: 8'h0,
+        set: '0,
+        way: '0
     };
     events[ErrSrcSig] = '{
         cls: ERR_SIG_PARITY,
         addr_valid: 1'b0,
         unit: UNIT_SIG,
         addr: 44'h0,
-        syndrome: 8'h0
+        syndrome: 8'h0,
+        set: '0,
+        way: '0
     };
     pulse_errors(valid, events);
     expect_read(RegErrStatus, 32'h0000_0157, "ERR_STATUS tag fatal");
@@ -296,6 +302,24 @@ module tb_ras;
     pulse_error(ErrSrcSig, ERR_SIG_PARITY, UNIT_SIG, 44'h0, 8'h00);
     expect_read(RegErrStatus, 32'h0000_0471, "ERR_STATUS signature");
     expect_read(RegErrAddrLo, '0, "ERR_ADDR_LO unknown");
+    write_reg(RegErrStatus, 32'h1);
+
+    // A state-word error carries its set and way
+    foreach (events[index]) events[index] = '0;
+    valid = '0;
+    valid[ErrSrcTxs] = 1'b1;
+    events[ErrSrcTxs] = '{
+        cls: ERR_STATE_PARITY,
+        addr_valid: 1'b1,
+        unit: UNIT_TXS,
+        addr: 44'h1_2345_6740,
+        syndrome: 8'h5A,
+        set: 7'h5D,
+        way: 3'h6
+    };
+    pulse_errors(valid, events);
+    expect_read(RegErrStatus, 32'h5D00_6365, "ERR_STATUS state word");
+    expect_read(RegErrAddrLo, 32'h2345_6740, "ERR_ADDR_LO state word");
     write_reg(RegErrStatus, 32'h1);
   endtask
 
@@ -333,7 +357,9 @@ module tb_ras;
           addr_valid: 1'b1,
           unit: UNIT_DATA,
           addr: 44'h8,
-          syndrome: 8'h3
+          syndrome: 8'h3,
+          set: '0,
+          way: '0
       };
       pulse_errors(7'b0010110, events);
     end
@@ -344,6 +370,57 @@ module tb_ras;
     expect_read(cnt_err(1), '0, "CNT_ERR_DATA_CE cleared");
     expect_read(RegCtrl, 32'h1, "CNT_CLEAR reads zero");
     write_reg(RegErrStatus, 32'h1);
+  endtask
+
+  // One event in a cycle and two in the next are all counted. The read in
+  // the cycle after the first event returns the count from before it.
+  task automatic test_counter_timing();
+    logic [31:0] rdata;
+    err_event_t value;
+    tm_event_t tm_value;
+    value = '{
+        cls: ERR_DATA_CE,
+        unit: UNIT_DATA,
+        addr_valid: 1'b1,
+        addr: 44'h8,
+        syndrome: 8'h3,
+        set: '0,
+        way: '0
+    };
+    write_reg(RegCtrl, 32'h3);
+
+    @(negedge clk);
+    err_valid = '0;
+    err_valid[ErrSrcData] = 1'b1;
+    err[ErrSrcData] = value;
+    apb_req.psel = 1'b1;
+    apb_req.penable = 1'b0;
+    apb_req.pwrite = 1'b0;
+    apb_req.paddr = cnt_err(1);
+    @(negedge clk);
+    err_valid[ErrSrcTxs] = 1'b1;
+    err[ErrSrcTxs] = value;
+    apb_req.penable = 1'b1;
+    @(posedge clk);
+    rdata = apb_rsp.prdata;
+    @(negedge clk);
+    err_valid = '0;
+    apb_req   = '0;
+    if (rdata != 32'd0) begin
+      $error("CNT_ERR_DATA_CE read in the cycle after the event: 0x%08h, expected 0", rdata);
+      errors++;
+    end
+    expect_read(cnt_err(1), 32'd3, "CNT_ERR_DATA_CE after events in consecutive cycles");
+
+    // Both sources of an SRSP_RETRY in one cycle
+    tm_value = '0;
+    tm_value.retry_sent = 1'b1;
+    pulse_tm(tm_value, 1'b1);
+    expect_read(RegCntRetrySent, 32'd2, "CNT_RETRY_SENT from both sources in one cycle");
+
+    write_reg(RegCtrl, 32'h3);
+    write_reg(RegErrStatus, 32'h1);
+    write_reg(RegIrqStatus, 32'hFF);
   endtask
 
   task automatic test_interrupts();
@@ -451,6 +528,7 @@ module tb_ras;
     test_control();
     test_error_log();
     test_counters();
+    test_counter_timing();
     test_interrupts();
     test_injection();
 

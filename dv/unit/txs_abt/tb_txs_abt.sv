@@ -80,6 +80,13 @@ module tb_txs_abt;
   err_event_t                                           tag_err;
   logic                                                 txs_err_valid;
   err_event_t                                           txs_err;
+  logic                                                 locate_valid;
+  set_t                                                 locate_set;
+  way_t                                                 locate_way;
+  logic                                                 locate_ready;
+  logic                                                 locate_rsp_valid;
+  line_addr_t                                           locate_addr;
+  logic                                                 locate_tag_error;
 
   stv_tag #(
       .Cfg(Cfg)
@@ -102,6 +109,13 @@ module tb_txs_abt;
       .victim_set_o      (victim_set),
       .victim_state_i    (victim_state),
       .sdb_slot_i        (sdb_slot),
+      .locate_valid_i    (locate_valid),
+      .locate_set_i      (locate_set),
+      .locate_way_i      (locate_way),
+      .locate_ready_o    (locate_ready),
+      .locate_rsp_valid_o(locate_rsp_valid),
+      .locate_addr_o     (locate_addr),
+      .locate_tag_error_o(locate_tag_error),
       .kill_valid_o      (kill_valid),
       .kill_set_o        (kill_set),
       .kill_way_o        (kill_way),
@@ -136,6 +150,13 @@ module tb_txs_abt;
       .thread_state_i    (thread_state),
       .abort_valid_o     (txs_abort_valid),
       .abort_o           (txs_abort),
+      .locate_valid_o    (locate_valid),
+      .locate_set_o      (locate_set),
+      .locate_way_o      (locate_way),
+      .locate_ready_i    (locate_ready),
+      .locate_rsp_valid_i(locate_rsp_valid),
+      .locate_addr_i     (locate_addr),
+      .locate_tag_error_i(locate_tag_error),
       .inject_valid_i    (inject_valid),
       .inject_i          (inject),
       .inject_done_o     (txs_inject_done),
@@ -232,6 +253,9 @@ module tb_txs_abt;
   logic                                       prev_victim_accept;
   victim_req_t                                prev_victim;
   sdb_slot_t     [Cfg.StoreBufferEntries-1:0] prev_sdb_slot;
+  logic                                       prev_store_push;
+  line_update_t                               prev_store;
+  err_event_t                                 last_txs_err;
   logic          [               Threads-1:0] expect_capacity;
   logic          [               Threads-1:0] expect_parity;
   logic          [               Threads-1:0] expect_ecc;
@@ -705,9 +729,14 @@ module tb_txs_abt;
     prev_victim_accept = victim_valid && victim_ready;
     prev_victim        = victim;
     prev_sdb_slot      = sdb_slot;
+    prev_store_push    = update_valid[UpdateSt] && update[UpdateSt].kind == UPD_SET_WRITE;
+    prev_store         = update[UpdateSt];
     if (tag_inject_done || txs_inject_done) inject_taken = 1;
     if (tag_err_valid) tag_events++;
-    if (txs_err_valid) txs_events++;
+    if (txs_err_valid) begin
+      txs_events++;
+      last_txs_err = txs_err;
+    end
   endtask
 
   task automatic check_lookup(int port, line_addr_t addr);
@@ -761,6 +790,10 @@ module tb_txs_abt;
           blocked[way] = 1;
         end
       end
+      // A store performed in the acceptance cycle has its slot from the next
+      if (prev_store_push && int'(prev_store.set) == set && int'(prev_store.way) == way) begin
+        blocked[way] = 1;
+      end
       if (!blocked[way] && victim_class(lines[set*Ways+way]) < best) begin
         best = victim_class(lines[set*Ways+way]);
       end
@@ -782,6 +815,13 @@ module tb_txs_abt;
              ),
              best
              ));
+      end
+      if (victim_rsp.state.valid != lines[set*Ways+way].valid ||
+          victim_rsp.state.rd != lines[set*Ways+way].rd ||
+          victim_rsp.state.wr != lines[set*Ways+way].wr ||
+          victim_rsp.state.dirty != lines[set*Ways+way].dirty) begin
+        fail($sformatf(
+             "victim way %0d state %p, expected %p", way, victim_rsp.state, lines[set*Ways+way]));
       end
       if (lines[set*Ways+way].valid && victim_rsp.addr != lines[set*Ways+way].addr) begin
         fail($sformatf("victim address %h, expected %h", victim_rsp.addr, lines[set*Ways+way].addr
