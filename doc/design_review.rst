@@ -332,3 +332,13 @@ failing case before it was fixed.
      - Only the R bits of threads in a transaction are inserted, on an
        eviction, a flush or an invalidate for a data error.
      - ``review_state_upset_idle_reader``
+   * - 11
+     - Loads keep the bank of a store data buffer entry busy in every cycle
+       while a whole-line read of the entry's line waits for its drain. The
+       drain never ends, and the clean copy, eviction or snoop behind it
+       waits forever.
+     - high
+     - A drain that has not ended 8 cycles after it starts takes the bank of
+       each refused buffer read or write of its line in the next cycle, as
+       a starved line read does. The drain ends within 48 cycles.
+     - ``unit-core`` (drain bound)

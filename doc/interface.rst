@@ -370,7 +370,8 @@ A load returns LD_REPLAY in exactly these cases:
 8. The load conflicts with the sibling while the sibling holds the escalation
    token inside its RETRY window (section 5.7).
 9. The load hits, and its bank is taken in that cycle for a whole-line read
-   that has waited (section 8).
+   that has waited, or for the store data buffer drain before one
+   (section 8).
 
 A replayed load sets no R bit and adds no line to the constrained count,
 except in case 5, where an R bit set by the load moves into the signatures
@@ -881,7 +882,14 @@ checker must accept either.
        and a load hit on one of them in that cycle returns LD_REPLAY. Every
        word of the line is therefore read within 16 cycles of the first
        request, even with two loads per cycle on its banks. The drain of the
-       line's store data buffer entries comes before the first request.
+       line's store data buffer entries comes before the first request. A
+       drain that has not ended 8 cycles after it starts takes, in the next
+       cycle, the bank of every buffer read or write of the line that was
+       refused, and a load hit on that bank returns LD_REPLAY. A drain then
+       ends within 48 cycles of its start (8 cycles, then at most 5 for each
+       of the 8 buffer entries) while the other whole-line read engine is not
+       draining. The snoop engine's drain can also wait for the MSHR
+       engine's drain and read.
    * - A load and a sibling store to one line in one cycle
      - The load is ordered first. A tracked load puts the line in its read
        set, and the store then aborts the load's thread (CONFLICT_SIB). The

@@ -148,6 +148,9 @@ module stv_data
   logic  [     BankBits-1:0]                scrub_rd_bank;
   row_t                                     scrub_rd_row;
   logic                                     scrub_rd_grant;
+  logic  [LineReadPorts-1:0]                drain_valid;
+  logic  [LineReadPorts-1:0]                drain_half;
+  row_t  [LineReadPorts-1:0]                drain_row;
 
   stv_data_sched #(
       .Cfg     (Cfg),
@@ -168,6 +171,9 @@ module stv_data
       .sdb_wr_row_i   (sdb_wr_row_i),
       .sdb_wr_code_i  (sdb_wr_code_i),
       .sdb_wr_grant_o (sdb_wr_grant_o),
+      .drain_valid_i  (drain_valid),
+      .drain_half_i   (drain_half),
+      .drain_row_i    (drain_row),
       .line_rd_words_i(line_rd_words),
       .line_rd_half_i (line_rd_half),
       .line_rd_row_i  (line_rd_row),
@@ -327,6 +333,13 @@ module stv_data
 
   // The MSHR's read goes first when both wait on the buffer
   assign line_drain_o = drain[LineReadMshr].valid ? drain[LineReadMshr] : drain[LineReadSnp];
+
+  // Rows of the drained lines, for the scheduler's drain bound
+  for (genvar e = 0; e < LineReadPorts; e++) begin : gen_drain_row
+    assign drain_valid[e] = drain[e].valid;
+    assign drain_half[e]  = drain[e].set[0];
+    assign drain_row[e]   = row_t'(((32'(drain[e].set) >> 1) << way_bits(Cfg)) | 32'(drain[e].way));
+  end
 
   stv_data_line_wr #(
       .Cfg             (Cfg),

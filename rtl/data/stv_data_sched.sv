@@ -28,6 +28,11 @@ module stv_data_sched
     input  code_t                     sdb_wr_code_i,
     output logic                      sdb_wr_grant_o,
 
+    // Lines whose store data buffer entries a line read waits for
+    input logic [LineReadPorts-1:0]                    drain_valid_i,
+    input logic [LineReadPorts-1:0]                    drain_half_i,
+    input logic [LineReadPorts-1:0][row_bits(Cfg)-1:0] drain_row_i,
+
     // Whole-line reads, one word mask per engine
     input  logic [LineReadPorts-1:0][    LineWords-1:0] line_rd_words_i,
     input  logic [LineReadPorts-1:0]                    line_rd_half_i,
@@ -80,6 +85,10 @@ module stv_data_sched
   // A line read still short of words this long after its first request
   // takes their banks from the loads in the next cycle
   localparam int unsigned StealAge = 8;
+
+  // A drain this old takes the banks of its line's buffer entries the same
+  // way, so that loads cannot hold a line read off for ever
+  localparam int unsigned DrainAge = 8;
 
   typedef logic [Banks-1:0] bank_mask_t;
   typedef logic [RowBits-1:0] row_t;
@@ -161,8 +170,38 @@ module stv_data_sched
   bank_mask_t [LineReadPorts-1:0]               steal_d;
   bank_mask_t                                   stolen;
 
+  // Drain starvation
+  logic       [LineReadPorts-1:0][WaitBits-1:0] drain_age_q;
+  logic       [              1:0]               sdb_late;
+  bank_mask_t [              1:0]               sdb_steal_q;
+  bank_mask_t [              1:0]               sdb_steal_d;
+
+  function automatic logic drain_row_match(
+      logic [BankBits-1:0] bank, row_t row, logic [LineReadPorts-1:0] late,
+      logic [LineReadPorts-1:0] half, row_t [LineReadPorts-1:0] drain_row);
+    logic match;
+    match = 1'b0;
+    for (int unsigned e = 0; e < LineReadPorts; e++) begin
+      if (late[e] && drain_row[e] == row && half[e] == bank[BankBits-1]) begin
+        match = 1'b1;
+      end
+    end
+    return match;
+  endfunction
+
   always_comb begin
-    stolen = '0;
+    logic [LineReadPorts-1:0] late;
+    for (int unsigned e = 0; e < LineReadPorts; e++) begin
+      late[e] = drain_valid_i[e] && drain_age_q[e] >= WaitBits'(DrainAge - 1);
+    end
+    sdb_late[0] = sdb_rd_valid_i &&
+        drain_row_match(sdb_rd_bank_i, sdb_rd_row_i, late, drain_half_i, drain_row_i);
+    sdb_late[1] = sdb_wr_valid_i &&
+        drain_row_match(sdb_wr_bank_i, sdb_wr_row_i, late, drain_half_i, drain_row_i);
+  end
+
+  always_comb begin
+    stolen = sdb_steal_q[0] | sdb_steal_q[1];
     for (int unsigned e = 0; e < LineReadPorts; e++) begin
       stolen = stolen | steal_q[e];
     end
@@ -178,6 +217,10 @@ module stv_data_sched
       grant[ReqLineRd+e] = request[ReqLineRd+e] & steal_q[e] & ~busy;
       busy = busy | grant[ReqLineRd+e];
     end
+    grant[ReqSdbRd] = request[ReqSdbRd] & sdb_steal_q[0] & ~busy;
+    busy = busy | grant[ReqSdbRd];
+    grant[ReqSdbWr] = request[ReqSdbWr] & sdb_steal_q[1] & ~busy;
+    busy = busy | grant[ReqSdbWr];
     for (int unsigned pass = 0; pass < 2; pass++) begin
       for (int unsigned r = 0; r < Requesters; r++) begin
         if (urgent[r] == (pass == 0)) begin
@@ -198,6 +241,9 @@ module stv_data_sched
         taken = taken | steal_d[e];
       end
     end
+    sdb_steal_d[0] = sdb_late[0] ? request[ReqSdbRd] & ~grant[ReqSdbRd] & ~taken : '0;
+    taken = taken | sdb_steal_d[0];
+    sdb_steal_d[1] = sdb_late[1] ? request[ReqSdbWr] & ~grant[ReqSdbWr] & ~taken : '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -205,6 +251,8 @@ module stv_data_sched
       wait_q <= '0;
       line_age_q <= '0;
       steal_q <= '0;
+      drain_age_q <= '0;
+      sdb_steal_q <= '0;
     end else begin
       for (int unsigned r = 0; r < Requesters; r++) begin
         if (request[r] == '0 || grant[r] != '0) begin
@@ -221,6 +269,14 @@ module stv_data_sched
         end
       end
       steal_q <= steal_d;
+      for (int unsigned e = 0; e < LineReadPorts; e++) begin
+        if (!drain_valid_i[e]) begin
+          drain_age_q[e] <= '0;
+        end else if (!(&drain_age_q[e])) begin
+          drain_age_q[e] <= drain_age_q[e] + 1'b1;
+        end
+      end
+      sdb_steal_q <= sdb_steal_d;
     end
   end
 
