@@ -342,3 +342,17 @@ failing case before it was fixed.
        each refused buffer read or write of its line in the next cycle, as
        a starved line read does. The drain ends within 48 cycles.
      - ``unit-core`` (drain bound)
+   * - 12
+     - A sibling's untracked store is performed on a clean line in the S1
+       cycle of a tracked store to the same line. The tracked store's state
+       read misses the new dirty bit, so it is performed without a clean
+       copy, and an abort then invalidates the line with the sibling's
+       committed data. In the mirror case a tracked store that sets W in the
+       S1 cycle of the next store of its thread leaves that store asking for
+       a copy of a write-set line, which sends speculative data to memory.
+     - high
+     - S2 counts the store performed in the previous cycle on the same line
+       as having made the line dirty, and a tracked one of the same thread as
+       having set its W.
+     - ``unit-core`` (sibling store ahead, and the copy and write checks of
+       its model)

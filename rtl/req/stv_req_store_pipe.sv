@@ -406,6 +406,7 @@ module stv_req_store_pipe
   logic       held;
   logic       yield;
   logic       copy_needed;
+  logic       last_line;
   logic       copy_free;
   outcome_e   outcome;
   logic       last_valid_q;
@@ -473,7 +474,11 @@ module stv_req_store_pipe
                              || own_load || own_store);
   assign held = sibling_conflict && thread_state_i[sibling].escalated
                 && !thread_state_i[sibling].window_closed;
-  assign copy_needed = s2_q.entry.tracked && s2_q.hit && s2_q.state.dirty && !s2_q.state.wr[thread];
+  // The store performed in the previous cycle wrote its line after our state
+  // read. A line it made dirty needs a copy, and one it gave our W needs none.
+  assign last_line = last_valid_q && last_addr_q == line;
+  assign copy_needed = s2_q.entry.tracked && s2_q.hit && (s2_q.state.dirty || last_line)
+                       && !(s2_q.state.wr[thread] || own_store);
 
   always_comb begin
     if (s2_q.entry.tracked && flash_i.rollback[thread]) begin
@@ -504,7 +509,7 @@ module stv_req_store_pipe
     logic mine;
     assign mine = s2_valid_q && thread == thread_t'(t);
     assign hold[t] = mine && s2_q.stop && (!s2_q.entry.tracked || live) && !sibling_conflict
-                     && !self_conflict && !yield;
+                     && !self_conflict && !yield && !last_line;
     assign pop[t] = mine && (outcome == OUT_DROP || outcome == OUT_PERFORM);
     assign rewind[t] = mine && outcome == OUT_REWIND;
     assign park[t] = mine && outcome == OUT_PARK;
