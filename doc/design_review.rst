@@ -356,3 +356,28 @@ failing case before it was fixed.
        having set its W.
      - ``unit-core`` (sibling store ahead, and the copy and write checks of
        its model)
+   * - 13
+     - A store parked on a miss is run again on every MSHR store wake,
+       including those of other lines. Under many misses each parked store
+       takes a store pipe pass per install and misses again.
+     - low
+     - A store whose miss was taken waits for the install of its own line,
+       or for an MSHR wake that comes with no line update, as a lost
+       UPGRADE's does.
+     - ``unit-core`` (store misses)
+   * - 14
+     - With per-line wakes, a store refused because all 16 MSHRs are busy
+       has no line install to wait for and stays parked until its time-out.
+     - medium
+     - A store whose miss was refused is woken by any MSHR wake, which
+       includes the retry sent when an MSHR comes free. The queue learns of
+       the refusal one cycle after the park, before that retry can come.
+     - ``unit-core`` (refused store)
+   * - 15
+     - With per-line wakes, a store looks its line up just before the
+       install writes the tags and parks just after it. The install's wake
+       has passed, so the store waits for its time-out.
+     - medium
+     - An install of the line seen from S0 to S2 of the store wakes it in
+       its park cycle, so the store runs again at once.
+     - ``unit-core`` (install race)

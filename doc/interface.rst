@@ -385,9 +385,13 @@ A store writes the bytes of ``data`` selected by ``mask`` into the aligned
 which requires its line to be valid and exclusive in the cache. A store that
 cannot be performed at once (miss, upgrade, clean copy, interlock, escalation
 hold) is parked in the store queue of its thread and performed when the cause
-ends. A store is tracked when its thread is in a transaction and not suspended.
-A tracked store sets W for its thread when it is performed. A store gets no
-response.
+ends. A store whose miss was taken by an MSHR is run again when its own line
+is installed or upgraded, at once if that happened between its lookup and its
+park, and when an MSHR finishes without changing any line (a lost UPGRADE,
+section 8). A store whose miss was refused because every MSHR was busy is run
+again when an MSHR is free. A store is tracked when its thread is in a
+transaction and not suspended. A tracked store sets W for its thread when it
+is performed. A store gets no response.
 
 Operations on the store port take effect in program order per thread. A store
 or TX operation waits behind every earlier store of its thread that has not
@@ -986,9 +990,10 @@ checker must accept either.
    * - Full queues and buffers
      - A full store queue holds ``st_req_ready_o[t]`` low. A load that finds
        every MSHR busy or a full target list returns LD_REPLAY, and a store
-       in that case stays parked. A full writeback buffer delays the eviction,
-       clean copy or install that needs an entry. The snoop queue cannot
-       overflow, because the fabric sends snoops only against credits.
+       in that case stays parked until an MSHR is free. A full writeback
+       buffer delays the eviction, clean copy or install that needs an entry.
+       The snoop queue cannot overflow, because the fabric sends snoops only
+       against credits.
    * - A TXABORT and a conflict for one thread in one cycle
      - The conflict cause is recorded (it ranks above EXPLICIT), and TXABORT
        returns ABORTED.

@@ -57,6 +57,8 @@ module stv_req
     input  logic             mshr_store_wake_i,
     input  logic             snp_store_wake_i,
     input  logic             abt_store_wake_i,
+    input  logic             line_wake_valid_i,
+    input  line_addr_t       line_wake_addr_i,
 
     // Clean copy before speculation
     output logic      copy_valid_o,
@@ -139,6 +141,8 @@ module stv_req
   thread_t                                             ecc_abort_thread;
   line_addr_t                                          ecc_abort_line;
   logic                                                ecc_abort_taken;
+  logic                                                line_wake_q;
+  line_addr_t                                          line_wake_addr_q;
 
   always_comb begin
     store_wake = '0;
@@ -146,6 +150,9 @@ module stv_req
     store_wake[WakeSnoop] = snp_store_wake_i;
     store_wake[WakeAbort] = abt_store_wake_i;
     store_wake[WakeRelease] = miss_released;
+    // An MSHR store wake with no line update around it names no line (a lost
+    // UPGRADE, a dropped install), so it goes to the stores parked on misses
+    store_wake[WakeLineless] = mshr_store_wake_i && !line_wake_valid_i && !line_wake_q;
   end
 
   // The port slices of the top level put the load pipes first, in order
@@ -268,6 +275,8 @@ module stv_req
       .miss_o            (miss_o[2]),
       .miss_accept_i     (miss_accept_i[2]),
       .store_wake_i      (store_wake),
+      .line_wake_valid_i (line_wake_q),
+      .line_wake_addr_i  (line_wake_addr_q),
       .pending_thread_o  (pending_thread),
       .pending_line_o    (pending_line),
       .pending_load_i    (pending_load),
@@ -292,6 +301,23 @@ module stv_req
       .sdb_push_o        (sdb_push),
       .sdb_ready_i       (sdb_ready)
   );
+
+  // ===========================================================================
+  // Line installs for parked stores
+  // ===========================================================================
+
+  // Registered to keep the install logic of the MSHR unit off the park path
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_wake_q <= 1'b0;
+      line_wake_addr_q <= '0;
+    end else begin
+      line_wake_q <= line_wake_valid_i;
+      if (line_wake_valid_i) begin
+        line_wake_addr_q <= line_wake_addr_i;
+      end
+    end
+  end
 
   // ===========================================================================
   // Loads waiting for a wake

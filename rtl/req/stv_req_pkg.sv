@@ -54,7 +54,8 @@ package stv_req_pkg;
   localparam int unsigned WakeSnoop = 1;
   localparam int unsigned WakeAbort = 2;
   localparam int unsigned WakeRelease = 3;
-  localparam int unsigned WakeSources = 4;
+  localparam int unsigned WakeLineless = 4;
+  localparam int unsigned WakeSources = 5;
 
   typedef logic [WakeSources-1:0] wake_set_t;
 

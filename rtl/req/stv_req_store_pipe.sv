@@ -40,16 +40,15 @@ module stv_req_store_pipe
     output abort_req_t                   abort_o,
 
     // Miss, wake and clean copy
-    output logic      miss_valid_o,
-    output miss_req_t miss_o,
-    // A store parks after its miss whether or not the MSHR took it
-    // verilator lint_off UNUSEDSIGNAL
-    input  logic      miss_accept_i,
-    // verilator lint_on UNUSEDSIGNAL
-    input  wake_set_t store_wake_i,
-    output logic      copy_valid_o,
-    output copy_req_t copy_o,
-    input  logic      copy_ready_i,
+    output logic       miss_valid_o,
+    output miss_req_t  miss_o,
+    input  logic       miss_accept_i,
+    input  wake_set_t  store_wake_i,
+    input  logic       line_wake_valid_i,
+    input  line_addr_t line_wake_addr_i,
+    output logic       copy_valid_o,
+    output copy_req_t  copy_o,
+    input  logic       copy_ready_i,
 
     // Line of S2 against loads waiting for a wake
     output thread_t    pending_thread_o,
@@ -97,6 +96,7 @@ module stv_req_store_pipe
     logic [Threads-1:0] sig;
     logic               locked;
     logic               stop;
+    logic               installed;
   } stage2_t;
 
   typedef struct packed {
@@ -121,6 +121,9 @@ module stv_req_store_pipe
   logic         [Threads-1:0] park;
   wake_set_t                  park_wake;
   logic                       park_woken;
+  logic                       park_line;
+  logic                       refused_q;
+  thread_t                    refused_thread_q;
   logic         [Threads-1:0] flush;
   logic         [Threads-1:0] queue_tracked_q;
   txop_slot_t   [Threads-1:0] txop_q;
@@ -161,24 +164,28 @@ module stv_req_store_pipe
     stv_req_store_queue #(
         .Depth(QueueDepth)
     ) u_queue (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .push_i       (queue_push[t]),
-        .push_entry_i (push_entry),
-        .full_o       (queue_full[t]),
-        .empty_o      (queue_empty_o[t]),
-        .issue_valid_o(issue_valid[t]),
-        .caught_up_o  (caught_up[t]),
-        .issue_entry_o(issue_entry[t]),
-        .issue_i      (issue[t]),
-        .pop_i        (pop[t]),
-        .rewind_i     (rewind[t]),
-        .park_i       (park[t]),
-        .park_wake_i  (park_wake),
-        .park_woken_i (park_woken),
-        .wake_i       (store_wake_i),
-        .flush_i      (flush[t]),
-        .view_o       (queue_view_o[t])
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .push_i           (queue_push[t]),
+        .push_entry_i     (push_entry),
+        .full_o           (queue_full[t]),
+        .empty_o          (queue_empty_o[t]),
+        .issue_valid_o    (issue_valid[t]),
+        .caught_up_o      (caught_up[t]),
+        .issue_entry_o    (issue_entry[t]),
+        .issue_i          (issue[t]),
+        .pop_i            (pop[t]),
+        .rewind_i         (rewind[t]),
+        .park_i           (park[t]),
+        .park_wake_i      (park_wake),
+        .park_woken_i     (park_woken),
+        .wake_i           (store_wake_i),
+        .flush_i          (flush[t]),
+        .park_line_i      (park_line),
+        .refused_i        (refused_q && refused_thread_q == thread_t'(t)),
+        .line_wake_valid_i(line_wake_valid_i),
+        .line_wake_addr_i (line_wake_addr_i),
+        .view_o           (queue_view_o[t])
     );
   end
 
@@ -370,6 +377,7 @@ module stv_req_store_pipe
       s2_q.sig <= sig_hit_i;
       s2_q.locked <= s1_locked;
       s2_q.stop <= s1_stop;
+      s2_q.installed <= line_wake_valid_i && line_wake_addr_i == s1_line;
     end
   end
 
@@ -601,22 +609,48 @@ module stv_req_store_pipe
     end
   end
 
-  // A store parked for a clean copy is run again only by an MSHR wake, which
-  // ends its copy or the copy ahead of it. The store that starts the copy
-  // also ignores a wake of its park cycle, which cannot be that copy's. Every
-  // other park listens for every wake event.
+  // Park causes and the wakes that end them
   logic copy_wait;
+  logic line_installed;
 
   assign copy_wait = !sibling_conflict && !self_conflict && !locked && !s2_q.locked
                      && copy_needed && s2_q.state.excl;
+  assign line_installed = s2_q.installed || (line_wake_valid_i && line_wake_addr_i == line);
 
+  // A store parked for a clean copy is run again only by an MSHR wake, which
+  // ends its copy or the copy ahead of it, and ignores a wake of its park
+  // cycle, which cannot be that copy's. A store whose miss was taken waits
+  // for the install of its own line. If that install came after the lookup,
+  // the store is run again at once, because nothing else would wake it. It
+  // also takes an MSHR wake that comes with no line update, because a lost
+  // UPGRADE completes without changing its line and its store must then
+  // miss again. A
+  // refused miss waits for an MSHR to come free. The queue learns of the
+  // refusal one cycle after the park, to keep the MSHR's accept off the park
+  // path, and the MSHR's retry comes one cycle later at the earliest.
   always_comb begin
     park_wake  = '1;
     park_woken = store_wake_i != '0;
+    park_line  = 1'b0;
     if (copy_wait) begin
       park_wake = '0;
       park_wake[WakeMshr] = 1'b1;
       park_woken = store_wake_i[WakeMshr] && !copy_start;
+    end else if (miss_valid_o) begin
+      park_wake = '0;
+      park_wake[WakeLineless] = 1'b1;
+      park_line = 1'b1;
+      park_woken = line_installed || store_wake_i[WakeLineless];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refused_q <= 1'b0;
+      refused_thread_q <= '0;
+    end else begin
+      refused_q <= miss_valid_o && !miss_accept_i;
+      refused_thread_q <= thread;
     end
   end
 

@@ -34,6 +34,13 @@ module stv_req_store_queue
     input wake_set_t wake_i,
     input logic      flush_i,
 
+    // A store parked on its own miss listens only for its line's install,
+    // unless the miss turns out to have been refused
+    input logic       park_line_i,
+    input logic       refused_i,
+    input logic       line_wake_valid_i,
+    input line_addr_t line_wake_addr_i,
+
     output queue_view_t [Depth-1:0] view_o
 );
 
@@ -52,6 +59,8 @@ module stv_req_store_queue
   logic               parked_q;
   logic         [5:0] park_timer_q;
   wake_set_t          wake_mask_q;
+  logic               line_mask_q;
+  logic               line_woken;
   logic               wake;
 
   logic               push;
@@ -108,13 +117,21 @@ module stv_req_store_queue
     end
   end
 
-  assign wake = parked_q && (wake_i & wake_mask_q) != '0;
+  wake_set_t  wake_mask;
+  line_addr_t head_line;
+
+  assign wake_mask = refused_i ? wake_set_t'(1 << WakeMshr) : wake_mask_q;
+  assign head_line = line_of(entries_q[head_q].addr);
+  assign line_woken = line_mask_q && !refused_i && line_wake_valid_i
+                      && line_wake_addr_i == head_line;
+  assign wake = parked_q && ((wake_i & wake_mask) != '0 || line_woken);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       parked_q <= 1'b0;
       park_timer_q <= '0;
       wake_mask_q <= '0;
+      line_mask_q <= 1'b0;
     end else if (flush_i || wake) begin
       parked_q <= 1'b0;
       park_timer_q <= '0;
@@ -122,7 +139,12 @@ module stv_req_store_queue
       parked_q <= !park_woken_i;
       park_timer_q <= '0;
       wake_mask_q <= park_wake_i;
+      line_mask_q <= park_line_i;
     end else if (parked_q) begin
+      if (refused_i) begin
+        wake_mask_q <= wake_set_t'(1 << WakeMshr);
+        line_mask_q <= 1'b0;
+      end
       // A parked store also retries after a time-out, so that a wake event
       // missed by a refused miss or copy cannot stall the thread.
       park_timer_q <= park_timer_q + 1'b1;

@@ -328,6 +328,8 @@ module stv_top
       .mshr_store_wake_i     (mshr_store_wake || scrub_store_wake),
       .snp_store_wake_i      (snp_store_wake),
       .abt_store_wake_i      (abt_store_wake),
+      .line_wake_valid_i     (update_valid[UpdateMshr]),
+      .line_wake_addr_i      (update[UpdateMshr].addr),
       .copy_valid_o          (copy_valid),
       .copy_o                (copy),
       .copy_ready_i          (copy_ready),

@@ -15,6 +15,7 @@ module tb_core
   localparam int unsigned TrafficCycles = 20000;
   localparam int unsigned ShareSet = 3;
   localparam int unsigned ShareCycles = 40;
+  localparam int unsigned DrainBound = 48;
 
   // ===========================================================================
   // Clock, reset and plusargs
@@ -178,6 +179,8 @@ module tb_core
       .mshr_store_wake_i     (mshr_store_wake || share_wake || scrub_store_wake),
       .snp_store_wake_i      (snoop_wake),
       .abt_store_wake_i      (1'b0),
+      .line_wake_valid_i     (line_wake_valid),
+      .line_wake_addr_i      (line_wake_addr),
       .copy_valid_o          (copy_valid),
       .copy_o                (copy),
       .copy_ready_i          (copy_ready),
@@ -322,6 +325,12 @@ module tb_core
                 $display("FAIL unit-core: store performed on a line not valid and exclusive");
                 errors++;
               end
+              if (update[p].wr != '0 && states[update[p].set][update[p].way].dirty
+                  && (states[update[p].set][update[p].way].wr & update[p].wr) == '0) begin
+                $display("FAIL unit-core: tracked store performed on dirty line %h without a copy",
+                         update[p].addr);
+                errors++;
+              end
               states[update[p].set][update[p].way].dirty = 1'b1;
               states[update[p].set][update[p].way].wr |= update[p].wr;
             end
@@ -402,6 +411,9 @@ module tb_core
 
   miss_req_t   miss_queue      [$];
   logic        mshr_store_wake;
+  logic        line_wake_valid;
+  line_addr_t  line_wake_addr;
+  int unsigned line_wake_count;
   logic        copy_ready;
   logic        install_busy;
   int unsigned miss_count;
@@ -410,9 +422,15 @@ module tb_core
 
   // One miss in ten is refused, as a full MSHR file would
   logic        miss_refuse_q;
+  logic        model_on;
+  logic        refuse_all;
+  logic        accept_all;
 
   // The model holds at most 12 misses, as the MSHR file bounds the lines
-  always @(posedge clk) miss_refuse_q <= $urandom_range(9) == 0 || miss_queue.size() >= 10;
+  always @(posedge clk) begin
+    miss_refuse_q <= refuse_all ||
+        (!accept_all && ($urandom_range(9) == 0 || miss_queue.size() >= 10));
+  end
   assign miss_accept = {3{!miss_refuse_q}};
 
   always @(posedge clk) begin
@@ -425,6 +443,22 @@ module tb_core
       end
     end
   end
+
+  // The tag write of an install or upgrade is seen by the store queues for
+  // one cycle
+  task automatic line_wake(line_addr_t line);
+    int unsigned count;
+    line_wake_count++;
+    count = line_wake_count;
+    line_wake_valid <= 1'b1;
+    line_wake_addr  <= line;
+    fork
+      begin
+        @(posedge clk);
+        if (line_wake_count == count) line_wake_valid <= 1'b0;
+      end
+    join_none
+  endtask
 
   task automatic install(int unsigned set, int unsigned way);
     while (install_busy) @(posedge clk);
@@ -445,18 +479,22 @@ module tb_core
     states[set][way] = '0;
     states[set][way].valid = 1'b1;
     states[set][way].excl = 1'b1;
+    line_wake(line_addr(set, way));
     install_busy = 1'b0;
   endtask
 
   initial begin
     mshr_store_wake = 1'b0;
+    line_wake_valid = 1'b0;
+    line_wake_addr = '0;
+    line_wake_count = 0;
     wake_valid = '0;
     wake = '0;
     install_busy = 1'b0;
     forever begin
       @(posedge clk);
       mshr_store_wake <= 1'b0;
-      if (miss_queue.size() != 0) begin
+      if (miss_queue.size() != 0 && model_on) begin
         miss_req_t  head;
         line_addr_t line;
         head = miss_queue.pop_front();
@@ -466,6 +504,10 @@ module tb_core
           install(32'(set_of(line)), way_of(line));
         end else if (head.upgrade) begin
           states[set_of(line)][way_of(line)].excl = 1'b1;
+          line_wake(line);
+        end else if (head.port == PORT_ST) begin
+          // A second miss of the line joined the first one's install
+          line_wake(line);
         end
         @(posedge clk);
         if (head.port == PORT_ST) begin
@@ -644,8 +686,11 @@ module tb_core
   int unsigned        store_percent;
   int unsigned        read_only_way;
   logic         [1:0] loads_on;
+  logic               bank_mode;
+  int unsigned        bank_word            [2];
   logic               op_pending;
   store_req_t         op_req;
+  store_req_t         script               [$];
 
   // Store slot sharing
   logic               share_on;
@@ -707,6 +752,11 @@ module tb_core
           end
           if (read_only_way != 0) way = read_only_way;
           word = conflict_mode && way == 0 ? $urandom_range(6) : $urandom_range(7);
+          if (bank_mode) begin
+            way  = 2 + $urandom_range(1);
+            word = bank_word[p];
+            size = SIZE_8;
+          end
           // Skip ids still waiting on a miss
           for (int unsigned i = 0; i < 64 && id_busy(p, thread, next_id[p]); i++) begin
             next_id[p]++;
@@ -720,7 +770,16 @@ module tb_core
           ld_req[p].id <= load_id_t'(next_id[p]);
           next_id[p]++;
           ld_req[p].size <= size;
-          ld_req[p].addr <= random_addr($urandom_range(TestSets - 1), way, word, size);
+          ld_req[p].addr <= random_addr(
+              bank_mode ? 2 * $urandom_range(
+                  TestSets / 2 - 1
+              ) : $urandom_range(
+                  TestSets - 1
+              ),
+              way,
+              word,
+              size
+          );
         end
       end
     end
@@ -748,6 +807,13 @@ module tb_core
       st_req.constrained <= 1'b0;
       st_req.code <= '0;
       share_thread <= !share_thread;
+    end else if (script.size() != 0) begin
+      // Scripted stores go back to back, each as soon as the one before is taken
+      if (st_req_valid && st_req == script[0] && st_req_ready[st_req.thread]) begin
+        void'(script.pop_front());
+      end
+      st_req_valid <= script.size() != 0;
+      if (script.size() != 0) st_req <= script[0];
     end else if (!traffic || !stores_on) begin
       st_req_valid <= 1'b0;
     end else begin
@@ -974,8 +1040,104 @@ module tb_core
   end
 
   // ===========================================================================
+  // Store wake monitor
+  // ===========================================================================
+
+  // A store whose miss was taken may run again only after the install of its
+  // own line or after the park time-out. An install between its lookup and
+  // its park wakes it at once.
+  logic        [1:0] miss_parked;
+  line_addr_t        miss_line_q    [          2];
+  int unsigned       miss_park_cycle[          2];
+  int unsigned       install_cycle  [line_addr_t];
+  logic              wake_check;
+  int unsigned       store_passes;
+  int unsigned       store_misses;
+  int unsigned       early_passes;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      miss_parked = '0;
+    end else begin
+      if (line_wake_valid) begin
+        install_cycle[line_wake_addr] = cycle;
+        for (int unsigned t = 0; t < 2; t++) begin
+          if (miss_parked[t] && miss_line_q[t] == line_wake_addr) miss_parked[t] = 1'b0;
+        end
+      end
+      if (wake_check && lookup_valid[LookupSt]) begin
+        thread_t thread;
+        thread = thread_t'(way_of(lookup_req[LookupSt].addr));
+        store_passes++;
+        if (miss_parked[thread] && cycle - miss_park_cycle[thread] < 60) begin
+          $display("FAIL unit-core: thread %0d ran a store again before line %h was installed",
+                   thread, miss_line_q[thread]);
+          early_passes++;
+          errors++;
+        end
+        miss_parked[thread] = 1'b0;
+      end
+      if (wake_check && miss_valid[LookupSt] && miss_accept[LookupSt]) begin
+        line_addr_t line;
+        line = miss[LookupSt].addr[PaddrBits-1:OffsetBits];
+        store_misses++;
+        if (!(install_cycle.exists(line) && cycle - install_cycle[line] <= 3)) begin
+          miss_parked[miss[LookupSt].thread] = 1'b1;
+          miss_line_q[miss[LookupSt].thread] = line;
+          miss_park_cycle[miss[LookupSt].thread] = cycle;
+        end
+      end
+    end
+  end
+
+  // The race case installs its line right after the store's lookup, so that
+  // the install falls between the lookup and the park
+  logic        race_armed;
+  line_addr_t  race_line;
+  int unsigned race_cycle;
+
+  always @(posedge clk) begin
+    if (rst_n && race_armed && lookup_valid[LookupSt]
+        && lookup_req[LookupSt].addr == race_line) begin
+      line_state_t state;
+      state = '0;
+      state.valid = 1'b1;
+      state.excl = 1'b1;
+      states[set_of(race_line)][way_of(race_line)] <= state;
+      race_cycle = cycle;
+      race_armed <= 1'b0;
+      line_wake(race_line);
+    end
+  end
+
+  // Longest drain of a whole-line read
+  int unsigned drain_run;
+  int unsigned drain_longest;
+
+  always @(posedge clk) begin
+    if (!rst_n || !line_drain.valid) begin
+      drain_run = 0;
+    end else begin
+      drain_run++;
+      if (drain_run > drain_longest) drain_longest = drain_run;
+    end
+  end
+
+  // ===========================================================================
   // Sequence helpers
   // ===========================================================================
+
+  function automatic int unsigned buffered(int unsigned set, int unsigned way);
+    int unsigned count;
+    count = 0;
+    for (int unsigned i = 0; i < Cfg.StoreBufferEntries; i++) begin
+      if (sdb_slot[i].valid && sdb_slot[i].set == set_t'(set)
+          && sdb_slot[i].way == way_t'(way)) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
 
   task automatic tx_op(thread_t thread, store_op_e op);
     op_req = '0;
@@ -1101,6 +1263,20 @@ module tb_core
     snoop_wakes_on = 1'b0;
     hold_lock = '0;
     read_only_way = 0;
+    model_on = 1'b1;
+    refuse_all = 1'b0;
+    accept_all = 1'b0;
+    bank_mode = 1'b0;
+    bank_word[0] = 0;
+    bank_word[1] = 0;
+    wake_check = 1'b0;
+    store_passes = 0;
+    store_misses = 0;
+    early_passes = 0;
+    race_armed = 1'b0;
+    race_line = '0;
+    race_cycle = 0;
+    drain_longest = 0;
     load_percent = 95;
     store_percent = 100;
     rst_n = 1'b0;
@@ -1223,6 +1399,204 @@ module tb_core
     wait_quiet();
     check_pending("misses");
     $display("unit-core: misses: %0d misses, %0d wakes", miss_count, wake_count);
+
+    // Store misses: the store ways are dropped in a quiet cycle and every
+    // store runs against lines that come back one at a time
+    begin
+      int unsigned stores_before;
+      stores_before = st_count;
+      store_percent = 100;
+      loads_on = 2'b00;
+      wake_check = 1'b1;
+      for (int unsigned round = 0; round < 10; round++) begin
+        for (int unsigned set = 0; set < TestSets; set++) begin
+          states[set][0] = '0;
+          states[set][1] = '0;
+        end
+        traffic = 1'b1;
+        repeat (300) @(posedge clk);
+        traffic = 1'b0;
+        wait_quiet();
+      end
+      wake_check = 1'b0;
+      loads_on   = 2'b11;
+      check_pending("store misses");
+      $display("unit-core: store misses: %0d stores, %0d misses, %0d passes (%.2f per store)",
+               st_count - stores_before, store_misses, store_passes,
+               real'(store_passes) / real'(st_count - stores_before));
+    end
+
+    // A refused store miss runs again on the next MSHR wake, with no install
+    // of its line
+    begin
+      int unsigned woken;
+      model_on   = 1'b0;
+      refuse_all = 1'b1;
+      repeat (2) @(posedge clk);
+      states[6][1] = '0;
+      store_word(1, 6, 1, 3, {$urandom, $urandom});
+      while (!miss_valid[LookupSt]) @(posedge clk);
+      repeat (12) @(posedge clk);
+      refuse_all = 1'b0;
+      share_wake = 1'b1;
+      @(posedge clk);
+      share_wake = 1'b0;
+      woken = cycle;
+      while (!(lookup_valid[LookupSt] && lookup_req[LookupSt].addr == line_addr(
+          6, 1
+      )) && cycle - woken < 40) begin
+        @(posedge clk);
+      end
+      $display("unit-core: refused store: run again %0d cycles after the MSHR wake", cycle - woken);
+      if (cycle - woken > 4) begin
+        $display("FAIL unit-core: refused store not run again on the MSHR wake");
+        errors++;
+      end
+      model_on = 1'b1;
+      wait_quiet();
+    end
+
+    // An install between a store's lookup and its park wakes it at once
+    begin
+      int unsigned performed;
+      model_on   = 1'b0;
+      accept_all = 1'b1;
+      repeat (2) @(posedge clk);
+      states[8][0] = '0;
+      race_line = line_addr(8, 0);
+      race_armed = 1'b1;
+      store_word(0, 8, 0, 5, {$urandom, $urandom});
+      performed = 0;
+      for (int unsigned i = 0; i < 100 && performed == 0; i++) begin
+        @(posedge clk);
+        if (update_valid[UpdateSt] && update[UpdateSt].set == set_t'(8)
+            && update[UpdateSt].way == way_t'(0)) begin
+          performed = cycle;
+        end
+      end
+      $display("unit-core: install race: store performed %0d cycles after the install",
+               performed - race_cycle);
+      if (race_armed || performed == 0 || performed - race_cycle > 12) begin
+        $display("FAIL unit-core: install race: store not performed after its install");
+        errors++;
+      end
+      miss_queue.delete();
+      accept_all = 1'b0;
+      model_on   = 1'b1;
+      wait_quiet();
+    end
+
+    // Drain bound: loads keep the banks of two partial stores busy in every
+    // cycle while a whole-line read of their line waits for them
+    begin
+      int unsigned waited;
+      if (!states[4][1].valid) install(4, 1);
+      for (int unsigned set = 0; set < TestSets; set += 2) begin
+        for (int unsigned way = 2; way < TestWays; way++) begin
+          if (!states[set][way].valid) install(set, way);
+        end
+      end
+      load_percent = 100;
+      stores_on = 1'b0;
+      bank_word[0] = 2;
+      bank_word[1] = 6;
+      bank_mode = 1'b1;
+      traffic = 1'b1;
+      repeat (20) @(posedge clk);
+      op_req = '0;
+      op_req.thread = 1;
+      op_req.op = OP_ST;
+      op_req.addr = {line_addr(4, 1), 3'd2, 3'd0};
+      op_req.data = {$urandom, $urandom};
+      op_req.mask = 8'h0F;
+      op_pending = 1'b1;
+      @(posedge clk);
+      while (!(st_req_valid && st_req_ready[1])) @(posedge clk);
+      op_req.addr = {line_addr(4, 1), 3'd6, 3'd0};
+      op_req.data = {$urandom, $urandom};
+      op_req.mask = 8'h3C;
+      @(posedge clk);
+      while (!(st_req_valid && st_req_ready[1])) @(posedge clk);
+      op_pending = 1'b0;
+      waited = 0;
+      while (buffered(
+          4, 1
+      ) < 2 && waited < 50) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (buffered(4, 1) < 2) begin
+        $display("FAIL unit-core: drain: the stores did not reach the store data buffer");
+        errors++;
+      end
+      repeat (4) @(posedge clk);
+      drain_longest = 0;
+      line_rd_valid[LineReadMshr] <= 1'b1;
+      line_rd[LineReadMshr].kind  <= LINE_RD_EVICT;
+      line_rd[LineReadMshr].set   <= set_t'(4);
+      line_rd[LineReadMshr].way   <= way_t'(1);
+      line_rd[LineReadMshr].addr  <= line_addr(4, 1);
+      @(posedge clk);
+      while (!line_rd_ready[LineReadMshr]) @(posedge clk);
+      line_rd_valid[LineReadMshr] <= 1'b0;
+      waited = 0;
+      while (!line_rd_rsp_valid[LineReadMshr] && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      $display("unit-core: drain: %0d cycles under loads on its banks", drain_longest);
+      if (waited >= 2000 || drain_longest > DrainBound) begin
+        $display("FAIL unit-core: drain took %0d cycles, bound %0d", drain_longest, DrainBound);
+        errors++;
+      end else begin
+        for (int unsigned w = 0; w < LineWords; w++) begin
+          if (line_rd_rsp[LineReadMshr].data[64*w+:64] != ref_mem[4][1][w]) begin
+            $display("FAIL unit-core: drain: word %0d holds %h expected %h", w,
+                     line_rd_rsp[LineReadMshr].data[64*w+:64], ref_mem[4][1][w]);
+            errors++;
+          end
+        end
+      end
+      traffic = 1'b0;
+      bank_mode = 1'b0;
+      stores_on = 1'b1;
+      load_percent = 95;
+      wait_quiet();
+      check_pending("drain");
+    end
+
+    // A sibling's untracked store performed one cycle ahead of a tracked
+    // store to the same line makes the line dirty after the tracked store's
+    // state read. The tracked store must still start a clean copy.
+    begin
+      int unsigned copies_before;
+      store_req_t  request;
+      wait_quiet();
+      if (!states[12][0].valid) install(12, 0);
+      states[12][0].dirty = 1'b0;
+      tx_op(0, OP_TXBEGIN);
+      copies_before = copy_count;
+      request = '0;
+      request.op = OP_ST;
+      request.mask = 8'hFF;
+      request.thread = 1;
+      request.addr = {line_addr(12, 0), 3'd7, 3'd0};
+      request.data = {$urandom, $urandom};
+      script.push_back(request);
+      request.thread = 0;
+      request.addr   = {line_addr(12, 0), 3'd0, 3'd0};
+      request.data   = {$urandom, $urandom};
+      script.push_back(request);
+      while (script.size() != 0) @(posedge clk);
+      wait_quiet();
+      $display("unit-core: sibling store ahead: %0d clean copies", copy_count - copies_before);
+      if (copy_count != copies_before + 1) begin
+        $display("FAIL unit-core: no clean copy for a tracked store behind a sibling store");
+        errors++;
+      end
+      tx_op(0, OP_TXEND);
+      wait_quiet();
+    end
 
     // Transactions of thread 0 with clean copies, thread 1 untracked
     traffic = 1'b1;
