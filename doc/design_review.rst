@@ -421,3 +421,52 @@ failing case before it was fixed.
        they carry every update of the acceptance cycle. Both naive versions
        (slots alone, and slots with registered state words) fail the test.
      - ``unit-txs-abt`` (``victim meet``)
+   * - 18
+     - Loads keep the bank of a store data buffer entry busy in every cycle
+       while a whole-line read of the entry's line waits for its drain. The
+       drain never ends, and the clean copy, eviction or snoop behind it
+       waits forever.
+     - high
+     - A drain that has not ended 8 cycles after it starts takes the bank of
+       each refused buffer read or write of its line in the next cycle, as
+       a starved line read does. The drain ends within 48 cycles.
+     - ``unit-core`` (drain bound)
+   * - 19
+     - A sibling's untracked store is performed on a clean line in the S1
+       cycle of a tracked store to the same line. The tracked store's state
+       read misses the new dirty bit, so it is performed without a clean
+       copy, and an abort then invalidates the line with the sibling's
+       committed data. In the mirror case a tracked store that sets W in the
+       S1 cycle of the next store of its thread leaves that store asking for
+       a copy of a write-set line, which sends speculative data to memory.
+     - high
+     - S2 counts the store performed in the previous cycle on the same line
+       as having made the line dirty, and a tracked one of the same thread as
+       having set its W.
+     - ``unit-core`` (sibling store ahead, and the copy and write checks of
+       its model)
+   * - 20
+     - A store parked on a miss is run again on every MSHR store wake,
+       including those of other lines. Under many misses each parked store
+       takes a store pipe pass per install and misses again.
+     - low
+     - A store whose miss was taken waits for the install of its own line,
+       or for an MSHR wake that comes with no line update, as a lost
+       UPGRADE's does.
+     - ``unit-core`` (store misses)
+   * - 21
+     - With per-line wakes, a store refused because all 16 MSHRs are busy
+       has no line install to wait for and stays parked until its time-out.
+     - medium
+     - A store whose miss was refused is woken by any MSHR wake, which
+       includes the retry sent when an MSHR comes free. The queue learns of
+       the refusal one cycle after the park, before that retry can come.
+     - ``unit-core`` (refused store)
+   * - 22
+     - With per-line wakes, a store looks its line up just before the
+       install writes the tags and parks just after it. The install's wake
+       has passed, so the store waits for its time-out.
+     - medium
+     - An install of the line seen from S0 to S2 of the store wakes it in
+       its park cycle, so the store runs again at once.
+     - ``unit-core`` (install race)

@@ -375,7 +375,8 @@ A load returns LD_REPLAY in exactly these cases:
 8. The load conflicts with the sibling while the sibling holds the escalation
    token inside its RETRY window (section 5.7).
 9. The load hits, and its bank is taken in that cycle for a whole-line read
-   that has waited (section 8).
+   that has waited, or for the store data buffer drain before one
+   (section 8).
 
 A replayed load sets no R bit and adds no line to the constrained count,
 except in case 5, where an R bit set by the load moves into the signatures
@@ -389,9 +390,13 @@ A store writes the bytes of ``data`` selected by ``mask`` into the aligned
 which requires its line to be valid and exclusive in the cache. A store that
 cannot be performed at once (miss, upgrade, clean copy, interlock, escalation
 hold) is parked in the store queue of its thread and performed when the cause
-ends. A store is tracked when its thread is in a transaction and not suspended.
-A tracked store sets W for its thread when it is performed. A store gets no
-response.
+ends. A store whose miss was taken by an MSHR is run again when its own line
+is installed or upgraded, at once if that happened between its lookup and its
+park, and when an MSHR finishes without changing any line (a lost UPGRADE,
+section 8). A store whose miss was refused because every MSHR was busy is run
+again when an MSHR is free. A store is tracked when its thread is in a
+transaction and not suspended. A tracked store sets W for its thread when it
+is performed. A store gets no response.
 
 Operations on the store port take effect in program order per thread. A store
 or TX operation waits behind every earlier store of its thread that has not
@@ -914,7 +919,14 @@ checker must accept either.
        and a load hit on one of them in that cycle returns LD_REPLAY. Every
        word of the line is therefore read within 16 cycles of the first
        request, even with two loads per cycle on its banks. The drain of the
-       line's store data buffer entries comes before the first request.
+       line's store data buffer entries comes before the first request. A
+       drain that has not ended 8 cycles after it starts takes, in the next
+       cycle, the bank of every buffer read or write of the line that was
+       refused, and a load hit on that bank returns LD_REPLAY. A drain then
+       ends within 48 cycles of its start (8 cycles, then at most 5 for each
+       of the 8 buffer entries) while the other whole-line read engine is not
+       draining. The snoop engine's drain can also wait for the MSHR
+       engine's drain and read.
    * - A load and a sibling store to one line in one cycle
      - The load is ordered first. A tracked load puts the line in its read
        set, and the store then aborts the load's thread (CONFLICT_SIB). The
@@ -1011,9 +1023,10 @@ checker must accept either.
    * - Full queues and buffers
      - A full store queue holds ``st_req_ready_o[t]`` low. A load that finds
        every MSHR busy or a full target list returns LD_REPLAY, and a store
-       in that case stays parked. A full writeback buffer delays the eviction,
-       clean copy or install that needs an entry. The snoop queue cannot
-       overflow, because the fabric sends snoops only against credits.
+       in that case stays parked until an MSHR is free. A full writeback
+       buffer delays the eviction, clean copy or install that needs an entry.
+       The snoop queue cannot overflow, because the fabric sends snoops only
+       against credits.
    * - A TXABORT and a conflict for one thread in one cycle
      - The conflict cause is recorded (it ranks above EXPLICIT), and TXABORT
        returns ABORTED.
