@@ -13,10 +13,9 @@ namespace {
 
 constexpr uint64_t kBase = 0x80160000ull;
 
-// The specification does not bound the drain of a line's store data buffer
-// entries yet, so 64 cycles is used until it does. The whole-line read after
-// the drain has the 16-cycle bound of the meeting-point table.
-constexpr uint64_t kDrainBound = 64;
+// Drain bound of the meeting-point table, while the other whole-line read
+// engine is idle, then the 16-cycle bound of the line read itself
+constexpr uint64_t kDrainBound = 48;
 constexpr uint64_t kLineReadBound = 16;
 constexpr uint64_t kNever = ~uint64_t(0);
 constexpr uint64_t kWait = 3000;
