@@ -407,3 +407,54 @@ failing case before it was fixed.
        sections 7.3 and 7.6).
      - ``fabric_resend_comp_boundary``, ``fabric_resend_id_quarantine``,
        ``unit-mshr`` (``id_rest``)
+   * - 17
+     - A read's timer runs out while the L1 holds no REQ credit, and its
+       grant arrives before the resend can leave. The id rests for
+       FAB_TIMEOUT cycles from the grant, but the pending resend is still
+       sent when a credit comes. With the credit held back past the rest, a
+       new miss on the same MSHR leaves right behind the resend with the same
+       generation and takes the home node's repeated grant, so its load
+       returns the first line's data.
+     - high
+     - Not fixed in this review. A pending resend should be dropped when its
+       request takes its first answer, or the rest should be counted from
+       the cycle the resend leaves. The timeouts section of the interface
+       specification does not say whether a resend still pending at the
+       answer is sent, and should state the chosen rule.
+     - ``fabric_resend_after_rest`` (known failure)
+   * - 18
+     - A read is answered with its first beat at t + FAB_TIMEOUT, one cycle
+       later and two cycles later. No fault. The first stops the timer, and
+       each of the other two is taken from either generation, with one
+       resend 103 cycles after t at FAB_TIMEOUT 100 and one FAB_TIMEOUT
+       count. The resend of the second leaves in the cycle its original's
+       answer is taken from the input flop.
+     - none
+     - None needed.
+     - ``fabric_read_answer_timeout_edges``, and
+       ``fabric_resend_comp_boundary`` for writebacks
+   * - 19
+     - Stray RDAT beats for id 0 arrive in the last cycle of ``fab_reset_o``,
+       in the first cycle after it falls, and in the cycle the first
+       RD_SHARED on id 0 leaves. No fault. All three are dropped and the load
+       returns its own data. Note that the first two would be dropped even
+       if taken, because no id is outstanding after reset, so the test
+       cannot tell an ignored input from a dropped answer. With the filter
+       of answers to requests of the last two cycles removed from the RTL,
+       the test fails with the stray data in the load.
+     - none
+     - None needed.
+     - ``fabric_stray_rdat_reset_edge``
+   * - 20
+     - The L1 holds its only REQ credit count at zero with a miss waiting,
+       and one credit pulse arrives. No fault. The pulse is spent from its
+       input flop in the cycle after it arrives, the count stays at zero, and
+       the RD_SHARED leaves two cycles after the pulse. The count with the
+       pulse in its flop never exceeds what the fabric counts at the port,
+       so a 17th credit cannot arrive from a fabric that keeps the 16-credit
+       limit. The counter is 5 bits wide and ``a_credit_counts_bounded``
+       would stop a simulation that broke the limit.
+     - none
+     - None needed. The WDAT and SRSP counters use the same logic and have
+       no directed test.
+     - ``fabric_credit_from_flop``

@@ -1,0 +1,311 @@
+// =============================================================================
+// fabric_review.cpp : Resend, timeout and stray answers at the fabric port
+// =============================================================================
+#include "model_steps.h"
+
+using namespace stv;
+using namespace stv::cases;
+
+namespace {
+
+constexpr uint64_t kFirst = 0x80340000ull;
+constexpr uint64_t kSecond = 0x80344000ull;
+constexpr uint64_t kTimeout = 100;
+
+// REQ credit pulses from the home node, withheld while closed and handed on
+// later one per cycle
+struct CreditGate {
+  bool closed = false;
+  int owed = 0;
+  uint64_t handed = 0;
+
+  void step(Env& env, uint64_t c) {
+    if (closed && env.in_.req_credit) {
+      env.in_.req_credit = false;
+      ++owed;
+      env.dut_.settle(env.in_);
+    } else if (!closed && owed > 0 && !env.in_.req_credit) {
+      env.in_.req_credit = true;
+      --owed;
+      handed = c;
+      env.dut_.settle(env.in_);
+    }
+  }
+};
+
+}  // namespace
+
+// The L1 holds one REQ credit. A miss on the first line is sent, and the
+// credit returned for it is withheld, so its timeout resend cannot leave.
+// The original grant is then delivered after the timeout, and the resend
+// stays pending. The credit is withheld until FAB_TIMEOUT cycles after the
+// grant, and a miss on a second line waits on the same MSHR. When the credit
+// comes, the resend leaves and the home node repeats the kept grant with the
+// resend's generation. The second line's request on that id must not be
+// outstanding when the repeated grant arrives, and its load must return the
+// second line's data.
+STV_TEST(fabric_resend_after_rest) {
+  env.home.config().req_credits = 1;
+  env.home.config().latency_min = 40;
+  env.home.config().latency_max = 40;
+  env.home.config().beat_swap = 0.0;
+  bring_up(env);
+  set_timeout(env, kTimeout);
+
+  FabricLog log(env);
+  CreditGate gate;
+  const uint64_t first_line = line_of(kFirst);
+  const uint64_t second_line = line_of(kSecond);
+  env.per_cycle = [&](uint64_t c) {
+    log.sample(c);
+    if (!gate.closed && gate.owed == 0 && log.count(REQ_RD_SHARED, first_line) == 1 &&
+        log.count(REQ_RD_SHARED, first_line, c) == 1)
+      gate.closed = true;
+    gate.step(env, c);
+  };
+
+  // Original grant held
+  bool held = false;
+  env.home.answer_rule = [&](int, int op, bool repeat) {
+    if (op == REQ_RD_SHARED && !repeat && !held) {
+      held = true;
+      return int(ANSWER_HOLD);
+    }
+    return int(ANSWER_SEND);
+  };
+
+  // First miss, then its timeout with no credit for the resend
+  OpP first = env.core.load(0, kFirst);
+  env.run_until([&] { return log.count(REQ_RD_SHARED, first_line) == 1; }, 200, "the first line's RD_SHARED");
+  const SentReq* sent = log.last(REQ_RD_SHARED, first_line);
+  if (!sent) return;
+  const int id = sent->req.id;
+  const uint64_t t = sent->cycle;
+  env.run_until([&] { return env.cycle() >= t + kTimeout + 8; }, 2 * kTimeout, "the timeout");
+  EXPECT(env, gate.closed, "the REQ credit was never withheld");
+  EXPECT(env, log.count(REQ_RD_SHARED, first_line, 0, 1) == 0, "the resend left without a credit");
+
+  // Original grant after the timeout
+  const uint64_t released = env.cycle();
+  EXPECT(env, env.home.release_answers(id, 1) == 1, "no grant was held for id %d", id);
+  env.wait(first, 500);
+  const std::vector<SeenAnswer> got = log.answers_of(id, released);
+  if (got.empty()) {
+    STV_FAIL(env.cycle(), "the original grant of id %d never reached the L1", id);
+    return;
+  }
+  const uint64_t taken = got.front().cycle;
+
+  // Second miss on the same MSHR, credit withheld past one timeout
+  OpP second = env.core.load(0, kSecond);
+  env.run_until([&] { return env.cycle() >= taken + kTimeout + 20; }, 2 * kTimeout, "one timeout after the grant");
+  gate.closed = false;
+
+  env.run_until([&] { return log.count(REQ_RD_SHARED, second_line) > 0; }, 2 * kTimeout,
+                "the second line's RD_SHARED");
+  env.wait(second, 2000);
+  env.home.answer_rule = nullptr;
+  env.wait_idle();
+  env.per_cycle = nullptr;
+
+  const SentReq* resend = nullptr;
+  for (const auto& r : log.reqs)
+    if (r.req.resend && r.req.id == id) resend = &r;
+  const SentReq* next = log.last(REQ_RD_SHARED, second_line);
+  uint64_t repeated = 0;
+  if (resend)
+    for (const auto& a : log.answers_of(id, resend->cycle + 1))
+      if (a.gen == resend->req.gen) {
+        repeated = a.cycle;
+        break;
+      }
+  printf("fabric_resend_after_rest: id %d sent %llu, grant %llu, resend %llu, second line on id %d gen %d at %llu, "
+         "first answer on that id and gen at %llu\n",
+         id, (unsigned long long)t, (unsigned long long)taken, resend ? (unsigned long long)resend->cycle : 0ull,
+         next ? next->req.id : -1, next ? next->req.gen : -1, next ? (unsigned long long)next->cycle : 0ull,
+         (unsigned long long)repeated);
+
+  EXPECT(env, next != nullptr, "the second line was never requested");
+  if (!next) return;
+  EXPECT(env, !(resend && next->req.id == id && next->req.gen == resend->req.gen && repeated &&
+                next->cycle < repeated && resend->cycle < next->cycle),
+         "id %d carried the second line's request in cycle %llu with generation %d, before the repeated grant of "
+         "its resend arrived in cycle %llu",
+         id, (unsigned long long)next->cycle, next->req.gen, (unsigned long long)repeated);
+  EXPECT(env, second->done && second->ld_rsp.status == LD_OK, "the second line's load returned %s",
+         status_name(second->ld_rsp.status));
+}
+
+// A load miss is answered with its first beat exactly FAB_TIMEOUT, one cycle
+// and two cycles after its RD_SHARED left. The first must stop the timer, so
+// nothing is resent or counted. The other two must be taken from either
+// generation, with one resend no earlier than FAB_TIMEOUT + 3 cycles after
+// the request and one FAB_TIMEOUT count each. Every load returns its own
+// line's data.
+STV_TEST(fabric_read_answer_timeout_edges) {
+  env.home.config().latency_min = 20;
+  env.home.config().latency_max = 20;
+  env.home.config().beat_swap = 0.0;
+  bring_up(env);
+  set_timeout(env, kTimeout);
+
+  FabricLog log(env);
+  env.per_cycle = [&](uint64_t c) { log.sample(c); };
+  bool hold = true;
+  env.home.answer_rule = [&](int, int op, bool repeat) {
+    return op == REQ_RD_SHARED && !repeat && hold ? int(ANSWER_HOLD) : int(ANSWER_SEND);
+  };
+
+  for (int late = 0; late < 3 && !Log::get().stopped(); ++late) {
+    const uint64_t addr = kFirst + 0x1000 * uint64_t(late + 1);
+    const uint64_t line = line_of(addr);
+    const uint32_t timeouts0 = read(env, reg::cnt_err(reg::kFabTimeoutClass));
+    hold = true;
+    OpP load = env.core.load(0, addr);
+    env.run_until([&] { return log.count(REQ_RD_SHARED, line, 0, 0) == 1; }, 200, "the RD_SHARED");
+    const SentReq* sent = log.last(REQ_RD_SHARED, line);
+    if (!sent) return;
+    const int id = sent->req.id;
+    const uint64_t t = sent->cycle;
+    const uint64_t target = t + kTimeout + uint64_t(late);
+
+    // Release so that the first beat reaches the port in the target cycle
+    env.run_until([&] { return env.cycle() >= target; }, 2 * kTimeout, "the release cycle");
+    hold = false;
+    EXPECT(env, env.home.release_answers(id, 1) == 1, "round %d: no grant was held for id %d", late, id);
+    env.wait(load, 1000);
+    env.wait_idle();
+    const std::vector<SeenAnswer> got = log.answers_of(id, t + 1);
+    if (got.empty()) {
+      STV_FAIL(env.cycle(), "round %d: no answer of id %d reached the L1", late, id);
+      return;
+    }
+    const uint64_t arrived = got.front().cycle;
+    if (arrived != target) {
+      STV_FAIL(env.cycle(), "round %d: set-up put the first beat %llu cycles after the request, %llu intended", late,
+               (unsigned long long)(arrived - t), (unsigned long long)(target - t));
+      return;
+    }
+
+    const SentReq* resend = nullptr;
+    for (const auto& r : log.reqs)
+      if (r.req.resend && r.req.id == id && r.cycle > t) resend = &r;
+    const uint32_t counted = read(env, reg::cnt_err(reg::kFabTimeoutClass)) - timeouts0;
+    printf("fabric_read_answer_timeout_edges: answer at t + FAB_TIMEOUT + %d, resend %lld cycles after t, "
+           "FAB_TIMEOUT counted %u\n",
+           late, resend ? (long long)(resend->cycle - t) : -1ll, counted);
+    if (late == 0) {
+      EXPECT(env, !resend, "round 0: id %d resent although its answer arrived at t + FAB_TIMEOUT", id);
+      EXPECT(env, counted == 0, "round 0: FAB_TIMEOUT counted %u", counted);
+    } else {
+      EXPECT(env, resend != nullptr, "round %d: id %d not resent with its answer at t + FAB_TIMEOUT + %d", late, id,
+             late);
+      EXPECT(env, !resend || resend->cycle >= t + kTimeout + 3, "round %d: id %d resent %llu cycles after t", late,
+             id, (unsigned long long)(resend ? resend->cycle - t : 0));
+      EXPECT(env, counted == 1, "round %d: FAB_TIMEOUT counted %u, 1 expected", late, counted);
+    }
+    EXPECT(env, load->done && load->ld_rsp.status == LD_OK, "round %d: the load returned %s", late,
+           status_name(load->ld_rsp.status));
+    env.run(2 * kTimeout);
+  }
+  env.home.answer_rule = nullptr;
+  env.per_cycle = nullptr;
+}
+
+// Stray RDAT beats for MSHR id 0 are driven in the last cycle of
+// fab_reset_o, in the first cycle after it falls, and in the cycle in which
+// the first miss's RD_SHARED on id 0 leaves. Each must be dropped, so the
+// miss returns its line's data from the home node's own grant.
+STV_TEST(fabric_stray_rdat_reset_edge) {
+  bring_up(env);
+  env.hold_reset(true);
+  env.run(5);
+  env.hold_reset(false);
+
+  const uint64_t edge = env.first_cycle_after_reset();
+  int strays = 0;
+  bool at_request = false;
+  auto stray = [&env, &strays] {
+    FabRdat rd;
+    rd.id = 0;
+    rd.gen = 0;
+    rd.exclusive = true;
+    rd.beat = 0;
+    for (int w = 0; w < 4; ++w) rd.data.word[w] = 0xdead0000beef0000ull | uint64_t(w);
+    env.in_.rdat_valid = true;
+    env.in_.rdat = rd;
+    env.dut_.settle(env.in_);
+    ++strays;
+  };
+  env.per_cycle = [&](uint64_t c) {
+    if (c == edge || c == edge + 1) stray();
+    if (!at_request && env.out_.req_valid && env.out_.req.id == 0 && !env.in_.rdat_valid) {
+      at_request = true;
+      stray();
+    }
+  };
+
+  OpP load = env.core.load(0, kFirst);
+  env.wait(load, 2000);
+  env.wait_idle();
+  env.per_cycle = nullptr;
+  EXPECT(env, strays == 3 && at_request, "the set-up drove %d stray beats, 3 intended", strays);
+  EXPECT(env, load->done && load->ld_rsp.status == LD_OK, "the load after reset returned %s",
+         status_name(load->ld_rsp.status));
+}
+
+// The L1 holds one REQ credit and spends it on a first miss. The returned
+// credit is withheld while a second miss waits, then handed over as one
+// pulse. The second RD_SHARED must leave two cycles after the pulse, spent
+// from the input flop with the count at zero, and both loads return their
+// data.
+STV_TEST(fabric_credit_from_flop) {
+  env.home.config().req_credits = 1;
+  env.home.config().latency_min = 20;
+  env.home.config().latency_max = 20;
+  bring_up(env);
+
+  FabricLog log(env);
+  CreditGate gate;
+  gate.closed = true;
+  env.per_cycle = [&](uint64_t c) {
+    log.sample(c);
+    gate.step(env, c);
+  };
+
+  // First grant held, so that no COMP_ACK competes for the credit
+  bool held = false;
+  env.home.answer_rule = [&](int, int op, bool repeat) {
+    if (op == REQ_RD_SHARED && !repeat && !held) {
+      held = true;
+      return int(ANSWER_HOLD);
+    }
+    return int(ANSWER_SEND);
+  };
+
+  OpP first = env.core.load(0, kFirst);
+  env.run_until([&] { return log.count(REQ_RD_SHARED, line_of(kFirst)) == 1; }, 200, "the first RD_SHARED");
+  const int first_id = log.last(REQ_RD_SHARED, line_of(kFirst))->req.id;
+  OpP second = env.core.load(1, kSecond);
+  env.run(60);
+  EXPECT(env, gate.owed == 1, "%d credits withheld, 1 expected", gate.owed);
+  EXPECT(env, log.count(REQ_RD_SHARED, line_of(kSecond)) == 0, "the second RD_SHARED left without a credit");
+
+  gate.closed = false;
+  env.run_until([&] { return log.count(REQ_RD_SHARED, line_of(kSecond)) == 1; }, 200, "the second RD_SHARED");
+  const SentReq* sent = log.last(REQ_RD_SHARED, line_of(kSecond));
+  if (!sent || !gate.handed) return;
+  printf("fabric_credit_from_flop: credit pulse in cycle %llu, RD_SHARED in cycle %llu\n",
+         (unsigned long long)gate.handed, (unsigned long long)sent->cycle);
+  EXPECT(env, sent->cycle == gate.handed + 2, "the RD_SHARED left %lld cycles after the credit pulse, 2 expected",
+         (long long)(sent->cycle - gate.handed));
+  env.run_until([&] { return held; }, 200, "the first grant");
+  env.home.release_answers(first_id);
+  env.home.answer_rule = nullptr;
+  env.wait(first, 1000);
+  env.wait(second, 1000);
+  env.wait_idle();
+  env.per_cycle = nullptr;
+  EXPECT(env, first->ld_rsp.status == LD_OK && second->ld_rsp.status == LD_OK, "the loads returned %s and %s",
+         status_name(first->ld_rsp.status), status_name(second->ld_rsp.status));
+}
