@@ -458,3 +458,26 @@ failing case before it was fixed.
      - None needed. The WDAT and SRSP counters use the same logic and have
        no directed test.
      - ``fabric_credit_from_flop``
+   * - 21
+     - Four snoops arrive back to back against the four credits held, and a
+       later snoop arrives in a cycle in which a returned credit is still on
+       ``fab_snp_credit_o``. No fault. A credit leaves two cycles after its
+       queue entry is freed, so every snoop finds an entry, and each snoop is
+       answered once. The case right after reset, with the four credits just
+       granted, has the same queue state but no directed test, because the
+       home node has no line of the L1 to snoop after a reset.
+     - none
+     - None needed.
+     - ``fabric_snoop_credit_in_flight``
+   * - 22
+     - ``rst_ni`` falls while a RD_SHARED waits in the REQ output flop, and
+       again while the first RDAT beat of a grant waits in its input flop.
+       No fault. The flops are reset asynchronously, so the request never
+       reaches the port and the beat is never taken, and a load presented in
+       the first cycle after each reset is accepted, misses and returns its
+       line's data. When the reset is moved one cycle later in the test, the
+       request is seen at the port and the test fails.
+     - none
+     - None needed.
+     - ``fabric_reset_boundary_flops``, and ``reset_mid_traffic`` for resets
+       at random points

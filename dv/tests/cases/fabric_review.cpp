@@ -309,3 +309,149 @@ STV_TEST(fabric_credit_from_flop) {
   EXPECT(env, first->ld_rsp.status == LD_OK && second->ld_rsp.status == LD_OK, "the loads returned %s and %s",
          status_name(first->ld_rsp.status), status_name(second->ld_rsp.status));
 }
+
+// Four lines held by the L1 are snooped at once, so the snoops come back to
+// back against the four credits held. Four more are snooped when two credits
+// have come back, and arrive while returned credits are still on
+// fab_snp_credit_o. Every snoop must be
+// answered once, the queue must never overflow, and the lines must read back
+// their data afterwards.
+STV_TEST(fabric_snoop_credit_in_flight) {
+  bring_up(env);
+  constexpr int kLines = 8;
+  uint64_t addr[kLines];
+  for (int i = 0; i < kLines; ++i) {
+    addr[i] = kFirst + 0x8000 + 0x40 * uint64_t(i);
+    env.do_load(0, addr[i]);
+  }
+  env.wait_idle();
+
+  int snoops = 0;
+  int answers = 0;
+  int overlaps = 0;
+  int run = 0;
+  int burst = 0;
+  bool second_batch = false;
+  int returned = 0;
+  env.per_cycle = [&](uint64_t c) {
+    // Second batch after two credits have come back, so that the home node
+    // sends against a held credit while the next one is on the port
+    if (snoops >= kLines / 2) returned += env.out_.snp_credit;
+    if (!second_batch && returned == 2) {
+      second_batch = true;
+      for (int i = kLines / 2; i < kLines; ++i) env.home.send_snoop_to_l1(SNP_SHARED, line_of(addr[i]), c);
+    }
+    if (env.in_.snp_valid) {
+      ++snoops;
+      burst = std::max(burst, ++run);
+      overlaps += env.out_.snp_credit;
+    } else {
+      run = 0;
+    }
+    answers += env.out_.srsp_valid;
+  };
+  for (int i = 0; i < kLines / 2; ++i) env.home.send_snoop_to_l1(SNP_SHARED, line_of(addr[i]), env.cycle());
+  env.run_until([&] { return answers == kLines; }, 2000, "every snoop answer");
+  env.wait_idle();
+  env.per_cycle = nullptr;
+  printf("fabric_snoop_credit_in_flight: %d snoops, %d back to back at most, %d while a credit was on the port\n",
+         snoops, burst, overlaps);
+  EXPECT(env, snoops == kLines && answers == kLines, "%d snoops sent and %d answered, %d expected", snoops, answers,
+         kLines);
+  EXPECT(env, burst >= 4, "set-up: at most %d snoops came back to back, 4 intended", burst);
+  EXPECT(env, overlaps > 0, "set-up: no snoop arrived while a returned credit was on fab_snp_credit_o");
+  for (int i = 0; i < kLines; ++i) {
+    OpP load = env.do_load(1, addr[i]);
+    EXPECT(env, load->ld_rsp.status == LD_OK, "line %d read back %s", i, status_name(load->ld_rsp.status));
+  }
+}
+
+// rst_ni falls while a RD_SHARED waits in the REQ output flop, and again
+// while the first RDAT beat of a grant waits in its input flop. The request
+// must never reach the port, nothing may be taken in reset, and a load
+// presented in the first cycle after each reset must miss and return its
+// line's data.
+STV_TEST(fabric_reset_boundary_flops) {
+  env.home.config().req_credits = 1;
+  env.home.config().latency_min = 20;
+  env.home.config().latency_max = 20;
+  env.home.config().beat_swap = 0.0;
+  bring_up(env);
+
+  FabricLog log(env);
+  CreditGate gate;
+  auto watch = [&] {
+    env.per_cycle = [&](uint64_t c) {
+      log.sample(c);
+      gate.step(env, c);
+    };
+  };
+  auto reset_and_reload = [&](uint64_t addr, const char* what) {
+    env.hold_reset(true);
+    env.run(4);
+    env.hold_reset(false);
+    OpP again = env.core.load(0, addr);
+    env.run(3);
+    EXPECT(env, again->accepted && again->first_accept == env.first_cycle_after_reset(),
+           "%s: the load was not accepted in the first cycle after reset", what);
+    env.wait(again, 2000);
+    EXPECT(env, again->done && again->ld_rsp.status == LD_OK, "%s: the load after reset returned %s", what,
+           status_name(again->ld_rsp.status));
+    env.wait_idle();
+  };
+
+  // RD_SHARED in the output flop: the withheld credit is handed over, the
+  // request is granted one cycle later and sits in the flop the cycle after.
+  // The first grant is held, so that no COMP_ACK takes the credit.
+  watch();
+  gate.closed = true;
+  bool held_first = false;
+  env.home.answer_rule = [&](int, int op, bool repeat) {
+    if (op == REQ_RD_SHARED && !repeat && !held_first) {
+      held_first = true;
+      return int(ANSWER_HOLD);
+    }
+    return int(ANSWER_SEND);
+  };
+  const uint64_t line_a = line_of(kFirst);
+  env.core.load(0, kFirst);
+  env.run_until([&] { return log.count(REQ_RD_SHARED, line_a) == 1; }, 200, "the first RD_SHARED");
+  OpP blocked = env.core.load(1, kSecond);
+  env.run(40);
+  env.home.answer_rule = nullptr;
+  const size_t before = log.reqs.size();
+  gate.closed = false;
+  env.run_until([&] { return gate.handed != 0; }, 100, "the credit pulse");
+  env.run_until([&] { return env.cycle() == gate.handed + 2; }, 10, "the output flop cycle");
+  EXPECT(env, log.reqs.size() == before, "a request left before the reset cycle");
+  env.per_cycle = nullptr;
+  reset_and_reload(kSecond, "REQ in its output flop");
+  EXPECT(env, !blocked->done || blocked->ld_rsp.status == LD_OK, "the load cut by reset returned %s",
+         status_name(blocked->ld_rsp.status));
+  EXPECT(env, log.count(REQ_RD_SHARED, line_of(kSecond)) == 1,
+         "%d RD_SHARED of the second line reached the port, only the one after reset expected",
+         log.count(REQ_RD_SHARED, line_of(kSecond)));
+
+  // First RDAT beat in the input flop
+  gate = CreditGate();
+  watch();
+  bool hold = true;
+  env.home.answer_rule = [&](int, int op, bool repeat) {
+    return op == REQ_RD_SHARED && !repeat && hold ? int(ANSWER_HOLD) : int(ANSWER_SEND);
+  };
+  const uint64_t third = kFirst + 0x2000;
+  env.core.load(0, third);
+  env.run_until([&] { return log.count(REQ_RD_SHARED, line_of(third)) == 1; }, 200, "the third RD_SHARED");
+  const int id = log.last(REQ_RD_SHARED, line_of(third))->req.id;
+  env.run_until([&] { return env.home.held_answers(id) == 1; }, 200, "the held grant");
+  hold = false;
+  const uint64_t beat = env.cycle();
+  env.home.release_answers(id, 1);
+  env.run_until([&] { return env.cycle() == beat + 1; }, 10, "the beat");
+  EXPECT(env, !log.answers.empty() && log.answers.back().cycle == beat, "set-up: the first beat did not arrive in "
+                                                                          "cycle %llu",
+         (unsigned long long)beat);
+  env.home.answer_rule = nullptr;
+  env.per_cycle = nullptr;
+  reset_and_reload(third, "RDAT beat in its input flop");
+}
