@@ -481,3 +481,36 @@ failing case before it was fixed.
      - None needed.
      - ``fabric_reset_boundary_flops``, and ``reset_mid_traffic`` for resets
        at random points
+   * - 23
+     - A load miss and a store miss are accepted in cycle T with REQ credits
+       held, nothing else waiting and no writeback of the line. Each request
+       reaches the port in T+4, not in the T+3 that the misses section of the
+       interface specification gives as the earliest cycle. The MSHR sends
+       from its own flops in T+3, and the REQ output flop of the registered
+       fabric boundary adds the fourth cycle. The two changes each restated
+       their own sections, and neither accounted for the other.
+     - low
+     - Not fixed in this review. The RTL behaves as both designs intend, so
+       the misses section should give T+4, and the miss bandwidth figures
+       should be measured again with the extra cycle.
+     - ``mshr_miss_request_latency`` (known failure)
+   * - 24
+     - A second access to a missing line, a load of the other thread or a
+       store of the same thread, is accepted 0 to 5 cycles after the first,
+       so it meets the MSHR in its allocation cycle, between allocation and
+       send, or after the REQ has left. No fault. The line is read once, a
+       store that comes too late to make the request unique sends one UPGRADE
+       after the grant, and both accesses complete.
+     - none
+     - None needed.
+     - ``mshr_join_before_send``
+   * - 25
+     - A second load of a line is accepted from 4 cycles before to 8 cycles
+       after the first RDAT beat of its grant, so it meets the MSHR before
+       its data, in the cycle of each beat, in the hand-over cycle and while
+       the line waits in the install buffer. No fault. The line is requested
+       once and both loads return its data, with the fill written one cycle
+       after each beat.
+     - none
+     - None needed.
+     - ``mshr_join_at_hand_over``
