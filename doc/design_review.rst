@@ -498,9 +498,10 @@ failing case before it was fixed.
      - A second access to a missing line, a load of the other thread or a
        store of the same thread, is accepted 0 to 5 cycles after the first,
        so it meets the MSHR in its allocation cycle, between allocation and
-       send, or after the REQ has left. No fault. The line is read once, a
-       store that comes too late to make the request unique sends one UPGRADE
-       after the grant, and both accesses complete.
+       send, or after the REQ has left. No fault. The line is read once and
+       both accesses complete. A store accepted with the load makes the read
+       RD_UNIQUE, and a store accepted one or more cycles later sends one
+       UPGRADE after the shared grant.
      - none
      - None needed.
      - ``mshr_join_before_send``

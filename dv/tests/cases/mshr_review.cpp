@@ -15,10 +15,12 @@ constexpr uint64_t kBase = 0x80380000ull;
 // A load misses, and a second access to the same line, a load of the other
 // thread or a store of the same thread, is presented 0 to 5 cycles later.
 // The second one meets the new MSHR in its allocation cycle, in the cycle
-// between allocation and send, or after the REQ has left. The line must be
-// requested exactly once, as RD_SHARED or RD_UNIQUE with an UPGRADE only
-// after the first grant, and both accesses must complete with their data.
+// between allocation and send, or after the REQ has left. Reads are granted
+// shared. The line must be read exactly once, and a store that did not make
+// the read unique must send one UPGRADE after the grant. Both accesses must
+// complete with their data.
 STV_TEST(mshr_join_before_send) {
+  env.home.config().grant_e_alone = false;
   bring_up(env);
   FabricLog log(env);
   env.per_cycle = [&](uint64_t c) { log.sample(c); };
@@ -37,11 +39,13 @@ STV_TEST(mshr_join_before_send) {
       env.wait_idle();
 
       int reads = 0;
+      int shared = 0;
       int upgrades = 0;
       for (size_t i = from; i < log.reqs.size(); ++i) {
         const FabReq& q = log.reqs[i].req;
         if (q.line != line || q.resend) continue;
         reads += q.op == REQ_RD_SHARED || q.op == REQ_RD_UNIQUE;
+        shared += q.op == REQ_RD_SHARED;
         upgrades += q.op == REQ_UPGRADE;
       }
       const SentReq* sent = nullptr;
@@ -52,8 +56,8 @@ STV_TEST(mshr_join_before_send) {
              sent ? (long long)(sent->cycle - first->first_accept) : -1ll);
       EXPECT(env, reads == 1, "%s %d cycles after the load: the line was read %d times", store ? "store" : "load",
              delay, reads);
-      EXPECT(env, upgrades <= store, "%s %d cycles after the load: %d UPGRADEs", store ? "store" : "load", delay,
-             upgrades);
+      EXPECT(env, upgrades == store * shared, "%s %d cycles after the load: %d UPGRADEs after %d RD_SHARED",
+             store ? "store" : "load", delay, upgrades, shared);
       EXPECT(env, first->done && first->ld_rsp.status == LD_OK, "the first load returned %s",
              status_name(first->ld_rsp.status));
       EXPECT(env, second->done, "the second access did not complete");
