@@ -515,3 +515,25 @@ failing case before it was fixed.
      - none
      - None needed.
      - ``mshr_join_at_hand_over``
+   * - 26
+     - The grants of four misses are released in one cycle, so their beats
+       arrive interleaved in consecutive cycles and each fill-buffer write,
+       made one cycle after its beat, falls in the cycle of the next line's
+       beat. No fault. Every load returns its own line's data. A beat for one
+       MSHR in the cycle the install reads another slot is guarded by
+       ``a_fill_written_before_read``, which held in every test run here.
+     - none
+     - None needed.
+     - ``mshr_interleaved_fills``
+   * - 27
+     - A store to a shared line misses and allocates an UPGRADE, and an
+       SNP_INV of the line arrives from 10 cycles before to 9 cycles after
+       the store is accepted. No fault. A snoop up to one cycle before the
+       store makes it miss on an invalid line and send RD_UNIQUE. A later one
+       invalidates the line around the MSHR's allocation and send, the
+       UPGRADE still leaves in T+4, and the home node answers it with data
+       because the L1 is no longer a sharer. The store completes once and a
+       later load reads its value.
+     - none
+     - None needed.
+     - ``mshr_snoop_before_send``

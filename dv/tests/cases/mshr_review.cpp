@@ -152,3 +152,116 @@ STV_TEST(mshr_miss_request_latency) {
   }
   env.per_cycle = nullptr;
 }
+
+// Four loads miss on four lines and their grants are held, then released in
+// one cycle, so the beats of the lines arrive interleaved in consecutive
+// cycles. Each fill is written one cycle after its beat, in the cycle the next
+// line's beat arrives. Every load must return its own line's data.
+STV_TEST(mshr_interleaved_fills) {
+  bring_up(env);
+  FabricLog log(env);
+  env.per_cycle = [&](uint64_t c) { log.sample(c); };
+  bool hold = true;
+  env.home.answer_rule = [&](int, int op, bool repeat) {
+    return op == REQ_RD_SHARED && !repeat && hold ? int(ANSWER_HOLD) : int(ANSWER_SEND);
+  };
+
+  for (int round = 0; round < 4 && !Log::get().stopped(); ++round) {
+    constexpr int kLines = 4;
+    OpP loads[kLines];
+    int ids[kLines];
+    hold = true;
+    for (int i = 0; i < kLines; ++i) {
+      const uint64_t addr = kBase + 0xc000 + 0x400 * uint64_t(round) + 0x40 * uint64_t(i);
+      loads[i] = env.core.load(i & 1, addr + 8 * uint64_t(i));
+      env.run_until([&] { return log.count(REQ_RD_SHARED, line_of(addr)) == 1; }, 200, "a RD_SHARED");
+      const SentReq* sent = log.last(REQ_RD_SHARED, line_of(addr));
+      ids[i] = sent ? sent->req.id : -1;
+    }
+    env.run_until(
+        [&] {
+          for (int i = 0; i < kLines; ++i)
+            if (env.home.held_answers(ids[i]) != 1) return false;
+          return true;
+        },
+        400, "every held grant");
+    hold = false;
+    const uint64_t released = env.cycle();
+    for (int i = 0; i < kLines; ++i) env.home.release_answers(ids[i], 1);
+    for (int i = 0; i < kLines; ++i) {
+      env.wait(loads[i], 2000);
+      EXPECT(env, loads[i]->done && loads[i]->ld_rsp.status == LD_OK, "round %d: load %d returned %s", round, i,
+             status_name(loads[i]->ld_rsp.status));
+    }
+    env.wait_idle();
+
+    // The beats of different lines must have come in consecutive cycles
+    int switches = 0;
+    for (size_t k = 1; k < log.answers.size(); ++k) {
+      const SeenAnswer& a = log.answers[k - 1];
+      const SeenAnswer& b = log.answers[k];
+      switches += a.cycle >= released && a.data && b.data && b.cycle == a.cycle + 1 && a.id != b.id;
+    }
+    EXPECT(env, switches >= kLines - 1, "set-up: round %d had only %d changes of line between consecutive beats",
+           round, switches);
+  }
+  env.home.answer_rule = nullptr;
+  env.per_cycle = nullptr;
+}
+
+// A line is held shared and a store to it misses, so an UPGRADE is allocated.
+// An SNP_INV of the line is started from 10 cycles before to 9 cycles after
+// the store, so that it invalidates the line before the store's lookup, in
+// the MSHR's allocation cycle, between allocation and send, or after the
+// UPGRADE has left. The store must complete, the line must be requested
+// exactly once (UPGRADE, or RD_UNIQUE when the line was already gone), and a
+// load must read the stored value.
+STV_TEST(mshr_snoop_before_send) {
+  env.home.config().grant_e_alone = false;
+  bring_up(env);
+  FabricLog log(env);
+  uint64_t snooped = 0;
+  env.per_cycle = [&](uint64_t c) {
+    log.sample(c);
+    if (env.in_.snp_valid) snooped = c;
+  };
+
+  for (int offset = -10; offset < 10 && !Log::get().stopped(); ++offset) {
+    const uint64_t addr = kBase + 0x10000 + 0x40 * uint64_t(offset + 10);
+    const uint64_t line = line_of(addr);
+    env.do_load(0, addr);
+    env.wait_idle();
+    const size_t from = log.reqs.size();
+    OpP store;
+    if (offset < 0) {
+      env.home.send_snoop_to_l1(SNP_INV, line, env.cycle());
+      env.run(uint64_t(-offset));
+      store = env.core.store(0, addr, 0xabc0 + uint64_t(offset + 10));
+    } else {
+      store = env.core.store(0, addr, 0xabc0 + uint64_t(offset + 10));
+      env.run(uint64_t(offset));
+      env.home.send_snoop_to_l1(SNP_INV, line, env.cycle());
+    }
+    env.wait(store, 2000);
+    env.wait_idle();
+
+    int requests = 0;
+    const SentReq* first = nullptr;
+    for (size_t i = from; i < log.reqs.size(); ++i) {
+      const SentReq& r = log.reqs[i];
+      if (r.req.line != line || r.req.resend || r.req.op == REQ_COMP_ACK) continue;
+      ++requests;
+      if (!first) first = &r;
+    }
+    printf("mshr_snoop_before_send: store accepted in T, SNP_INV in T%+lld, %s in T%+lld\n",
+           (long long)snooped - (long long)store->first_accept, first ? req_name(first->req.op) : "nothing",
+           first ? (long long)first->cycle - (long long)store->first_accept : 0ll);
+    EXPECT(env, store->done, "offset %d: the store did not complete", offset);
+    EXPECT(env, requests == 1 && (first->req.op == REQ_UPGRADE || first->req.op == REQ_RD_UNIQUE),
+           "offset %d: %d requests for the line", offset, requests);
+    OpP check = env.do_load(1, addr);
+    EXPECT(env, check->ld_rsp.status == LD_OK, "offset %d: the load after the store returned %s", offset,
+           status_name(check->ld_rsp.status));
+  }
+  env.per_cycle = nullptr;
+}
