@@ -1,6 +1,8 @@
 // =============================================================================
-// fabric_review.cpp : Resend, timeout and stray answers at the fabric port
+// fabric_review.cpp : Resends, credits, snoops and reset at the fabric port
 // =============================================================================
+#include <algorithm>
+
 #include "model_steps.h"
 
 using namespace stv;

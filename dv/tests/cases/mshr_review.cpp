@@ -1,5 +1,5 @@
 // =============================================================================
-// mshr_review.cpp : Joins around the MSHR send stage and hand-over
+// mshr_review.cpp : Accesses, fills and snoops around the MSHR send stage
 // =============================================================================
 #include "model_steps.h"
 
