@@ -511,10 +511,12 @@ failing case before it was fixed.
        its data, in the cycle of each beat, in the hand-over cycle and while
        the line waits in the install buffer. No fault. The line is requested
        once and both loads return its data, with the fill written one cycle
-       after each beat.
+       after each beat. A miss in the hand-over cycle joins the MSHR that is
+       freeing, and ``formal-mshr`` still proves that no two MSHRs hold one
+       line.
      - none
      - None needed.
-     - ``mshr_join_at_hand_over``
+     - ``mshr_join_at_hand_over``, ``formal-mshr``
    * - 26
      - The grants of four misses are released in one cycle, so their beats
        arrive interleaved in consecutive cycles and each fill-buffer write,
@@ -537,3 +539,19 @@ failing case before it was fixed.
      - none
      - None needed.
      - ``mshr_snoop_before_send``
+   * - 28
+     - A clean shared line of a full set holds a double-bit error, and a
+       load of the bad word invalidates it in the allocation cycle of a
+       store's UPGRADE, or one cycle before it. The MSHR clears its lost mark
+       when it is allocated, and only marks MSHRs that were valid before, so
+       this invalidate is missed. A fill of another line takes the freed way,
+       the dataless RSP_GRANT_E of the UPGRADE is installed into that way, and
+       the other line, granted shared, becomes exclusive. A store to it is
+       then performed without a request. An invalidate two or more cycles
+       before the allocation makes the store miss with RD_UNIQUE, and one after
+       it marks the UPGRADE lost, as the meeting-points table requires.
+     - high
+     - Not fixed in this review. The allocation should set the lost mark when
+       an eviction or invalidate of the line falls in the allocation cycle or
+       in the cycle between the store's lookup and the allocation.
+     - ``mshr_upgrade_invalidate_sweep`` (known failure, offsets 1 and 2)

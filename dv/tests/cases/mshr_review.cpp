@@ -265,3 +265,72 @@ STV_TEST(mshr_snoop_before_send) {
   }
   env.per_cycle = nullptr;
 }
+
+// A clean shared line L of a full set holds a double-bit error in word 0.
+// A load of that word invalidates L without notice, so the home node still
+// counts the L1 as a sharer, and a store to L is presented from 6 cycles
+// before to 6 cycles after that load, so that its UPGRADE may be allocated in
+// the cycle the line is invalidated. A fill of M then takes the freed way
+// while the UPGRADE waits at the home node. The dataless GRANT_E for L must
+// not make M exclusive, so a later store to M, granted shared, must still
+// send a request.
+STV_TEST(mshr_upgrade_invalidate_sweep) {
+  constexpr uint64_t kWayStride = 0x2000ull;
+  constexpr int kSetWays = 8;
+  env.home.config().grant_e_alone = false;
+  bring_up(env);
+  env.ref.provoked.ecc = true;
+  env.apb_write(reg::kCtrl, 0);
+
+  FabricLog log(env);
+  for (int offset = -6; offset <= 6 && !Log::get().stopped(); ++offset) {
+    const uint64_t l = kBase + 0x20000 + 0x40 * uint64_t(offset + 6);
+    const uint64_t m = l + kWayStride * kSetWays;
+
+    // L clean and shared with word 0 uncorrectable, the other ways shared
+    env.apb_write(reg::kErrStatus, 1);
+    if (!arm(env, reg::kInjData, 3, 5, 66)) return;
+    env.do_load(1, l + 8);
+    if (!injected(env)) return;
+    for (int way = 1; way < kSetWays; ++way) env.do_load(1, l + kWayStride * uint64_t(way));
+    env.wait_idle();
+
+    // The bad load and the store, the UPGRADE held long at the home node
+    env.home.config().latency_min = 600;
+    env.home.config().latency_max = 600;
+    OpP bad;
+    OpP store;
+    if (offset < 0) {
+      store = env.core.store(0, l + 8, 0x1234000000000000ull | uint64_t(offset + 6));
+      env.run(uint64_t(-offset));
+      bad = env.core.load(1, l);
+    } else {
+      bad = env.core.load(1, l);
+      env.run(uint64_t(offset));
+      store = env.core.store(0, l + 8, 0x1234000000000000ull | uint64_t(offset + 6));
+    }
+    env.run(40);
+    env.home.config().latency_min = 10;
+    env.home.config().latency_max = 20;
+
+    // M takes the freed way while the UPGRADE waits
+    OpP fill_m = env.core.load(1, m);
+    env.wait(fill_m, 400);
+    env.wait(store, 3000);
+    env.wait(bad, 3000);
+    env.wait_idle();
+
+    const size_t from = log.reqs.size();
+    env.do_store(1, m, 0x5555000000000000ull | uint64_t(offset + 6));
+    env.run(200);
+    env.wait_idle();
+    int on_m = 0;
+    for (size_t i = from; i < log.reqs.size(); ++i) on_m += log.reqs[i].req.line == line_of(m);
+    EXPECT(env, fill_m->done && fill_m->ld_rsp.status == LD_OK, "offset %d: fill of M returned %s", offset,
+           status_name(fill_m->ld_rsp.status));
+    EXPECT(env, on_m >= 1, "offset %d: the store to M, granted shared, was performed without a request", offset);
+    OpP check = env.do_load(0, m);
+    EXPECT(env, check->ld_rsp.status == LD_OK, "offset %d: load of M returned %s", offset,
+           status_name(check->ld_rsp.status));
+  }
+}
