@@ -414,7 +414,9 @@ failing case before it was fixed.
        sent when a credit comes. With the credit held back past the rest, a
        new miss on the same MSHR leaves right behind the resend with the same
        generation and takes the home node's repeated grant, so its load
-       returns the first line's data.
+       returns the first line's data. By the same path, not run here, a
+       resent TOKEN_REL whose repeated RSP_COMP arrives after a new
+       TOKEN_ACQ would be taken as a token grant.
      - high
      - Not fixed in this review. A pending resend should be dropped when its
        request takes its first answer, or the rest should be counted from
