@@ -557,3 +557,16 @@ failing case before it was fixed.
        an eviction or invalidate of the line falls in the allocation cycle or
        in the cycle between the store's lookup and the allocation.
      - ``mshr_upgrade_invalidate_sweep`` (known failure, offsets 1 and 2)
+   * - 29
+     - A writeback of a line can start while a miss of it is being allocated
+       only when a committed victim-buffer entry of the line moves into the
+       writeback buffer, because a line the L1 holds dirty is a hit. A
+       transaction writes 16 lines of a set and commits, and loads of every
+       line are presented 0 to 23 cycles after the commit, so that misses
+       meet entries before, during and after their move. No fault. The
+       writeback search sees writeback entries allocated in the same cycle,
+       every miss on a moving line is requested after its WB_FULL, and every
+       load returns the committed value.
+     - none
+     - None needed.
+     - ``mshr_miss_during_victim_drain``, ``vb_committed_miss``

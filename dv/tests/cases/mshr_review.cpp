@@ -334,3 +334,57 @@ STV_TEST(mshr_upgrade_invalidate_sweep) {
            status_name(check->ld_rsp.status));
   }
 }
+
+// A transaction writes 16 lines of one set, so 8 of them move to the victim
+// buffer, and commits. Loads of every line are presented 0 to 23 cycles
+// after the commit, so that misses meet committed entries before, during and
+// after their move into the writeback buffer. A miss on such a line must not
+// request it before its WB_FULL, and every load must return the committed
+// value.
+STV_TEST(mshr_miss_during_victim_drain) {
+  bring_up(env);
+  constexpr uint64_t kStride = uint64_t(kSets) * kLineBytes;
+  constexpr int kLines = kWays + 8;
+  FabricLog log(env);
+
+  for (int offset = 0; offset < 24 && !Log::get().stopped(); ++offset) {
+    auto addr_of = [&](int i) { return kBase + 0x40000 + kLineBytes * uint64_t(offset) + kStride * uint64_t(i); };
+    auto value_of = [&](int i) { return 0x7d00000000000000ull | (uint64_t(offset) << 8) | uint64_t(i); };
+
+    env.do_tx(0, OP_TXBEGIN);
+    for (int i = 0; i < kLines; ++i) env.do_store(0, addr_of(i), value_of(i));
+    OpP end = env.do_tx(0, OP_TXEND);
+    EXPECT(env, end->tx_rsp.status == TX_OK, "offset %d: TXEND status %d cause %s", offset, end->tx_rsp.status,
+           cause_name(end->tx_rsp.cause));
+    const size_t from = log.reqs.size();
+    env.run(uint64_t(offset));
+    std::vector<OpP> loads;
+    for (int i = 0; i < kLines; ++i) loads.push_back(env.core.load(1, addr_of(i)));
+    for (const OpP& op : loads) env.wait(op, 4000);
+    env.wait_idle();
+
+    int waited = 0;
+    int reads = 0;
+    for (int i = 0; i < kLines; ++i) {
+      const OpP& op = loads[size_t(i)];
+      EXPECT(env, op->done && op->ld_rsp.status == LD_OK && op->ld_rsp.data == value_of(i),
+             "offset %d: load of line %d returned %s 0x%llx", offset, i, status_name(op->ld_rsp.status),
+             (unsigned long long)op->ld_rsp.data);
+      uint64_t written = 0;
+      uint64_t requested = 0;
+      for (size_t k = from; k < log.reqs.size(); ++k) {
+        const SentReq& r = log.reqs[k];
+        if (r.req.line != line_of(addr_of(i)) || r.req.resend) continue;
+        if (r.req.op == REQ_WB_FULL && !written) written = r.cycle;
+        if ((r.req.op == REQ_RD_SHARED || r.req.op == REQ_RD_UNIQUE) && !requested) requested = r.cycle;
+      }
+      reads += requested != 0;
+      waited += requested && written && op->first_accept < written;
+      EXPECT(env, !requested || (written && written < requested),
+             "offset %d: line %d was requested in cycle %llu before its WB_FULL (%llu)", offset, i,
+             (unsigned long long)requested, (unsigned long long)written);
+    }
+    printf("mshr_miss_during_victim_drain: offset %d, %d lines read again, %d accepted before their WB_FULL\n",
+           offset, reads, waited);
+  }
+}
