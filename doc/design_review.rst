@@ -414,16 +414,18 @@ failing case before it was fixed.
        sent when a credit comes. With the credit held back past the rest, a
        new miss on the same MSHR leaves right behind the resend with the same
        generation and takes the home node's repeated grant, so its load
-       returns the first line's data. By the same path, not run here, a
-       resent TOKEN_REL whose repeated RSP_COMP arrives after a new
-       TOKEN_ACQ would be taken as a token grant.
+       returns the first line's data. By the same path, a resent TOKEN_REL
+       is followed on id 32 by a TOKEN_ACQ of the other thread, whose
+       repeated RSP_COMP is taken as a token grant while another agent holds
+       the token.
      - high
      - Not fixed in this review. A pending resend should be dropped when its
        request takes its first answer, or the rest should be counted from
        the cycle the resend leaves. The timeouts section of the interface
        specification does not say whether a resend still pending at the
        answer is sent, and should state the chosen rule.
-     - ``fabric_resend_after_rest`` (known failure)
+     - ``fabric_resend_after_rest``, ``fabric_token_release_late_resend``
+       (known failures)
    * - 18
      - A read is answered with its first beat at t + FAB_TIMEOUT, one cycle
        later and two cycles later. No fault. The first stops the timer, and

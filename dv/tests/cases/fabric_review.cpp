@@ -457,3 +457,85 @@ STV_TEST(fabric_reset_boundary_flops) {
   env.per_cycle = nullptr;
   reset_and_reload(third, "RDAT beat in its input flop");
 }
+
+// Thread 0 ends an escalated transaction with one REQ credit in the L1. The
+// credit returned for its TOKEN_REL is withheld and the COMP is held past
+// FAB_TIMEOUT, so the resend waits. The COMP is then delivered, agent B takes
+// the token, and thread 1 asks to escalate. The credit is withheld until the
+// id has rested, then the resend leaves and thread 1's TOKEN_ACQ follows on
+// the same id and generation. The home node's repeated COMP for the resend
+// must not be taken as a token grant while agent B holds the token.
+STV_TEST(fabric_token_release_late_resend) {
+  env.home.config().req_credits = 1;
+  bring_up(env);
+  set_timeout(env, kTimeout);
+  watch_token(env);
+  FabricLog log(env);
+  CreditGate gate;
+  bool gate_armed = false;
+  uint64_t armed_from = 0;
+  env.per_cycle = [&](uint64_t c) {
+    log.sample(c);
+    if (gate_armed && !gate.closed && gate.owed == 0 && log.count(REQ_TOKEN_REL, ~uint64_t(0), armed_from) == 1)
+      gate.closed = true;
+    gate.step(env, c);
+  };
+
+  const uint64_t a = kFirst + 0x20000;
+  const uint64_t b = kFirst + 0x21000;
+  saturate_aborts(env, 1, b);
+  saturate_aborts(env, 0, a);
+  env.do_tx(0, OP_TXBEGIN, true);
+  EXPECT(env, env.ref.thread(0).escalated && env.home.token_holder() == kL1,
+         "the fifth constrained TXBEGIN of thread 0 did not escalate");
+  env.do_load(0, a);
+  env.do_store(0, a + 8, 0x5e5);
+  env.wait_idle();
+
+  // TOKEN_REL with its COMP held and no credit for the resend
+  env.home.answer_rule = [](int id, int op, bool repeat) {
+    return id == kFabIdToken && op == REQ_TOKEN_REL && !repeat ? int(ANSWER_HOLD) : int(ANSWER_SEND);
+  };
+  armed_from = env.cycle();
+  gate_armed = true;
+  OpP end = env.do_tx(0, OP_TXEND);
+  EXPECT(env, end->tx_rsp.status == TX_OK, "thread 0's escalated transaction answered %d", end->tx_rsp.status);
+  env.run_until([&] { return log.count(REQ_TOKEN_REL, ~uint64_t(0), armed_from) == 1; }, 400, "the TOKEN_REL");
+  const SentReq* rel = log.last(REQ_TOKEN_REL);
+  if (!rel) return;
+  const uint64_t t = rel->cycle;
+  env.run_until([&] { return env.cycle() >= t + kTimeout + 8; }, 2 * kTimeout, "the timeout");
+  EXPECT(env, gate.closed, "the REQ credit was never withheld");
+
+  // COMP delivered, agent B takes the token, thread 1 asks
+  env.home.release_answers(kFabIdToken);
+  env.home.answer_rule = nullptr;
+  env.run(20);
+  env.home.agent_request(kPhantomB, REQ_TOKEN_ACQ, 0, env.cycle());
+  env.run_until([&] { return env.home.token_holder() == kPhantomB; }, 400, "agent B to get the token");
+  OpP begin1 = env.core.txop(1, OP_TXBEGIN, true);
+  const std::vector<SeenAnswer> got = log.answers_of(kFabIdToken, t + 1);
+  const uint64_t taken = got.empty() ? env.cycle() : got.front().cycle;
+  env.run_until([&] { return env.cycle() >= taken + kTimeout + 20; }, 2 * kTimeout, "one timeout after the COMP");
+
+  // Credit back: the resend, then thread 1's TOKEN_ACQ
+  gate.closed = false;
+  gate_armed = false;
+  env.run_until([&] { return log.count(REQ_TOKEN_ACQ, ~uint64_t(0), taken) == 1; }, 400, "thread 1's TOKEN_ACQ");
+  env.run(200);
+  printf("fabric_token_release_late_resend: TOKEN_REL %llu, COMP %llu, resend %d, TOKEN_ACQ %d, escalated %d, "
+         "holder %d\n",
+         (unsigned long long)t, (unsigned long long)taken, log.count(REQ_TOKEN_REL, ~uint64_t(0), t, 1),
+         log.count(REQ_TOKEN_ACQ, ~uint64_t(0), taken), int(env.ref.thread(1).escalated), env.home.token_holder());
+  EXPECT(env, !(begin1->done && env.ref.thread(1).escalated && env.home.token_holder() != kL1),
+         "thread 1 runs escalated while the home node records agent %d as token holder", env.home.token_holder());
+
+  // Agent B releases, and thread 1 ends
+  env.home.agent_request(kPhantomB, REQ_TOKEN_REL, 0, env.cycle());
+  env.wait(begin1, 4000);
+  env.do_tx(1, OP_TXEND);
+  clear_rules(env);
+  env.wait_idle();
+  env.per_cycle = nullptr;
+  env.home.l1_escalated = nullptr;
+}
