@@ -431,8 +431,9 @@ failing case before it was fixed.
        later and two cycles later. No fault. The first stops the timer, and
        each of the other two is taken from either generation, with one
        resend 103 cycles after t at FAB_TIMEOUT 100 and one FAB_TIMEOUT
-       count. The resend of the second leaves in the cycle its original's
-       answer is taken from the input flop.
+       count. The resend of the second is granted in the cycle its
+       original's answer is taken from the input flop, and leaves one cycle
+       later.
      - none
      - None needed.
      - ``fabric_read_answer_timeout_edges``, and
@@ -450,8 +451,8 @@ failing case before it was fixed.
      - None needed.
      - ``fabric_stray_rdat_reset_edge``
    * - 20
-     - The L1 holds its only REQ credit count at zero with a miss waiting,
-       and one credit pulse arrives. No fault. The pulse is spent from its
+     - The REQ credit count of the L1 is at zero with a miss waiting, and
+       one credit pulse arrives. No fault. The pulse is spent from its
        input flop in the cycle after it arrives, the count stays at zero, and
        the RD_SHARED leaves two cycles after the pulse. The count with the
        pulse in its flop never exceeds what the fabric counts at the port,
