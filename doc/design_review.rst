@@ -470,3 +470,169 @@ failing case before it was fixed.
      - An install of the line seen from S0 to S2 of the store wakes it in
        its park cycle, so the store runs again at once.
      - ``unit-core`` (install race)
+   * - 23
+     - A read's timer runs out while the L1 holds no REQ credit, and its
+       grant arrives before the resend can leave. The id rests for
+       FAB_TIMEOUT cycles from the grant, but the pending resend is still
+       sent when a credit comes. With the credit held back past the rest, a
+       new miss on the same MSHR leaves right behind the resend with the same
+       generation and takes the home node's repeated grant, so its load
+       returns the first line's data. By the same path, a resent TOKEN_REL
+       is followed on id 32 by a TOKEN_ACQ of the other thread, whose
+       repeated RSP_COMP is taken as a token grant while another agent holds
+       the token.
+     - high
+     - Not fixed in this review. A pending resend should be dropped when its
+       request takes its first answer, or the rest should be counted from
+       the cycle the resend leaves. The timeouts section of the interface
+       specification does not say whether a resend still pending at the
+       answer is sent, and should state the chosen rule.
+     - ``fabric_resend_after_rest``, ``fabric_token_release_late_resend``
+       (known failures)
+   * - 24
+     - A read is answered with its first beat at t + FAB_TIMEOUT, one cycle
+       later and two cycles later. No fault. The first stops the timer, and
+       each of the other two is taken from either generation, with one
+       resend 103 cycles after t at FAB_TIMEOUT 100 and one FAB_TIMEOUT
+       count. The resend of the second is granted in the cycle its
+       original's answer is taken from the input flop, and leaves one cycle
+       later.
+     - none
+     - None needed.
+     - ``fabric_read_answer_timeout_edges``, and
+       ``fabric_resend_comp_boundary`` for writebacks
+   * - 25
+     - Stray RDAT beats for id 0 arrive in the last cycle of ``fab_reset_o``,
+       in the first cycle after it falls, and in the cycle the first
+       RD_SHARED on id 0 leaves. No fault. All three are dropped and the load
+       returns its own data. Note that the first two would be dropped even
+       if taken, because no id is outstanding after reset, so the test
+       cannot tell an ignored input from a dropped answer. With the filter
+       of answers to requests of the last two cycles removed from the RTL,
+       the test fails with the stray data in the load.
+     - none
+     - None needed.
+     - ``fabric_stray_rdat_reset_edge``
+   * - 26
+     - The REQ credit count of the L1 is at zero with a miss waiting, and
+       one credit pulse arrives. No fault. The pulse is spent from its
+       input flop in the cycle after it arrives, the count stays at zero, and
+       the RD_SHARED leaves two cycles after the pulse. The count with the
+       pulse in its flop never exceeds what the fabric counts at the port,
+       so a 17th credit cannot arrive from a fabric that keeps the 16-credit
+       limit. The counter is 5 bits wide and ``a_credit_counts_bounded``
+       would stop a simulation that broke the limit.
+     - none
+     - None needed. The WDAT and SRSP counters use the same logic and have
+       no directed test.
+     - ``fabric_credit_from_flop``
+   * - 27
+     - Four snoops arrive back to back against the four credits held, and a
+       later snoop arrives in a cycle in which a returned credit is still on
+       ``fab_snp_credit_o``. No fault. A credit leaves two cycles after its
+       queue entry is freed, so every snoop finds an entry, and each snoop is
+       answered once. The case right after reset, with the four credits just
+       granted, has the same queue state but no directed test, because the
+       home node has no line of the L1 to snoop after a reset.
+     - none
+     - None needed.
+     - ``fabric_snoop_credit_in_flight``
+   * - 28
+     - ``rst_ni`` falls while a RD_SHARED waits in the REQ output flop, and
+       again while the first RDAT beat of a grant waits in its input flop.
+       No fault. The flops are reset asynchronously, so the request never
+       reaches the port and the beat is never taken, and a load presented in
+       the first cycle after each reset is accepted, misses and returns its
+       line's data. When the reset is moved one cycle later in the test, the
+       request is seen at the port and the test fails.
+     - none
+     - None needed.
+     - ``fabric_reset_boundary_flops``, and ``reset_mid_traffic`` for resets
+       at random points
+   * - 29
+     - A load miss and a store miss are accepted in cycle T with REQ credits
+       held, nothing else waiting and no writeback of the line. Each request
+       reaches the port in T+4, not in the T+3 that the misses section of the
+       interface specification gives as the earliest cycle. The MSHR sends
+       from its own flops in T+3, and the REQ output flop of the registered
+       fabric boundary adds the fourth cycle. The two changes each restated
+       their own sections, and neither accounted for the other.
+     - low
+     - Not fixed in this review. The RTL behaves as both designs intend, so
+       the misses section should give T+4, and the miss bandwidth figures
+       should be measured again with the extra cycle.
+     - ``mshr_miss_request_latency`` (known failure)
+   * - 30
+     - A second access to a missing line, a load of the other thread or a
+       store of the same thread, is accepted 0 to 5 cycles after the first,
+       so it meets the MSHR in its allocation cycle, between allocation and
+       send, or after the REQ has left. No fault. The line is read once and
+       both accesses complete. A store accepted with the load makes the read
+       RD_UNIQUE, and a store accepted one or more cycles later sends one
+       UPGRADE after the shared grant.
+     - none
+     - None needed.
+     - ``mshr_join_before_send``
+   * - 31
+     - A second load of a line is accepted from 4 cycles before to 8 cycles
+       after the first RDAT beat of its grant, so it meets the MSHR before
+       its data, in the cycle of each beat, in the hand-over cycle and while
+       the line waits in the install buffer. No fault. The line is requested
+       once and both loads return its data, with the fill written one cycle
+       after each beat. A miss in the hand-over cycle joins the MSHR that is
+       freeing, and ``formal-mshr`` still proves that no two MSHRs hold one
+       line.
+     - none
+     - None needed.
+     - ``mshr_join_at_hand_over``, ``formal-mshr``
+   * - 32
+     - The grants of four misses are released in one cycle, so their beats
+       arrive interleaved in consecutive cycles and each fill-buffer write,
+       made one cycle after its beat, falls in the cycle of the next line's
+       beat. No fault. Every load returns its own line's data. A beat for one
+       MSHR in the cycle the install reads another slot is guarded by
+       ``a_fill_written_before_read``, which held in every test run here.
+     - none
+     - None needed.
+     - ``mshr_interleaved_fills``
+   * - 33
+     - A store to a shared line misses and allocates an UPGRADE, and an
+       SNP_INV of the line arrives from 10 cycles before to 9 cycles after
+       the store is accepted. No fault. A snoop up to one cycle before the
+       store makes it miss on an invalid line and send RD_UNIQUE. A later one
+       invalidates the line around the MSHR's allocation and send, the
+       UPGRADE still leaves in T+4, and the home node answers it with data
+       because the L1 is no longer a sharer. The store completes once and a
+       later load reads its value.
+     - none
+     - None needed.
+     - ``mshr_snoop_before_send``
+   * - 34
+     - A clean shared line of a full set holds a double-bit error, and a
+       load of the bad word invalidates it in the allocation cycle of a
+       store's UPGRADE, or one cycle before it. The MSHR clears its lost mark
+       when it is allocated, and only marks MSHRs that were valid before, so
+       this invalidate is missed. A fill of another line takes the freed way,
+       the dataless RSP_GRANT_E of the UPGRADE is installed into that way, and
+       the other line, granted shared, becomes exclusive. A store to it is
+       then performed without a request. An invalidate two or more cycles
+       before the allocation makes the store miss with RD_UNIQUE, and one after
+       it marks the UPGRADE lost, as the meeting-points table requires.
+     - high
+     - Not fixed in this review. The allocation should set the lost mark when
+       an eviction or invalidate of the line falls in the allocation cycle or
+       in the cycle between the store's lookup and the allocation.
+     - ``mshr_upgrade_invalidate_sweep`` (known failure, offsets 1 and 2)
+   * - 35
+     - A writeback of a line can start while a miss of it is being allocated
+       only when a committed victim-buffer entry of the line moves into the
+       writeback buffer, because a line the L1 holds dirty is a hit. A
+       transaction writes 16 lines of a set and commits, and loads of every
+       line are presented 0 to 23 cycles after the commit, so that misses
+       meet entries before, during and after their move. No fault. The
+       writeback search sees writeback entries allocated in the same cycle,
+       every miss on a moving line is requested after its WB_FULL, and every
+       load returns the committed value.
+     - none
+     - None needed.
+     - ``mshr_miss_during_victim_drain``, ``vb_committed_miss``
