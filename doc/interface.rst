@@ -336,7 +336,8 @@ answered after that install and sends no request. A load whose MSHR meets a
 second fabric timeout returns LD_ERROR (section 7.6).
 
 For a load or store accepted in cycle T that misses, the REQ of the miss is
-presented in T+3 at the earliest. It is later while the L1 holds no REQ
+presented in T+4 at the earliest, one cycle of which is the REQ output flop
+of section 7.1. It is later while the L1 holds no REQ
 credit, while a COMP_ACK or the request of another miss goes first, and while
 the line has a writeback in flight (section 8).
 
