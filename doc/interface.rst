@@ -808,13 +808,21 @@ L1 line modified (M)                                       ACK_DATA, to S  ACK_D
 L1 line exclusive clean (E) or shared (S)                  ACK, to S       ACK, invalidated
 L1 line clean while a writeback of the line is in flight   ACK_DATA, to S  ACK_DATA, invalidated
 committed victim buffer entry                              ACK_DATA        ACK_DATA
-writeback buffer entry only                                ACK_DATA        ACK_DATA
-line not held                                              ACK             ACK
+writeback buffer entry only, not superseded               ACK_DATA        ACK_DATA
+line not held, or only a superseded writeback entry        ACK             ACK
 =========================================================  ==============  ==================================================
 
+A writeback buffer entry is superseded when its line is written again in the
+L1 after the entry was made, by a plain store or by a transactional store
+that commits. A superseded entry completes its writeback but never answers a
+snoop with data, because its data is older than the line's. Any entry of the
+line in flight, superseded or not, still counts for the row "L1 line clean
+while a writeback of the line is in flight", because the home node may hold
+that entry's data.
+
 The data sent is that of the newest copy: the L1 line when it is valid and
-outside every write set, else a committed victim buffer entry, else the
-writeback buffer entry. A committed victim buffer entry that answers with data
+outside every write set, else a committed victim buffer entry, else a
+writeback buffer entry that is not superseded. A committed victim buffer entry that answers with data
 is freed. A writeback entry that answers with data continues until its
 RSP_COMP. A snoop never inserts a line into a signature, because SNP_INV
 aborts every thread with R on the line unless it is answered SRSP_RETRY.
