@@ -374,3 +374,15 @@ failing case before it was fixed.
      - The testbench sets every input to its idle value when it asserts
        reset.
      - ``unit-mshr``
+   * - 15
+     - A resent request takes its answer and its id rests for FAB_TIMEOUT
+       cycles. The lowest free MSHR is that id's own, so the next miss is
+       allocated to it, and its request, held at the fabric port, blocks
+       every later MSHR request until the rest ends. A load on an unrelated
+       line waited 790 cycles, and 16 misses about 2,000 cycles.
+     - high
+     - The fabric port reports which ids cannot take a new request. An MSHR
+       whose id is among them is not allocated, and an MSHR that waits to
+       send on such an id (a RETRY after a resend) is passed over, so the
+       other MSHRs keep sending.
+     - ``unit-mshr`` (``rest_new_miss``), ``model_grant_id_rest_new_miss``

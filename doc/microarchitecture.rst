@@ -116,10 +116,11 @@ allocated for a miss other than the first of its cycle, waits. A waiting MSHR
 is searched again in a cycle without a miss or with every MSHR busy, in
 rotating order, and its request waits for the writeback's RSP_COMP. The MSHR
 is freed when the last data beat lands, and the line moves to the 2-line
-install buffer, so the MSHR can be allocated again in the next cycle. Data
-beats and swap-back lines are written into the fill buffer from flops one
-cycle after they arrive, and the install reads a slot no earlier than two
-cycles after it takes the line. Each install buffer entry has its own install
+install buffer, so the MSHR can be allocated again in the next cycle. An MSHR
+whose fabric id still rests after a resend is not allocated, and a miss takes
+another free MSHR instead. Data beats and swap-back lines are written into the
+fill buffer from flops one cycle after they arrive, and the install reads a
+slot no earlier than two cycles after it takes the line. Each install buffer entry has its own install
 sequence, so two installs overlap. They share the victim, line read, line
 write and state update ports, oldest first, and never work in one set at the
 same time. An install takes the victim way from stv_tag, moves the victim out,

@@ -76,6 +76,9 @@ module stv_fab
     output logic    fatal_valid_o,
     output fab_id_t fatal_id_o,
 
+    // Ids that cannot take a new request
+    output logic [FabIdToken:0] id_busy_o,
+
     // RAS (only the timeout field is used here)
     // verilator lint_off UNUSEDSIGNAL
     input  ras_ctrl_t  ras_ctrl_i,
@@ -248,7 +251,8 @@ module stv_fab
     end
   end
 
-  assign req_send = |src_grant;
+  assign req_send  = |src_grant;
+  assign id_busy_o = id_busy;
 
   always_comb begin
     fab_req_o = '0;

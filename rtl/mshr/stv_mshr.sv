@@ -85,15 +85,19 @@ module stv_mshr
     // verilator lint_on UNUSEDSIGNAL
 
     // Fabric
-    output logic      fab_req_valid_o,
-    output fab_req_t  fab_req_o,
-    input  logic      fab_req_ready_i,
-    input  logic      fab_rsp_valid_i,
-    input  fab_rsp_t  fab_rsp_i,
-    input  logic      fab_rdat_valid_i,
-    input  fab_rdat_t fab_rdat_i,
-    input  logic      fab_fatal_valid_i,
-    input  fab_id_t   fab_fatal_id_i,
+    output logic                     fab_req_valid_o,
+    output fab_req_t                 fab_req_o,
+    input  logic                     fab_req_ready_i,
+    input  logic                     fab_rsp_valid_i,
+    input  fab_rsp_t                 fab_rsp_i,
+    input  logic                     fab_rdat_valid_i,
+    input  fab_rdat_t                fab_rdat_i,
+    input  logic                     fab_fatal_valid_i,
+    input  fab_id_t                  fab_fatal_id_i,
+    // Only the MSHR ids are read
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic      [FabIdToken:0] fab_id_busy_i,
+    // verilator lint_on UNUSEDSIGNAL
 
     // Transactional state
     input  thread_state_t [Threads-1:0] thread_state_i,
@@ -234,6 +238,7 @@ module stv_mshr
       .fab_rdat_i         (fab_rdat_i),
       .fab_fatal_valid_i  (fab_fatal_valid_i),
       .fab_fatal_id_i     (fab_fatal_id_i),
+      .id_busy_i          (fab_id_busy_i[FabIdMshrBase+:Cfg.Mshrs]),
       .rdat_slot_o        (rdat_slot),
       .vb_read_valid_o    (vb_read_valid_o),
       .vb_read_addr_o     (vb_read_addr_o),

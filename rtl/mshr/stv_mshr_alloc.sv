@@ -21,6 +21,7 @@ module stv_mshr_alloc
 
     // Entries
     input logic       [Mshrs-1:0]              valid_i,
+    input logic       [Mshrs-1:0]              free_i,
     input line_addr_t [Mshrs-1:0]              addr_i,
     input logic       [Mshrs-1:0]              unsent_shared_i,
     input logic       [Mshrs-1:0]              kept_i,
@@ -98,7 +99,7 @@ module stv_mshr_alloc
     to_unique_o       = '0;
 
     for (int unsigned m = 0; m < Mshrs; m++) begin
-      free_left[m] = !valid_i[m];
+      free_left[m] = free_i[m];
     end
 
     for (int unsigned p = 0; p < 3; p++) begin

@@ -55,22 +55,23 @@ module stv_mshr_file
     input  logic       wb_search_hit_i,
 
     // Fabric
-    output logic      fab_req_valid_o,
-    output fab_req_t  fab_req_o,
-    input  logic      fab_req_ready_i,
-    input  logic      ack_valid_i,
-    input  fab_req_t  ack_i,
-    output logic      ack_ready_o,
-    input  logic      fab_rsp_valid_i,
-    input  fab_rsp_t  fab_rsp_i,
-    input  logic      fab_rdat_valid_i,
+    output logic                      fab_req_valid_o,
+    output fab_req_t                  fab_req_o,
+    input  logic                      fab_req_ready_i,
+    input  logic                      ack_valid_i,
+    input  fab_req_t                  ack_i,
+    output logic                      ack_ready_o,
+    input  logic                      fab_rsp_valid_i,
+    input  fab_rsp_t                  fab_rsp_i,
+    input  logic                      fab_rdat_valid_i,
     // Beat data goes straight to the fill buffer
     // verilator lint_off UNUSEDSIGNAL
-    input  fab_rdat_t fab_rdat_i,
+    input  fab_rdat_t                 fab_rdat_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic      fab_fatal_valid_i,
-    input  fab_id_t   fab_fatal_id_i,
-    output slot_t     rdat_slot_o,
+    input  logic                      fab_fatal_valid_i,
+    input  fab_id_t                   fab_fatal_id_i,
+    input  logic      [Cfg.Mshrs-1:0] id_busy_i,
+    output slot_t                     rdat_slot_o,
 
     // Victim buffer swap-back
     output logic       vb_read_valid_o,
@@ -142,11 +143,15 @@ module stv_mshr_file
   target_t       [Mshrs-1:0][    Targets-1:0] target_q;
 
   logic          [Mshrs-1:0]                  valid;
+  logic          [Mshrs-1:0]                  free;
   logic          [Mshrs-1:0]                  vb_active;
 
+  // An MSHR whose id still rests after a resend is not allocated, so that a
+  // new miss never waits behind the rest.
   always_comb begin
     for (int unsigned m = 0; m < Mshrs; m++) begin
       valid[m] = state_q[m] != M_FREE;
+      free[m] = !valid[m] && !id_busy_i[m];
       vb_active[m] = state_q[m] inside {M_VB_READ, M_VB_WAIT, M_VB_HOLD} ||
                      (state_q[m] == M_READY && vb_q[m]);
     end
@@ -201,6 +206,7 @@ module stv_mshr_file
       .miss_accept_o      (miss_accept_o),
       .vb_committed_i     (vb_committed_i),
       .valid_i            (valid),
+      .free_i             (free),
       .addr_i             (addr_q),
       .unsent_shared_i    (unsent_shared),
       .kept_i             (kept),
@@ -235,7 +241,7 @@ module stv_mshr_file
   // once an MSHR is free again.
   logic store_refused_q;
 
-  assign store_retry_o = store_refused_q && !(&valid) && !vb_busy;
+  assign store_retry_o = store_refused_q && |free && !vb_busy;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -262,7 +268,7 @@ module stv_mshr_file
   // A miss can take an MSHR only while one is free, so with every MSHR busy
   // the search polls a waiting MSHR instead
   always_comb begin
-    search_for_miss = |miss_valid_i && !(&valid);
+    search_for_miss = |miss_valid_i && |free;
     search_port = miss_valid_i[0] ? 2'd0 : (miss_valid_i[1] ? 2'd1 : 2'd2);
   end
 
@@ -314,8 +320,10 @@ module stv_mshr_file
   always_comb begin
     pending_any   = 1'b0;
     pending_index = '0;
+    // A RETRY on a resting id waits out the rest without taking the port
     for (int m = Mshrs - 1; m >= 0; m--) begin
-      if (state_q[m] == M_SEND && !(hold_q && !hold_ack_q && hold_index_q == index_t'(m))) begin
+      if (state_q[m] == M_SEND && !id_busy_i[m] &&
+          !(hold_q && !hold_ack_q && hold_index_q == index_t'(m))) begin
         pending_any   = 1'b1;
         pending_index = index_t'(m);
       end

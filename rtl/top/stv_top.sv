@@ -255,6 +255,7 @@ module stv_top
   fab_id_t                                         wb_comp_id;
   logic                                            fab_fatal_valid;
   fab_id_t                                         fab_fatal_id;
+  logic             [FabIdToken:0]                 fab_id_busy;
   logic                                            snp_valid;
   fab_snp_t                                        snp;
   logic                                            snp_credit_return;
@@ -637,6 +638,7 @@ module stv_top
       .fab_rdat_i         (mshr_fab_rdat),
       .fab_fatal_valid_i  (fab_fatal_valid),
       .fab_fatal_id_i     (fab_fatal_id),
+      .fab_id_busy_i      (fab_id_busy),
       .thread_state_i     (thread_state),
       .flash_i            (flash),
       .abort_valid_o      (abort_valid[AbortMshr]),
@@ -738,6 +740,7 @@ module stv_top
       .sdat_ready_o        (sdat_ready),
       .fatal_valid_o       (fab_fatal_valid),
       .fatal_id_o          (fab_fatal_id),
+      .id_busy_o           (fab_id_busy),
       .ras_ctrl_i          (ras_ctrl),
       .err_valid_o         (err_valid[ErrSrcFab]),
       .err_o               (err[ErrSrcFab])

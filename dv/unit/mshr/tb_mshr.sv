@@ -21,6 +21,8 @@ module tb_mshr;
   localparam int unsigned PoolTags = 12;
   localparam int unsigned MaxCycles = 400000;
   localparam int unsigned BackoffCycles = 32;
+  // Bound from plan to request for a miss that finds a free MSHR
+  localparam int unsigned RestMissCycles = 24;
 
   // ===========================================================================
   // Clock, reset and knobs
@@ -125,6 +127,7 @@ module tb_mshr;
   fab_rdat_t                         mshr_rdat;
   logic                              fatal_valid;
   fab_id_t                           fatal_id;
+  logic            [   FabIdToken:0] id_busy;
   thread_state_t   [    Threads-1:0] thread_state;
   flash_t                            flash;
   logic                              abort_valid;
@@ -246,6 +249,7 @@ module tb_mshr;
       .fab_rdat_i         (mshr_rdat),
       .fab_fatal_valid_i  (fatal_valid),
       .fab_fatal_id_i     (fatal_id),
+      .fab_id_busy_i      (id_busy),
       .thread_state_i     (thread_state),
       .flash_i            (flash),
       .abort_valid_o      (abort_valid),
@@ -341,6 +345,7 @@ module tb_mshr;
       .sdat_ready_o        (sdat_ready),
       .fatal_valid_o       (fatal_valid),
       .fatal_id_o          (fatal_id),
+      .id_busy_o           (id_busy),
       .ras_ctrl_i          (ras_ctrl),
       .err_valid_o         (fab_err_valid),
       .err_o               (fab_err)
@@ -514,6 +519,7 @@ module tb_mshr;
   int               line_busy              [line_addr_t];
   int               wb_open                [line_addr_t];
   fab_req_t         last_req               [int];
+  int               first_sent             [line_addr_t];
   int               retry_at               [int];
   int               req_credits;
   int               wdat_credits;
@@ -785,6 +791,7 @@ module tb_mshr;
   function automatic void home_request(fab_req_t req);
     int id = int'(req.id);
     requests_sent++;
+    if (req.op != REQ_COMP_ACK && !first_sent.exists(req.addr)) first_sent[req.addr] = cycle;
     unique case (req.op)
       REQ_RD_SHARED, REQ_RD_UNIQUE, REQ_UPGRADE: begin
         if (line_busy.exists(req.addr)) begin
@@ -2305,6 +2312,65 @@ module tb_mshr;
     if (fatal_seen != 0) fail("fatal timeout after an answered resend");
   endtask
 
+  function automatic bit resting(int id);
+    return id_watch[id].resent && id_watch[id].taken >= 0 && !id_watch[id].other &&
+        cycle < id_watch[id].taken + timeout;
+  endfunction
+
+  task automatic test_rest_new_miss();
+    line_addr_t first_line;
+    line_addr_t other_line [2];
+    int         rest_id;
+    int         start;
+    int         limit;
+
+    // Miss whose request is dropped, so its resend takes the answer
+    first_line = pool_line(29);
+    drops_left = 1;
+    plan_load(0, 0, first_line, 1'b0);
+    issue();
+    limit = cycle + 4 * timeout;
+    while ((resends_seen == 0 || loads.size() != 0) && cycle < limit) one_cycle();
+    rest_id = -1;
+    foreach (last_req[id]) begin
+      if (last_req[id].addr == first_line) rest_id = id;
+    end
+    if (rest_id < 0 || !resting(rest_id)) begin
+      fail("the resent miss did not leave its id resting");
+      return;
+    end
+
+    // Two misses on other lines while the id rests
+    other_line[0] = pool_line(17);
+    other_line[1] = pool_line(18);
+    first_sent.delete();
+    plan_load(0, 0, other_line[0], 1'b0);
+    plan_load(1, 1, other_line[1], 1'b0);
+    start = cycle;
+    issue();
+    while (!(first_sent.exists(
+        other_line[0]
+    ) && first_sent.exists(
+        other_line[1]
+    )) && cycle < start + RestMissCycles) begin
+      one_cycle();
+    end
+    for (int unsigned l = 0; l < 2; l++) begin
+      if (!first_sent.exists(other_line[l])) begin
+        fail($sformatf(
+             "miss on line %h not sent within %0d cycles while id %0d rests",
+             other_line[l],
+             RestMissCycles,
+             rest_id
+             ));
+      end
+    end
+    if (!resting(rest_id)) fail("the rest ended before the check");
+    $display("rest_new_miss: id %0d rests, misses sent %0d cycles after they were planned",
+             rest_id, cycle - start);
+    wait_idle(4 * timeout);
+  endtask
+
   // Reset of the models, as the home node does when the L1 signals reset
   function automatic void clear_models();
     for (int unsigned set = 0; set < PoolSets; set++) begin
@@ -2838,7 +2904,8 @@ module tb_mshr;
     drops_left = 0;
     stimulus_on = 1'b0;
 
-    if (test_name == "timeout") timeout = 200;
+    if (test_name == "timeout" || test_name == "rest_new_miss") timeout = 200;
+    if (test_name == "rest_new_miss") p_retry = 0;
     if (test_name == "random_tx") begin
       p_flash = 5;
       p_tracked_store = 500;
@@ -2878,6 +2945,7 @@ module tb_mshr;
       "reset": test_reset();
       "wb_fair": test_wb_fair();
       "id_rest": test_id_rest();
+      "rest_new_miss": test_rest_new_miss();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
