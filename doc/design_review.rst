@@ -386,3 +386,17 @@ failing case before it was fixed.
        send on such an id (a RETRY after a resend) is passed over, so the
        other MSHRs keep sending.
      - ``unit-mshr`` (``rest_new_miss``), ``model_grant_id_rest_new_miss``
+   * - 16
+     - Full-size synthesis times a path from the pipes' tag hit and store
+       data buffer match through the install's UPGRADE decision to the tag
+       copy write data (-2,891 ps). The UPGRADE checked this cycle's
+       invalidates on the other update ports before it was sent.
+     - high
+     - The UPGRADE is sent from registered state only, with invalidates of
+       earlier cycles already recorded as lost. When another port
+       invalidates the line in the cycle of the UPGRADE, the line-state array
+       lets the invalidate win, so the line stays invalid and not exclusive.
+     - ``make synth`` (not run again yet), and ``upgrade_lost_invalidated``,
+       ``review_upgrade_after_ue_invalidate``,
+       ``review_upgrade_after_scrub_invalidate`` and ``unit-mshr``
+       (``upgrade_lost``) for the behaviour

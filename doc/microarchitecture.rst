@@ -127,7 +127,10 @@ same time. An install takes the victim way from stv_tag, moves the victim out,
 writes the line into its 8 banks in free bank cycles, writes the tag into all
 four copies and sets R or W for the current undoomed transaction of each
 tracked target. COMP_ACK follows, and the load targets are issued again
-through their pipes.
+through their pipes. The install's writes and updates do not depend on the
+pipes' decisions of the same cycle. An UPGRADE whose line another port
+invalidates in the same cycle is still sent, and stv_txs lets the invalidate
+win.
 
 Victims are chosen in this order: an invalid way, a way without R or W (by
 PLRU), a way with R only, and last a W way. A clean victim is dropped, a dirty

@@ -422,8 +422,6 @@ module stv_mshr_install_seq
       .line_wr_valid_o   (line_wr_valid_o),
       .line_wr_o         (line_wr_o),
       .line_wr_ready_i   (line_wr_ready_i),
-      .update_all_valid_i(update_all_valid_i),
-      .update_all_i      (update_all_i),
       .update_valid_o    (update_valid_o),
       .update_o          (update_o),
       .evict_o           (evict_o),

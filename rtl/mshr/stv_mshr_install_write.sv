@@ -64,17 +64,15 @@ module stv_mshr_install_write
     input  logic            line_wr_ready_i,
 
     // Line state, signatures and victim buffer
-    input  logic         [UpdatePorts-1:0] update_all_valid_i,
-    input  line_update_t [UpdatePorts-1:0] update_all_i,
-    output logic                           update_valid_o,
-    output line_update_t                   update_o,
-    output logic                           evict_o,
-    output line_addr_t                     evict_addr_o,
-    output logic                           sig_insert_valid_o,
-    output sig_insert_t                    sig_insert_o,
-    output logic                           vb_insert_valid_o,
-    output vb_insert_t                     vb_insert_o,
-    input  logic                           vb_insert_ready_i,
+    output logic         update_valid_o,
+    output line_update_t update_o,
+    output logic         evict_o,
+    output line_addr_t   evict_addr_o,
+    output logic         sig_insert_valid_o,
+    output sig_insert_t  sig_insert_o,
+    output logic         vb_insert_valid_o,
+    output vb_insert_t   vb_insert_o,
+    input  logic         vb_insert_ready_i,
 
     // Transactional state
     input thread_state_t [Threads-1:0] thread_state_i,
@@ -305,13 +303,13 @@ module stv_mshr_install_write
                        UPD_INVALIDATE : UPD_SET_WRITE;
       update_o.wr = owner_write ? (Threads'(1) << upd_rec.owner) : '0;
     end else if (upgrade_fire_o[update_index_o]) begin
-      // A line invalidated in the fire_o cycle has not reached the record yet.
-      // The check leaves out this unit's own port, which would form a loop.
-      update_valid_o = !upd_rec.lost && !line_dropped(
-          upd_rec.addr, update_all_valid_i & ~(UpdatePorts'(1) << UpdateMshr), update_all_i);
-      update_o.kind = UPD_UPGRADE;
-      update_o.way = upd_rec.way;
-      update_o.excl = 1'b1;
+      // An invalidate from another port in this same cycle is not checked
+      // here, which keeps the pipes' lookups off the install write. The line
+      // state array lets that invalidate win over the UPGRADE.
+      update_valid_o = !upd_rec.lost;
+      update_o.kind  = UPD_UPGRADE;
+      update_o.way   = upd_rec.way;
+      update_o.excl  = 1'b1;
     end
   end
 

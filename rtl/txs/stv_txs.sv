@@ -337,7 +337,8 @@ module stv_txs
     wipe    = invalidate | kill_hit;
     valid_d = ((valid_q & ~fresh) | set_valid) & ~wipe;
     dirty_d = ((dirty_q & ~(fresh | clean)) | set_dirty) & ~wipe;
-    excl_d  = ((excl_q & ~(fresh | downgrade)) | set_excl) & ~wipe;
+    // An UPGRADE loses to an invalidate from another port in its cycle
+    excl_d  = ((excl_q & ~(fresh | downgrade)) | (set_excl & ~(fresh & ~set_valid))) & ~wipe;
     for (int thread = 0; thread < Threads; thread++) begin
       if (flash_i.rollback[thread] || flash_i.commit[thread]) begin
         rd_d[thread] = '0;
@@ -587,6 +588,12 @@ module stv_txs
         assert property (@(posedge clk_i) disable iff (!rst_ni)
             (hit[first] & hit[second]) != '0 |->
             update_i[first].kind == UPD_SET_READ && update_i[second].kind == UPD_SET_READ);
+      end else if (first == UpdateMshr || second == UpdateMshr) begin : gen_mshr
+        localparam int unsigned Other = (first == UpdateMshr) ? second : first;
+        a_upgrade_meets_invalidate :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            (hit[first] & hit[second]) != '0 |->
+            update_i[UpdateMshr].kind == UPD_UPGRADE && update_i[Other].kind == UPD_INVALIDATE);
       end else begin : gen_others
         a_one_port_per_line :
         assert property (@(posedge clk_i) disable iff (!rst_ni) (hit[first] & hit[second]) == '0);

@@ -13,7 +13,7 @@ MSHR_VFLAGS    := --binary --timing --timescale 1ns/1ps --assert -Wall -Wno-fata
                   -CFLAGS -O1
 MSHR_RUNFLAGS  := +verilator+rand+reset+2
 MSHR_TESTS     := coalesce full store_join upgrade_data wb_wait tracked retry resend timeout reset \
-                  wb_fair id_rest rest_new_miss reset_start upgrade_lost \
+                  wb_fair id_rest rest_new_miss reset_start upgrade_lost upgrade_meets_invalidate \
                   random random_tx random_vb random_rate
 # The random tests, and the directed ones whose stimulus is the flops' random
 # start values, run at three fixed seeds. Each run seeds the simulator too.

@@ -1837,8 +1837,21 @@ module tb_mshr;
     drive_cycle();
   endfunction
 
+  // Line that a load pipe invalidates in the cycle of its UPGRADE update
+  bit         meet_armed;
+  line_addr_t meet_line;
+
   function automatic void cycle_check();
     sample_cycle();
+    if (meet_armed && update_valid && update.kind == UPD_UPGRADE && update.addr == meet_line) begin
+      int unsigned set = int'(update.set);
+      int unsigned way = int'(update.way);
+      pipe_update(UpdateLd0, UPD_INVALIDATE, meet_line, way, 1'b0, 1'b0);
+      cache[set][way].valid = 1'b0;
+      cache[set][way].rd    = '0;
+      cache[set][way].wr    = '0;
+      meet_armed            = 1'b0;
+    end
     for (int unsigned p = 0; p < 3; p++) begin
       if (plan[p].valid && plan[p].req.store && !miss_accept[p]) begin
         parked.push_back(store_of(plan[p].req));
@@ -1965,6 +1978,7 @@ module tb_mshr;
     updates_seen = 0;
     uniques_sent = 0;
     acks_seen = 0;
+    meet_armed = 1'b0;
 
     // Reset state before the first clock edge
     if (u_mshr.u_file.valid != '0) fail("an MSHR is busy after the fall of rst_n");
@@ -2167,6 +2181,55 @@ module tb_mshr;
     if (stores_done == stores) fail("upgrade_lost: store never performed");
     way = find_way(intruder);
     if (way >= 0 && cache[set][way].excl) fail("upgrade_lost: the evicting line became exclusive");
+  endtask
+
+  // A load pipe invalidates a shared line in the very cycle its UPGRADE
+  // reaches the line state. The invalidate wins, and the store must miss
+  // again with one RD_UNIQUE.
+  task automatic test_upgrade_meets_invalidate();
+    line_addr_t  line = pool_line(7);
+    int unsigned set = int'(line[1:0]);
+    int          uniques;
+    int          stores;
+    int          start;
+    int          way;
+
+    p_excl  = 0;
+    p_retry = 0;
+    plan_load(0, 0, line, 1'b0);
+    issue();
+    wait_idle(5000);
+    way = find_way(line);
+    if (way < 0 || cache[set][way].excl) begin
+      fail("upgrade_meets_invalidate: line not held shared");
+      return;
+    end
+
+    meet_line  = line;
+    meet_armed = 1'b1;
+    uniques    = uniques_sent;
+    stores     = stores_done;
+    plan_store(0, line);
+    issue();
+    start = cycle;
+    while (meet_armed && cycle - start < 2000) one_cycle();
+    if (meet_armed) begin
+      fail("upgrade_meets_invalidate: no UPGRADE update");
+      meet_armed = 1'b0;
+      return;
+    end
+    wait_idle(5000);
+    if (uniques_sent - uniques != 1) begin
+      fail($sformatf(
+           "upgrade_meets_invalidate: %0d RD_UNIQUE after the UPGRADE, expected 1",
+           uniques_sent - uniques
+           ));
+    end
+    way = find_way(line);
+    if (way < 0 || !cache[set][way].excl) begin
+      fail("upgrade_meets_invalidate: line not exclusive after the store");
+    end
+    if (stores_done == stores) fail("upgrade_meets_invalidate: store never performed");
   endtask
 
   // Two MSHRs wait on open writebacks, the lower one's line clears early and
@@ -2946,6 +3009,7 @@ module tb_mshr;
       "wb_fair": test_wb_fair();
       "id_rest": test_id_rest();
       "rest_new_miss": test_rest_new_miss();
+      "upgrade_meets_invalidate": test_upgrade_meets_invalidate();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
