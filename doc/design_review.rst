@@ -400,3 +400,13 @@ failing case before it was fixed.
        ``review_upgrade_after_ue_invalidate``,
        ``review_upgrade_after_scrub_invalidate`` and ``unit-mshr``
        (``upgrade_lost``) for the behaviour
+   * - 17
+     - The write enable and slot of the fill buffer come from one flop each,
+       which drives all 12 macro tiles.
+     - medium
+     - The RAM wrapper takes a ``TileWriteRegs`` option, with which each tile
+       registers its own copy of the write enable and address one cycle
+       before the write. The fill buffer uses it, so the write lands in the
+       same cycle as before.
+     - ``make synth`` (not run again yet), and ``unit-ram``
+       (``u_1r1w_18x512_tile_regs``) and ``unit-mshr`` for the behaviour

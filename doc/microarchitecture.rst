@@ -119,9 +119,10 @@ is freed when the last data beat lands, and the line moves to the 2-line
 install buffer, so the MSHR can be allocated again in the next cycle. An MSHR
 whose fabric id still rests after a resend is not allocated, and a miss takes
 another free MSHR instead. Data beats and swap-back lines are written into the
-fill buffer from flops one cycle after they arrive, and the install reads a
-slot no earlier than two cycles after it takes the line. Each install buffer entry has its own install
-sequence, so two installs overlap. They share the victim, line read, line
+fill buffer one cycle after they arrive, from enable and slot flops that each
+of its 12 macro tiles holds for itself, and the install reads a slot no
+earlier than two cycles after it takes the line. Each install buffer entry has
+its own install sequence, so two installs overlap. They share the victim, line read, line
 write and state update ports, oldest first, and never work in one set at the
 same time. An install takes the victim way from stv_tag, moves the victim out,
 writes the line into its 8 banks in free bank cycles, writes the tag into all

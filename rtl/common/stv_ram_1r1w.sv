@@ -3,8 +3,10 @@
 // =============================================================================
 
 module stv_ram_1r1w #(
-    parameter int unsigned Depth = 128,
-    parameter int unsigned Width = 264
+    parameter int unsigned Depth         = 128,
+    parameter int unsigned Width         = 264,
+    // Write enable and address one cycle ahead, held in flops of each tile
+    parameter bit          TileWriteRegs = 1'b0
 ) (
     input  logic                     clk_i,
     input  logic                     rd_en_i,
@@ -38,15 +40,35 @@ module stv_ram_1r1w #(
     // Behavioural model
     // ========================================================================
 
-    logic [Width-1:0] memory[Depth];
+    logic [        Width-1:0] memory        [Depth];
+    logic                     model_wr_en;
+    logic [$clog2(Depth)-1:0] model_wr_addr;
+
+    // The caller holds the enable low through reset, so these flops need no
+    // reset of their own. The same holds for the tile flops below.
+    if (TileWriteRegs) begin : gen_write_regs
+      logic                     wr_en_q;
+      logic [$clog2(Depth)-1:0] wr_addr_q;
+
+      always_ff @(posedge clk_i) begin
+        wr_en_q   <= wr_en_i;
+        wr_addr_q <= wr_addr_i;
+      end
+
+      assign model_wr_en   = wr_en_q;
+      assign model_wr_addr = wr_addr_q;
+    end else begin : gen_write_direct
+      assign model_wr_en   = wr_en_i;
+      assign model_wr_addr = wr_addr_i;
+    end
 
     // Read before write on one address
     always_ff @(posedge clk_i) begin
       if (rd_en_i) begin
         rd_data_o <= memory[rd_addr_i];
       end
-      if (wr_en_i) begin
-        memory[wr_addr_i] <= (memory[wr_addr_i] & ~wr_mask_i) | (wr_data_i & wr_mask_i);
+      if (model_wr_en) begin
+        memory[model_wr_addr] <= (memory[model_wr_addr] & ~wr_mask_i) | (wr_data_i & wr_mask_i);
       end
     end
 
@@ -73,6 +95,8 @@ module stv_ram_1r1w #(
     // because they only steer data that is undefined before a read.
     logic                     read_q;
     logic [        Width-1:0] hold_q;
+    logic [       Slices-1:0] slice_wr_en;
+    logic [MacroAddrBits-1:0] slice_wr_addr [Slices];
     // The padding bits of the last slice are never read.
     // verilator lint_off UNUSEDSIGNAL
     logic [  PaddedWidth-1:0] padded_rdata;
@@ -99,6 +123,27 @@ module stv_ram_1r1w #(
     assign macro_rd_addr = MacroAddrBits'(rd_addr_i);
     assign macro_wr_addr = MacroAddrBits'(wr_addr_i);
 
+    // Write enable and address per tile. The keep attribute stops synthesis
+    // from merging the copies back into one flop.
+    for (genvar slice = 0; slice < Slices; slice++) begin : gen_write_port
+      if (TileWriteRegs) begin : gen_regs
+        logic                     wr_en_q;
+        logic [MacroAddrBits-1:0] wr_addr_q;
+
+        (* keep *)
+        always_ff @(posedge clk_i) begin
+          wr_en_q   <= wr_en_i;
+          wr_addr_q <= macro_wr_addr;
+        end
+
+        assign slice_wr_en[slice]   = wr_en_q;
+        assign slice_wr_addr[slice] = wr_addr_q;
+      end else begin : gen_direct
+        assign slice_wr_en[slice]   = wr_en_i;
+        assign slice_wr_addr[slice] = macro_wr_addr;
+      end
+    end
+
     for (genvar slice = 0; slice < Slices; slice++) begin : gen_slice
       if (Tall) begin : gen_128x64
         fakeregfile_128x64 u_slice (
@@ -107,8 +152,8 @@ module stv_ram_1r1w #(
             .raddr_in (macro_rd_addr),
             .rdata_out(padded_rdata[slice*SliceWidth+:SliceWidth]),
             .wclk     (clk_i),
-            .wen_in   (wr_en_i),
-            .waddr_in (macro_wr_addr),
+            .wen_in   (slice_wr_en[slice]),
+            .waddr_in (slice_wr_addr[slice]),
             .wdata_in (padded_wdata[slice*SliceWidth+:SliceWidth]),
             .wmask_in (padded_wmask[slice*SliceWidth+:SliceWidth])
         );
@@ -119,8 +164,8 @@ module stv_ram_1r1w #(
             .raddr_in (macro_rd_addr),
             .rdata_out(padded_rdata[slice*SliceWidth+:SliceWidth]),
             .wclk     (clk_i),
-            .wen_in   (wr_en_i),
-            .waddr_in (macro_wr_addr),
+            .wen_in   (slice_wr_en[slice]),
+            .waddr_in (slice_wr_addr[slice]),
             .wdata_in (padded_wdata[slice*SliceWidth+:SliceWidth]),
             .wmask_in (padded_wmask[slice*SliceWidth+:SliceWidth])
         );

@@ -317,16 +317,18 @@ module stv_mshr
 
   assign ram_wr_mask = {{FabDataBits{wr_half_q[1]}}, {FabDataBits{wr_half_q[0]}}};
 
+  // Each fill tile registers its own copy of the write enable and slot
   stv_ram_1r1w #(
-      .Depth(Slots),
-      .Width(LineBits)
+      .Depth        (Slots),
+      .Width        (LineBits),
+      .TileWriteRegs(1'b1)
   ) u_fill (
       .clk_i    (clk_i),
       .rd_en_i  (ram_rd),
       .rd_addr_i(SlotIndexBits'(ram_rd_slot)),
       .rd_data_o(ram_rd_data),
-      .wr_en_i  (wr_q),
-      .wr_addr_i(SlotIndexBits'(wr_slot_q)),
+      .wr_en_i  (fab_rdat_valid_i || vb_hold_write),
+      .wr_addr_i(SlotIndexBits'(fab_rdat_valid_i ? rdat_slot : vb_hold_slot)),
       .wr_data_i(wr_vb_q ? vb_hold_data_q : {wr_beat_q, wr_beat_q}),
       .wr_mask_i(ram_wr_mask)
   );

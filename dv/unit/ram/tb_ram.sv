@@ -4,7 +4,7 @@
 
 module tb_ram;
 
-  localparam int unsigned Checks = 22;
+  localparam int unsigned Checks = 23;
   localparam int unsigned TimeoutCycles = 200000;
 
   logic               clk;
@@ -78,6 +78,16 @@ module tb_ram;
       .clk_i   (clk),
       .done_o  (done[5]),
       .errors_o(errors[5])
+  );
+
+  tb_ram_1r1w_check #(
+      .Depth        (18),
+      .Width        (512),
+      .TileWriteRegs(1'b1)
+  ) u_1r1w_18x512_tile_regs (
+      .clk_i   (clk),
+      .done_o  (done[22]),
+      .errors_o(errors[22])
   );
 
   tb_ram_1r1w_check #(

@@ -3,9 +3,10 @@
 // =============================================================================
 
 module tb_ram_1r1w_check #(
-    parameter int unsigned Depth  = 128,
-    parameter int unsigned Width  = 264,
-    parameter int unsigned Cycles = 20000
+    parameter int unsigned Depth         = 128,
+    parameter int unsigned Width         = 264,
+    parameter int unsigned Cycles        = 20000,
+    parameter bit          TileWriteRegs = 1'b0
 ) (
     input  logic clk_i,
     output logic done_o,
@@ -24,16 +25,21 @@ module tb_ram_1r1w_check #(
   word_t                wr_data;
   word_t                wr_mask;
 
+  // With tile registers the enable and address are presented a cycle early
+  logic                 next_wr_en;
+  logic  [AddrBits-1:0] next_wr_addr;
+
   stv_ram_1r1w #(
-      .Depth(Depth),
-      .Width(Width)
+      .Depth        (Depth),
+      .Width        (Width),
+      .TileWriteRegs(TileWriteRegs)
   ) u_dut (
       .clk_i    (clk_i),
       .rd_en_i  (rd_en),
       .rd_addr_i(rd_addr),
       .rd_data_o(rd_data),
-      .wr_en_i  (wr_en),
-      .wr_addr_i(wr_addr),
+      .wr_en_i  (TileWriteRegs ? next_wr_en : wr_en),
+      .wr_addr_i(TileWriteRegs ? next_wr_addr : wr_addr),
       .wr_data_i(wr_data),
       .wr_mask_i(wr_mask)
   );
@@ -59,6 +65,8 @@ module tb_ram_1r1w_check #(
     rd_addr = '0;
     wr_en = 1'b0;
     wr_addr = '0;
+    next_wr_en = 1'b0;
+    next_wr_addr = '0;
     wr_data = '0;
     wr_mask = '0;
     expected = '0;
@@ -80,12 +88,22 @@ module tb_ram_1r1w_check #(
       end
 
       // Next access, full writes to every row in the first pass
-      rd_en   = ($urandom() % 3) != 0;
-      rd_addr = AddrBits'($urandom() % Depth);
-      wr_en   = (cycle < Depth) ? 1'b1 : ($urandom() % 2) == 0;
-      wr_addr = AddrBits'((cycle < Depth) ? cycle : $urandom() % Depth);
+      rd_en        = ($urandom() % 3) != 0;
+      rd_addr      = AddrBits'($urandom() % Depth);
+      wr_en        = next_wr_en;
+      wr_addr      = next_wr_addr;
+      next_wr_en   = (cycle < Depth) ? 1'b1 : ($urandom() % 2) == 0;
+      next_wr_addr = AddrBits'((cycle < Depth) ? cycle : $urandom() % Depth);
+      if (!TileWriteRegs) begin
+        wr_en   = next_wr_en;
+        wr_addr = next_wr_addr;
+      end
       if (($urandom() % 4) == 0) begin
-        wr_addr = rd_addr;
+        if (TileWriteRegs) begin
+          rd_addr = wr_addr;
+        end else begin
+          wr_addr = rd_addr;
+        end
       end
       wr_data = random_word();
       case ($urandom() % 3)
@@ -93,7 +111,7 @@ module tb_ram_1r1w_check #(
         1: wr_mask = random_word();
         default: wr_mask = random_word() & random_word();
       endcase
-      if (cycle < Depth) begin
+      if (cycle <= Depth) begin
         wr_mask = '1;
       end
 
@@ -109,9 +127,10 @@ module tb_ram_1r1w_check #(
     end
 
     @(negedge clk_i);
-    rd_en  = 1'b0;
-    wr_en  = 1'b0;
-    done_o = 1'b1;
+    rd_en      = 1'b0;
+    wr_en      = 1'b0;
+    next_wr_en = 1'b0;
+    done_o     = 1'b1;
   end
 
 endmodule
