@@ -2411,13 +2411,7 @@ module tb_mshr;
     plan_load(1, 1, other_line[1], 1'b0);
     start = cycle;
     issue();
-    while (!(first_sent.exists(
-        other_line[0]
-    ) && first_sent.exists(
-        other_line[1]
-    )) && cycle < start + RestMissCycles) begin
-      one_cycle();
-    end
+    while (first_sent.size() < 2 && cycle < start + RestMissCycles) one_cycle();
     for (int unsigned l = 0; l < 2; l++) begin
       if (!first_sent.exists(other_line[l])) begin
         fail($sformatf(
