@@ -636,3 +636,39 @@ failing case before it was fixed.
      - none
      - None needed.
      - ``mshr_miss_during_victim_drain``, ``vb_committed_miss``
+   * - 36
+     - A resent request takes its answer and its id rests for FAB_TIMEOUT
+       cycles. The lowest free MSHR is that id's own, so the next miss is
+       allocated to it, and its request, held at the fabric port, blocks
+       every later MSHR request until the rest ends. A load on an unrelated
+       line waited 790 cycles, and 16 misses about 2,000 cycles.
+     - high
+     - The fabric port reports which ids cannot take a new request. An MSHR
+       whose id is among them is not allocated, and an MSHR that waits to
+       send on such an id (a RETRY after a resend) is passed over, so the
+       other MSHRs keep sending.
+     - ``unit-mshr`` (``rest_new_miss``), ``model_grant_id_rest_new_miss``
+   * - 37
+     - Full-size synthesis times a path from the pipes' tag hit and store
+       data buffer match through the install's UPGRADE decision to the tag
+       copy write data (-2,891 ps). The UPGRADE checked this cycle's
+       invalidates on the other update ports before it was sent.
+     - high
+     - The UPGRADE is sent from registered state only, with invalidates of
+       earlier cycles already recorded as lost. When another port
+       invalidates the line in the cycle of the UPGRADE, the line-state array
+       lets the invalidate win, so the line stays invalid and not exclusive.
+     - ``make synth`` (not run again yet), and ``upgrade_lost_invalidated``,
+       ``review_upgrade_after_ue_invalidate``,
+       ``review_upgrade_after_scrub_invalidate`` and ``unit-mshr``
+       (``upgrade_lost``) for the behaviour
+   * - 38
+     - The write enable and slot of the fill buffer come from one flop each,
+       which drives all 12 macro tiles.
+     - medium
+     - The RAM wrapper takes a ``TileWriteRegs`` option, with which each tile
+       registers its own copy of the write enable and address one cycle
+       before the write. The fill buffer uses it, so the write lands in the
+       same cycle as before.
+     - ``make synth`` (not run again yet), and ``unit-ram``
+       (``u_1r1w_18x512_tile_regs``) and ``unit-mshr`` for the behaviour

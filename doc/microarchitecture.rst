@@ -124,17 +124,22 @@ allocated for a miss other than the first of its cycle, waits. A waiting MSHR
 is searched again in a cycle without a miss or with every MSHR busy, in
 rotating order, and its request waits for the writeback's RSP_COMP. The MSHR
 is freed when the last data beat lands, and the line moves to the 2-line
-install buffer, so the MSHR can be allocated again in the next cycle. Data
-beats and swap-back lines are written into the fill buffer from flops one
-cycle after they arrive, and the install reads a slot no earlier than two
-cycles after it takes the line. Each install buffer entry has its own install
-sequence, so two installs overlap. They share the victim, line read, line
+install buffer, so the MSHR can be allocated again in the next cycle. An MSHR
+whose fabric id still rests after a resend is not allocated, and a miss takes
+another free MSHR instead. Data beats and swap-back lines are written into the
+fill buffer one cycle after they arrive, from enable and slot flops that each
+of its 12 macro tiles holds for itself, and the install reads a slot no
+earlier than two cycles after it takes the line. Each install buffer entry has
+its own install sequence, so two installs overlap. They share the victim, line read, line
 write and state update ports, oldest first, and never work in one set at the
 same time. An install takes the victim way from stv_tag, moves the victim out,
 writes the line into its 8 banks in free bank cycles, writes the tag into all
 four copies and sets R or W for the current undoomed transaction of each
 tracked target. COMP_ACK follows, and the load targets are issued again
-through their pipes.
+through their pipes. The install's writes and updates do not depend on the
+pipes' decisions of the same cycle. An UPGRADE whose line another port
+invalidates in the same cycle is still sent, and stv_txs lets the invalidate
+win.
 
 Victims are chosen in this order: an invalid way, a way without R or W (by
 PLRU), a way with R only, and last a W way. A clean victim is dropped, a dirty

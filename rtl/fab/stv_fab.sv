@@ -76,6 +76,9 @@ module stv_fab
     output logic    fatal_valid_o,
     output fab_id_t fatal_id_o,
 
+    // Ids that cannot take a new request
+    output logic [FabIdToken:0] id_busy_o,
+
     // RAS (only the timeout field is used here)
     // verilator lint_off UNUSEDSIGNAL
     input  ras_ctrl_t  ras_ctrl_i,
@@ -319,6 +322,7 @@ module stv_fab
 
   assign req_send = |src_grant;
   assign req_take = req_send;
+  assign id_busy_o = id_busy;
 
   fab_req_t req_next;
 

@@ -85,15 +85,19 @@ module stv_mshr
     // verilator lint_on UNUSEDSIGNAL
 
     // Fabric
-    output logic      fab_req_valid_o,
-    output fab_req_t  fab_req_o,
-    input  logic      fab_req_ready_i,
-    input  logic      fab_rsp_valid_i,
-    input  fab_rsp_t  fab_rsp_i,
-    input  logic      fab_rdat_valid_i,
-    input  fab_rdat_t fab_rdat_i,
-    input  logic      fab_fatal_valid_i,
-    input  fab_id_t   fab_fatal_id_i,
+    output logic                     fab_req_valid_o,
+    output fab_req_t                 fab_req_o,
+    input  logic                     fab_req_ready_i,
+    input  logic                     fab_rsp_valid_i,
+    input  fab_rsp_t                 fab_rsp_i,
+    input  logic                     fab_rdat_valid_i,
+    input  fab_rdat_t                fab_rdat_i,
+    input  logic                     fab_fatal_valid_i,
+    input  fab_id_t                  fab_fatal_id_i,
+    // Only the MSHR ids are read
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic      [FabIdToken:0] fab_id_busy_i,
+    // verilator lint_on UNUSEDSIGNAL
 
     // Transactional state
     input  thread_state_t [Threads-1:0] thread_state_i,
@@ -234,6 +238,7 @@ module stv_mshr
       .fab_rdat_i         (fab_rdat_i),
       .fab_fatal_valid_i  (fab_fatal_valid_i),
       .fab_fatal_id_i     (fab_fatal_id_i),
+      .id_busy_i          (fab_id_busy_i[FabIdMshrBase+:Cfg.Mshrs]),
       .rdat_slot_o        (rdat_slot),
       .vb_read_valid_o    (vb_read_valid_o),
       .vb_read_addr_o     (vb_read_addr_o),
@@ -312,16 +317,18 @@ module stv_mshr
 
   assign ram_wr_mask = {{FabDataBits{wr_half_q[1]}}, {FabDataBits{wr_half_q[0]}}};
 
+  // Each fill tile registers its own copy of the write enable and slot
   stv_ram_1r1w #(
-      .Depth(Slots),
-      .Width(LineBits)
+      .Depth        (Slots),
+      .Width        (LineBits),
+      .TileWriteRegs(1'b1)
   ) u_fill (
       .clk_i    (clk_i),
       .rd_en_i  (ram_rd),
       .rd_addr_i(SlotIndexBits'(ram_rd_slot)),
       .rd_data_o(ram_rd_data),
-      .wr_en_i  (wr_q),
-      .wr_addr_i(SlotIndexBits'(wr_slot_q)),
+      .wr_en_i  (fab_rdat_valid_i || vb_hold_write),
+      .wr_addr_i(SlotIndexBits'(fab_rdat_valid_i ? rdat_slot : vb_hold_slot)),
       .wr_data_i(wr_vb_q ? vb_hold_data_q : {wr_beat_q, wr_beat_q}),
       .wr_mask_i(ram_wr_mask)
   );
