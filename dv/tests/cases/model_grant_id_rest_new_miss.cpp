@@ -31,8 +31,8 @@ bool id_carries(const FabricLog& log, int id, uint64_t line) {
 // is held. A snoop then takes X away and the L1 misses on X again. No new
 // request may use the resting id before the repeated grant, delivered half a
 // timeout after the first, has arrived, and one that does must carry the
-// flipped generation. The L1 holds every new miss while the id rests, so X
-// leaves by a snoop here rather than by an eviction.
+// flipped generation. X leaves by a snoop rather than by an eviction, so that
+// the new miss is of the same line.
 STV_TEST(model_grant_id_rest_new_miss) {
   bring_up(env);
   set_timeout(env, kTimeout);
