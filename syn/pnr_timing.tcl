@@ -61,20 +61,27 @@ foreach corner $::env(CORNERS) {
 }
 
 # -----------------------------------------------------------------------------
-# Nets left without wires
+# Routed and unrouted nets
 # -----------------------------------------------------------------------------
 
-# A signal net with two or more pins and no wire was not routed
+# A signal net with two or more pins is routed when it has a wire
+set routed 0
 set unrouted 0
 foreach net [[ord::get_db_block] getNets] {
   if {[$net getSigType] ne "SIGNAL"} {
     continue
   }
   set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
-  if {$pins > 1 && [$net getWire] eq "NULL"} {
+  if {$pins < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
     incr unrouted
+  } else {
+    incr routed
   }
 }
 set file_handle [open $report_file a]
+puts $file_handle "routed nets $routed"
 puts $file_handle "unrouted nets $unrouted"
 close $file_handle

@@ -14,7 +14,7 @@ SYN_FLOW = env TMPDIR=/tmp $(MAKE) --no-print-directory -C $$FLOW_HOME \
 
 SYN_TIMING = run RUN_SCRIPT=$(abspath syn/synth_timing.tcl)
 
-.PHONY: synth synth-layout pnr synth-bank syn-flow-check
+.PHONY: synth synth-layout pnr pnr-table synth-bank syn-flow-check
 
 syn-flow-check:
 	@test -n "$$FLOW_HOME" && test -f "$$FLOW_HOME/Makefile" \
@@ -61,8 +61,11 @@ PNR_UTILIZATION_snp := 20
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 
+# The wall time is removed first, so that a run that fails leaves its unit
+# without figures in the layout table instead of with those of an older run.
 pnr-%: syn-flow-check
 	@mkdir -p $(SYN_WORK)/pnr/$*
+	@rm -f $(SYN_WORK)/pnr/$*/wall_seconds
 	@echo "pnr-$*: log in $(SYN_WORK)/pnr/$*/flow.log"
 	@start=$$(date +%s); \
 	  $(SYN_FLOW) WORK_HOME=$(abspath $(SYN_WORK)/pnr/$*) DESIGN_NAME=stv_$* \
@@ -73,6 +76,10 @@ pnr-%: syn-flow-check
 	    || { tail -30 $(SYN_WORK)/pnr/$*/flow.log; echo "FAIL pnr-$*"; exit 1; }; \
 	  echo $$(( $$(date +%s) - start )) > $(SYN_WORK)/pnr/$*/wall_seconds
 	@python3 syn/summary.py $(SYN_WORK)/pnr/$* pnr
+
+# Layout table of every unit folder under build/syn/pnr, in list-table form
+pnr-table:
+	@python3 syn/summary.py $(SYN_WORK)/pnr table
 
 # -----------------------------------------------------------------------------
 # One 512x72 data bank, to check the macro tiling on its own
