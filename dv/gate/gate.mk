@@ -41,3 +41,5 @@ gate-rtl:
 	  > $(GATE_BUILD)/rtl.log 2>&1 \
 	  || { tail -20 $(GATE_BUILD)/rtl.log; echo "FAIL gate-rtl (build)"; exit 1; }
 	@$(GATE_BUILD)/rtl/tb_gate +verilator+rand+reset+2
+
+include dv/gate/harness.mk

@@ -1,0 +1,89 @@
+# =============================================================================
+# harness.mk : top-level harness tests on the layout netlist
+# =============================================================================
+
+GATE_HARNESS       := $(GATE_BUILD)/harness
+GATE_HARNESS_RTL   := $(GATE_BUILD)/harness-rtl
+GATE_TESTS         ?= commit_basic abort_restores_image requirement_example
+GATE_TEST_SEED     ?= 11
+GATE_TEST_TIMEOUT  ?= 3600
+GATE_JOBS          ?= 2
+
+# -----------------------------------------------------------------------------
+# Testbench top
+# -----------------------------------------------------------------------------
+
+# The harness top is taken as it is, except that stv_top is instantiated
+# without its Cfg parameter. The netlist has no parameters, and the RTL then
+# takes StvBuildCfg, which is the layout configuration under STV_LAYOUT.
+$(GATE_BUILD)/stv_tb.sv: $(DV_TB_SRCS)
+	@mkdir -p $(dir $@)
+	@perl -0pe 's/stv_top\s*#\(\s*\.Cfg\(StvDefaultCfg\)\s*\)\s*u_dut/stv_top u_dut/' $< > $@
+	@grep -q "^  stv_top u_dut (" $@ \
+	  || { rm -f $@; echo "FAIL gate-harness: stv_top instance of $< not found"; exit 1; }
+
+# -----------------------------------------------------------------------------
+# Verilator build
+# -----------------------------------------------------------------------------
+
+# The cell models carry specify blocks and UDPs that Verilator reads with
+# warnings only. Every flop, UDP state and macro word starts random.
+GATE_VFLAGS := --cc --exe --build -j $(GATE_JOBS) \
+               --top-module stv_tb --prefix Vstv_tb \
+               --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
+               --timescale 1ns/1ps \
+               --x-assign unique --x-initial unique \
+               -DSTV_LAYOUT -DSTV_ASAP7 \
+               -CFLAGS "-std=c++17 -I$(CURDIR)/$(DV_DIR)/harness" \
+               -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+               -LDFLAGS "-lpthread" \
+               --output-split 20000
+
+GATE_HARNESS_CPP = $(addprefix $(CURDIR)/,$(DV_CPP_SRCS))
+
+.PHONY: gate-harness gate-harness-rtl gate-harness-build gate-harness-rtl-build
+
+gate-harness-build: syn-flow-check $(GATE_BUILD)/stv_tb.sv
+	@test -f $(GATE_NETLIST) || { echo "FAIL gate-harness: no netlist $(GATE_NETLIST), run make synth-layout"; exit 1; }
+	@mkdir -p $(GATE_HARNESS)
+	@echo "gate-harness: building, log in $(GATE_HARNESS)/verilator.log"
+	@start=$$(date +%s); \
+	  /usr/bin/time -v verilator $(GATE_VFLAGS) -Mdir $(GATE_HARNESS)/obj -o vstv-gate \
+	    rtl/common/stv_pkg.sv $(GATE_BUILD)/stv_tb.sv $(GATE_NETLIST) \
+	    $(GATE_CELLS) $(GATE_MACROS) $(GATE_HARNESS_CPP) \
+	    > $(GATE_HARNESS)/verilator.log 2>&1 \
+	    || { tail -30 $(GATE_HARNESS)/verilator.log; echo "FAIL gate-harness (build)"; exit 1; }; \
+	  echo "gate-harness: built in $$(( $$(date +%s) - start )) s, peak memory" \
+	    "$$(awk '/Maximum resident/ { printf "%.1f GB", $$NF / 1048576 }' $(GATE_HARNESS)/verilator.log)"
+	@cp $(GATE_HARNESS)/obj/vstv-gate $(GATE_HARNESS)/vstv-gate
+
+gate-harness-rtl-build: $(GATE_BUILD)/stv_tb.sv
+	@mkdir -p $(GATE_HARNESS_RTL)
+	@verilator $(GATE_VFLAGS) -Mdir $(GATE_HARNESS_RTL)/obj -o vstv-gate \
+	  -f $(RTL_F) $(GATE_BUILD)/stv_tb.sv $(GATE_MACROS) $(GATE_HARNESS_CPP) \
+	  > $(GATE_HARNESS_RTL)/verilator.log 2>&1 \
+	  || { tail -30 $(GATE_HARNESS_RTL)/verilator.log; echo "FAIL gate-harness-rtl (build)"; exit 1; }
+	@cp $(GATE_HARNESS_RTL)/obj/vstv-gate $(GATE_HARNESS_RTL)/vstv-gate
+
+# -----------------------------------------------------------------------------
+# Test runs
+# -----------------------------------------------------------------------------
+
+# Each test writes its PASS or FAIL line, the wall time and the log into the
+# build folder. A test that cannot run is a failure.
+define gate_harness_run
+	@failed=0; for test in $(GATE_TESTS); do \
+	  start=$$(date +%s); \
+	  line=$$($(DV_DIR)/scripts/run_test.sh $(1)/vstv-gate $$test $(GATE_TEST_SEED) \
+	          $(GATE_TEST_TIMEOUT) $(1)/$$test.result); \
+	  echo "$(2): $$line ($$(( $$(date +%s) - start )) s)"; \
+	  case "$$line" in PASS*) ;; *) failed=1 ;; esac; \
+	done; \
+	[ $$failed -eq 0 ] && echo "PASS $(2)" || { echo "FAIL $(2)"; exit 1; }
+endef
+
+gate-harness: gate-harness-build
+	$(call gate_harness_run,$(GATE_HARNESS),gate-harness)
+
+gate-harness-rtl: gate-harness-rtl-build
+	$(call gate_harness_run,$(GATE_HARNESS_RTL),gate-harness-rtl)
