@@ -23,15 +23,48 @@ $(GATE_BUILD)/stv_tb.sv: $(DV_TB_SRCS)
 	  || { rm -f $@; echo "FAIL gate-harness: stv_top instance of $< not found"; exit 1; }
 
 # -----------------------------------------------------------------------------
+# Flat netlist
+# -----------------------------------------------------------------------------
+
+# Verilator 5.052 did not finish on the hierarchical netlist with the ASAP7
+# Verilog cell models (stopped after 35 minutes in one loop), so the cells are
+# replaced by their functions from the TT Liberty files and the netlist is
+# flattened in yosys first. The macros stay as instances of the RAM models.
+GATE_LIB_DIR  = $$FLOW_HOME/platforms/asap7/lib/NLDM
+GATE_LIBS     = $(addprefix $(GATE_LIB_DIR)/, \
+                  asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib \
+                  asap7sc7p5t_INVBUF_RVT_TT_nldm_220122.lib.gz \
+                  asap7sc7p5t_SIMPLE_RVT_TT_nldm_211120.lib.gz \
+                  asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz \
+                  asap7sc7p5t_OA_RVT_TT_nldm_211120.lib.gz)
+GATE_MACRO_LIBS = $(addprefix $(GATE_LIB_DIR)/,fakeram_32x46.lib fakeregfile_32x46.lib)
+
+$(GATE_HARNESS)/stv_top_flat.v: $(GATE_NETLIST)
+	@mkdir -p $(dir $@)
+	@echo "gate-harness: flattening, log in $(GATE_HARNESS)/flatten.log"
+	@start=$$(date +%s); \
+	  yosys -q -l $(GATE_HARNESS)/flatten.log -p " \
+	    $(foreach lib,$(GATE_LIBS),read_liberty -ignore_miss_func $(lib);) \
+	    $(foreach lib,$(GATE_MACRO_LIBS),read_liberty -lib $(lib);) \
+	    read_verilog $(GATE_NETLIST); \
+	    hierarchy -check -top stv_top; \
+	    setattr -mod -unset keep_hierarchy; \
+	    flatten; \
+	    opt_clean; \
+	    write_verilog -noattr $@.tmp" \
+	  > /dev/null 2>&1 \
+	  || { tail -20 $(GATE_HARNESS)/flatten.log; echo "FAIL gate-harness (flatten)"; exit 1; }; \
+	  mv $@.tmp $@; \
+	  echo "gate-harness: flattened in $$(( $$(date +%s) - start )) s"
+
+# -----------------------------------------------------------------------------
 # Verilator build
 # -----------------------------------------------------------------------------
 
-# The cell models carry specify blocks and UDPs that Verilator reads with
-# warnings only. Every flop, UDP state and macro word starts random.
+# Every flop and macro word starts random
 GATE_VFLAGS := --cc --exe --build -j $(GATE_JOBS) \
                --top-module stv_tb --prefix Vstv_tb \
-               --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
-               --timescale 1ns/1ps \
+               --assert -Wno-fatal -Wno-lint -Wno-style \
                --x-assign unique --x-initial unique \
                -DSTV_LAYOUT -DSTV_ASAP7 \
                -CFLAGS "-std=c++17 -I$(CURDIR)/$(DV_DIR)/harness" \
@@ -43,14 +76,12 @@ GATE_HARNESS_CPP = $(addprefix $(CURDIR)/,$(DV_CPP_SRCS))
 
 .PHONY: gate-harness gate-harness-rtl gate-harness-build gate-harness-rtl-build
 
-gate-harness-build: syn-flow-check $(GATE_BUILD)/stv_tb.sv
-	@test -f $(GATE_NETLIST) || { echo "FAIL gate-harness: no netlist $(GATE_NETLIST), run make synth-layout"; exit 1; }
-	@mkdir -p $(GATE_HARNESS)
+gate-harness-build: syn-flow-check $(GATE_BUILD)/stv_tb.sv $(GATE_HARNESS)/stv_top_flat.v
 	@echo "gate-harness: building, log in $(GATE_HARNESS)/verilator.log"
 	@start=$$(date +%s); \
 	  /usr/bin/time -v verilator $(GATE_VFLAGS) -Mdir $(GATE_HARNESS)/obj -o vstv-gate \
-	    rtl/common/stv_pkg.sv $(GATE_BUILD)/stv_tb.sv $(GATE_NETLIST) \
-	    $(GATE_CELLS) $(GATE_MACROS) $(GATE_HARNESS_CPP) \
+	    rtl/common/stv_pkg.sv $(GATE_BUILD)/stv_tb.sv $(GATE_HARNESS)/stv_top_flat.v \
+	    $(GATE_MACROS) $(GATE_HARNESS_CPP) \
 	    > $(GATE_HARNESS)/verilator.log 2>&1 \
 	    || { tail -30 $(GATE_HARNESS)/verilator.log; echo "FAIL gate-harness (build)"; exit 1; }; \
 	  echo "gate-harness: built in $$(( $$(date +%s) - start )) s, peak memory" \
