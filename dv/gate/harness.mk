@@ -39,6 +39,9 @@ GATE_LIBS     = $(addprefix $(GATE_LIB_DIR)/, \
                   asap7sc7p5t_OA_RVT_TT_nldm_211120.lib.gz)
 GATE_MACRO_LIBS = $(addprefix $(GATE_LIB_DIR)/,fakeram_32x46.lib fakeregfile_32x46.lib)
 
+$(GATE_NETLIST):
+	@echo "FAIL gate-harness: no netlist $@, run make synth-layout first"; exit 1
+
 $(GATE_HARNESS)/stv_top_flat.v: $(GATE_NETLIST)
 	@mkdir -p $(dir $@)
 	@echo "gate-harness: flattening, log in $(GATE_HARNESS)/flatten.log"
@@ -74,9 +77,12 @@ GATE_VFLAGS := --cc --exe --build -j $(GATE_JOBS) \
 
 GATE_HARNESS_CPP = $(addprefix $(CURDIR)/,$(DV_CPP_SRCS))
 
-.PHONY: gate-harness gate-harness-rtl gate-harness-build gate-harness-rtl-build
+GATE_HARNESS_DEPS = $(GATE_BUILD)/stv_tb.sv rtl/common/stv_pkg.sv $(GATE_MACROS) \
+                    $(DV_CPP_SRCS) $(DV_CPP_HDRS) $(DV_DIR)/gate/harness.mk
 
-gate-harness-build: syn-flow-check $(GATE_BUILD)/stv_tb.sv $(GATE_HARNESS)/stv_top_flat.v
+.PHONY: gate-harness gate-harness-rtl
+
+$(GATE_HARNESS)/vstv-gate: $(GATE_HARNESS)/stv_top_flat.v $(GATE_HARNESS_DEPS) | syn-flow-check
 	@echo "gate-harness: building, log in $(GATE_HARNESS)/verilator.log"
 	@start=$$(date +%s); \
 	  /usr/bin/time -v verilator $(GATE_VFLAGS) -Mdir $(GATE_HARNESS)/obj -o vstv-gate \
@@ -86,15 +92,15 @@ gate-harness-build: syn-flow-check $(GATE_BUILD)/stv_tb.sv $(GATE_HARNESS)/stv_t
 	    || { tail -30 $(GATE_HARNESS)/verilator.log; echo "FAIL gate-harness (build)"; exit 1; }; \
 	  echo "gate-harness: built in $$(( $$(date +%s) - start )) s, peak memory" \
 	    "$$(awk '/Maximum resident/ { printf "%.1f GB", $$NF / 1048576 }' $(GATE_HARNESS)/verilator.log)"
-	@cp $(GATE_HARNESS)/obj/vstv-gate $(GATE_HARNESS)/vstv-gate
+	@cp $(GATE_HARNESS)/obj/vstv-gate $@
 
-gate-harness-rtl-build: $(GATE_BUILD)/stv_tb.sv
+$(GATE_HARNESS_RTL)/vstv-gate: $(GATE_HARNESS_DEPS) $(DV_RTL_DEPS)
 	@mkdir -p $(GATE_HARNESS_RTL)
 	@verilator $(GATE_VFLAGS) -Mdir $(GATE_HARNESS_RTL)/obj -o vstv-gate \
 	  -f $(RTL_F) $(GATE_BUILD)/stv_tb.sv $(GATE_MACROS) $(GATE_HARNESS_CPP) \
 	  > $(GATE_HARNESS_RTL)/verilator.log 2>&1 \
 	  || { tail -30 $(GATE_HARNESS_RTL)/verilator.log; echo "FAIL gate-harness-rtl (build)"; exit 1; }
-	@cp $(GATE_HARNESS_RTL)/obj/vstv-gate $(GATE_HARNESS_RTL)/vstv-gate
+	@cp $(GATE_HARNESS_RTL)/obj/vstv-gate $@
 
 # -----------------------------------------------------------------------------
 # Test runs
@@ -113,8 +119,8 @@ define gate_harness_run
 	[ $$failed -eq 0 ] && echo "PASS $(2)" || { echo "FAIL $(2)"; exit 1; }
 endef
 
-gate-harness: gate-harness-build
+gate-harness: $(GATE_HARNESS)/vstv-gate
 	$(call gate_harness_run,$(GATE_HARNESS),gate-harness)
 
-gate-harness-rtl: gate-harness-rtl-build
+gate-harness-rtl: $(GATE_HARNESS_RTL)/vstv-gate
 	$(call gate_harness_run,$(GATE_HARNESS_RTL),gate-harness-rtl)
