@@ -48,20 +48,29 @@ CI.
    * - ``make pnr``
      - Every unit of ``PNR_UNITS``, one after another
      - ``build/syn/pnr``
+   * - ``make pnr-table``
+     - Layout table of every unit laid out so far
+     - ``build/syn/pnr``
    * - ``make gate``
      - Netlist of ``make synth-layout`` in Icarus
      - ``build/gate``
    * - ``make gate-rtl``
      - The same testbench on the RTL in Verilator
      - ``build/gate/rtl``
+   * - ``make gate-harness``
+     - Harness tests on the netlist of ``make synth-layout`` in Verilator
+     - ``build/gate/harness``
+   * - ``make gate-harness-rtl``
+     - The same tests on the RTL of the layout configuration
+     - ``build/gate/harness-rtl``
 
 Synthesis timing is reported by ``syn/synth_timing.tcl`` before placement,
 with ideal clocks, first on the mapped netlist and then after
 ``repair_design``. The synchronized reset net is reported on its own line and
 left out of the data-path slack, because placement buffers it. Layout timing
 is reported by ``syn/pnr_timing.tcl`` on the routed design, with propagated
-clocks and the parasitics extracted by the flow, and it also counts signal
-nets left without wires.
+clocks and the parasitics extracted by the flow, and it also counts the
+routed signal nets and those left without wires.
 
 2 RAM macros
 ============
@@ -350,7 +359,96 @@ The layout configuration is laid out one unit at a time, because the whole
 block is above 40,000 cells. Each unit is synthesized as its own top level
 with ``Cfg`` set to ``StvLayoutCfg``, and the same configuration and
 constraints as the whole block, so its ports carry the block's input and
-output delays. The runs were made on the RTL of the units before the snoop
+output delays.
+
+4.1 Layout table
+----------------
+
+``make pnr-table`` prints the layout table as a ``list-table`` with one row
+for every unit folder under ``build/syn/pnr``. It reads the metrics that the
+flow writes into its ``logs`` folder, the ``pnr_timing.rpt`` of
+``syn/pnr_timing.tcl`` and the ``wall_seconds`` file of ``make pnr-NAME``.
+A unit whose metric, slack line or wall time is not found is named on the
+error output and the command fails, so a missing figure never appears as a
+blank or a zero. ``make pnr-NAME`` removes ``wall_seconds`` before it starts,
+so a run that fails leaves its unit without a row.
+
+The columns and their sources are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Column
+     - Source
+   * - Cells
+     - ``finish__design__instance__count__stdcell``, standard cells of the
+       finished layout, with tap and tie cells and without fill cells
+   * - Routed nets
+     - Signal nets with two or more pins and a wire, counted by
+       ``pnr_timing.tcl``
+   * - Unrouted nets
+     - Signal nets with two or more pins and no wire
+   * - DRC
+     - ``detailedroute__route__drc_errors``, the violations left by the last
+       iteration of detailed routing
+   * - Antenna
+     - ``detailedroute__antenna__violating__nets``, from ``check_antennas``
+       after detailed routing
+   * - Setup and hold, WC and BC
+     - Worst slack of each corner in ``pnr_timing.rpt``, in ps, with
+       propagated clocks and the parasitics extracted by the flow
+   * - Wall time
+     - From the start of synthesis to the end of the timing report, in
+       minutes
+   * - Result
+     - Pass when DRC, antenna and unrouted nets are 0 and every slack is at
+       least 0
+
+The current table is given below. It was printed by ``make pnr-table``
+after one run of ``make pnr-abt`` at ``NUM_CORES`` 2, on a machine shared
+with other builds. The row was compared with the flow's own logs. The last
+detailed routing iteration reports 0 violations and ``check_antennas`` 0 net
+violations. The 6,464 cells equal the components read by detailed routing,
+and the 6,565 routed signal nets and 26 clock nets make up its 6,591 nets.
+The flow's final timing report (``6_finish.rpt``) gives +306.3 ps setup slack
+at WC and +54.2 ps and +26.4 ps hold slack at WC and BC. It has no setup
+path at BC, so the BC setup slack comes from ``pnr_timing.tcl`` alone. The
+figures are those of the earlier run in section 4.2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 9 9 9 6 8 8 8 8 8 9 8
+
+   * - Target
+     - Cells
+     - Routed nets
+     - Unrouted nets
+     - DRC
+     - Antenna
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Wall time
+     - Result
+   * - ``pnr-abt``
+     - 6,464
+     - 6,565
+     - 0
+     - 0
+     - 0
+     - +306.3
+     - +54.2
+     - +837.3
+     - +26.4
+     - 38 min
+     - pass
+
+4.2 Earlier runs
+----------------
+
+The runs of this section were made on the RTL of the units before the snoop
 plan stage, the overlapped installs and the scrubber lock were added, and
 have not been repeated since. The results are given in the following table.
 Slack is in ps,
@@ -457,6 +555,14 @@ Registering the counter steps before the add removes the path.
 5 Gate-level check
 ==================
 
+5.1 Reset and first miss
+------------------------
+
+The netlist of this section was written by one run of ``make synth-layout``
+on the RTL of this revision, at ``NUM_CORES`` 2. The run took 18 minutes and
+gave 297,749 cells, of which 15,795 are flops without reset and 8,177 flops
+with asynchronous reset. The figures of section 3 come from an earlier run.
+
 ``make gate`` simulates the netlist of ``make synth-layout`` in Icarus with
 the ASAP7 cell models of the flow and the macro models of
 ``dv/unit/ram/macros``. The macro models of the platform are not used,
@@ -487,10 +593,94 @@ The results are given in the following table.
    * - Run
      - Result
    * - ``make gate``
-     - Pass. No control output unknown from reset onwards. The load miss
-       was answered 15 cycles after acceptance and the hit 3 cycles after.
+     - Pass, in 4 minutes. No control output unknown from reset onwards.
+       The load miss was answered 15 cycles after acceptance and the hit 3
+       cycles after.
    * - ``make gate-rtl``
-     - Pass, on the RTL of the layout configuration.
+     - Pass, on the RTL of the layout configuration. This run was not
+       repeated on the current RTL.
+
+5.2 Harness tests on the netlist
+--------------------------------
+
+``make gate-harness`` runs tests of the top-level suite on the netlist of
+``make synth-layout`` with the C++ harness, in Verilator. The harness top
+``dv/tb/stv_tb.sv`` is used as it is, except that ``stv_top`` is instantiated
+without its ``Cfg`` parameter, because the netlist has none. The netlist keeps
+the port names and widths of ``stv_top``, so the packed structs of the top
+connect to its ports directly.
+
+Verilator 5.052 could not build the hierarchical netlist with the ASAP7
+Verilog cell models. It reached 2.9 GB of memory and then stayed in one loop
+for more than 30 minutes, and the build was stopped. The netlist is therefore
+flattened in yosys first, with every cell replaced by its function and flop
+from the TT Liberty files of the platform. The macros remain instances and are simulated with the
+models of ``dv/unit/ram/macros``, as in ``make gate``. The model is compiled
+with ``-O1``, without tracing, and every flop and macro word starts random
+(``--x-initial unique``). Verilator has two-state values, so this run does not
+check for unknown outputs. That check stays with ``make gate``, which also
+covers the Verilog cell models.
+
+``make gate-harness-rtl`` builds the same top on the RTL with ``STV_LAYOUT``
+and ``STV_ASAP7``, so it runs the source of the netlist. It shows whether a
+test holds at the layout configuration, because the harness keeps the sizes
+of the default configuration. The tests are chosen so that they touch at most
+two lines of one set and never rely on the number of sets, ways or MSHRs.
+
+The tests run by default (``GATE_TESTS``) are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Operations
+   * - ``commit_basic``
+     - Load miss, then a transaction with a load hit, a store miss and a
+       load of the stored word, committed. The sibling thread then loads
+       the committed word.
+   * - ``abort_restores_image``
+     - Six store misses, then a transaction that writes the six lines and
+       is aborted by TXABORT. The lines are read back, and three of them
+       are snooped out to check the data on the fabric.
+   * - ``requirement_example``
+     - A transaction with a load miss and a store miss, aborted by a snoop
+       to its read set. TXSTAT gives the cause, the conflict address and
+       the retry hint, and TXEND returns aborted.
+
+The results of one run of each target at seed 11 are given in the
+following table. The build times were measured on a machine shared with
+other builds, with ``GATE_JOBS`` 2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Result
+   * - ``make gate-harness``, flattening
+     - 411 s, 7.8 GB peak memory in yosys. The flat netlist holds 15,795
+       flops without reset, 8,154 with asynchronous reset and the 86 macros.
+   * - ``make gate-harness``, build
+     - 1,409 s, 8.1 GB peak memory in Verilator.
+   * - ``make gate-harness``, tests
+     - Pass for all three tests, each in at most 1 s (``commit_basic`` runs
+       about 180 cycles).
+   * - ``make gate-harness-rtl``
+     - Pass for all three tests, build and tests in 5 minutes.
+
+The flat netlist has 23 flops with asynchronous reset fewer than the netlist,
+because flops whose outputs drive nothing are removed when it is flattened.
+With ``--verbose``, ``commit_basic`` printed the same port events in the same
+cycles on the netlist and on the RTL.
+
+Other tests were run by hand on both models, outside the make target. ``hit_load_port0``, ``hit_load_port1``, ``hit_sizes``, ``miss_fill``,
+``abort_explicit``, ``suspend_resume``, ``txstat_fields``,
+``regs_commit_counters``, ``doomed_access``, ``nest_depth_15``,
+``eviction_writeback`` and ``random_alone`` passed on both
+(``random_alone`` took 61 s on the netlist). ``regs_reset_values`` failed
+on both, as expected, because CONFIG reads 0x0404_0424 for the layout
+configuration and the harness expects the default one.
 
 6 Default configuration
 =======================
@@ -609,7 +799,10 @@ The following were not run, so no figure is given for them:
 * Layout of ``stv_data`` (73,719 cells) and ``stv_req`` (40,423 cells), which
   are above 40,000 cells at the layout configuration and need their
   submodules laid out one by one.
-* ``make synth-layout`` with the rewritten ``stv_txs``. The figures of section
-  3 and the netlist of section 5 come from the earlier ``stv_txs``.
-* A harness test on the netlist. The gate-level test of section 5 is the only
-  test run on it.
+* The figures of section 3 from the current RTL. ``make synth-layout`` was
+  run again for the netlist of section 5, but section 3 still gives the
+  earlier run.
+* Harness tests on the netlist with the ASAP7 Verilog cell models, which
+  Verilator could not build. ``make gate`` is the only run that uses them.
+* Layout of ``stv_tag``, ``stv_snp`` and ``stv_ras`` on the current RTL.
+  Section 4.2 gives their earlier runs.
