@@ -30,6 +30,8 @@ $(GATE_BUILD)/stv_tb.sv: $(DV_TB_SRCS)
 # Verilog cell models (stopped after 35 minutes in one loop), so the cells are
 # replaced by their functions from the TT Liberty files and the netlist is
 # flattened in yosys first. The macros stay as instances of the RAM models.
+# A cell without a function (the clock gates) is left out of the library, so
+# hierarchy -check stops the run if the netlist uses one.
 GATE_LIB_DIR  = $$FLOW_HOME/platforms/asap7/lib/NLDM
 GATE_LIBS     = $(addprefix $(GATE_LIB_DIR)/, \
                   asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib \
@@ -106,8 +108,8 @@ $(GATE_HARNESS_RTL)/vstv-gate: $(GATE_HARNESS_DEPS) $(DV_RTL_DEPS)
 # Test runs
 # -----------------------------------------------------------------------------
 
-# Each test writes its PASS or FAIL line, the wall time and the log into the
-# build folder. A test that cannot run is a failure.
+# Each test leaves its result line and log in the build folder, and its wall
+# time is printed. A test that cannot run is a failure.
 define gate_harness_run
 	@failed=0; for test in $(GATE_TESTS); do \
 	  start=$$(date +%s); \
