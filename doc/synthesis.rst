@@ -597,8 +597,8 @@ The results are given in the following table.
        The load miss was answered 15 cycles after acceptance and the hit 3
        cycles after.
    * - ``make gate-rtl``
-     - Pass, on the RTL of the layout configuration. This run was not
-       repeated on the current RTL.
+     - Pass, on the RTL of the layout configuration, with the same cycle
+       counts.
 
 5.2 Harness tests on the netlist
 --------------------------------
