@@ -619,10 +619,10 @@ failing case before it was fixed.
        before the allocation makes the store miss with RD_UNIQUE, and one after
        it marks the UPGRADE lost, as the meeting-points table requires.
      - high
-     - Not fixed in this review. The allocation should set the lost mark when
-       an eviction or invalidate of the line falls in the allocation cycle or
-       in the cycle between the store's lookup and the allocation.
-     - ``mshr_upgrade_invalidate_sweep`` (known failure, offsets 1 and 2)
+     - The MSHR file keeps the lines evicted or invalidated in the previous
+       cycle, and an UPGRADE allocated in the cycle of such a drop, or in the
+       cycle after it, starts with its lost mark set.
+     - ``mshr_upgrade_invalidate_sweep``
    * - 35
      - A writeback of a line can start while a miss of it is being allocated
        only when a committed victim-buffer entry of the line moves into the

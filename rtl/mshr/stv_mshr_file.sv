@@ -455,6 +455,39 @@ module stv_mshr_file
     end
   end
 
+  // Lines dropped in the previous cycle. A store's lookup read the line as
+  // shared before such a drop was written, so an UPGRADE allocated now must
+  // start lost, as must one whose line is dropped in its allocation cycle.
+  localparam int unsigned DropSlots = UpdatePorts + 1;
+
+  logic       [DropSlots-1:0] drop_valid_q;
+  line_addr_t [DropSlots-1:0] drop_addr_q;
+  logic       [          2:0] alloc_dropped;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_valid_q <= '0;
+      drop_addr_q  <= '0;
+    end else begin
+      for (int unsigned port = 0; port < UpdatePorts; port++) begin
+        drop_valid_q[port] <= update_all_valid_i[port] && update_all_i[port].kind == UPD_INVALIDATE;
+        drop_addr_q[port] <= update_all_i[port].addr;
+      end
+      drop_valid_q[UpdatePorts] <= evict_i;
+      drop_addr_q[UpdatePorts]  <= evict_addr_i;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < 3; p++) begin
+      alloc_dropped[p] = (evict_i && evict_addr_i == line[p]) ||
+          line_dropped(line[p], update_all_valid_i, update_all_i);
+      for (int unsigned slot = 0; slot < DropSlots; slot++) begin
+        alloc_dropped[p] |= drop_valid_q[slot] && drop_addr_q[slot] == line[p];
+      end
+    end
+  end
+
   always_comb begin
     logic excl;
     excl                = ready_any ? excl_q[move_index] : fab_rdat_i.exclusive;
@@ -561,7 +594,7 @@ module stv_mshr_file
       for (int unsigned p = 0; p < 3; p++) begin
         if (new_alloc[p]) begin
           addr_q[new_index[p]] <= line[p];
-          lost_q[new_index[p]] <= 1'b0;
+          lost_q[new_index[p]] <= miss_i[p].upgrade && miss_i[p].store && alloc_dropped[p];
           beats_q[new_index[p]] <= '0;
           cancel_q[new_index[p]] <= 1'b0;
           retried_q[new_index[p]] <= 1'b0;
