@@ -470,3 +470,17 @@ failing case before it was fixed.
      - An install of the line seen from S0 to S2 of the store wakes it in
        its park cycle, so the store runs again at once.
      - ``unit-core`` (install race)
+   * - 23
+     - A tracked store to a dirty line waits with its clean-copy request
+       while the copy engine serves another line, and an SNP_INV or
+       SNP_SHARED of the line is answered meanwhile. The request still names
+       the old set and way, so the engine later sends WB_KEEP_EXCL for a line
+       that was invalidated or downgraded. After SNP_INV the stale data
+       overwrites the new owner's write at the home node. After SNP_SHARED
+       and the store's UPGRADE, the copy carries the tracked store's
+       speculative data, which stays in memory when the transaction aborts.
+     - high
+     - A waiting copy request is dropped as soon as a snoop holds its line
+       lock, and is never offered to the engine while that lock is held. Its
+       store is woken and looks the line up again behind the snoop.
+     - ``copy_wait_snoop``

@@ -686,6 +686,11 @@ been read out. A line filled for a store arrives clean and needs no copy. At
 most one writeback per line is in flight, so a second writeback of a line
 waits for the first one's RSP_COMP.
 
+A copy that has not started, because an earlier copy is still being made,
+is cancelled when a snoop of its line is looked up first. The store then acts on the state the snoop leaves, and misses
+or sends UPGRADE if the line was invalidated or downgraded. WB_KEEP_EXCL is
+sent only for a line that the L1 holds modified when the copy is read out.
+
 6.4 Meeting of commit and abort
 -------------------------------
 

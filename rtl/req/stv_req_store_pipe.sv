@@ -120,6 +120,8 @@ module stv_req_store_pipe
   logic         [Threads-1:0] rewind;
   logic         [Threads-1:0] park;
   wake_set_t                  park_wake;
+  wake_set_t                  queue_wake;
+  logic                       copy_drop;
   logic                       park_woken;
   logic                       park_line;
   logic                       refused_q;
@@ -179,7 +181,7 @@ module stv_req_store_pipe
         .park_i           (park[t]),
         .park_wake_i      (park_wake),
         .park_woken_i     (park_woken),
-        .wake_i           (store_wake_i),
+        .wake_i           (queue_wake),
         .flush_i          (flush[t]),
         .park_line_i      (park_line),
         .refused_i        (refused_q && refused_thread_q == thread_t'(t)),
@@ -584,17 +586,38 @@ module stv_req_store_pipe
   logic      copy_valid_q;
   copy_req_t copy_q;
   logic      copy_start;
+  logic      copy_snooped;
 
   assign copy_start = s2_valid_q && outcome == OUT_PARK && copy_needed && !locked && !s2_q.locked
                       && !sibling_conflict && s2_q.state.excl && copy_free;
   assign copy_free = !copy_valid_q;
-  assign copy_valid_o = copy_valid_q;
+
+  // A snoop that locks the line of a waiting request can downgrade or
+  // invalidate it before the copy engine is free, and the set and way would
+  // then be copied stale. The request is dropped instead and its store woken,
+  // so that it looks the line up again behind the snoop.
+  always_comb begin
+    copy_snooped = 1'b0;
+    for (int unsigned i = 0; i < LockSlots; i++) begin
+      if (snp_lock_i[i].valid && snp_lock_i[i].addr == copy_q.addr) begin
+        copy_snooped = 1'b1;
+      end
+    end
+  end
+
+  assign copy_drop = copy_valid_q && copy_snooped;
+  assign copy_valid_o = copy_valid_q && !copy_snooped;
   assign copy_o = copy_q;
+
+  always_comb begin
+    queue_wake = store_wake_i;
+    queue_wake[WakeMshr] = store_wake_i[WakeMshr] || copy_drop;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       copy_valid_q <= 1'b0;
-    end else if (copy_valid_q && copy_ready_i) begin
+    end else if (copy_drop || (copy_valid_o && copy_ready_i)) begin
       copy_valid_q <= 1'b0;
     end else if (copy_start) begin
       copy_valid_q <= 1'b1;
@@ -635,7 +658,7 @@ module stv_req_store_pipe
     if (copy_wait) begin
       park_wake = '0;
       park_wake[WakeMshr] = 1'b1;
-      park_woken = store_wake_i[WakeMshr] && !copy_start;
+      park_woken = (store_wake_i[WakeMshr] || copy_drop) && !copy_start;
     end else if (miss_valid_o) begin
       park_wake = '0;
       park_wake[WakeLineless] = 1'b1;
@@ -725,9 +748,12 @@ module stv_req_store_pipe
 
   a_copy_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      copy_valid_o && !copy_ready_i |=> copy_valid_o && $stable(
+      copy_valid_o && !copy_ready_i |=> copy_valid_q && $stable(
       copy_o
   ));
+
+  a_copy_dropped_on_snoop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) copy_drop |=> !copy_valid_q);
 
   a_txop_after_stores :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
