@@ -82,6 +82,9 @@ corrects, merges and re-encodes it. Stores to one word combine in the buffer.
 Any whole-line read (clean copy, eviction, snoop data, move to the victim
 buffer) first waits until no buffer entry matches the line, and matching
 entries drain ahead of others. A way with a pending entry is never a victim.
+A store that needs a clean copy parks, and its request waits in a one-entry
+register until the copy engine of the MSHR unit takes it. A snoop that locks
+the line meanwhile cancels the request, and the store looks the line up again.
 
 3.3 Snoop pipe
 --------------
