@@ -672,3 +672,17 @@ failing case before it was fixed.
        same cycle as before.
      - ``make synth`` (not run again yet), and ``unit-ram``
        (``u_1r1w_18x512_tile_regs``) and ``unit-mshr`` for the behaviour
+   * - 39
+     - A tracked store to a dirty line waits with its clean-copy request
+       while the copy engine serves another line, and an SNP_INV or
+       SNP_SHARED of the line is answered meanwhile. The request still names
+       the old set and way, so the engine later sends WB_KEEP_EXCL for a line
+       that was invalidated or downgraded. After SNP_INV the stale data
+       overwrites the new owner's write at the home node. After SNP_SHARED
+       and the store's UPGRADE, the copy carries the tracked store's
+       speculative data, which stays in memory when the transaction aborts.
+     - high
+     - A waiting copy request is dropped as soon as a snoop holds its line
+       lock, and is never offered to the engine while that lock is held. Its
+       store is woken and looks the line up again behind the snoop.
+     - ``copy_wait_snoop``
