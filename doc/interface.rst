@@ -376,7 +376,8 @@ A load returns LD_REPLAY in exactly these cases:
 8. The load conflicts with the sibling while the sibling holds the escalation
    token inside its RETRY window (section 5.7).
 9. The load hits, and its bank is taken in that cycle for a whole-line read
-   that has waited, or for the store data buffer drain before one
+   that has waited, for the store data buffer drain before one, or for a
+   store data buffer read or write that has been refused 8 cycles in a row
    (section 8).
 
 A replayed load sets no R bit and adds no line to the constrained count,
@@ -928,6 +929,17 @@ checker must accept either.
        of the 8 buffer entries) while the other whole-line read engine is not
        draining. The snoop engine's drain can also wait for the MSHR
        engine's drain and read.
+   * - A store data buffer write and loads on its bank
+     - Loads go first. A refused bank read or write of a store data buffer
+       entry is requested again in every following cycle. After 8 refused
+       cycles in a row it takes its bank from the loads in the next cycle,
+       and a load hit on that bank in that cycle returns LD_REPLAY. A
+       whole-line read that takes the same bank, and the buffer's read of
+       it, go first. With two loads per cycle on the bank and no other
+       requester of it, the read of a partial word and the write of a merged
+       word are each granted within 9 cycles of their first refusal. While a
+       whole-line read drains the buffer, the entries of its line go ahead
+       of a refused entry of another line.
    * - A load and a sibling store to one line in one cycle
      - The load is ordered first. A tracked load puts the line in its read
        set, and the store then aborts the load's thread (CONFLICT_SIB). The

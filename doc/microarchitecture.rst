@@ -82,6 +82,9 @@ corrects, merges and re-encodes it. Stores to one word combine in the buffer.
 Any whole-line read (clean copy, eviction, snoop data, move to the victim
 buffer) first waits until no buffer entry matches the line, and matching
 entries drain ahead of others. A way with a pending entry is never a victim.
+A bank read or write that the scheduler refuses is requested again until it
+is granted, and after 8 refusals in a row the scheduler takes the bank from
+the loads for one cycle.
 
 3.3 Snoop pipe
 --------------

@@ -11,7 +11,7 @@ module stv_data_sched
     input logic clk_i,
     input logic rst_ni,
 
-    // Load pipes, first except on banks taken for a starved line read
+    // Load pipes, first except on banks taken for a starved requester
     input  logic [      1:0]                    ld_valid_i,
     input  logic [      1:0][     BankBits-1:0] ld_bank_i,
     input  logic [      1:0][row_bits(Cfg)-1:0] ld_row_i,
@@ -89,6 +89,10 @@ module stv_data_sched
   // A drain this old takes the banks of its line's buffer entries the same
   // way, so that loads cannot hold a line read off for ever
   localparam int unsigned DrainAge = 8;
+
+  // A store data buffer read or write refused this many cycles in a row
+  // takes its bank from the loads in the next cycle
+  localparam int unsigned SdbAge = 8;
 
   typedef logic [Banks-1:0] bank_mask_t;
   typedef logic [RowBits-1:0] row_t;
@@ -170,7 +174,7 @@ module stv_data_sched
   bank_mask_t [LineReadPorts-1:0]               steal_d;
   bank_mask_t                                   stolen;
 
-  // Drain starvation
+  // Drain and store data buffer starvation
   logic       [LineReadPorts-1:0][WaitBits-1:0] drain_age_q;
   logic       [              1:0]               sdb_late;
   bank_mask_t [              1:0]               sdb_steal_q;
@@ -191,13 +195,17 @@ module stv_data_sched
 
   always_comb begin
     logic [LineReadPorts-1:0] late;
+    logic [              1:0] refused;
+    logic [              1:0] drained;
     for (int unsigned e = 0; e < LineReadPorts; e++) begin
       late[e] = drain_valid_i[e] && drain_age_q[e] >= WaitBits'(DrainAge - 1);
     end
-    sdb_late[0] = sdb_rd_valid_i &&
-        drain_row_match(sdb_rd_bank_i, sdb_rd_row_i, late, drain_half_i, drain_row_i);
-    sdb_late[1] = sdb_wr_valid_i &&
-        drain_row_match(sdb_wr_bank_i, sdb_wr_row_i, late, drain_half_i, drain_row_i);
+    refused[0]  = wait_q[ReqSdbRd] >= WaitBits'(SdbAge - 1);
+    refused[1]  = wait_q[ReqSdbWr] >= WaitBits'(SdbAge - 1);
+    drained[0]  = drain_row_match(sdb_rd_bank_i, sdb_rd_row_i, late, drain_half_i, drain_row_i);
+    drained[1]  = drain_row_match(sdb_wr_bank_i, sdb_wr_row_i, late, drain_half_i, drain_row_i);
+    sdb_late[0] = sdb_rd_valid_i && (refused[0] || drained[0]);
+    sdb_late[1] = sdb_wr_valid_i && (refused[1] || drained[1]);
   end
 
   always_comb begin

@@ -224,7 +224,45 @@ module stv_req_sdb
     end
   end
 
-  assign read_pick  = pick_first(read_eligible, draining, read_bank_free, read_start_q);
+  // Refused picks
+  //
+  // A refused read or write is asked for again until granted, because the
+  // scheduler takes the bank from the loads only after a run of refusals.
+  // Entries drained for a whole-line read still go ahead of a held entry.
+  logic   read_hold_q;
+  index_t read_hold_index_q;
+  logic   write_hold_q;
+  index_t write_hold_index_q;
+  logic   read_held;
+  logic   write_held;
+
+  assign read_held = read_hold_q && read_eligible[read_hold_index_q]
+                     && (draining[read_hold_index_q] || (read_eligible & draining) == '0);
+  assign write_held = write_hold_q && write_eligible[write_hold_index_q]
+                      && (draining[write_hold_index_q] || (write_eligible & draining) == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_hold_q        <= 1'b0;
+      read_hold_index_q  <= '0;
+      write_hold_q       <= 1'b0;
+      write_hold_index_q <= '0;
+    end else begin
+      read_hold_q        <= rd_valid_o && !rd_grant_i;
+      read_hold_index_q  <= read_index;
+      write_hold_q       <= wr_valid_o && !wr_grant_i;
+      write_hold_index_q <= write_index;
+    end
+  end
+
+  always_comb begin
+    if (read_held) begin
+      read_pick = entry_mask_t'(1) << read_hold_index_q;
+    end else begin
+      read_pick = pick_first(read_eligible, draining, read_bank_free, read_start_q);
+    end
+  end
+
   assign read_index = index_of(read_pick);
 
   // The write also keeps off the bank of this cycle's read
@@ -235,7 +273,14 @@ module stv_req_sdb
     end
   end
 
-  assign write_pick  = pick_first(write_eligible, draining, write_bank_free, write_start_q);
+  always_comb begin
+    if (write_held) begin
+      write_pick = entry_mask_t'(1) << write_hold_index_q;
+    end else begin
+      write_pick = pick_first(write_eligible, draining, write_bank_free, write_start_q);
+    end
+  end
+
   assign write_index = index_of(write_pick);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -511,6 +556,14 @@ module stv_req_sdb
   a_write_merged :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       wr_valid_o |-> merged_q[write_index] && valid_q[write_index]);
+
+  a_read_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_held |-> rd_valid_o && read_index == read_hold_index_q);
+
+  a_write_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_held |-> wr_valid_o && write_index == write_hold_index_q);
 
   // Two entries of one word never drain out of age order
   a_write_oldest :
