@@ -16,6 +16,7 @@ module tb_core
   localparam int unsigned ShareSet = 3;
   localparam int unsigned ShareCycles = 40;
   localparam int unsigned DrainBound = 48;
+  localparam int unsigned SdbRefusals = 8;
 
   // ===========================================================================
   // Clock, reset and plusargs
@@ -1110,6 +1111,23 @@ module tb_core
     end
   end
 
+  // Longest refusal run of a store data buffer port
+  int unsigned sdb_refused_run     [2];
+  int unsigned sdb_refused_longest;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sdb_refused_run[0] = 0;
+      sdb_refused_run[1] = 0;
+    end else begin
+      sdb_refused_run[0] = sdb_rd_valid && !sdb_rd_grant ? sdb_refused_run[0] + 1 : 0;
+      sdb_refused_run[1] = sdb_wr_valid && !sdb_wr_grant ? sdb_refused_run[1] + 1 : 0;
+      for (int unsigned p = 0; p < 2; p++) begin
+        if (sdb_refused_run[p] > sdb_refused_longest) sdb_refused_longest = sdb_refused_run[p];
+      end
+    end
+  end
+
   // Longest drain of a whole-line read
   int unsigned drain_run;
   int unsigned drain_longest;
@@ -1748,6 +1766,64 @@ module tb_core
                rollbacks - rollbacks_before);
     end
     stores_on = 1'b1;
+
+    // Buffer writes under loads on their banks, with no line read waiting
+    begin
+      int unsigned waited;
+      if (!states[6][1].valid) install(6, 1);
+      for (int unsigned set = 0; set < TestSets; set += 2) begin
+        for (int unsigned way = 2; way < TestWays; way++) begin
+          if (!states[set][way].valid) install(set, way);
+        end
+      end
+      stores_on = 1'b0;
+      wait_quiet();
+      load_percent = 100;
+      bank_word[0] = 2;
+      bank_word[1] = 6;
+      bank_mode = 1'b1;
+      traffic = 1'b1;
+      repeat (20) @(posedge clk);
+
+      sdb_refused_longest = 0;
+      op_req = '0;
+      op_req.thread = 1;
+      op_req.op = OP_ST;
+      op_req.addr = {line_addr(6, 1), 3'd2, 3'd0};
+      op_req.data = {$urandom, $urandom};
+      op_req.mask = 8'hF0;
+      op_pending = 1'b1;
+      @(posedge clk);
+      while (!(st_req_valid && st_req_ready[1])) @(posedge clk);
+      op_req.addr = {line_addr(6, 1), 3'd6, 3'd0};
+      op_req.data = {$urandom, $urandom};
+      op_req.mask = 8'hFF;
+      @(posedge clk);
+      while (!(st_req_valid && st_req_ready[1])) @(posedge clk);
+      op_pending = 1'b0;
+      repeat (2) @(posedge clk);
+
+      waited = 0;
+      while ((store_empty[1] == 1'b0 || buffered(
+          6, 1
+      ) != 0) && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      $display("unit-core: buffer writes: %0d cycles, longest refusal run %0d", waited,
+               sdb_refused_longest);
+      if (waited >= 2000 || sdb_refused_longest > SdbRefusals) begin
+        $display("FAIL unit-core: buffer writes took %0d cycles, refused %0d in a row, bound %0d",
+                 waited, sdb_refused_longest, SdbRefusals);
+        errors++;
+      end
+      traffic = 1'b0;
+      bank_mode = 1'b0;
+      stores_on = 1'b1;
+      load_percent = 95;
+      wait_quiet();
+      check_pending("buffer writes");
+    end
 
     // Final contents
     read_back();
