@@ -636,3 +636,17 @@ failing case before it was fixed.
      - none
      - None needed.
      - ``mshr_miss_during_victim_drain``, ``vb_committed_miss``
+   * - 36
+     - Thread 0 loads one word on both load ports in every cycle, and plain
+       stores of thread 1 to the same bank in every way of a set wait in the
+       store data buffer. Loads take the bank first in every cycle, so the
+       entries are never written. A way with an entry is never a victim, and
+       a miss in the set is not written back after 3,000 cycles, against 18
+       cycles without the loads. A full buffer would hold the store port in
+       the same way.
+     - high
+     - The buffer asks again for a refused bank read or write until it is
+       granted, and the bank scheduler takes the bank from the loads after 8
+       refused cycles in a row. A load hit on that bank then returns
+       LD_REPLAY.
+     - ``store_drain_busy_banks``, ``unit-core``
