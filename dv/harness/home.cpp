@@ -3,6 +3,8 @@
 // =============================================================================
 #include "home.h"
 
+#include <algorithm>
+
 namespace stv {
 
 namespace {
@@ -548,6 +550,7 @@ void HomeNode::drive(DutInputs& in, uint64_t cycle) {
     STV_INFO(cycle, "home: RSP op %d id %d gen %d", in.rsp.op, in.rsp.id, in.rsp.gen);
     IdState& s = ids_[in.rsp.id & 63];
     s.delivered = true;
+    ++s.answers_seen;
     if (!s.first_answer) s.first_answer = cycle;
     if (in.rsp.op == RSP_RETRY) retry_at_[in.rsp.id & 63] = cycle;
   }
@@ -560,7 +563,10 @@ void HomeNode::drive(DutInputs& in, uint64_t cycle) {
              int(in.rdat.exclusive));
     IdState& s = ids_[in.rdat.id & 63];
     if (!s.first_answer) s.first_answer = cycle;
-    if (++s.beats_seen % 2 == 0) s.delivered = true;
+    if (++s.beats_seen % 2 == 0) {
+      s.delivered = true;
+      ++s.answers_seen;
+    }
   }
 }
 
@@ -847,6 +853,7 @@ void HomeNode::check_l1_request(const FabReq& q, uint64_t cycle) {
     else if (s.first_answer && s.first_answer <= s.sent + cfg_.fab_timeout)
       STV_FAIL(cycle, "fabric: id %d resent although its answer arrived in cycle %llu", q.id,
                (unsigned long long)s.first_answer);
+    ids_[q.id & 63].resent = cycle;
     last_gen_[q.id & 63] = q.gen;
     return;
   }
@@ -871,6 +878,13 @@ void HomeNode::check_l1_request(const FabReq& q, uint64_t cycle) {
              (unsigned long long)(cycle - retry_at_[q.id & 63]));
   if (s.active && !s.delivered && !s.mute && q.op != REQ_TOKEN_REL)
     STV_FAIL(cycle, "fabric: id %d reused while its %s is outstanding", q.id, req_name(s.req.op));
+
+  // Rest after a resend
+  if (s.active && s.resent && s.first_answer && s.answers_seen < 2 &&
+      cycle < std::max(s.first_answer, s.resent) + cfg_.fab_timeout)
+    STV_FAIL(cycle, "fabric: id %d reused while it rests after the resend of its %s (answer in cycle %llu, "
+             "resend in cycle %llu, other answer not yet arrived)",
+             q.id, req_name(s.req.op), (unsigned long long)s.first_answer, (unsigned long long)s.resent);
   if (is_read(q.op)) {
     for (int j = 0; j < kMshrs; ++j) {
       if (j != q.id && ids_[j].active && !ids_[j].delivered && ids_[j].line == q.line &&

@@ -176,7 +176,9 @@ class HomeNode {
     uint64_t sent = 0;
     bool delivered = false;
     uint64_t first_answer = 0;  // cycle the first answer reached the L1
+    uint64_t resent = 0;        // cycle the resend reached the home node
     int beats_seen = 0;
+    int answers_seen = 0;       // whole answers that reached the L1
     bool mute = false;
     int last_op = -1;   // last answer: RSP op, or 16 + exclusive for RDAT
     LineData last_data;
