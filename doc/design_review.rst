@@ -482,13 +482,16 @@ failing case before it was fixed.
        repeated RSP_COMP is taken as a token grant while another agent holds
        the token.
      - high
-     - Not fixed in this review. A pending resend should be dropped when its
-       request takes its first answer, or the rest should be counted from
-       the cycle the resend leaves. The timeouts section of the interface
-       specification does not say whether a resend still pending at the
-       answer is sent, and should state the chosen rule.
-     - ``fabric_resend_after_rest``, ``fabric_token_release_late_resend``
-       (known failures)
+     - The pending resend is still sent, and the rest of its id now begins
+       in the cycle it leaves. The rest timer and the answer that ends the
+       rest both wait for the resend, on every id. Dropping the resend
+       instead would break the rule that a request answered after its
+       timeout is sent once more. The timeouts section of the interface
+       specification states the rule, and the testbench home node fails a
+       new request on an id that rests after a resend.
+     - ``fabric_resend_after_rest``, ``fabric_token_release_late_resend``,
+       ``fabric_wb_resend_after_rest`` for writebacks, and the random tests
+       through the home node check
    * - 24
      - A read is answered with its first beat at t + FAB_TIMEOUT, one cycle
        later and two cycles later. No fault. The first stops the timer, and

@@ -868,12 +868,22 @@ arrives in cycle t + FAB_TIMEOUT or earlier stops the timer. Otherwise the
 request is sent once more with gen flipped and resend high, no earlier than
 cycle t + FAB_TIMEOUT + 3, and the timer of the resend starts in the cycle it
 leaves. The first answer of either generation is taken and any later answer
-for the same request is dropped. After a resent request has taken its answer,
-its id is not used again until the other answer arrives or FAB_TIMEOUT cycles
-pass, whichever is first. An answer for an id with no request outstanding is
-dropped, and so is an answer that arrives no later than the cycle in which
-the request on its id leaves. A dataless answer that the table of section 7.3
-does not list for the request outstanding on its id is dropped as well.
+for the same request is dropped.
+
+After a resent request has taken its answer, its id rests and carries no new
+request. The rest begins in the cycle after the answer arrives or in the cycle
+the resend leaves, whichever is later. It ends when the answer of the other
+generation arrives or FAB_TIMEOUT cycles after it began, whichever is first.
+A resend that still waits for a REQ credit when its request takes the answer
+is sent all the same, and the answer that the home node repeats for it is
+dropped. An answer of the other generation that arrives before the resend has
+left does not end the rest. This applies to every id, the writeback ids and
+the token id included.
+
+An answer for an id with no request outstanding is dropped, and so is an
+answer that arrives no later than the cycle in which the request on its id
+leaves. A dataless answer that the table of section 7.3 does not list for the
+request outstanding on its id is dropped as well.
 
 When the timer of the resend reaches FAB_TIMEOUT, the error is logged as
 FAB_FATAL and the request completes as failed. A failed MSHR returns LD_ERROR

@@ -173,7 +173,8 @@ module stv_fab_track
       end else if (data_q[rdat_id] && rdat_i.gen == take_gen_q[rdat_id] &&
                    rdat_i.beat != take_beat_q[rdat_id]) begin
         rdat_second = 1'b1;
-      end else if (quar_q[rdat_id] && rdat_i.gen == quar_gen_q[rdat_id]) begin
+      end else if (quar_q[rdat_id] && !resend_pend_q[rdat_id] &&
+                   rdat_i.gen == quar_gen_q[rdat_id]) begin
         rdat_quar = 1'b1;
       end
     end
@@ -183,7 +184,8 @@ module stv_fab_track
           rsp_fits &&
           !(rdat_first && rdat_id == rsp_id)) begin
         rsp_first = 1'b1;
-      end else if (quar_q[rsp_id] && rsp_i.gen == quar_gen_q[rsp_id]) begin
+      end else if (quar_q[rsp_id] && !resend_pend_q[rsp_id] &&
+                   rsp_i.gen == quar_gen_q[rsp_id]) begin
         rsp_quar = 1'b1;
       end
     end
@@ -218,7 +220,8 @@ module stv_fab_track
       expire[i] = out_q[i] && timed_q[i] && !resend_pend_q[i] && timeout_i != '0 &&
                   timer_q[i] + 1'b1 >= answer_limit &&
                   !(rsp_first && rsp_id == i) && !(rdat_first && rdat_id == i);
-      quar_expire[i] = quar_q[i] && timeout_i != '0 && timer_q[i] + 1'b1 >= rest_limit;
+      quar_expire[i] = quar_q[i] && !resend_pend_q[i] && timeout_i != '0 &&
+                       timer_q[i] + 1'b1 >= rest_limit;
     end
   end
 
@@ -283,9 +286,11 @@ module stv_fab_track
       timer_q       <= '0;
     end else begin
 
-      // Timers run while waiting for an answer and during quarantine
+      // Timers run while waiting for an answer and during quarantine. A
+      // resend still waiting for a credit holds both, so the rest of an id
+      // answered before its resend left is counted from the resend.
       for (int unsigned i = 0; i < Ids; i++) begin
-        if ((out_q[i] && !resend_pend_q[i]) || quar_q[i]) begin
+        if ((out_q[i] || quar_q[i]) && !resend_pend_q[i]) begin
           timer_q[i] <= timer_q[i] + 1'b1;
         end
         if (quar_expire[i]) begin
@@ -328,7 +333,7 @@ module stv_fab_track
         take_gen_q[rdat_id]  <= rdat_i.gen;
         take_beat_q[rdat_id] <= rdat_i.beat;
         if (resent_q[rdat_id]) begin
-          quar_q[rdat_id]       <= !(rsp_known && rsp_id == rdat_id);
+          quar_q[rdat_id]       <= resend_pend_q[rdat_id] || !(rsp_known && rsp_id == rdat_id);
           quar_gen_q[rdat_id]   <= !rdat_i.gen;
           quar_beats_q[rdat_id] <= '0;
           timer_q[rdat_id]      <= '0;
@@ -402,6 +407,10 @@ module stv_fab_track
 
   a_resend_only_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) resend_sent_i |-> resent_q[resend_id]);
+
+  a_rest_covers_resend :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      resend_sent_i && !out_q[resend_id] |-> quar_q[resend_id]);
 
   a_one_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (out_q & data_q) == '0);

@@ -197,3 +197,118 @@ STV_TEST(fabric_resend_comp_boundary) {
            (unsigned long long)line_of(addr[i]), (unsigned long long)held, (unsigned long long)value[i]);
   }
 }
+
+// The L1 holds one REQ credit. A clean copy's COMP is held past its timeout
+// and the credit returned for the copy is withheld, so the resend waits. The
+// COMP is then delivered and frees the entry, and the credit stays withheld
+// for one more timeout while a second copy takes the freed entry and its id.
+// When the credit comes, the resend leaves first. The second copy must not
+// leave until the home node's repeated COMP for the resend has arrived or one
+// timeout has passed since the resend, and memory must hold each line's data.
+STV_TEST(fabric_wb_resend_after_rest) {
+  constexpr uint64_t kTimeout = 100;
+  env.home.config().req_credits = 1;
+  bring_up(env);
+  env.ref.provoked.fabric = true;
+  env.apb_write(reg::kCtrl, 0);
+  env.home.config().latency_min = kLatency;
+  env.home.config().latency_max = kLatency;
+  env.home.config().late_answer = 0.0;
+  set_timeout(env, kLongTimeout);
+
+  const int kLines = 2;
+  uint64_t addr[kLines];
+  uint64_t value[kLines];
+  for (int i = 0; i < kLines; ++i) {
+    addr[i] = kBase + 0x2000 + 0x40 * uint64_t(i);
+    value[i] = 0x7e57000000000000ull | uint64_t(i);
+    env.do_store(0, addr[i], value[i]);
+  }
+  for (int t = 0; t < 2; ++t) {
+    env.do_tx(t, OP_TXBEGIN);
+    env.do_tx(t, OP_TXEND);
+  }
+  env.wait_idle();
+  set_timeout(env, kTimeout);
+
+  // Credit gate on the REQ channel
+  WbEvents events;
+  bool closed = false;
+  bool armed = true;
+  int owed = 0;
+  env.per_cycle = [&](uint64_t c) {
+    const int op = env.out_.req.op;
+    if (env.out_.req_valid && (op == REQ_WB_FULL || op == REQ_WB_KEEP_EXCL || op == REQ_WB_KEEP_SHARED))
+      events.reqs.push_back({c, env.out_.req.id, env.out_.req.line, env.out_.req.resend != 0});
+    if (env.in_.rsp_valid && env.in_.rsp.id >= kFabIdWbBase && env.in_.rsp.id < kFabIdToken)
+      events.rsps.push_back({c, env.in_.rsp.id});
+    if (armed && !closed && events.first_req(line_of(addr[0])).found()) {
+      closed = true;
+      armed = false;
+    }
+    if (closed && env.in_.req_credit) {
+      env.in_.req_credit = false;
+      ++owed;
+      env.dut_.settle(env.in_);
+    } else if (!closed && owed > 0 && !env.in_.req_credit) {
+      env.in_.req_credit = true;
+      --owed;
+      env.dut_.settle(env.in_);
+    }
+  };
+
+  // First copy, its COMP held past the timeout
+  bool held = false;
+  env.home.answer_rule = [&](int, int op, bool repeat) {
+    if (op == REQ_WB_KEEP_EXCL && !repeat && !held) {
+      held = true;
+      return int(ANSWER_HOLD);
+    }
+    return int(ANSWER_SEND);
+  };
+  env.do_tx(0, OP_TXBEGIN);
+  const WbEvents::Req first = clean_copy(env, events, addr[0], 1);
+  if (!first.found()) return;
+  const int id = first.id;
+  const uint64_t sent = first.cycle;
+  env.run_until([&] { return env.cycle() >= sent + kTimeout + 8; }, 2 * kTimeout, "the timeout");
+  EXPECT(env, closed && owed > 0, "the REQ credit was never withheld");
+  EXPECT(env, !events.resend(id, sent).found(), "the resend of id %d left without a credit", id);
+
+  // COMP delivered, the entry is free, and a second copy takes it
+  EXPECT(env, env.home.release_answers(id, 1) == 1, "no COMP was held for id %d", id);
+  env.run_until([&] { return events.answer(id, sent) != 0; }, 4 * kTimeout, "the first COMP");
+  const uint64_t answered = events.answer(id, sent);
+  OpP store = env.core.store(0, addr[1], 2);
+  env.run_until([&] { return env.cycle() >= answered + kTimeout + 20; }, 2 * kTimeout, "one timeout after the COMP");
+
+  // Credit back: the resend, then the second copy
+  closed = false;
+  env.wait(store, 4000);
+  env.do_tx(0, OP_TXEND);
+  env.home.answer_rule = nullptr;
+  env.wait_idle();
+  env.run(4 * kTimeout);
+  const WbEvents::Req resend = events.resend(id, sent);
+  const WbEvents::Req reuse = events.first_req(line_of(addr[1]));
+  const uint64_t repeated = resend.found() ? events.answer(id, resend.cycle) : 0;
+  printf("fabric_wb_resend_after_rest: id %d sent %llu, COMP %llu, resend %llu, repeated COMP %llu, second copy "
+         "on id %d at %llu\n",
+         id, (unsigned long long)sent, (unsigned long long)answered,
+         (unsigned long long)(resend.found() ? resend.cycle : 0), (unsigned long long)repeated, reuse.id,
+         (unsigned long long)(reuse.found() ? reuse.cycle : 0));
+  EXPECT(env, reuse.found(), "the second copy was never sent");
+  if (reuse.found() && reuse.id == id && resend.found())
+    EXPECT(env, (repeated != 0 && reuse.cycle > repeated) || reuse.cycle >= resend.cycle + kTimeout,
+           "id %d carried the second copy in cycle %llu, %llu cycles after its resend and before the repeated COMP",
+           id, (unsigned long long)reuse.cycle, (unsigned long long)(reuse.cycle - resend.cycle));
+
+  // Each copy carried its own line's committed data
+  env.per_cycle = nullptr;
+  set_timeout(env, kLongTimeout);
+  for (int i = 0; i < kLines; ++i) {
+    const uint64_t held_word = env.home.memory(line_of(addr[i])).word[0];
+    EXPECT(env, held_word == value[i], "memory of line 0x%llx holds 0x%llx, its copy carried 0x%llx expected",
+           (unsigned long long)line_of(addr[i]), (unsigned long long)held_word, (unsigned long long)value[i]);
+  }
+}
