@@ -480,7 +480,9 @@ failing case before it was fixed.
        returns the first line's data. By the same path, a resent TOKEN_REL
        is followed on id 32 by a TOKEN_ACQ of the other thread, whose
        repeated RSP_COMP is taken as a token grant while another agent holds
-       the token.
+       the token. On a writeback id, a clean copy that takes the freed entry
+       leaves three cycles behind the resend with the same generation, before
+       the repeated RSP_COMP arrives.
      - high
      - The pending resend is still sent, and the rest of its id now begins
        in the cycle it leaves. The rest timer and the answer that ends the
