@@ -98,9 +98,11 @@ type
     resend : boolean;
   end;
 
+  -- An answer names its line only for the value inversion
   rsp_msg_t : record
     valid : boolean;
     op    : rsp_op_t;
+    line  : line_t;
     data  : value_t;
   end;
 
@@ -119,6 +121,7 @@ type
   kept_t : record
     valid : boolean;
     op    : rsp_op_t;
+    line  : line_t;
     data  : value_t;
   end;
 
@@ -261,6 +264,7 @@ procedure clear_rsp(var m : rsp_msg_t);
 begin
   m.valid := false;
   undefine m.op;
+  undefine m.line;
   undefine m.data;
 end;
 
@@ -282,7 +286,47 @@ procedure clear_kept(var k : kept_t);
 begin
   k.valid := false;
   undefine k.op;
+  undefine k.line;
   undefine k.data;
+end;
+
+procedure flip(var v : value_t);
+begin
+  if !isundefined(v) then
+    v := 1 - v;
+  end;
+end;
+
+-- Values of a line are only ever copied, inverted and compared with each
+-- other, so every value of the line is inverted whenever its committed value
+-- becomes 1. States that differ only by that inversion are then one state.
+procedure normalize_line(l : line_t);
+begin
+  if g_mem[l] = 1 then
+    g_mem[l] := 0;
+    flip(home[l].mem);
+    for c : cache_t do
+      flip(cache[c].line[l].data);
+      if cache[c].mshr.state != MSHR_IDLE & cache[c].mshr.line = l then
+        flip(cache[c].mshr.data);
+      end;
+      if wb_holds(c, l) then
+        flip(cache[c].wb.data);
+      end;
+      if wb_net[c].valid & wb_net[c].line = l then
+        flip(wb_net[c].data);
+      end;
+      if kept[c].valid & !isundefined(kept[c].line) & kept[c].line = l then
+        flip(kept[c].data);
+      end;
+      for g : gen_t do
+        if rsp_net[c][g].valid & !isundefined(rsp_net[c][g].line)
+           & rsp_net[c][g].line = l then
+          flip(rsp_net[c][g].data);
+        end;
+      end;
+    end;
+  end;
 end;
 
 procedure clear_ghost_tx(c : cache_t);
@@ -377,7 +421,12 @@ begin
       cache[c].line[l].sig := false;
     end;
   end;
-  cache[c].tx := TX_DOOMED;
+  -- Without a miss outstanding the thread is idle again in the same step
+  if cache[c].mshr.state = MSHR_IDLE then
+    cache[c].tx := TX_IDLE;
+  else
+    cache[c].tx := TX_DOOMED;
+  end;
   if cache[c].escalated then
     release_token(c);
   end;
@@ -433,7 +482,7 @@ end;
 -- ----------------------------------------------------------------------------
 
 -- The answer is kept for a resend until the id carries a new request
-procedure home_answer(r : cache_t; g : gen_t; op : rsp_op_t; v : value_t);
+procedure home_answer(r : cache_t; g : gen_t; l : line_t; op : rsp_op_t; v : value_t);
 begin
   assert !rsp_net[r][g].valid "response slot busy";
   rsp_net[r][g].valid := true;
@@ -441,9 +490,12 @@ begin
   kept[r].valid := true;
   kept[r].op := op;
   if op = DATA_S | op = DATA_E then
+    rsp_net[r][g].line := l;
     rsp_net[r][g].data := v;
+    kept[r].line := l;
     kept[r].data := v;
   else
+    undefine kept[r].line;
     undefine kept[r].data;
   end;
 end;
@@ -511,21 +563,21 @@ begin
   if retried then
     cover "RETRY and an invalidated third copy in one request"
       CACHE_COUNT < 3 | invalidated;
-    home_answer(r, g, RSP_RETRY, 0);
+    home_answer(r, g, l, RSP_RETRY, 0);
   else
     home[l].busy := true;
     home[l].req := r;
     if kind = RD_SHARED then
       if home[l].owned & home[l].owner = r then
-        home_answer(r, g, DATA_E, home[l].mem);
+        home_answer(r, g, l, DATA_E, home[l].mem);
       elsif exists c : cache_t do c != r & home[l].sharer[c] end then
         home[l].sharer[r] := true;
-        home_answer(r, g, DATA_S, home[l].mem);
+        home_answer(r, g, l, DATA_S, home[l].mem);
       else
         home[l].owned := true;
         home[l].owner := r;
         home[l].sharer[r] := false;
-        home_answer(r, g, DATA_E, home[l].mem);
+        home_answer(r, g, l, DATA_E, home[l].mem);
       end;
     else
       for c : cache_t do
@@ -534,9 +586,9 @@ begin
       home[l].owned := true;
       home[l].owner := r;
       if kind = UPGRADE then
-        home_answer(r, g, GRANT_E, 0);
+        home_answer(r, g, l, GRANT_E, 0);
       else
-        home_answer(r, g, DATA_E, home[l].mem);
+        home_answer(r, g, l, DATA_E, home[l].mem);
       end;
     end;
   end;
@@ -597,6 +649,9 @@ begin
   end;
   check_committed(l, cache[c].line[l].data);
   clear_mshr(cache[c].mshr);
+  if cache[c].tx = TX_DOOMED then
+    cache[c].tx := TX_IDLE;
+  end;
   assert home[l].busy & home[l].req = c "completion acknowledgement without a grant";
   home[l].busy := false;
   undefine home[l].req;
@@ -627,10 +682,34 @@ begin
     rsp_net[c][g].valid := true;
     rsp_net[c][g].op := kept[c].op;
     if kept[c].op = DATA_S | kept[c].op = DATA_E then
+      rsp_net[c][g].line := kept[c].line;
       rsp_net[c][g].data := kept[c].data;
     end;
     clear_kept(kept[c]);
   end;
+end;
+
+-- RSP_COMP reaches the L1 in the same step
+procedure home_token(c : cache_t);
+begin
+  if tokq_net[c].op = TOKEN_ACQ then
+    assert cache[c].tok = TOK_ACQ & cache[c].tx = TX_TOKEN_WAIT "token grant to an idle thread";
+    tok_held := true;
+    tok_owner := c;
+    cache[c].tok := TOK_HELD;
+    cache[c].tx := TX_ACTIVE;
+    cache[c].escalated := true;
+    cache[c].window := WIN_CLOSED;
+    clear_ghost_tx(c);
+  else
+    assert cache[c].tok = TOK_REL "token COMP without a request";
+    if tok_held & tok_owner = c then
+      tok_held := false;
+      undefine tok_owner;
+    end;
+    cache[c].tok := TOK_NONE;
+  end;
+  clear_tok_msg(tokq_net[c]);
 end;
 
 -- A read meets nothing on its way, because its cache holds no copy of the
@@ -708,6 +787,11 @@ ruleset c : cache_t do
     cache[c].tx := TX_TOKEN_WAIT;
     cache[c].tok := TOK_ACQ;
     send_tok(c, TOKEN_ACQ);
+
+    -- A free token is granted in the step that asks for it
+    if !tok_held then
+      home_token(c);
+    end;
   end;
 
   -- The core waits on a miss, so TXEND follows the last fill
@@ -718,10 +802,15 @@ ruleset c : cache_t do
     assert !g_stale[c] "commit after another commit overwrote the read or write set";
     for l : line_t do
       if cache[c].line[l].w then
+        -- The superseded entry only writes dead memory from now on
         if wb_holds(c, l) then
           cache[c].wb.stale := true;
+          undefine cache[c].wb.data;
+          undefine wb_net[c].data;
         end;
         g_mem[l] := cache[c].line[l].data;
+        undefine home[l].mem;
+        normalize_line(l);
       end;
       cache[c].line[l].r := false;
       cache[c].line[l].w := false;
@@ -733,13 +822,6 @@ ruleset c : cache_t do
     release_token(c);
     cache[c].escalated := false;
     cache[c].window := WIN_CLOSED;
-  end;
-
-  rule "txabort escalated"
-    cache[c].tx = TX_DOOMED & cache[c].mshr.state = MSHR_IDLE
-  ==>
-  begin
-    cache[c].tx := TX_IDLE;
   end;
 
   ruleset l : line_t do
@@ -757,10 +839,14 @@ ruleset c : cache_t do
       & (cache[c].line[l].state = L1_E | cache[c].line[l].state = L1_M)
     ==>
     begin
+      -- Memory is dead while a dirty copy exists, and is left undefined
+      -- so that no stale value splits states. A read of it is an error.
       cache[c].line[l].state := L1_M;
+      undefine home[l].mem;
       if OTHER_DATA then
         cache[c].line[l].data := 1 - cache[c].line[l].data;
         g_mem[l] := cache[c].line[l].data;
+        normalize_line(l);
       end;
       for d : cache_t do
         if d != c & (g_read[d][l] | g_write[d][l]) then
@@ -930,7 +1016,11 @@ ruleset c : cache_t do
     l := m.line;
     clear_wb_msg(wb_net[c]);
     if home[l].owned & home[l].owner = c then
-      home[l].mem := m.data;
+      if isundefined(m.data) then
+        undefine home[l].mem;
+      else
+        home[l].mem := m.data;
+      end;
       if m.kind = WB_KEEP_SHARED then
         home[l].owned := false;
         undefine home[l].owner;
@@ -941,29 +1031,11 @@ ruleset c : cache_t do
     clear_wb(cache[c].wb);
   end;
 
-  -- RSP_COMP reaches the L1 in the same step
   rule "home token request"
     tokq_net[c].valid & (tokq_net[c].op = TOKEN_REL | !tok_held)
   ==>
   begin
-    if tokq_net[c].op = TOKEN_ACQ then
-      assert cache[c].tok = TOK_ACQ & cache[c].tx = TX_TOKEN_WAIT "token grant to an idle thread";
-      tok_held := true;
-      tok_owner := c;
-      cache[c].tok := TOK_HELD;
-      cache[c].tx := TX_ACTIVE;
-      cache[c].escalated := true;
-      cache[c].window := WIN_CLOSED;
-      clear_ghost_tx(c);
-    else
-      assert cache[c].tok = TOK_REL "token COMP without a request";
-      if tok_held & tok_owner = c then
-        tok_held := false;
-        undefine tok_owner;
-      end;
-      cache[c].tok := TOK_NONE;
-    end;
-    clear_tok_msg(tokq_net[c]);
+    home_token(c);
   end;
 end;
 
