@@ -171,8 +171,8 @@ upgrade_eviction  3       1      as the data run, but a shared line  token, RETR
 Every protocol run also leaves out the following:
 
 * Three caches with two lines (section 2.3). The escalation model checks the
-  RETRY protocol at that size only without the holder's evictions and clean
-  copies (section 3.3).
+  RETRY protocol at that size only without the writebacks of the token holder
+  (section 3.3).
   Other cross-line cases than full writeback buffers are left to the pipeline
   model and to directed tests.
 * The victim buffer. A W line stays in its way, which the home node cannot
@@ -255,6 +255,27 @@ so every state that the properties look at is still reached:
   miss. UPGRADE stays in flight, because a snoop can invalidate its line on
   the way (rule 4 of section 7.5 of the interface specification).
 
+Every run takes two more steps at once. A TOKEN_ACQ that finds the token free
+is granted in the step that sends it, because the waiting thread cannot act
+before its grant, and a grant to another thread first is reached when that
+thread asks first. A transaction that aborts with no miss outstanding is idle
+again in the same step, because the doomed thread can only close it.
+
+Data values are reduced in two ways, so that states which no property can
+tell apart are stored once:
+
+* Every value of a line is inverted whenever the committed value of that line
+  becomes 1, so the committed value is always 0. The model only copies,
+  inverts and compares the values of one line with each other, so the
+  inversion changes no outcome. Answers in flight carry the line of their data
+  for this purpose only.
+* Memory is left undefined from a committed store until the dirty copy is
+  written back or given to a snoop, because no request reads memory while a
+  dirty copy exists. The data of a superseded writeback entry (L2) is
+  undefined for the same reason. rumur stops with an error at any read of an
+  undefined value, so a protocol fault that read memory in that time is still
+  found.
+
 3.2 Properties
 --------------
 
@@ -293,8 +314,8 @@ Progress                                   liveness: a state with every cache
 
 Every cover point of the following table must be reached. The last three hold
 trivially in a run without faults, those that need a third cache or a second
-line hold trivially in a smaller run, and the two on the holder's clean copy
-and signature hold trivially in the retry_without_evictions run.
+line hold trivially in a smaller run, and the one on the holder's clean copy
+holds trivially in the retry_without_writebacks run.
 
 =================================================  ===========================
 Cover point                                        Case shown
@@ -320,48 +341,53 @@ backoff held until the second RETRY is dropped     L3 hold after a repeated
 3.3 Runs and left out
 ---------------------
 
-The runs are listed in the following table. The retry run is the size of the
-requirement with every part enabled and does not finish within five minutes
-(section 9). The retry_without_evictions run finishes at that size without
-the holder's evictions and clean copies, and the retry_one_line run checks
-those at three caches and one line. The escalation protocol with every part
-at three caches and two lines is therefore still not checked.
+The escalation model with every part enabled does not finish within five
+minutes at three caches and two lines, so the run at that size
+(retry_without_writebacks) leaves out the writebacks of the token holder.
+These are its clean copies (WB_KEEP_EXCL) and the WB_KEEP_SHARED of a dirty
+read line that it evicts. Its evictions of clean read lines into the
+signature are kept. The retry_one_line run checks the holder's writebacks
+with every other part at three caches and one line, and the retry_lost run
+checks them with faults at two caches and one line. The escalation protocol
+with every part at three caches and two lines is therefore still not checked.
 
-=======================  ======  =====  =========================================
-Run                      Caches  Lines  Enabled
-=======================  ======  =====  =========================================
-retry                    3       2      every part of section 3.1 except faults
-retry_without_evictions  3       2      as retry, without evictions and clean
-                                        copies by the holder
-retry_one_line           3       1      as retry
-retry_lost               2       1      every part of section 3.1
-=======================  ======  =====  =========================================
+The runs are listed in the following table.
 
-The sizes in the following table were tried by hand with the same checker and
-flags on one thread, with other jobs sharing the host. The first four rows
-are without the steps at once of section 3.1, with the count of aborts and
-with a separate TXBEGIN of other transactions. None of them had finished when
-it was stopped, and the queue of each was still growing. The count given is
-the last one the checker reported.
+========================  ======  =====  ========================================
+Run                       Caches  Lines  Enabled
+========================  ======  =====  ========================================
+retry_without_writebacks  3       2      every part of section 3.1 except faults,
+                                         clean copies and dirty evictions by the
+                                         holder
+retry_one_line            3       1      every part except faults
+retry_lost                2       1      every part
+========================  ======  =====  ========================================
 
-==========================================================  ======  =====  ===================
-Parts removed                                               Caches  Lines  Explored when stopped
-==========================================================  ======  =====  ===================
-none, without faults                                        2       2      1.36 million at 80 s
-clean copies, evictions, drops and other transactions'      3       2      2.44 million at 144 s
-data, without faults
-clean copies, evictions, drops and other transactions'      2       2      1.82 million at 101 s
-data, with faults
-none, with faults                                           3       1      1.36 million at 91 s
-none, without faults, as the retry run                      3       2      1.79 million at 225 s
-evictions by the holder, without faults                     3       2      0.44 million at 52 s
-clean copies by the holder, without faults                  3       2      0.44 million at 57 s
-drops, without faults                                       3       2      0.90 million at 102 s
-==========================================================  ======  =====  ===================
+The cuts in the following table were run at three caches and two lines
+without faults, with the reductions of section 3.1, on a host shared with
+other jobs. A run that had not finished when it was stopped is given with the
+count that the checker last reported, and its queue of unexplored states was
+still growing.
+
+================================================  =======  =====================
+Parts removed                                     Threads  Result
+================================================  =======  =====================
+none                                              4        5.25 million explored
+                                                           at 745 s
+clean copies by the holder                        2        1.63 million explored
+                                                           at 351 s
+evictions by the holder                           2        1.62 million explored
+                                                           at 349 s
+clean copies and dirty evictions by the holder    4        383,590 states,
+                                                           finished in 39 s
+evictions and clean copies by the holder          2        107,834 states,
+                                                           finished in 59 s
+================================================  =======  =====================
 
 Exhaustive symmetry reduction (``--symmetry-reduction exhaustive``) of the
-retry run explored about 3,700 states per second against about 8,600 for the
-default heuristic reduction, and was not pursued.
+full run explored about 3,700 states per second against about 8,600 for the
+default heuristic reduction, before the reductions of section 3.1, and was
+not pursued.
 
 Every escalation run leaves out the following:
 
@@ -719,7 +745,10 @@ installs X and sends COMP_ACK. B evicts X, and the resend reaches the home
 node, which repeats the kept answer with gen 1. B misses on X again and sends
 RD_SHARED with gen 1, its last generation, while the repeated answer is still
 in flight. B takes that answer as the grant and sends a second COMP_ACK for a
-transaction that the home node has not started.
+transaction that the home node has not started. With several threads the checker
+can report the token form of the same case first (PM7), in which the repeated
+COMP of a resent TOKEN_REL is still in flight when the next TOKEN_ACQ of that
+id is answered.
 
 In the upgrade_eviction run L1 A and L1 B share X. A stores X and sends
 UPGRADE, then evicts X as a clean victim (R into the signature), which the
@@ -740,31 +769,30 @@ those explored after symmetry reduction over caches and lines, and times are
 the seconds that ``make model`` measured for each run, with two threads on a
 shared host.
 
-=======================  =====  ======  =====  =========  ============  ====  ======================================
-Run                      Model  Caches  Lines  States     Rules fired   Time  Result
-=======================  =====  ======  =====  =========  ============  ====  ======================================
-case_a_without_rule      prot.  2       1      4,634      15,276        1     counterexample, as required (stale
-                                                                              read committed)
-case_b_without_rule      prot.  2       2      242,791    1,369,253     23    counterexample, as required (liveness,
-                                                                              writeback cycle)
-case_c_without_rule      prot.  2       1      1,170      3,097         0     counterexample, as required (token
-                                                                              holder lost)
-timeout_without_hold     prot.  2       1      1,789      4,939         0     counterexample, as required (stale
-                                                                              grant taken by the next request)
-escalation               prot.  3       1      975,782    5,064,697     101   pass
-data                     prot.  3       1      93,960     417,826       11    pass
-escalation_data          prot.  2       1      971,972    5,250,084     66    pass
-timeout                  prot.  2       1      485,211    1,962,402     25    pass, every cover point reached
-writeback                prot.  2       2      337,558    1,955,927     30    pass
-reset                    prot.  2       1      145,764    676,364       10    pass
-upgrade_eviction         prot.  3       1      105,342    475,468       13    pass, cover point reached
-retry                    esc.   3       2      4,440,000  not reported  300   FAIL, time limit reached, states
-                                                                              explored at that point
-retry_without_evictions  esc.   3       2      667,738    3,676,370     83    pass, every cover point reached
-retry_one_line           esc.   3       1      100,279    551,362       8     pass, every cover point reached
-retry_lost               esc.   2       1      310,772    1,308,520     12    pass, every cover point reached
-pipeline                 pipe.  1       1      1,618,202  7,160,910     108   pass
-=======================  =====  ======  =====  =========  ============  ====  ======================================
+========================  =====  ======  =====  =========  ============  ====  ======================================
+Run                       Model  Caches  Lines  States     Rules fired   Time  Result
+========================  =====  ======  =====  =========  ============  ====  ======================================
+case_a_without_rule       prot.  2       1      4,932      16,362        0     counterexample, as required (stale
+                                                                               read committed)
+case_b_without_rule       prot.  2       2      242,791    1,369,253     28    counterexample, as required (liveness,
+                                                                               writeback cycle)
+case_c_without_rule       prot.  2       1      1,400      3,851         0     counterexample, as required (token
+                                                                               holder lost)
+timeout_without_hold      prot.  2       1      1,875      5,003         0     counterexample, as required (stale
+                                                                               token answer meets the next
+                                                                               TOKEN_ACQ)
+escalation                prot.  3       1      975,782    5,064,697     116   pass
+data                      prot.  3       1      93,960     417,826       13    pass
+escalation_data           prot.  2       1      971,972    5,250,084     86    pass
+timeout                   prot.  2       1      485,211    1,962,402     34    pass, every cover point reached
+writeback                 prot.  2       2      337,558    1,955,927     37    pass
+reset                     prot.  2       1      145,764    676,364       11    pass
+upgrade_eviction          prot.  3       1      105,342    475,468       13    pass, cover point reached
+retry_without_writebacks  esc.   3       2      383,590    2,311,582     64    pass, every cover point reached
+retry_one_line            esc.   3       1      18,216     96,844        2     pass, every cover point reached
+retry_lost                esc.   2       1      80,911     311,987       4     pass, every cover point reached
+pipeline                  pipe.  1       1      1,618,202  7,160,910     237   pass
+========================  =====  ======  =====  =========  ============  ====  ======================================
 
 The models are the protocol model (prot.), the escalation model (esc.) and
 the pipeline model (pipe.). The time of a run that fails on an error is the

@@ -29,8 +29,7 @@ MODEL_RUNS := \
   writeback:stv_protocol:2:2:3:-:pass \
   reset:stv_protocol:2:1:5:-:pass \
   upgrade_eviction:stv_protocol:3:1:1:RULE_UPGRADE_LINE_KEPT:pass \
-  retry:stv_escalation:3:2:0:-:pass \
-  retry_without_evictions:stv_escalation:3:2:2:-:pass \
+  retry_without_writebacks:stv_escalation:3:2:2:-:pass \
   retry_one_line:stv_escalation:3:1:0:-:pass \
   retry_lost:stv_escalation:2:1:1:-:pass \
   pipeline:stv_pipeline:0:1:0:-:pass

@@ -15,14 +15,12 @@ const
   RULE_UPGRADE_LINE_KEPT : true;
 
   -- Run: 0 escalation and RETRY, 1 the same with one timeout and one lost
-  -- RETRY answer, 2 escalation and RETRY without evictions and clean copies
-  -- by the holder
+  -- RETRY answer, 2 escalation and RETRY without writebacks by the holder
   SCENARIO : 0;
 
   -- Parts that a smaller run can leave out
   DROPS        : true;
-  HOLDER_EVICT : SCENARIO != 2;
-  HOLDER_COPY  : SCENARIO != 2;
+  HOLDER_WB    : SCENARIO != 2;
   OTHER_DATA   : true;
 
   TIMEOUT_BUDGET : SCENARIO = 1 ? 1 : 0;
@@ -897,7 +895,7 @@ ruleset c : cache_t do
       cache[c].tx = TX_ACTIVE & cache[c].escalated & cache[c].mshr.state = MSHR_IDLE
       & (cache[c].line[l].state = L1_E | cache[c].line[l].state = L1_M)
       & !cache[c].line[l].w
-      & (cache[c].line[l].state = L1_E | (HOLDER_COPY & !cache[c].wb.valid))
+      & (cache[c].line[l].state = L1_E | (HOLDER_WB & !cache[c].wb.valid))
     ==>
     begin
       if cache[c].line[l].state = L1_M then
@@ -912,9 +910,10 @@ ruleset c : cache_t do
     -- Read lines leave for the signature, dirty ones through the writeback
     -- buffer
     rule "evict read line"
-      HOLDER_EVICT & cache[c].escalated & cache[c].line[l].r & !cache[c].line[l].w
+      cache[c].escalated & cache[c].line[l].r & !cache[c].line[l].w
       & !(RULE_UPGRADE_LINE_KEPT & mshr_on(c, l))
-      & (cache[c].line[l].state != L1_M | (!cache[c].wb.valid & !mshr_on(c, l)))
+      & (cache[c].line[l].state != L1_M
+         | (HOLDER_WB & !cache[c].wb.valid & !mshr_on(c, l)))
     ==>
     begin
       if cache[c].line[l].state = L1_M then
@@ -1143,15 +1142,14 @@ cover "requesters of both lines backing off"
   end end;
 
 cover "RETRY while the holder's clean copy is in flight"
-  !HOLDER_COPY
+  !HOLDER_WB
   | exists c : cache_t do exists d : cache_t do
     cache[c].escalated & cache[c].wb.valid & cache[c].wb.kind = WB_KEEP_EXCL
     & cache[d].mshr.state = MSHR_BACKOFF & cache[d].mshr.line = cache[c].wb.line
   end end;
 
 cover "RETRY on a line held only in the holder's signature"
-  !HOLDER_EVICT
-  | exists c : cache_t do exists d : cache_t do exists l : line_t do
+  exists c : cache_t do exists d : cache_t do exists l : line_t do
     cache[c].escalated & cache[c].line[l].sig & cache[c].window = WIN_OPEN
     & cache[d].mshr.state = MSHR_BACKOFF & cache[d].mshr.line = l
   end end end;
