@@ -348,8 +348,13 @@ These are its clean copies (WB_KEEP_EXCL) and the WB_KEEP_SHARED of a dirty
 read line that it evicts. Its evictions of clean read lines into the
 signature are kept. The retry_one_line run checks the holder's writebacks
 with every other part at three caches and one line, and the retry_lost run
-checks them with faults at two caches and one line. The escalation protocol
-with every part at three caches and two lines is therefore still not checked.
+checks them with faults at two caches and one line.
+
+The full run at three caches and two lines was run once by hand with two
+threads and a limit of 3,000 s. It explored all 21,555,720 states in about
+2,875 s with no failed invariant or assertion and no deadlock, and reached
+every cover point. Its liveness check had not finished when the limit was
+reached, so progress with every part at that size is not checked.
 
 The runs are listed in the following table.
 
@@ -367,13 +372,13 @@ The cuts in the following table were run at three caches and two lines
 without faults, with the reductions of section 3.1, on a host shared with
 other jobs. A run that had not finished when it was stopped is given with the
 count that the checker last reported, and its queue of unexplored states was
-still growing.
+still growing. The liveness check of the full run is left out of its time.
 
 ================================================  =======  =====================
 Parts removed                                     Threads  Result
 ================================================  =======  =====================
-none                                              4        5.25 million explored
-                                                           at 745 s
+none                                              2        21,555,720 states,
+                                                           explored in 2,875 s
 clean copies by the holder                        2        1.63 million explored
                                                            at 351 s
 evictions by the holder                           2        1.62 million explored
