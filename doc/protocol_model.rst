@@ -597,8 +597,12 @@ until the other answer has arrived or FAB_TIMEOUT cycles have passed, so a
 stale answer never meets a request of its own generation. The models wait
 until no message of the id is in flight, which L11 makes equivalent.
 
-L4. An id carries one request at a time. Each thread has its own token id, and
-a thread sends TOKEN_ACQ only after its previous TOKEN_REL has been answered.
+L4. An id carries one request at a time. The L1 has one token id for both
+threads and one token request outstanding at a time (interface specification,
+section 5.7). The models give each thread its own token id and let a thread
+send TOKEN_ACQ once its own previous TOKEN_REL has been answered. This allows
+more orders than the L1 can produce, among them case PM4, where a resent
+TOKEN_REL of one thread reaches the home node after a TOKEN_ACQ of the other.
 
 L5. RETRY is sent only while the thread holds the token and its window is open.
 The window opens at the first conflict that would abort the holder, from a
