@@ -220,7 +220,10 @@ STV_TEST(inject_state_parity) {
   env.wait_idle();
   uint32_t c1 = read(env, reg::cnt_err(reg::kStateParity));
   EXPECT(env, c1 == c0 + 1, "CNT_ERR_STATE_PARITY rose by %u, 1 expected", c1 - c0);
-  EXPECT(env, env.home.stats().poisoned_beats >= poisoned0 + 2, "the line was not written back poisoned");
+  // The core and the home node can be idle while the flush's writeback still
+  // waits inside the L1, so its beats are awaited with a bound
+  env.run_until([&] { return env.home.stats().poisoned_beats >= poisoned0 + 2; }, 200,
+                "the line to be written back poisoned");
   expect_state_parity_log(env, a);
 }
 
@@ -272,7 +275,10 @@ STV_TEST(inject_state_parity_abort) {
   env.wait_idle();
   uint32_t c1 = read(env, reg::cnt_err(reg::kStateParity));
   EXPECT(env, c1 == c0 + 1, "CNT_ERR_STATE_PARITY rose by %u, 1 expected", c1 - c0);
-  EXPECT(env, env.home.stats().poisoned_beats >= poisoned0 + 2, "the line was not written back poisoned");
+  // The core and the home node can be idle while the flush's writeback still
+  // waits inside the L1, so its beats are awaited with a bound
+  env.run_until([&] { return env.home.stats().poisoned_beats >= poisoned0 + 2; }, 200,
+                "the line to be written back poisoned");
   expect_state_parity_log(env, a);
 }
 
