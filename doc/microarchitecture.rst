@@ -147,6 +147,18 @@ cycle, and a flash checks the state-word parity of every line it clears.
 Abort requests carry the sequence number of their transaction, and requests
 for an ended transaction are dropped.
 
+3.6 State word reads
+--------------------
+
+Each lookup port reads the state words of its set in the tag read cycle (T,
+S0 or P0), with the set sent to its tag copy, and registers them with their
+parity result. The updates, tag kills, flashes and injected flips of that
+cycle that reach the set are registered alongside and applied to the words in
+the compare cycle, so the compare sees the words the flops hold at that time
+while the 1,024-line read multiplexer stays in the cycle before. A port
+without a new lookup reads the set of its previous one. The victim and scrub
+reads are taken straight from the flops in the cycle they are used.
+
 4 Arrays
 ========
 

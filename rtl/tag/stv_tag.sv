@@ -190,6 +190,7 @@ module stv_tag
   logic       [LookupPorts-1:0]              lookup_valid_q;
   logic       [LookupPorts-1:0]              lookup_stolen_q;
   set_index_t [LookupPorts-1:0]              lookup_set_q;
+  set_index_t [LookupPorts-1:0]              lookup_set_d;
   tag_t       [LookupPorts-1:0]              lookup_tag_q;
   way_mask_t  [LookupPorts-1:0]              lookup_bad;
   way_mask_t  [LookupPorts-1:0]              lookup_match;
@@ -215,6 +216,14 @@ module stv_tag
     end
   end
 
+  // The state words are read a cycle ahead, with the set lookup_set_q takes
+  always_comb begin
+    for (int port = 0; port < LookupPorts; port++) begin
+      lookup_set_d[port] = lookup_valid_i[port] ? set_of(lookup_req_i[port].addr) :
+          lookup_set_q[port];
+    end
+  end
+
   // A lookup whose read was taken by a repair answers tag_error and replays.
   // A parity error in any valid way also answers tag_error, because the line
   // may sit in that way and a miss would fetch a second copy of it.
@@ -229,7 +238,7 @@ module stv_tag
 
     assign lookup_hit[port]  = lookup_match[port] != '0 && !lookup_stolen_q[port];
     assign lookup_way[port]  = encode(lookup_match[port]);
-    assign state_set_o[port] = set_t'(lookup_set_q[port]);
+    assign state_set_o[port] = set_t'(lookup_set_d[port]);
 
     always_comb begin
       lookup_rsp_o[port]             = '0;
