@@ -57,8 +57,8 @@ following table.
 =====  ==============================================================================================
 Cycle  Work
 =====  ==============================================================================================
-T      request accepted, set index registered into the tag SRAM of the port
-T+1    tag compare, state flops read, victim buffer and store buffer search, cross-pipe compares, conflict rules, bank conflict with port 0, R set at the end, bank row launched
+T      request accepted, set index registered into the tag SRAM of the port, state words read
+T+1    tag compare, state words updated, victim buffer and store buffer search, cross-pipe compares, conflict rules, bank conflict with port 0, R set at the end, bank row launched
 T+2    bank read, alignment, forwarded bytes merged, syndrome non-zero flag, response registered
 T+3    response valid, or correction of the raw word while the pipe holds
 T+4    corrected response valid, corrected word queued for write-back
@@ -92,8 +92,8 @@ credit as each one leaves. The stages are given in the following table.
 =======  =========================================================================================
 Stage    Work
 =======  =========================================================================================
-P0       snoop tag copy read
-P1       compare, state flops, victim buffer, writeback buffer, both signatures, in-flight loads (T+1, T+2) and stores (S1, S2), conflict decision, abort request, interlock placed
+P0       snoop tag copy and state words read
+P1       compare, state words, victim buffer, writeback buffer, both signatures, in-flight loads (T+1, T+2) and stores (S1, S2), conflict decision, abort request, interlock placed
 Plan     waits for stv_abt to resolve any abort it asked for and for older snoops of the line to respond, looks the line up again, records the data source, way and state update
 Answer   in queue order, downgrades or invalidates, reads the data after the store buffer drains, sends SRSP and WDAT
 =======  =========================================================================================
@@ -150,14 +150,14 @@ for an ended transaction are dropped.
 3.6 State word reads
 --------------------
 
-Each lookup port reads the state words of its set in the tag read cycle (T,
-S0 or P0), with the set sent to its tag copy, and registers them with their
-parity result. The updates, tag kills, flashes and injected flips of that
-cycle that reach the set are registered alongside and applied to the words in
-the compare cycle, so the compare sees the words the flops hold at that time
-while the 1,024-line read multiplexer stays in the cycle before. A port
-without a new lookup reads the set of its previous one. The victim and scrub
-reads are taken straight from the flops in the cycle they are used.
+Each lookup port reads the state words of its lookup set in the tag read
+cycle (T, S0 or P0) and registers them with their parity result. The updates,
+tag kills, flashes and injected flips of that cycle that reach the set are
+registered alongside and applied to the words in the compare cycle, so the
+compare sees the words the flops hold at that time while the 1,024-line read
+multiplexer stays in the cycle before. A port without a new lookup reads the
+set of its previous one. The victim and scrub reads are taken straight from
+the flops in the cycle they are used.
 
 4 Arrays
 ========
