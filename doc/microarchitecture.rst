@@ -175,8 +175,10 @@ tag kills, flashes and injected flips of that cycle that reach the set are
 registered alongside and applied to the words in the compare cycle, so the
 compare sees the words the flops hold at that time while the 1,024-line read
 multiplexer stays in the cycle before. A port without a new lookup reads the
-set of its previous one. The victim and scrub reads are taken straight from
-the flops in the cycle they are used.
+set of its previous one. The registered read and its replay of the updates
+are placed in ``stv_txs_lookup``, which ``stv_txs`` instantiates once for all
+four ports. The victim and scrub reads are taken straight from the flops in
+the cycle they are used.
 
 4 Arrays
 ========

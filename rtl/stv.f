@@ -29,6 +29,7 @@ rtl/tag/stv_tag_repair.sv
 rtl/tag/stv_tag.sv
 rtl/txs/stv_txs_capacity.sv
 rtl/txs/stv_txs_locate.sv
+rtl/txs/stv_txs_lookup.sv
 rtl/txs/stv_txs.sv
 rtl/abt/stv_abt_token.sv
 rtl/abt/stv_abt_thread.sv

@@ -404,153 +404,57 @@ module stv_txs
   // Lookup reads
   // ===========================================================================
 
-  // The lookup set arrives one cycle ahead of its use. Its words are read from
-  // the flops then and registered, and the writes of that cycle to the set are
-  // replayed on the registered words by a copy of the next-state equations.
-  typedef struct packed {
-    logic               fresh;
-    logic               clean;
-    logic               downgrade;
-    logic               valid;
-    logic               dirty;
-    logic               excl;
-    logic [Threads-1:0] rd;
-    logic [Threads-1:0] wr;
-    logic               kill;
-    logic               inject;
-  } line_edit_t;
+  line_state_t inject_mask;
+  logic        inject_odd;
 
-  function automatic line_state_t replay(line_state_t old, logic old_bad, line_edit_t edit,
-                                         flash_t flash, logic [StateBits-1:0] flip);
-    line_state_t               word;
-    logic        [Threads-1:0] line_written;
-    logic                      line_invalidate;
-    logic                      line_wipe;
-
-    line_written = (old.wr & {Threads{~edit.fresh}}) | edit.wr;
-    word.error = (old.error | old_bad) & ~(edit.fresh | edit.kill);
-
-    line_invalidate = 1'b0;
+  always_comb begin
     for (int thread = 0; thread < Threads; thread++) begin
-      if (flash.rollback[thread]) begin
-        line_invalidate = line_invalidate | (line_written[thread] & ~word.error);
-      end
+      inject_mask.wr[thread] = inject_flip[PosW0+thread];
+      inject_mask.rd[thread] = inject_flip[PosR0+thread];
     end
-
-    line_wipe  = line_invalidate | edit.kill;
-    word.valid = ((old.valid & ~edit.fresh) | edit.valid) & ~line_wipe;
-    word.dirty = ((old.dirty & ~(edit.fresh | edit.clean)) | edit.dirty) & ~line_wipe;
-    word.excl  = ((old.excl & ~(edit.fresh | edit.downgrade)) | edit.excl) & ~line_wipe;
-    for (int thread = 0; thread < Threads; thread++) begin
-      if (flash.rollback[thread] || flash.commit[thread]) begin
-        word.rd[thread] = 1'b0;
-        word.wr[thread] = 1'b0;
-      end else begin
-        word.rd[thread] = ((old.rd[thread] & ~edit.fresh) | edit.rd[thread]) & ~line_wipe;
-        word.wr[thread] = line_written[thread] & ~line_wipe;
-      end
-    end
-
-    if (edit.inject) begin
-      for (int thread = 0; thread < Threads; thread++) begin
-        word.wr[thread] = word.wr[thread] ^ flip[PosW0+thread];
-        word.rd[thread] = word.rd[thread] ^ flip[PosR0+thread];
-      end
-      word.error = word.error ^ flip[PosError];
-      word.excl  = word.excl ^ flip[PosExcl];
-      word.dirty = word.dirty ^ flip[PosDirty];
-      word.valid = word.valid ^ flip[PosValid];
-    end
-    return word;
-  endfunction
-
-  flash_t                 read_flash_q;
-  logic   [StateBits-1:0] read_flip_q;
-  logic                   read_flip_odd_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_flash_q    <= '0;
-      read_flip_q     <= '0;
-      read_flip_odd_q <= 1'b0;
-    end else begin
-      read_flash_q    <= flash_i;
-      read_flip_q     <= inject_flip;
-      read_flip_odd_q <= ^inject_flip;
-    end
+    inject_mask.error = inject_flip[PosError];
+    inject_mask.excl  = inject_flip[PosExcl];
+    inject_mask.dirty = inject_flip[PosDirty];
+    inject_mask.valid = inject_flip[PosValid];
   end
 
-  for (genvar port = 0; port < LookupPorts; port++) begin : gen_read
-    set_index_t                    set;
-    logic        [UpdatePorts-1:0] update_here;
-    logic                          kill_here;
-    logic                          inject_set_here;
-    line_state_t [   Cfg.Ways-1:0] read_word;
-    line_edit_t  [   Cfg.Ways-1:0] read_edit;
-    line_state_t [   Cfg.Ways-1:0] word_q;
-    logic        [   Cfg.Ways-1:0] bad_q;
-    line_edit_t  [   Cfg.Ways-1:0] edit_q;
-    logic        [   Cfg.Ways-1:0] way_bad;
+  assign inject_odd = ^inject_flip;
 
-    assign set = set_of(state_set_i[port]);
-
-    // Writes of this cycle to the set are found by compare, to keep the late
-    // update fields off a read of the decoded planes
-    for (genvar update = 0; update < UpdatePorts; update++) begin : gen_update
-      assign update_here[update] = update_valid_i[update] && set_of(update_i[update].set) == set;
-    end
-
-    assign kill_here       = kill_valid_i && set_of(kill_set_i) == set;
-    assign inject_set_here = inject_here && set_of(inject_set) == set;
-
-    for (genvar way = 0; way < Cfg.Ways; way++) begin : gen_way
-      localparam way_index_t WayIndex = way_index_t'(way);
-
-      assign read_word[way] = view(set, WayIndex);
-
-      always_comb begin
-        read_edit[way] = '0;
-        for (int update = 0; update < UpdatePorts; update++) begin
-          if (update_here[update] && way_of(update_i[update].way) == WayIndex) begin
-            read_edit[way].fresh     = read_edit[way].fresh | port_fresh[update];
-            read_edit[way].clean     = read_edit[way].clean | port_clean[update];
-            read_edit[way].downgrade = read_edit[way].downgrade | port_downgrade[update];
-            read_edit[way].valid     = read_edit[way].valid | port_valid[update];
-            read_edit[way].dirty     = read_edit[way].dirty | port_dirty[update];
-            read_edit[way].excl      = read_edit[way].excl | port_excl[update];
-            read_edit[way].rd        = read_edit[way].rd | port_rd[update];
-            read_edit[way].wr        = read_edit[way].wr | port_wr[update];
-          end
-        end
-        read_edit[way].kill   = kill_here && way_of(kill_way_i) == WayIndex;
-        read_edit[way].inject = inject_set_here && way_of(inject_way) == WayIndex;
-      end
-    end
-
-    // Registered words, reset like the planes they copy
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        word_q <= '0;
-        bad_q  <= '0;
-        edit_q <= '0;
-      end else begin
-        word_q <= read_word;
-        bad_q  <= bad[set];
-        edit_q <= read_edit;
-      end
-    end
-
-    // Every edge rewrites the parity of every line, so a stored word fails its
-    // check only when an odd flip was injected into it at the last edge
-    for (genvar way = 0; way < Cfg.Ways; way++) begin : gen_replay
-      assign state_o[port][way] = replay(
-          word_q[way], bad_q[way], edit_q[way], read_flash_q, read_flip_q
-      );
-      assign way_bad[way] = edit_q[way].inject && read_flip_odd_q;
-    end
-
-    assign state_error_o[port] = |way_bad;
-  end
+  stv_txs_lookup #(
+      .Cfg(Cfg)
+  ) u_lookup (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .valid_i         (valid_q),
+      .dirty_i         (dirty_q),
+      .excl_i          (excl_q),
+      .error_i         (error_q),
+      .rd_i            (rd_q),
+      .wr_i            (wr_q),
+      .bad_i           (bad),
+      .update_valid_i  (update_valid_i),
+      .update_i        (update_i),
+      .port_fresh_i    (port_fresh),
+      .port_clean_i    (port_clean),
+      .port_downgrade_i(port_downgrade),
+      .port_valid_i    (port_valid),
+      .port_dirty_i    (port_dirty),
+      .port_excl_i     (port_excl),
+      .port_rd_i       (port_rd),
+      .port_wr_i       (port_wr),
+      .kill_valid_i    (kill_valid_i),
+      .kill_set_i      (kill_set_i),
+      .kill_way_i      (kill_way_i),
+      .flash_i         (flash_i),
+      .inject_valid_i  (inject_here),
+      .inject_set_i    (inject_set),
+      .inject_way_i    (inject_way),
+      .inject_mask_i   (inject_mask),
+      .inject_odd_i    (inject_odd),
+      .state_set_i     (state_set_i),
+      .state_o         (state_o),
+      .state_error_o   (state_error_o)
+  );
 
   // ===========================================================================
   // Capacity count

@@ -15,6 +15,7 @@ TXS_ABT_SRC := rtl/common/stv_pkg.sv \
                rtl/tag/stv_tag.sv \
                rtl/txs/stv_txs_capacity.sv \
                rtl/txs/stv_txs_locate.sv \
+               rtl/txs/stv_txs_lookup.sv \
                rtl/txs/stv_txs.sv \
                rtl/abt/stv_abt_token.sv \
                rtl/abt/stv_abt_thread.sv \
