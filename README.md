@@ -76,7 +76,9 @@ random run of the harness is
 | `make model` | the Murphi models in rumur (outside CI; apt package `rumur`) |
 | `make synth`, `make synth-layout` | the OpenROAD flow's synthesis on ASAP7 at full size and at the layout configuration (outside CI; `doc/synthesis.rst`) |
 | `make pnr`, `make pnr-NAME` | every unit, or one, at the layout configuration through routing (outside CI; `doc/synthesis.rst`) |
+| `make pnr-table` | the layout table of every laid-out unit, failing on any missing report |
 | `make gate` | the synthesized layout netlist in Icarus, from X through reset and a miss and a hit (outside CI) |
+| `make gate-harness` | the C++ harness on the synthesized layout netlist, flattened to Liberty cell functions, running `commit_basic`, `abort_restores_image` and `requirement_example` (outside CI) |
 
 ## Features
 
@@ -86,11 +88,13 @@ The following features are built and run at the top level under `make test`:
 - transactions with flat nesting to 15, suspend and resume, doomed transactions, explicit abort with a code, TXSTAT with cause, code, conflict address, retry hint and depth;
 - requester-wins conflict detection against R and W bits, signatures, the victim buffer and in-flight accesses, for sibling loads and stores, own untracked stores and snoops;
 - one-cycle commit and abort flashes, clean copy before speculation, the 32-line constrained limit, escalation through the token with a 2,048-cycle RETRY window;
-- 16 MSHRs with coalescing, upgrades (granted only by GRANT_E, and completed without a line change when the line was lost meanwhile), RETRY backoff, the 2-line install buffer with two overlapped installs, and eviction by kind into the writeback buffer, the signatures or the victim buffer;
+- 16 MSHRs that send their request from their own flops after the allocation cycle, with coalescing, upgrades (granted only by GRANT_E, and completed without a line change when the line was lost meanwhile), RETRY backoff, the 2-line install buffer with two overlapped installs, and eviction by kind into the writeback buffer, the signatures or the victim buffer;
 - a snoop pipe that looks up one snoop per cycle and plans the next action while the previous one answers, and misses that wait for committed victim-buffer entries and writebacks of their line;
-- the fabric channels with credits, transaction ids, the single timed-out resend and the reset handshake;
+- the fabric channels with credits, transaction ids, the single timed-out resend and the reset handshake, registered at the block's ports in both directions, with an id that rests after a resend blocking only itself;
 - SECDED with inline correction, poison, the scrubber with its own line lock, whole-line reads bounded by taking load banks, parity on tags, state words and signatures, the error log with the line address of every data and tag error, counters and injection registers behind APB;
-- read-set bits of a line invalidated for an uncorrectable error moved into the signatures.
+- read-set bits of a line invalidated for an uncorrectable error moved into the signatures;
+- state-word parity errors logged with their set, way and line address, and error counters stepped from a registered event;
+- stores woken by their own line's install, bounded drains of the store data buffer and bounded buffer writes under loads on their banks, and clean-copy requests dropped when a snoop locks their line.
 
 ## Measured results
 
