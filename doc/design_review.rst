@@ -705,3 +705,19 @@ failing case before it was fixed.
        refused cycles in a row. A load hit on that bank then returns
        LD_REPLAY.
      - ``store_drain_busy_banks``, ``unit-core``
+   * - 41
+     - A tracked store to a dirty line waits with its clean-copy request
+       while the copy engine serves another line, and the abort flash of the
+       sibling finds a state-word parity error on the line. Both threads
+       abort with TXS_PARITY and the line is marked for its poisoned
+       WB_FULL, but the waiting request is still taken once the engine is
+       free. The line leaves unpoisoned as WB_KEEP_EXCL 180 to 290 cycles
+       after the flash and the WB_FULL follows, so data that can no longer
+       be trusted reaches memory and the line is written back twice.
+     - high
+     - A waiting copy request is dropped when the thread of its store
+       aborts, and no copy is started by a store in the cycle of its
+       thread's rollback. The MSHR unit treats a request whose set and way
+       are named by the state-word flush as stale, so the engine skips it
+       and wakes the store.
+     - ``copy_wait_flush``

@@ -689,9 +689,15 @@ most one writeback per line is in flight, so a second writeback of a line
 waits for the first one's RSP_COMP.
 
 A copy that has not started, because an earlier copy is still being made,
-is cancelled when a snoop of its line is looked up first. The store then acts on the state the snoop leaves, and misses
-or sends UPGRADE if the line was invalidated or downgraded. WB_KEEP_EXCL is
-sent only for a line that the L1 holds modified when the copy is read out.
+is cancelled when a snoop of its line is looked up first. The store then
+acts on the state the snoop leaves, and misses or sends UPGRADE if the line
+was invalidated or downgraded. WB_KEEP_EXCL is sent only for a line that the
+L1 holds modified when the copy is read out.
+
+Such a copy is also cancelled when the thread of its store aborts, or when
+its line is marked for a state-word parity error. A marked line leaves only
+as the poisoned WB_FULL of section 9.2, and the aborted store is dropped as
+section 6.2 gives.
 
 6.4 Meeting of commit and abort
 -------------------------------

@@ -470,13 +470,16 @@ module stv_mshr
   end
 
   // A waiting copy request names a set and way. An install into that way
-  // replaces its line, so the request is then stale.
+  // replaces its line, so the request is then stale. A line marked for a
+  // state-word error is treated the same, because it may leave only poisoned.
   logic copy_replaced;
+  logic copy_flushed;
   logic copy_stale_q;
 
-  assign copy_replaced = copy_valid_i && install_update_valid &&
+  assign copy_flushed = flush_valid_i && flush_set_i == copy_i.set && flush_way_i == copy_i.way;
+  assign copy_replaced = copy_valid_i && (copy_flushed || (install_update_valid &&
                          install_update.kind == UPD_INSTALL &&
-                         install_update.set == copy_i.set && install_update.way == copy_i.way;
+                         install_update.set == copy_i.set && install_update.way == copy_i.way));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

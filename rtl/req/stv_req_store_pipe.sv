@@ -585,11 +585,14 @@ module stv_req_store_pipe
   // store waits parked for the wake that follows the copy.
   logic      copy_valid_q;
   copy_req_t copy_q;
+  thread_t   copy_thread_q;
   logic      copy_start;
   logic      copy_snooped;
+  logic      copy_aborted;
 
   assign copy_start = s2_valid_q && outcome == OUT_PARK && copy_needed && !locked && !s2_q.locked
-                      && !sibling_conflict && s2_q.state.excl && copy_free;
+                      && !sibling_conflict && s2_q.state.excl && copy_free
+                      && !flash_i.rollback[thread];
   assign copy_free = !copy_valid_q;
 
   // A snoop that locks the line of a waiting request can downgrade or
@@ -605,8 +608,12 @@ module stv_req_store_pipe
     end
   end
 
-  assign copy_drop = copy_valid_q && copy_snooped;
-  assign copy_valid_o = copy_valid_q && !copy_snooped;
+  // A rollback of the store's thread also drops the request. The rollback
+  // comes with every state-word error mark, and the copy would otherwise send
+  // the marked line's data unpoisoned ahead of its flush.
+  assign copy_aborted = flash_i.rollback[copy_thread_q];
+  assign copy_drop = copy_valid_q && (copy_snooped || copy_aborted);
+  assign copy_valid_o = copy_valid_q && !copy_snooped && !copy_aborted;
   assign copy_o = copy_q;
 
   always_comb begin
@@ -626,9 +633,10 @@ module stv_req_store_pipe
 
   always_ff @(posedge clk_i) begin
     if (copy_start) begin
-      copy_q.set  <= set;
-      copy_q.way  <= s2_q.way;
+      copy_q.set <= set;
+      copy_q.way <= s2_q.way;
       copy_q.addr <= line;
+      copy_thread_q <= thread;
     end
   end
 
@@ -752,7 +760,7 @@ module stv_req_store_pipe
       copy_o
   ));
 
-  a_copy_dropped_on_snoop :
+  a_copy_dropped :
   assert property (@(posedge clk_i) disable iff (!rst_ni) copy_drop |=> !copy_valid_q);
 
   a_txop_after_stores :
