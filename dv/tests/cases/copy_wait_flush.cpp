@@ -60,6 +60,7 @@ STV_TEST(copy_wait_flush) {
   };
 
   int copied_late[3] = {0, 0, 0};
+  int engine_busy = 0;
   for (int event : {kEvict, kAbort, kParity}) {
     for (int delay : kDelays) {
       if (Log::get().stopped()) break;
@@ -94,6 +95,7 @@ STV_TEST(copy_wait_flush) {
              commit->tx_rsp.status);
 
       // Second copy of X waits in the copy engine
+      const uint64_t second_from = env.cycle();
       env.do_tx(0, OP_TXBEGIN);
       env.core.store(0, x + 8, 0x4400000000000000ull | tag);
       env.run(20);
@@ -107,6 +109,7 @@ STV_TEST(copy_wait_flush) {
       env.home.config().latency_max = 2;
       const uint64_t event_at = env.cycle();
       uint64_t event_end = 0;
+      uint64_t flash_from = event_at;
       if (event == kEvict) {
         // Twice the ways, so that Y goes unless the victim choice passes over it
         std::vector<OpP> fills;
@@ -128,6 +131,7 @@ STV_TEST(copy_wait_flush) {
         OpP load = env.core.load(0, y);
         env.run_until([&] { return load->done; }, 4000, "the tracked load of Y");
         if (!injected(env)) return;
+        flash_from = env.cycle();
         OpP abort = env.do_tx(0, OP_TXABORT);
         event_end = env.cycle();
         EXPECT(env, env.ref.thread(1).doomed,
@@ -154,15 +158,18 @@ STV_TEST(copy_wait_flush) {
       env.run(event == kParity ? 1000 : 400);
       const uint64_t spilled = watch.first(REQ_WB_FULL, line_of(y), from);
       const uint64_t copied = watch.first(REQ_WB_KEEP_EXCL, line_of(y), from);
+      const uint64_t x_copied = watch.first(REQ_WB_KEEP_EXCL, line_of(x), second_from);
       evicted_first += spilled != 0 && (copied == 0 || spilled < copied);
       copied_late[event] += copied > event_at;
+      engine_busy += event == kParity && x_copied > event_at;
       printf("copy_wait_flush: round %2d %-12s delay %3d: event %llu to %llu, Y copied %llu, Y written back %llu\n",
              round, event_name(event), delay, (unsigned long long)event_at, (unsigned long long)event_end,
              (unsigned long long)copied, (unsigned long long)spilled);
 
       // Y leaves at most once before thread 1 ends, and only with committed data
-      // A copy made before the upset is a writeback of its own, so parity rounds count from the event
-      const int sent = writebacks(watch, line_of(y), event == kParity ? event_at : from);
+      // A copy made before the upset is a writeback of its own, so parity
+      // rounds count from the TXABORT whose flash finds the upset
+      const int sent = writebacks(watch, line_of(y), event == kParity ? flash_from : from);
       EXPECT(env, event == kAbort ? sent <= 1 : sent == 1,
              "round %d (%s, delay %d): %d writebacks of Y before thread 1 ended (WB_FULL in cycle %llu, "
              "WB_KEEP_EXCL in cycle %llu)",
@@ -175,7 +182,7 @@ STV_TEST(copy_wait_flush) {
              "for RSP_COMP",
              round, event_name(event), delay, (unsigned long long)(overlaps.empty() ? 0 : overlaps[0]));
       if (event == kParity) {
-        EXPECT(env, copied == 0 || copied < event_at,
+        EXPECT(env, copied == 0 || copied < flash_from,
                "round %d (state parity, delay %d): WB_KEEP_EXCL of Y in cycle %llu, after the flash that marked it "
                "in error ended in cycle %llu",
                round, delay, (unsigned long long)copied, (unsigned long long)event_end);
@@ -231,7 +238,12 @@ STV_TEST(copy_wait_flush) {
   // The victim choice may pass over Y while its copy waits, so an eviction
   // ahead of the copy is counted and not demanded
   printf("copy_wait_flush: Y was written back by an eviction ahead of its copy in %d rounds\n", evicted_first);
-  for (int event : {kEvict, kAbort, kParity}) {
+  // A parity round leaves no late copy of Y to count, so the copy is known
+  // to have waited when X's second copy still held the engine at the upset
+  printf("copy_wait_flush: X's second copy held the copy engine at the upset in %d state parity rounds\n",
+         engine_busy);
+  for (int event : {kEvict, kAbort}) {
     EXPECT(env, copied_late[event] > 0, "no %s round started while the copy of Y waited", event_name(event));
   }
+  EXPECT(env, engine_busy > 0, "no state parity round started while the copy of Y waited");
 }
