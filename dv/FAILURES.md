@@ -5,19 +5,23 @@ rule of the specification (doc/interface.rst) by section. Reproduce with
 `./vstv --test NAME --seed 11`, and add `--verbose --keep-going` for a trace
 of every port event and every failure instead of the first.
 
-1. A state word with bad parity is not written back poisoned
-   (inject_state_parity, inject_state_parity_abort).
-   Stimulus: INJ_POS.POS0 = 8 (the parity bit of the state word), INJ_CTRL =
-   ARM, TARGET STATE, FLIP 01; then a tracked load of a resident clean line
-   (sets R), or in the second test a tracked store to it (sets W), with the
-   sibling thread in a transaction. IRQ_STATUS.INJ_DONE rises.
-   Expected: both threads abort with TXS_PARITY, CNT_ERR_STATE_PARITY counts
-   1, and the line is written back as WB_FULL with every poison bit set and
-   then invalidated.
-   Seen: both threads abort with TXS_PARITY and the counter counts, but no
-   WB_FULL (and no WDAT beat) leaves for the line.
-   Rule: section 9.2 (state word parity row) and section 8 (row "An upset W
-   bit during a flash").
+1. The hit-throughput target is missed (perf_hit_throughput).
+   Stimulus: both threads inside one long transaction each, a load offered on
+   both load ports and a store on the store port in every cycle, all hits,
+   over a 20,000-cycle window.
+   Expected: at least 1.9 loads and 1 store per cycle (the targets of the
+   requirements).
+   Seen: 1.888 loads and 0.980 stores per cycle, with 1,341 port-1
+   bank-conflict replays (section 4.4, case 1) and 402 cycles in which
+   neither thread had a store ready because both store queues waited behind
+   clean copies (section 6.3).
+
+2. The miss bandwidth is below 8 B per cycle (perf_miss_bandwidth).
+   Stimulus: a stream of load misses with 16 MSHRs busy at a 128-cycle
+   fabric latency.
+   Expected: 8 B per cycle.
+   Seen: 7.672 B per cycle. Each MSHR use takes 133.5 cycles, 129.35 of them
+   from the REQ to the last RDAT beat (section 7.1) and 4.17 in the L1.
 
 ## Seen on earlier RTL, passing now
 
@@ -35,4 +39,11 @@ current RTL. Their tests stay in the suite.
 | ecc_partial_store_uncorrectable, ecc_line_read_single_bit | the first-error log kept no address for a data error, ADDR_VALID low (section 9.5) |
 | tag_parity_all_copies | the ECC abort for a tag error in every copy had conflict_valid low, and the log kept no address (sections 5.8, 9.2 and 9.5) |
 | pipe_superseded_copy_snoop | an SNP_INV of a shared clean line whose superseded clean copy was still in flight was answered SRSP_ACK without data (section 7.4) |
+| store_drain_busy_banks | a whole-line read, and then an eviction, waited over 3,000 cycles for a store data buffer entry whose bank both load ports read in every cycle (section 8) |
+| fabric_resend_after_rest, fabric_token_release_late_resend | a resend still waiting for a credit when its request took its answer left after the id had rested, and the repeated answer was taken by the next request on the id (section 7.6) |
+| mshr_upgrade_invalidate_sweep | an UPGRADE allocated in the cycle its shared line was invalidated, or the cycle after, was not marked lost, and its GRANT_E made the line that took the way exclusive (section 8) |
+| model_grant_id_rest_new_miss | a miss of another line waited up to FAB_TIMEOUT cycles behind an id resting after a resend (section 7.6) |
+| copy_wait_snoop | a clean-copy request waiting for the copy engine sent WB_KEEP_EXCL after a snoop had invalidated or downgraded its line (section 6.3) |
+| copy_wait_flush | a clean-copy request waiting for the copy engine still sent WB_KEEP_EXCL after its thread aborted on a state-word parity error of its line, ahead of the poisoned WB_FULL (sections 6.2, 6.3 and 9.2) |
+| inject_state_parity | the test read the counters before the flush's poisoned writeback had left the L1 (a test fault, fixed in the test) |
 | evict_write_set_victim_buffer | a load of a line draining from the victim buffer was not answered within 20,000 cycles (seen once, not reproduced since) |
