@@ -123,18 +123,20 @@ except where the row says otherwise.
 
 Each line is a failing test, a missed target or a feature not yet built, with its reason.
 
-1. `perf_hit_throughput` misses its store half: 0.963 stores per cycle against the target of 1. The test's stream presents one store after every two loads of a thread, so stores cannot run faster than half the load rate, and the specification's port-1 bank-conflict replays keep loads near 1.93 per cycle. Each clean copy also costs the parked store one more pipe pass, which the copy interlock requires. The store half has now had two rounds of work; the remaining step is to let a store wait in the store data buffer while its clean copy runs, which touches the data array, the MSHR unit and the snoop unit.
-2. `perf_miss_bandwidth` misses: 7.787 B per cycle against 8 at a 128-cycle fabric latency. 8 B per cycle needs every MSHR turned over in 128 cycles, which leaves nothing for the second beat or the L1 itself. A use takes 131.5 cycles, 129.35 from the REQ to the last RDAT beat and 2.15 in the L1, of which 2 are the minimum (allocation, then the REQ from the MSHR flops). The figure was 7.843 before the REQ moved off the allocation cycle. Registering the fabric boundary will add its own cycles per use. The install path is not the limit (`perf_install_rate`).
-3. Full-size synthesis misses setup by 2.07 ns at the slow corner after sizing. The worst paths were the unbuffered fill-buffer enable net in `stv_mshr` (from `fab_rdat_i`) and a same-cycle path from the `stv_txs` state read through the tag lookup, the pipes, MSHR allocation and the writeback match to `fab_req_o`. Both are now cut in `stv_mshr` (the fill buffer is written from flops, and an MSHR sends from its flops after the allocation cycle), but synthesis has not been run again. `stv_txs` alone is 230,807 cells.
-4. Layout: `stv_tag` misses setup by 1.5 ps at WC (`sdb_slot_i` through the victim choice to `victim_rsp_o` in one cycle), `stv_ras` did not finish routing (-18.8 ps after global routing, the 32-bit saturating counter add), and wb, fab, mshr, sig and txs have not been laid out. `stv_data` and `stv_req` are over 40,000 cells and must be laid out by submodule. `make synth-layout` and `make gate` were last run before the new `stv_txs`.
-5. No harness test has been run on a synthesized netlist.
-6. The escalation and RETRY model does not finish at three caches by two lines with every part enabled (`retry`, 4.44 million states at the 300 s limit, with symmetry reduction), so `make model` fails. The holder's evictions and clean copies are what keep the state space growing; without them the same size passes (`retry_without_evictions`). Lost and repeated RETRY answers are checked only at two caches by one line. `doc/protocol_model.rst` lists every cut.
+1. `perf_hit_throughput` misses both halves of its target with a load offered on both load ports and a store on the store port in every cycle: 1.888 loads and 0.980 stores per cycle against 1.9 and 1. Port-1 bank-conflict replays, which the specification requires, cost 1,341 load slots, and in 402 cycles neither thread has a store ready because both store queues wait behind clean copies. Letting a store wait in the store data buffer while its clean copy runs would remove the second loss; it needs a copy-pending mark in the line state, the thread in the copy request and snoop holds on the waiting line, and was not built. With the earlier load, load, store stream the figures were 1.926 and 0.963. This target has had three rounds of work.
+2. `perf_miss_bandwidth` misses: 7.672 B per cycle against 8 at a 128-cycle fabric latency. 8 B per cycle needs every MSHR turned over in 128 cycles, which leaves nothing for the second beat or the L1 itself. A use takes 133.5 cycles, 129.35 from the REQ to the last RDAT beat and 4.17 in the L1 (allocation, the send from the MSHR flops, and the registered REQ and RDAT ports). The install path is not the limit (`perf_install_rate`).
+3. SYNTH_PLACEHOLDER
+4. Layout, unit by unit at the layout configuration: `stv_abt` and `stv_ras` pass on the current RTL; LAYOUT_PLACEHOLDER `stv_snp`, `stv_wb`, `stv_mshr`, `stv_sig` and `stv_txs` have not been laid out on the current RTL, and `stv_data` and `stv_req` (over 40,000 cells) have not been laid out by submodule.
+5. The harness runs on the synthesized layout netlist only with its cells replaced by their Liberty functions (`make gate-harness`), because Verilator did not finish building the netlist with the ASAP7 Verilog cell models in 35 minutes. That run is two-state, so unknown values at the outputs are checked only by `make gate` in Icarus. The harness has the default geometry built in, so only tests valid at the layout configuration run on the netlist.
+6. The escalation and RETRY model with every part enabled does not fit the 300 s limit at three caches by two lines (21,555,720 states, explored in about 2,875 s in one run outside `make model`, liveness not finished). `make model` checks that size without the token holder's clean copies and dirty evictions (`retry_without_writebacks`, 383,590 states). Those writebacks are checked at three caches by one line (`retry_one_line`), and lost and repeated RETRY answers at two caches by one line (`retry_lost`). The `pipeline` run took 237 s on a loaded machine, close to the limit.
 7. A poisoned word with one more flipped bit decodes as corrected on 16 of its 72 bit positions, a limit of the code (see the SECDED section of `doc/ras_codes.rst`).
-8. The drain of a line's store data buffer entries before a whole-line read has no bound while loads keep the banks of those entries busy. The bank steal bounds only the read itself.
-9. A state-word parity error found outside a flash is logged without its address.
-10. `upgrade_lost_evicted` does not reach the eviction of a shared line with an UPGRADE outstanding, because the parked store's store data buffer slot keeps that way from being chosen. The eviction path of a lost UPGRADE is covered at the unit level only (`unit-mshr` case `upgrade_lost`).
-11. A store parked on a miss is retried on every MSHR wake, also those of other lines, which costs store pipe passes under many misses.
-12. Snoop data reads are not overlapped with each other, because the snoop unit has one line buffer. Planning overlaps answering, so the pipe sustains one snoop every two cycles without data.
-13. The line-state array decodes only the update kinds that each update port is specified to send. A kind outside that table is caught by an assertion in simulation and ignored in silicon.
-14. Nine of the 17 cases that the protocol and pipeline models found (PM1, PM3, PM4, PM7, PP1, PP2, PP3, PP7 and PP9 in section 10 of `doc/protocol_model.rst`) have no directed test yet, and five more are covered only in part. The harness never holds a token answer back, so a resent TOKEN_REL is not exercised.
-15. The synthesis and layout figures were measured before this round's changes to the other units, so the new paths have not been timed: the store pipe's hold of a younger store (S2 conflict check to the S0 thread pick), the MSHR's miss search over the writeback buffer and the committed victim-buffer entries, the overlapped installs, the snoop plan stage and the scrubber's tag read and lock.
+8. Snoop data reads are not overlapped with each other, because the snoop unit has one line buffer. Planning overlaps answering, so the pipe sustains one snoop every two cycles without data.
+9. The line-state array decodes only the update kinds that each update port is specified to send. A kind outside that table is caught by an assertion in simulation and ignored in silicon.
+10. The registered lookup copies of the state words and their correction flops carry no parity, so an upset of the state planes during S1 is seen one cycle later, through the both-thread TXS_PARITY abort of the next flash.
+11. A state-word parity error waits for a read of the snoop tag copy before it is logged, so its log entry and counter can wait while snoop lookups keep that copy busy, and more than 7 such errors waiting at once saturate the queue (an assertion in simulation). The abort is not delayed. The error counters lag the error log by one cycle, as the specification states.
+12. A clean copy already taken by the copy engine continues after its thread aborts, and a line marked in error while the engine reads it leaves as WB_KEEP_EXCL before its poisoned WB_FULL. Both were found by reading the RTL and have no test. The data of such a copy is committed data, not speculative.
+13. A store parked on a miss is also woken by MSHR wakes that carry no line (retries, scrub wakes, skipped copies), which costs store pipe passes, and a lost UPGRADE whose wake falls within a cycle of an unrelated line update waits for the 64-cycle time-out.
+14. If the repeated answer to a resent request is lost, or arrives more than FAB_TIMEOUT cycles after the first, the id's rest ends and a still later repeat could be taken by the next request on the id. The specification gives the home node no bound on a late answer.
+15. The per-tile write flops of the fill buffer's RAM wrapper have no reset, so the first clock edge in reset can write a random fill-buffer slot. No slot is read before a fill writes it.
+16. `copy_wait_flush` does not reach an eviction of a line, or a TXABORT of its thread, while the line's clean-copy request waits, so those two orders are covered only by reading the RTL.
+17. The directed tests of the protocol and pipeline model cases (the `model_*` and `pipe_*` tests) were written from the specification and passed on the design as it stood. None has been run on a copy with its case's fix removed, so they are not yet shown to fail without their fix.
