@@ -405,16 +405,20 @@ The columns and their sources are given in the following table.
      - Pass when DRC, antenna and unrouted nets are 0 and every slack is at
        least 0
 
-The current table is given below. It was printed by ``make pnr-table``
-after one run of ``make pnr-abt`` at ``NUM_CORES`` 2, on a machine shared
-with other builds. The row was compared with the flow's own logs. The last
-detailed routing iteration reports 0 violations and ``check_antennas`` 0 net
-violations. The 6,464 cells equal the components read by detailed routing,
-and the 6,565 routed signal nets and 26 clock nets make up its 6,591 nets.
-The flow's final timing report (``6_finish.rpt``) gives +306.3 ps setup slack
-at WC and +54.2 ps and +26.4 ps hold slack at WC and BC. It has no setup
-path at BC, so the BC setup slack comes from ``pnr_timing.tcl`` alone. The
-figures are those of the earlier run in section 4.2.
+The current table is given below. It was printed by ``make pnr-table`` over
+the runs of ``make pnr-abt`` and ``make pnr-ras`` at ``NUM_CORES`` 2, on a
+machine shared with other builds. ``stv_abt`` has not changed since its run,
+and ``stv_ras`` was laid out on its current RTL, with the counter step
+registered ahead of the saturating add. The ``pnr-abt`` row was compared
+with the flow's own logs. The last detailed routing iteration reports 0
+violations and ``check_antennas`` 0 net violations. The 6,464 cells equal the
+components read by detailed routing, and the 6,565 routed signal nets and 26
+clock nets make up its 6,591 nets. The flow's final timing report
+(``6_finish.rpt``) gives +306.3 ps setup slack at WC and +54.2 ps and
++26.4 ps hold slack at WC and BC. It has no setup path at BC, so the BC setup
+slack comes from ``pnr_timing.tcl`` alone. The worst setup path of
+``stv_ras`` at WC runs from ``apb_req_i`` to ``apb_rsp_o`` within one cycle.
+The other units have not been laid out on the current RTL.
 
 .. list-table::
    :header-rows: 1
@@ -443,6 +447,18 @@ figures are those of the earlier run in section 4.2.
      - +837.3
      - +26.4
      - 38 min
+     - pass
+   * - ``pnr-ras``
+     - 16,505
+     - 16,151
+     - 0
+     - 0
+     - 0
+     - +5.2
+     - +43.9
+     - +441.6
+     - +31.1
+     - 69 min
      - pass
 
 4.2 Earlier runs
