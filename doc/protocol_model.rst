@@ -993,3 +993,97 @@ test by its testbench and test name.
      - ``pipe_committed_victim_drain_load``, with 8 of 16 written lines in
        the victim buffer and loads of all 16 accepted from 1 to 12 cycles
        after the TXEND response.
+
+10.1 Runs Without the Fix
+-------------------------
+
+Each case's covering test was run once at seed 11 on a copy of the tree with
+the case's rule taken out by the smallest edit, as given in the following
+table. Rules H5 to H7 belong to the home node, so for PM2 to PM5 the edit was
+made in the harness's home node model. The copies were not committed. A PASS
+means that the test does not catch the missing rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 28 22
+
+   * - Case
+     - Edit
+     - Test
+     - Result
+   * - PM1
+     - Superseded writeback entries answer snoops (L2)
+     - ``model_copy_superseded_snoop``
+     - FAIL
+   * - PM2
+     - Home node grants exclusive after SNP_SHARED data (H5)
+     - ``model_signature_shared_upgrade``
+     - FAIL
+   * - PM3
+     - Home node holds writebacks to busy lines (H6)
+     - ``model_crossed_writebacks``
+     - PASS, the directed requester ends its transaction on its answer, so
+       the crossed wait never forms
+   * - PM4
+     - Home node acts on a resend twice (H7)
+     - ``model_token_release_resend``
+     - PASS, the L1's single token id and its rest (L3) make the case
+       unreachable at the ports. With the rest also removed the test fails.
+   * - PM5
+     - Home node acts on a resend twice (H7)
+     - ``fabric_timeout_resend``
+     - FAIL
+   * - PM6
+     - UPGRADE not marked lost on an eviction of its line (L1 exception)
+     - ``upgrade_lost_evicted``
+     - PASS, not isolated: other logic also sends the store out again
+   * - PM7
+     - Token id does not rest after a resend (L3)
+     - ``model_token_id_rest``
+     - FAIL
+   * - PM8
+     - MSHR id does not rest after a resend (L3)
+     - ``model_grant_id_rest_new_miss``, ``fabric_resend_id_quarantine``,
+       ``tb_mshr`` ``id_rest``
+     - FAIL
+   * - PP1
+     - T+2 store forwarding from a flop instead of the live search (L7)
+     - ``pipe_sibling_store_forward``
+     - PASS, the test checks only that loads never go back to the old value
+   * - PP2
+     - Install settle cycles after the victim line lock skipped (L8)
+     - ``pipe_install_victim_load``
+     - PASS, the victim read-out delays the install write anyway
+   * - PP3
+     - UPGRADE install sets W for its first tracked target (L9)
+     - ``pipe_upgrade_install_sibling_load``
+     - PASS, the replayed store's conflict check aborts the same thread
+   * - PP4
+     - No separate fix. Stand-in: a load ignores the W bits of a doomed
+       sibling (L6)
+     - ``pipe_plain_store_abort_load``, ``sibling_load_hits_write_set``
+     - PASS, not isolated
+   * - PP5
+     - Copy settle cycle skipped (L10)
+     - ``meet_store_during_copy``
+     - PASS, the line read's drain check guards the same hazard
+   * - PP6
+     - Clean line with a superseded writeback answers without data
+     - ``pipe_superseded_copy_snoop``
+     - FAIL
+   * - PP7
+     - Install allowed in the commit flash cycle, and the victim buffer's
+       commit at insert removed (L8)
+     - ``pipe_commit_victim_install``
+     - PASS, not shown that any TXEND offset reaches the flash cycle
+   * - PP8
+     - Store does not hit the victim buffer
+     - ``pipe_victim_store_hit``
+     - FAIL
+   * - PP9
+     - Miss does not wait for a committed victim-buffer entry
+     - ``pipe_committed_victim_drain_load``
+     - FAIL
+
+The tests of PM3, PP1, PP2, PP3, PP5 and PP7 do not yet fail without their
+rule, and PM6 and PP4 have no single fix to remove. These are open.
