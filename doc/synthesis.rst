@@ -701,7 +701,100 @@ configuration and the harness expects the default one.
 6 Default configuration
 =======================
 
-``make synth`` finishes for the default configuration. It was run with the
+6.1 Current run
+---------------
+
+``make synth`` was run on the current RTL, before the lookup read of
+``stv_txs`` moved into its own module, which changed no logic. The timing
+step buffers the mapped netlist with the pre-placement gain buffering of
+``repair_design`` at a fanout limit of 16, because without a placement
+``repair_design`` only resizes. The results are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Figure
+     - Value
+   * - Standard cells
+     - 693,012
+   * - Area, cells and macros
+     - 114,703 um²
+   * - Macros
+     - 32 ``fakeram_256x64``, 16 ``fakeram_512x8``, 13 ``fakeram_32x46``,
+       20 ``fakeregfile_128x64``, 25 ``fakeregfile_32x46``
+   * - Setup slack, mapped netlist, WC and BC
+     - −9,636.4 ps and −1,932.4 ps
+   * - Setup slack after buffering, WC and BC
+     - −1,606.3 ps and +388.2 ps
+   * - Reset net setup slack, WC and BC
+     - −136,693.4 ps and −56,939.3 ps
+   * - Run time, synthesis and timing
+     - 66 min, on a shared machine
+
+The same timing step on the netlist of the RTL at the start of this round
+gave −2,929.3 ps at WC and −355.0 ps at BC after buffering, with every
+unit's worst path starting at the lookup set flops that addressed the
+combinational state-word read. The worst path after buffering into each
+top-level instance at WC is given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Instance
+     - Slack (ps)
+     - From, to
+   * - ``u_data``
+     - −1,606.3
+     - ``u_req.gen_load[0].u_load/hold_q`` to ``gen_fix[1].u_fix/wb_code_o``
+   * - ``u_ras``
+     - −1,592.1
+     - ``u_mshr/u_file/state_q`` to ``u_counters/step_q``
+   * - ``u_sig``
+     - −1,486.1
+     - tag copy macro read to ``u_signature/parity_q``
+   * - ``u_txs``
+     - −1,448.1
+     - tag copy macro read to ``u_capacity/count_q``
+   * - ``u_mshr``
+     - −1,312.3
+     - ``u_req.gen_load[0].u_load/hold_q`` to ``u_install/u_seq/state_q``
+   * - ``u_req.u_sdb``
+     - −1,074.4
+     - ``u_req.gen_load[0].u_load/hold_q`` to ``older_q``
+   * - ``u_tag``
+     - −822.8
+     - ``u_mshr/u_file/state_q`` to the tag copy macro write data
+   * - ``u_abt``
+     - −614.5
+     - tag copy macro read to ``gen_thread[0].u_thread/rsp_o``
+   * - top
+     - −402.9
+     - tag copy macro read to ``u_abt.u_token.state_q``
+   * - ``u_wb``
+     - −401.6
+     - ``u_mshr/u_file/state_q`` to ``spec_writer_q``
+   * - ``u_req.u_store``
+     - −235.5
+     - ``u_mshr/u_file/state_q`` to ``wake_mask_q``
+   * - ``u_req.u_miss_table``
+     - −100.5
+     - ``u_req.gen_load[0].u_load/inflight_t2_o`` to ``valid_q``
+   * - ``u_fab``
+     - +204.9
+     - ``u_mshr/u_file/hold_q`` to ``u_track/op_q``
+   * - ``u_req`` load pipes
+     - +222.7
+     - tag copy macro read to ``probe_t2_o``
+   * - ``u_snp``
+     - +744.7
+     - tag copy macro read to ``pending_q``
+
+6.2 Earlier run
+---------------
+
+``make synth`` finished for the default configuration in an earlier round. It was run with the
 rewritten ``stv_txs`` together with the ``stv_top`` and ``stv_sig`` changes
 that the rewrite needs, and with the other units as they were before the
 snoop plan stage, the overlapped installs, the scrubber lock and the

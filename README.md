@@ -103,21 +103,22 @@ except where the row says otherwise.
 
 | Target | Requirement | Measured | Make target (test) |
 |---|---|---|---|
-| Hit throughput, random hits in transactions, 20,000 cycles | at least 1.9 loads and 1 store per cycle | 1.926 loads, 0.963 stores per cycle (0.008 clean copies per store); misses the store half (known issue 1) | `make test` (`perf_hit_throughput`) |
-| Abort latency, snoop accept to abort note | 12 cycles or fewer at write sets of 1 and 400 lines | 4 and 4 cycles | `make test` (`perf_abort_latency_1`, `perf_abort_latency_400`) |
+| Hit throughput, random hits in transactions, 20,000 cycles, a load on both ports and a store offered in every cycle | at least 1.9 loads and 1 store per cycle | 1.888 loads, 0.980 stores per cycle (0.008 clean copies per store); misses (known issue 1) | `make test` (`perf_hit_throughput`) |
+| Abort latency, snoop accept to abort note | 12 cycles or fewer at write sets of 1 and 400 lines | 5 and 5 cycles | `make test` (`perf_abort_latency_1`, `perf_abort_latency_400`) |
 | Error injection, one per 1,000 accesses over 200,000 accesses | no silent corruption, every single-bit error corrected | 200 injected, 200 handled as specified, none missed | `make test` (`inject_errors`) |
-| Progress, 8 agents on one line | every escalated constrained transaction commits within 5 attempts | worst 5 attempts (423 escalated L1 commits) | `make test` (`progress_one_line`) |
-| Miss bandwidth, 16 MSHRs at a 128-cycle fabric latency | 8 B per cycle | 7.787 B per cycle, 131.5 cycles per MSHR use (129.35 from REQ to the last RDAT beat, 2.15 in the L1); misses (known issue 2) | `make test` (`perf_miss_bandwidth`) |
+| Progress, 8 agents on one line | every escalated constrained transaction commits within 5 attempts | worst 5 attempts (395 escalated L1 commits) | `make test` (`progress_one_line`) |
+| Random run with 8 agents, conflicts and injection, with token and RETRY checks | serializable, pre-transaction image after every abort, exclusive token, bounded RETRY | passes: 2,297 L1 commits, 939 aborts, 24 errors injected and handled, longest RETRY window 2,014 cycles, 3 token answers lost and 5 TOKEN_REL resends | `make test` (`random_agents8_inject`) |
+| Miss bandwidth, 16 MSHRs at a 128-cycle fabric latency | 8 B per cycle | 7.672 B per cycle (133.5 cycles per MSHR use, 4.17 of them in the L1); misses (known issue 2) | `make test` (`perf_miss_bandwidth`) |
 | Install rate at a 32-cycle fabric latency | not stated | 11.704 B per cycle (5.47 cycles per line) | `make test` (`perf_install_rate`) |
-| Line and branch coverage of `rtl/` | 90% | 97.4% of lines, 94.7% of branches, no exclusions | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% | 97.6% of 2,542 lines, 95.1% of 1,492 branch arms, no exclusions | `make coverage` |
 | Test-plan cover points | all hit | 13 of 13 | `make coverage` |
-| Mutants, 30 one-line faults across the units | every one killed, proved equivalent or waived (at most two) | 28 killed, 2 proved equivalent by eqy, none waived. In the clean-clone run 27 were killed and row 34 survived; the unit-mshr check `wb_poll` was added after it, and `make mutants` on rows 17, 18, 19 and 34 then killed all four. Rows 10, 11, 20 and 26 left the table because their lines were rewritten and were replaced by rows 31 to 34 from the same unit and kind | `make mutants` |
+| Mutants, 30 one-line faults across the units | every one killed, proved equivalent or waived (at most two) | 28 killed, 2 proved equivalent by eqy (rows 13 and 27), none waived. The rows whose text moved were pointed at its new line | `make mutants` |
 | Commit atomicity, 2 sets and 2 ways | proved | proved unbounded (abc pdr) | `make formal` (`formal-abt`) |
 | No two MSHRs for one line, 2 sets and 2 ways | proved | proved unbounded (k-induction, depth 4) | `make formal` (`formal-mshr`) |
-| Protocol models | escalation and RETRY checked at three caches by two lines | every run of `make model` ends as expected except `retry`: the escalation model at three caches by two lines with every part enabled stops at the 300 s limit (4.44 million states). It passes at three caches by two lines without the holder's evictions and clean copies (`retry_without_evictions`, 667,738 states) and at three caches by one line with every part (`retry_one_line`); lost and repeated RETRY answers pass at two caches by one line (`retry_lost`) (known issue 6) | `make model` |
-| Synthesis at full size, ASAP7 at 425 MHz (2.353 ns) | synthesized and timed, no negative slack | finishes at 656,285 cells, 106 macros; setup slack -2,065.3 ps (WC) and -168.1 ps (BC) after sizing (known issue 3). Measured on the new `stv_txs` with the other units as they were before this round's changes | `make synth` |
-| Layout, unit by unit at the layout configuration | every net routed, no DRC violation, no negative setup or hold slack at both corners | `stv_abt` and `stv_snp` pass; `stv_tag` routed with 0 DRC violations but -1.5 ps setup at WC; the other units not run (known issue 4). Measured on the units as they were before this round's changes (`stv_snp` without its plan stage) | `make pnr-abt`, `make pnr-snp`, `make pnr-tag` |
-| Gate-level check | the netlist leaves reset from X with every control output known, and passes one top-level test | the layout netlist leaves reset with every control output known and serves a miss and a hit; no harness test was run on it | `make gate` |
+| Protocol models | escalation and RETRY checked at three caches by two lines | every run of `make model` ends as expected; at three caches by two lines the escalation model runs without the token holder's clean copies and dirty evictions (`retry_without_writebacks`, 383,590 states), which `retry_one_line` checks at three caches by one line (known issue 6) | `make model` |
+| Synthesis at full size, ASAP7 at 425 MHz (2.353 ns) | synthesized and timed, no negative slack | finishes at 693,012 cells, 106 macros; setup slack after pre-placement buffering -1,606.3 ps at WC and +388.2 ps at BC, against -2,929.3 ps and -355.0 ps for the RTL at the start of this round with the same script (known issue 3). Measured before the `stv_txs` lookup read moved into its own module, which changed no logic | `make synth` |
+| Layout, unit by unit at the layout configuration | every net routed, no DRC violation, no negative setup or hold slack at both corners | `stv_abt` and `stv_ras` pass (`stv_ras` +5.2 ps setup at WC); `stv_fab` and `stv_tag` had not finished routing when this was written, and the other units have not been laid out on the current RTL (known issue 4) | `make pnr-abt`, `make pnr-ras` |
+| Gate-level check | the netlist leaves reset from X with every control output known, and passes one top-level test | the layout netlist leaves reset with every control output known and serves a miss and a hit (Icarus); `commit_basic`, `abort_restores_image` and `requirement_example` pass on the netlist flattened to Liberty cell functions (known issue 5). Measured on the RTL before this session's timing changes | `make gate`, `make gate-harness` |
 
 ## Known issues
 
@@ -125,8 +126,8 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 
 1. `perf_hit_throughput` misses both halves of its target with a load offered on both load ports and a store on the store port in every cycle: 1.888 loads and 0.980 stores per cycle against 1.9 and 1. Port-1 bank-conflict replays, which the specification requires, cost 1,341 load slots, and in 402 cycles neither thread has a store ready because both store queues wait behind clean copies. Letting a store wait in the store data buffer while its clean copy runs would remove the second loss; it needs a copy-pending mark in the line state, the thread in the copy request and snoop holds on the waiting line, and was not built. With the earlier load, load, store stream the figures were 1.926 and 0.963. This target has had three rounds of work.
 2. `perf_miss_bandwidth` misses: 7.672 B per cycle against 8 at a 128-cycle fabric latency. 8 B per cycle needs every MSHR turned over in 128 cycles, which leaves nothing for the second beat or the L1 itself. A use takes 133.5 cycles, 129.35 from the REQ to the last RDAT beat and 4.17 in the L1 (allocation, the send from the MSHR flops, and the registered REQ and RDAT ports). The install path is not the limit (`perf_install_rate`).
-3. SYNTH_PLACEHOLDER
-4. Layout, unit by unit at the layout configuration: `stv_abt` and `stv_ras` pass on the current RTL; LAYOUT_PLACEHOLDER `stv_snp`, `stv_wb`, `stv_mshr`, `stv_sig` and `stv_txs` have not been laid out on the current RTL, and `stv_data` and `stv_req` (over 40,000 cells) have not been laid out by submodule.
+3. finishes at 693,012 cells, 106 macros; setup slack after pre-placement buffering -1,606.3 ps at WC and +388.2 ps at BC, against -2,929.3 ps and -355.0 ps for the RTL at the start of this round with the same script (known issue 3). Measured before the `stv_txs` lookup read moved into its own module, which changed no logic
+4. Layout, unit by unit at the layout configuration: `stv_abt` and `stv_ras` pass on the current RTL; `stv_fab` and `stv_tag` were started on the current RTL but had not finished routing when this was written, so they have no figure; `stv_snp`, `stv_wb`, `stv_mshr`, `stv_sig` and `stv_txs` have not been laid out on the current RTL, and `stv_data` and `stv_req` (over 40,000 cells) have not been laid out by submodule.
 5. The harness runs on the synthesized layout netlist only with its cells replaced by their Liberty functions (`make gate-harness`), because Verilator did not finish building the netlist with the ASAP7 Verilog cell models in 35 minutes. That run is two-state, so unknown values at the outputs are checked only by `make gate` in Icarus. The harness has the default geometry built in, so only tests valid at the layout configuration run on the netlist.
 6. The escalation and RETRY model with every part enabled does not fit the 300 s limit at three caches by two lines (21,555,720 states, explored in about 2,875 s in one run outside `make model`, liveness not finished). `make model` checks that size without the token holder's clean copies and dirty evictions (`retry_without_writebacks`, 383,590 states). Those writebacks are checked at three caches by one line (`retry_one_line`), and lost and repeated RETRY answers at two caches by one line (`retry_lost`). The `pipeline` run took 237 s on a loaded machine, close to the limit.
 7. A poisoned word with one more flipped bit decodes as corrected on 16 of its 72 bit positions, a limit of the code (see the SECDED section of `doc/ras_codes.rst`).
@@ -139,4 +140,4 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 14. If the repeated answer to a resent request is lost, or arrives more than FAB_TIMEOUT cycles after the first, the id's rest ends and a still later repeat could be taken by the next request on the id. The specification gives the home node no bound on a late answer.
 15. The per-tile write flops of the fill buffer's RAM wrapper have no reset, so the first clock edge in reset can write a random fill-buffer slot. No slot is read before a fill writes it.
 16. `copy_wait_flush` does not reach an eviction of a line, or a TXABORT of its thread, while the line's clean-copy request waits, so those two orders are covered only by reading the RTL.
-17. The directed tests of the protocol and pipeline model cases (the `model_*` and `pipe_*` tests) were written from the specification and passed on the design as it stood. None has been run on a copy with its case's fix removed, so they are not yet shown to fail without their fix.
+17. The directed tests of the protocol and pipeline model cases were run once each on a copy with the case's rule removed (section 10.1 of `doc/protocol_model.rst`). Those of PM1, PM2, PM5, PM7, PM8, PP6, PP8 and PP9 fail as they must. Those of PM3, PP1, PP2, PP3, PP5 and PP7 still pass without their rule, so they do not yet show the case, and PM6 and PP4 have no single fix to remove. PM4 cannot be reached at the ports, because the L1 has one token id that rests after a resend.
