@@ -36,33 +36,33 @@ where each entry carries its reason. The file has no entries.
 -----------
 
 The figures below were measured by ``make coverage SEED=11 COV_JOBS=4`` on
-the 114 tests of the test list, in the CI run on a clean clone. Two runs
-(``perf_hit_throughput`` and ``perf_miss_bandwidth``, both listed known
-failures) printed FAIL and contributed their data. The target counts a run as
-clean when it ends on its own and leaves its data file, and the tests' own
-verdicts are counted by ``make test``.
+the 151 tests of the test list, in one run of ``.ci/run`` on a clean clone.
+Two runs (``perf_hit_throughput`` and ``perf_miss_bandwidth``, both listed
+known failures) printed FAIL and contributed their data. The target counts a
+run as clean when it ends on its own and leaves its data file, and the tests'
+own verdicts are counted by ``make test``.
 
 ========  ================  =======  ================  =======
 Unit      Lines             %        Branches          %
 ========  ================  =======  ================  =======
 abt       122 / 130         93.8     86 / 88           97.7
-common    24 / 24           100.0    16 / 16           100.0
-data      252 / 252         100.0    149 / 160         93.1
-fab       97 / 100          97.0     81 / 86           94.2
-mshr      628 / 655         95.9     356 / 378         94.2
-ras       97 / 98           99.0     49 / 52           94.2
-req       407 / 419         97.1     201 / 210         95.7
+common    27 / 27           100.0    16 / 16           100.0
+data      279 / 279         100.0    153 / 168         91.1
+fab       108 / 111         97.3     112 / 114         98.2
+mshr      630 / 657         95.9     353 / 374         94.4
+ras       107 / 107         100.0    49 / 52           94.2
+req       428 / 438         97.7     220 / 228         96.5
 sig       164 / 164         100.0    95 / 98           96.9
 snp       106 / 114         93.0     111 / 120         92.5
-tag       173 / 174         99.4     77 / 80           96.2
+tag       182 / 183         99.5     89 / 92           96.7
 top       3 / 3             100.0    0 / 0             n/a
-txs       160 / 160         100.0    32 / 32           100.0
-wb        88 / 91           96.7     62 / 68           91.2
-total     2321 / 2384       97.4     1315 / 1388       94.7
+txs       236 / 238         99.2     72 / 74           97.3
+wb        88 / 91           96.7     63 / 68           92.6
+total     2480 / 2542       97.6     1419 / 1492       95.1
 ========  ================  =======  ================  =======
 
 Line and branch coverage both meet the target, and all 13 cover properties of
-the test plan in the testbench top were hit. The 114 runs took 80 s with four
+the test plan in the testbench top were hit. The 151 runs took 183 s with four
 jobs.
 
 2 Mutants
@@ -144,55 +144,50 @@ row it replaced.
 ==  ====  =======  ===========================  ===============  ================================================  ==========
 ID  Unit  Kind     Line                         Operator         Tests                                             Result
 ==  ====  =======  ===========================  ===============  ================================================  ==========
-1   req   control  stv_req_sdb.sv:315           true-to-false    ecc_partial_store_uncorrectable                   killed
+1   req   control  stv_req_sdb.sv:360           true-to-false    ecc_partial_store_uncorrectable                   killed
 2   req   control  stv_req_sdb.sv:123           and-to-or        unit-core hit_store hit_sizes                     killed
-3   req   data     stv_req_store_pipe.sv:282    drop-not         unit-core                                         killed
+3   req   data     stv_req_store_pipe.sv:291    drop-not         unit-core                                         killed
 4   req   data     stv_req_miss_table.sv:47     eq-to-ne         unit-core hit_both_ports_same_cycle miss_fill     killed
-5   data  control  stv_data_sched.sv:112        zeros-to-ones    unit-core hit_store bank_conflict                 killed
+5   data  control  stv_data_sched.sv:125        zeros-to-ones    unit-core hit_store bank_conflict                 killed
 6   data  control  stv_data_line_rd.sv:244      bitor-to-bitand  ecc_line_read_single_bit                          killed
-7   data  data     stv_data.sv:508              zeros-to-ones    unit-core hit_load_port0 inject_single_bit        killed
-8   tag   control  stv_tag.sv:225               and-to-or        unit-txs-abt                                      killed
-9   tag   data     stv_tag.sv:239               zeros-to-ones    unit-txs-abt                                      killed
+7   data  data     stv_data.sv:521              zeros-to-ones    unit-core hit_load_port0 inject_single_bit        killed
+8   tag   control  stv_tag.sv:254               and-to-or        unit-txs-abt                                      killed
+9   tag   data     stv_tag.sv:268               zeros-to-ones    unit-txs-abt                                      killed
 12  abt   control  stv_abt_thread.sv:142        true-to-false    unit-txs-abt                                      killed
 13  abt   data     stv_abt_thread.sv:154        zeros-to-ones    unit-txs-abt                                      equivalent
 14  sig   control  stv_sig.sv:189               true-to-false    unit-snp                                          killed
 15  sig   data     stv_sig_victim.sv:255        zeros-to-ones    unit-snp vb_two_entries_readback                  killed
 16  sig   data     stv_sig_victim.sv:330        eq-to-ne         unit-snp                                          killed
-17  mshr  control  stv_mshr_file.sv:716         eq-to-ne         unit-mshr                                         killed
-18  mshr  control  stv_mshr_file.sv:617         true-to-false    unit-mshr                                         killed
+17  mshr  control  stv_mshr_file.sv:741         eq-to-ne         unit-mshr                                         killed
+18  mshr  control  stv_mshr_file.sv:642         true-to-false    unit-mshr                                         killed
 19  mshr  data     stv_mshr_install.sv:519      false-to-true    unit-mshr                                         killed
-21  wb    control  stv_wb.sv:214                false-to-true    unit-mshr                                         killed
-22  wb    data     stv_wb.sv:142                drop-not         unit-mshr                                         killed
-23  fab   control  stv_fab.sv:229               and-to-or        unit-mshr                                         killed
-24  fab   control  stv_fab_track.sv:324         eq-to-ne         unit-mshr                                         killed
-25  fab   data     stv_fab_track.sv:303         zeros-to-ones    unit-mshr                                         killed
-27  snp   data     stv_snp.sv:733               zeros-to-ones    unit-snp                                          equivalent
-28  snp   data     stv_snp.sv:709               true-to-false    unit-snp                                          killed
+21  wb    control  stv_wb.sv:215                false-to-true    unit-mshr                                         killed
+22  wb    data     stv_wb.sv:143                drop-not         unit-mshr                                         killed
+23  fab   control  stv_fab.sv:301               and-to-or        unit-mshr                                         killed
+24  fab   control  stv_fab_track.sv:383         eq-to-ne         unit-mshr                                         killed
+25  fab   data     stv_fab_track.sv:362         zeros-to-ones    unit-mshr                                         killed
+27  snp   data     stv_snp.sv:737               zeros-to-ones    unit-snp                                          equivalent
+28  snp   data     stv_snp.sv:713               true-to-false    unit-snp                                          killed
 29  ras   control  stv_ras.sv:129               true-to-false    unit-snp                                          killed
 30  ras   data     stv_ras.sv:192               ne-to-eq         unit-snp                                          killed
-31  txs   control  stv_txs.sv:307               bitand-to-bitor  unit-txs-abt                                      killed
+31  txs   control  stv_txs.sv:316               bitand-to-bitor  unit-txs-abt                                      killed
 32  txs   data     stv_txs_capacity.sv:74       minus-to-plus    unit-txs-abt                                      killed
-33  snp   control  stv_snp.sv:576               eq-to-ne         unit-snp                                          killed
-34  mshr  data     stv_mshr_file.sv:279         plus-to-minus    unit-mshr                                         survived
+33  snp   control  stv_snp.sv:580               eq-to-ne         unit-snp                                          killed
+34  mshr  data     stv_mshr_file.sv:287         plus-to-minus    unit-mshr                                         killed
 ==  ====  =======  ===========================  ===============  ================================================  ==========
 
-The run ended with 29 passed and 1 failed in 771 s. Rows 13 and 27 were
-proved equivalent by eqy, 27 rows were killed, and row 34 survived. Row 34
-reverses the search order of the rotating pick among MSHRs that wait for a
-writeback of their line, so a waiting MSHR whose writeback has completed can
-wait behind one whose writeback is still in flight. The unit-mshr check
-``wb_poll`` was then added: two MSHRs wait for writebacks, the first line
-clears after 40 cycles while the second stays busy, and the first MSHR must
-send its request within 32 cycles. ``python3 scripts/mutants.py run 17 18 19
-34`` then killed all four rows, row 34 with the message that the line was
-not requested within 32 cycles of its writeback clearing. The table above
-gives the clean-clone result for row 34. None of the rows is waived.
+The run ended with 30 passed and 0 failed in 1,828 s on a machine shared
+with a synthesis and two layouts. Rows 13 and 27 were proved equivalent by
+eqy and the other 28 rows were killed, row 34 by the unit-mshr check
+``wb_poll``. The rows whose text had moved since they were drawn were pointed
+at the new line of the same text before the run. None of the rows is waived.
 
 3 Run times
 ===========
 
-The CI run on a clean clone took about 24 minutes on an 8-core machine,
-with lint and elab, ``make test`` with one job per core, ``make coverage``
-with four jobs (114 runs in 80 s after its build), ``make formal``, and
-``make mutants`` with four rows at a time (771 s for 30 rows, baselines
-included).
+One run of ``.ci/run`` on a clean clone took 49 minutes on an 8-core machine
+shared with a full-size synthesis and two layouts, with lint and elab,
+``make test`` (156 tests and unit runs), ``make coverage`` with four jobs
+(151 runs in 183 s after its build), ``make formal``, and ``make mutants``
+with four rows at a time (1,828 s for 30 rows, baselines included). It ended
+192 passed, 0 failed.
