@@ -73,6 +73,15 @@ The checks that run in every test are given in the following table.
 
 The target measurements are the tests perf_hit_throughput,
 perf_abort_latency_1, perf_abort_latency_400, inject_errors and
-progress_one_line. The throughput run gives each thread its own 32 lines and
-transactions of about 4,000 cycles, so each line is copied clean once per
-transaction, and it prints loads, stores and clean copies per store.
+progress_one_line. In the throughput run the core model fills every free
+slot of both load ports and the store port from a random stream of both
+threads, each inside one transaction that spans the window, over a set of
+lines that slides across lines made dirty beforehand, so clean copies keep
+coming at a steady rate. A thread never presents a load after its own store
+in one cycle, because the load would be ordered first. The run prints loads,
+stores, replays (port-1 bank conflicts apart), idle slots, stalls and clean
+copies per store. random_agents8_inject runs the requirements' random
+configuration (8 agents, conflict 0.2, one injected error per 1,000 accesses)
+for a bounded number of cycles, escalates one thread at intervals, and
+checks the pre-transaction image after every abort, token exclusivity and
+the RETRY bound besides the checks of section 3.
