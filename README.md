@@ -116,7 +116,7 @@ except where the row says otherwise.
 | Commit atomicity, 2 sets and 2 ways | proved | proved unbounded (abc pdr) | `make formal` (`formal-abt`) |
 | No two MSHRs for one line, 2 sets and 2 ways | proved | proved unbounded (k-induction, depth 4) | `make formal` (`formal-mshr`) |
 | Protocol models | escalation and RETRY checked at three caches by two lines | every run of `make model` ends as expected; at three caches by two lines the escalation model runs without the token holder's clean copies and dirty evictions (`retry_without_writebacks`, 383,590 states), which `retry_one_line` checks at three caches by one line (known issue 6) | `make model` |
-| Synthesis at full size, ASAP7 at 425 MHz (2.353 ns) | synthesized and timed, no negative slack | finishes at 693,012 cells, 106 macros; setup slack after pre-placement buffering -1,606.3 ps at WC and +388.2 ps at BC, against -2,929.3 ps and -355.0 ps for the RTL at the start of this round with the same script (known issue 3). Measured before the `stv_txs` lookup read moved into its own module, which changed no logic | `make synth` |
+| Synthesis at full size, ASAP7 at 425 MHz (2.353 ns) | synthesized and timed, no negative slack | finishes at 693,012 cells, 106 macros; setup slack after pre-placement buffering -1,606.3 ps at WC and +388.2 ps at BC, against -2,929.3 ps and -355.0 ps for the RTL before the last round of timing work (known issue 3) | `make synth` |
 | Layout, unit by unit at the layout configuration | every net routed, no DRC violation, no negative setup or hold slack at both corners | `stv_abt` and `stv_ras` pass (`stv_ras` +5.2 ps setup at WC); `stv_fab` and `stv_tag` had not finished routing when this was written, and the other units have not been laid out on the current RTL (known issue 4) | `make pnr-abt`, `make pnr-ras` |
 | Gate-level check | the netlist leaves reset from X with every control output known, and passes one top-level test | the layout netlist leaves reset with every control output known and serves a miss and a hit (Icarus); `commit_basic`, `abort_restores_image` and `requirement_example` pass on the netlist flattened to Liberty cell functions (known issue 5). Measured on the RTL before this session's timing changes | `make gate`, `make gate-harness` |
 
@@ -126,7 +126,7 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 
 1. `perf_hit_throughput` misses both halves of its target with a load offered on both load ports and a store on the store port in every cycle: 1.888 loads and 0.980 stores per cycle against 1.9 and 1. Port-1 bank-conflict replays, which the specification requires, cost 1,341 load slots, and in 402 cycles neither thread has a store ready because both store queues wait behind clean copies. Letting a store wait in the store data buffer while its clean copy runs would remove the second loss; it needs a copy-pending mark in the line state, the thread in the copy request and snoop holds on the waiting line, and was not built. With the earlier load, load, store stream the figures were 1.926 and 0.963. This target has had three rounds of work.
 2. `perf_miss_bandwidth` misses: 7.672 B per cycle against 8 at a 128-cycle fabric latency. 8 B per cycle needs every MSHR turned over in 128 cycles, which leaves nothing for the second beat or the L1 itself. A use takes 133.5 cycles, 129.35 from the REQ to the last RDAT beat and 4.17 in the L1 (allocation, the send from the MSHR flops, and the registered REQ and RDAT ports). The install path is not the limit (`perf_install_rate`).
-3. finishes at 693,012 cells, 106 macros; setup slack after pre-placement buffering -1,606.3 ps at WC and +388.2 ps at BC, against -2,929.3 ps and -355.0 ps for the RTL at the start of this round with the same script (known issue 3). Measured before the `stv_txs` lookup read moved into its own module, which changed no logic
+3. Full-size synthesis misses the clock. `make synth` finishes at 693,012 cells and 106 macros with setup slack, after pre-placement buffering, of -1,606.3 ps at WC and +388.2 ps at BC (-2,929.3 ps and -355.0 ps for the RTL before the last round of timing work, with the same script). The worst path runs from a load pipe's hold flop to the corrected-word writeback code in `u_data`. The worst WC slack per unit is -1,592 ps in `u_ras`, -1,486 ps in `u_sig`, -1,448 ps in `u_txs`, -1,312 ps in `u_mshr`, -1,074 ps in the store data buffer, -823 ps in `u_tag` and -615 ps in `u_abt`. The victim and scrub state reads are still combinational. The run was made before the `stv_txs` lookup read moved into its own module, which changed no logic. This target has had two rounds of work.
 4. Layout, unit by unit at the layout configuration: `stv_abt` and `stv_ras` pass on the current RTL; `stv_fab` and `stv_tag` were started on the current RTL but had not finished routing when this was written, so they have no figure; `stv_snp`, `stv_wb`, `stv_mshr`, `stv_sig` and `stv_txs` have not been laid out on the current RTL, and `stv_data` and `stv_req` (over 40,000 cells) have not been laid out by submodule.
 5. The harness runs on the synthesized layout netlist only with its cells replaced by their Liberty functions (`make gate-harness`), because Verilator did not finish building the netlist with the ASAP7 Verilog cell models in 35 minutes. That run is two-state, so unknown values at the outputs are checked only by `make gate` in Icarus. The harness has the default geometry built in, so only tests valid at the layout configuration run on the netlist.
 6. The escalation and RETRY model with every part enabled does not fit the 300 s limit at three caches by two lines (21,555,720 states, explored in about 2,875 s in one run outside `make model`, liveness not finished). `make model` checks that size without the token holder's clean copies and dirty evictions (`retry_without_writebacks`, 383,590 states). Those writebacks are checked at three caches by one line (`retry_one_line`), and lost and repeated RETRY answers at two caches by one line (`retry_lost`). The `pipeline` run took 237 s on a loaded machine, close to the limit.
