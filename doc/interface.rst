@@ -820,7 +820,7 @@ L1 line modified (M)                                       ACK_DATA, to S  ACK_D
 L1 line exclusive clean (E) or shared (S)                  ACK, to S       ACK, invalidated
 L1 line clean while a writeback of the line is in flight   ACK_DATA, to S  ACK_DATA, invalidated
 committed victim buffer entry                              ACK_DATA        ACK_DATA
-writeback buffer entry only, not superseded               ACK_DATA        ACK_DATA
+writeback buffer entry only, not superseded                ACK_DATA        ACK_DATA
 line not held, or only a superseded writeback entry        ACK             ACK
 =========================================================  ==============  ==================================================
 
@@ -932,17 +932,54 @@ credits, one per snoop queue entry. Every fabric input is ignored while
 
 Requests that meet on one address or resource are resolved as given in the
 following table. Where the order is free, both outcomes are correct and the
-checker must accept either.
+checker must accept either. The test column names the top-level tests of the
+test list and the unit tests (make target and test) that aim at the meeting.
+"No test" means that no test aims at it, although the random runs may reach
+it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 22 54 24
 
    * - Meeting
      - Outcome
+     - Test
    * - Two loads to one bank in one cycle
      - Loads of the same 8-byte word both proceed. For different words, port 0
        proceeds and port 1 returns LD_REPLAY in its normal response slot.
+     - ``bank_conflict``, ``hit_both_ports_same_cycle``
+   * - A load and a store of the same thread to one line in one cycle
+     - The load is ordered first and does not see the store (section 4.2). A
+       load accepted in a later cycle sees it.
+     - ``unit-core`` (hit stream phase)
+   * - Stores of both threads waiting for the store pipe
+     - The pipe takes the threads in turn (section 4.5).
+     - ``unit-core`` (store slot sharing phase)
+   * - A load and a sibling store to one line in one cycle
+     - The load is ordered first. A tracked load puts the line in its read
+       set, and the store then aborts the load's thread (CONFLICT_SIB). The
+       load does not abort the store's thread and returns the old data or
+       LD_ABORTED (section 5.2).
+     - ``sibling_same_cycle``
+   * - A load and a sibling store to one line in adjacent cycles
+     - The access accepted first is ordered first, counted as if its R bit, or
+       the W bit of a tracked store that is performed, were already set. The
+       conflict table of section 5.3 then applies.
+     - ``sibling_same_cycle``, ``pipe_sibling_store_forward``,
+       ``pipe_plain_store_abort_load``
+   * - A store data buffer write and loads on its bank
+     - Loads go first. A refused bank read or write of a store data buffer
+       entry is requested again in every following cycle. After 8 refused
+       cycles in a row it takes its bank from the loads in the next cycle,
+       and a load hit on that bank in that cycle returns LD_REPLAY. A
+       whole-line read that takes the same bank, and the buffer's read of
+       it, go first. With two loads per cycle on the bank and no other
+       requester of it, the read of a partial word and the write of a merged
+       word are each granted within 9 cycles of their first refusal. While a
+       whole-line read drains the buffer, the entries of its line go ahead
+       of a refused entry of another line.
+     - ``store_drain_busy_banks``, ``unit-core`` (buffer writes
+       under loads phase)
    * - A whole-line read and loads on its banks
      - Loads go first. A whole-line read (clean copy, eviction, snoop data,
        move to the victim buffer) that still lacks words 8 cycles after its
@@ -958,62 +995,44 @@ checker must accept either.
        of the 8 buffer entries) while the other whole-line read engine is not
        draining. The snoop engine's drain can also wait for the MSHR
        engine's drain and read.
-   * - A store data buffer write and loads on its bank
-     - Loads go first. A refused bank read or write of a store data buffer
-       entry is requested again in every following cycle. After 8 refused
-       cycles in a row it takes its bank from the loads in the next cycle,
-       and a load hit on that bank in that cycle returns LD_REPLAY. A
-       whole-line read that takes the same bank, and the buffer's read of
-       it, go first. With two loads per cycle on the bank and no other
-       requester of it, the read of a partial word and the write of a merged
-       word are each granted within 9 cycles of their first refusal. While a
-       whole-line read drains the buffer, the entries of its line go ahead
-       of a refused entry of another line.
-   * - A load and a sibling store to one line in one cycle
-     - The load is ordered first. A tracked load puts the line in its read
-       set, and the store then aborts the load's thread (CONFLICT_SIB). The
-       load does not abort the store's thread and returns the old data or
-       LD_ABORTED (section 5.2).
-   * - A load and a sibling store to one line in adjacent cycles
-     - The access accepted first is ordered first, counted as if its R bit, or
-       the W bit of a tracked store that is performed, were already set. The
-       conflict table of section 5.3 then applies.
-   * - A snoop in the same cycle as commit
-     - Order is free. If the snoop's conflict is decided before the commit
-       takes effect, TXEND returns ABORTED and the snoop sees the
-       pre-transaction data. Otherwise TXEND returns OK and the snoop sees the
-       committed data. The snoop never sees a mix of the two.
-   * - A snoop and an abort in one cycle
-     - The snoop acts on the state the abort leaves. Its own conflict with the
-       aborted transaction records no second cause.
-   * - A fill and a snoop to one set
-     - The install waits until the snoop's action is done. The snoop acts on
-       the set as it found it at lookup.
-   * - A W-line eviction racing an incoming invalidate
-     - The snoop finds the line in the L1 or in the victim buffer and aborts
-       its owner (CONFLICT_EXT), or gets SRSP_RETRY inside a RETRY window. The
-       conflict is never missed.
-   * - A miss to a line with a writeback in flight
-     - The MSHR is allocated, and its REQ is sent only after the writeback's
-       RSP_COMP.
-   * - A miss to a line in the victim buffer
-     - The owner thread's access moves the line back without a fabric request.
-       A sibling access is a conflict (section 5.5). For a committed entry the
-       order is free, so the entry moves back or the access waits for its
-       writeback and misses.
-   * - Abort and commit of one thread in one cycle
-     - The abort wins and TXEND returns ABORTED.
-   * - Aborts of both threads in one cycle
-     - Both take effect in that cycle with their own causes, and both
-       notifications may be valid in the same cycle.
-   * - Two misses to one line in one cycle
-     - They share one MSHR and send one request, RD_UNIQUE if either is a
-       store.
-   * - A store to a line being copied or evicted
+     - ``line_read_bank_steal``, ``store_drain_busy_banks``
+   * - An install and loads on its banks
+     - Loads go first. The install writes each word of its line in a cycle in
+       which no load hit uses that bank, and it never takes a bank from the
+       loads. No bound is given for this wait.
+     - No test
+   * - A corrected-word write-back racing a store
+     - The write-back is cancelled if its word was written, or its way
+       reallocated, since the read. The store's data stays.
+     - ``meet_correction_store``
+   * - A load or store and a clean copy or eviction of its line
      - The line is interlocked from before the store data buffer drain check
        until its flops change. Stores to it park, loads return LD_REPLAY, and
        lookups already in flight finish first. The store is then performed
-       against the new state.
+       against the new state. An R or W bit set in the cycle in which the
+       line is chosen as the victim goes with the line.
+     - ``meet_store_during_copy``, ``pipe_install_victim_load``,
+       ``meet_victim_tracked_load``, ``unit-txs-abt`` (test_victim_meet)
+   * - A load or store and the install of its own line
+     - A load that misses on a line whose fill is outstanding, or waits in the
+       install buffer, joins it and is answered after the install (section
+       4.3). A store parked on the miss runs again when the line is
+       installed, at once if the install fell between its lookup and its park
+       (section 4.5). A store that joins a RD_SHARED already sent sends one
+       UPGRADE after the install when the line was granted shared.
+     - ``mshr_join_before_send``, ``mshr_join_at_hand_over``, ``unit-core``
+       (install between lookup and park phase)
+   * - Two installs in one set
+     - The two installs never work in one set at the same time, so the later
+       one waits there until the earlier one has finished. They share the
+       victim, line read, line write and state update ports, oldest first.
+     - No test
+   * - An eviction and a clean copy of the victim line
+     - An install does not evict a line whose clean copy is waiting or under
+       way. It asks for a victim again until the copy has finished. A waiting
+       copy whose way has been filled with another line is not made, and its
+       store looks the line up again.
+     - No test
    * - A scrub action and accesses to the line
      - Before the scrubber rewrites a word, invalidates a line or asks for an
        ECC abort, it reads the line's tag and interlocks the line for 3
@@ -1023,45 +1042,163 @@ checker must accept either.
        meanwhile. The lock is released 2 cycles after the action, and a
        corrected word still waiting for its bank is dropped if the word is
        written first.
-   * - A corrected-word write-back racing a store
-     - The write-back is cancelled if its word was written, or its way
-       reallocated, since the read. The store's data stays.
+     - ``scrub_invalidate_load_replay``, ``scrub_invalidate_store_parks``
+   * - A scrub action and an install, eviction, copy or snoop of the line
+     - The scrubber does not act on a line that an install, eviction, clean
+       copy or snoop holds, and it leaves alone a word written after its read,
+       whoever wrote it. Once the scrubber holds the line, a snoop action or
+       an eviction of it waits for the lock as in the row above.
+     - No test
    * - An upset W bit during a flash
      - Every line the flash clears has its state-word parity checked. A line
        that fails keeps its valid bit with a sticky error mark, both threads
        abort with TXS_PARITY, and the line is written back poisoned as
        WB_FULL and then invalidated. Loads of it meanwhile return LD_REPLAY.
-   * - A sibling store to the other thread's R line during escalation
-     - Inside the window the store is parked until the window closes or the
-       holder's transaction ends, and the window opens with it if it was not
-       open. After the window, the store aborts the holder.
-   * - A nesting overflow while suspended
-     - The TXBEGIN returns ABORTED at depth 15 with NEST_OVERFLOW. The thread
-       stays suspended and doomed, and its untracked accesses proceed.
-   * - A double-bit error on a dirty line read transactionally
-     - The word is poisoned in place, the load returns LD_POISON, the
-       transaction aborts with ECC, the error is logged as DATA_UE, and any
-       later writeback of the line carries the poison.
-   * - A snoop to a line whose writeback is in flight
-     - The snoop is answered SRSP_ACK_DATA with the newest copy. The writeback
-       continues and receives RSP_COMP (rule 9 of section 7.5).
-   * - RETRY from the home node
-     - The MSHR issues its request again as a new request after the backoff
-       of section 7.6. No transaction aborts and the loads keep waiting.
-   * - A timeout racing a late answer
-     - An answer that arrives in the cycle the timer expires is taken and
-       nothing is resent. After a resend, the first answer of either
-       generation is taken and the other is dropped. An answer in the cycle of
-       the second timeout is taken and nothing is logged as fatal.
+     - ``inject_state_parity_abort``, ``unit-txs-abt`` (test_state_parity)
+   * - A state-word flush and a store to the line
+     - A store that finds the line marked is run again until the flush has
+       invalidated the line, and then misses. Its request waits for the
+       RSP_COMP of the poisoned WB_FULL (section 4.3). Tracked stores of the
+       aborted transactions are dropped.
+     - No test
+   * - A state-word flush and an install
+     - The flush goes ahead of installs that have not started and waits for
+       those that have.
+     - ``copy_wait_flush``
+   * - A state-word flush and a clean copy of the line
+     - A waiting copy is cancelled (section 6.3). A copy already under way when
+       the line is marked must not send WB_KEEP_EXCL either, so the line leaves
+       only as the poisoned WB_FULL.
+     - ``copy_wait_flush`` (waiting copy only)
+   * - A store and a snoop of one line
+     - A store performed before the snoop looks the line up is part of the
+       snoop's answer, because the snoop's data read waits for the line's
+       store data buffer entries. A store that reaches the line while the
+       snoop holds it parks, and runs again after the snoop has acted, against
+       the state the snoop left (a miss or an UPGRADE after an invalidate or a
+       downgrade). A tracked store between its lookup and its state write
+       counts as a W bit of its thread in the snoop's conflict decision.
+     - ``mshr_snoop_before_send``, ``copy_wait_snoop``
+   * - Two snoops of one line
+     - They act in queue order, and the second one acts on the state the first
+       one left.
+     - ``review_snoop_train_one_set``, ``unit-snp`` (test_same_line)
+   * - A fill and a snoop to one set
+     - The install waits until the snoop's action is done. The snoop acts on
+       the set as it found it at lookup.
+     - ``review_two_installs_w_victim_snoop``, ``unit-snp`` (test_mshr_lock)
+   * - An eviction and a snoop of the victim line
+     - The snoop's action waits until the install has moved the line out, and
+       then answers from where the line went (section 7.4). A dirty victim
+       answers from the writeback buffer and a clean one as not held. A W
+       victim is given in the next row.
+     - ``unit-snp`` (test_mshr_lock)
+   * - A W-line eviction racing an incoming invalidate
+     - The snoop finds the line in the L1 or in the victim buffer and aborts
+       its owner (CONFLICT_EXT), or gets SRSP_RETRY inside a RETRY window. The
+       conflict is never missed.
+     - ``meet_w_eviction_invalidate``, ``review_two_installs_w_victim_snoop``,
+       ``review_swap_back_snoop``
    * - A snoop to a line with a miss outstanding
      - The snoop is answered from the state the line has, usually not held
        (SRSP_ACK). The miss continues. An UPGRADE whose shared line was
        invalidated meanwhile is answered with data (rule 4 of section 7.5).
+     - ``mshr_snoop_before_send``, ``meet_upgrade_invalidated``
+   * - A snoop to a line whose writeback is in flight
+     - The snoop is answered SRSP_ACK_DATA with the newest copy. The writeback
+       continues and receives RSP_COMP (rule 9 of section 7.5).
+     - ``meet_snoop_writeback_in_flight``, ``pipe_superseded_copy_snoop``,
+       ``model_copy_superseded_snoop``
+   * - A snoop and a waiting clean copy of the line
+     - The copy is cancelled when the snoop is looked up first, and the store
+       acts on the state the snoop leaves (section 6.3).
+     - ``copy_wait_snoop``
+   * - A snoop of a line marked for a state-word error
+     - If the flush of the line has started, the snoop waits for it and is
+       answered from the writeback buffer. Otherwise the snoop is answered
+       SRSP_ACK_DATA with every word poisoned and invalidates the line, for
+       SNP_SHARED as well, and no flush of the line follows.
+     - No test
+   * - A snoop in the same cycle as commit
+     - Order is free. If the snoop's conflict is decided before the commit
+       takes effect, TXEND returns ABORTED and the snoop sees the
+       pre-transaction data. Otherwise TXEND returns OK and the snoop sees the
+       committed data. The snoop never sees a mix of the two.
+     - ``meet_snoop_commit``, ``meet_snoop_commit_whole_line``, ``unit-snp``
+       (test_commit_race)
+   * - A snoop and an abort in one cycle
+     - The snoop acts on the state the abort leaves. Its own conflict with the
+       aborted transaction records no second cause.
+     - ``meet_both_threads_abort``, ``meet_txabort_conflict``
+   * - Abort and commit of one thread in one cycle
+     - The abort wins and TXEND returns ABORTED.
+     - ``unit-txs-abt`` (test_commit_race)
+   * - Aborts of both threads in one cycle
+     - Both take effect in that cycle with their own causes, and both
+       notifications may be valid in the same cycle.
+     - ``meet_both_threads_abort``, ``unit-txs-abt`` (test_commit_race)
+   * - A TXABORT and a conflict for one thread in one cycle
+     - The conflict cause is recorded (it ranks above EXPLICIT), and TXABORT
+       returns ABORTED.
+     - ``meet_txabort_conflict``, ``unit-txs-abt`` (test_priority)
+   * - Two conflicts of one cause for one thread in one cycle
+     - The thread aborts once with that cause and one notification. The
+       conflict address is that of one of the two accesses, and which one is
+       free.
+     - No test
+   * - A conflict and the end of the transaction it names
+     - The abort is dropped when the transaction has committed or aborted
+       before the abort would take effect, and the thread's next transaction
+       is unaffected (section 5.3).
+     - ``pipe_upgrade_install_sibling_load``, ``unit-txs-abt`` (test_stale)
+   * - An abort and the stores of its thread
+     - A tracked store in the store pipe in the cycle of the flash, and a
+       performed tracked store not yet written into its bank, are dropped.
+       Untracked stores are performed as usual.
+     - ``abort_restores_image``, ``meet_store_during_copy``
+   * - An abort and a tracked fill of the thread in one cycle
+     - The abort wins. The fill is installed without R or W, and the loads of
+       the aborted transaction waiting on it return LD_ABORTED.
+     - ``unit-mshr`` (tracked)
+   * - A flash and a W line entering the victim buffer in one cycle
+     - A line whose owner commits at that edge enters as a committed entry,
+       and one whose owner aborts is dropped.
+     - ``pipe_commit_victim_install``, ``unit-snp`` (test_vb_search, commit
+       only)
+   * - An abort and a clean copy for a store of its thread
+     - A copy that has not started is cancelled (section 6.3). A copy already
+       taken by the copy engine continues to its RSP_COMP, because its data is
+       committed data.
+     - ``copy_wait_flush`` (waiting copy only)
+   * - Two misses to one line in one cycle
+     - They share one MSHR and send one request, RD_UNIQUE if either is a
+       store.
+     - ``meet_two_misses_one_line``, ``formal-mshr``
+   * - A miss to a line with a writeback in flight
+     - The MSHR is allocated, and its REQ is sent only after the writeback's
+       RSP_COMP.
+     - ``mshr_miss_during_victim_drain``, ``unit-mshr`` (wb_wait)
+   * - A miss to a line in the victim buffer
+     - The owner thread's access moves the line back without a fabric request.
+       A sibling access is a conflict (section 5.5). For a committed entry the
+       order is free, so the entry moves back or the access waits for its
+       writeback and misses.
+     - ``pipe_victim_store_hit``, ``pipe_committed_victim_drain_load``,
+       ``mshr_miss_during_victim_drain``, ``vb_committed_miss``
+   * - MSHRs and victim buffer drains offering lines to the writeback buffer
+     - They are served in turn (section 5.5).
+     - ``unit-mshr`` (wb_fair)
    * - A shared line with an UPGRADE outstanding is evicted or invalidated for
        an uncorrectable data error
      - The home node still counts the L1 as a sharer and answers RSP_GRANT_E
        without data. The UPGRADE completes without changing any line, its
        COMP_ACK is sent, and the parked store misses again with RD_UNIQUE.
+     - ``upgrade_lost_evicted``, ``upgrade_lost_invalidated``,
+       ``upgrade_lost_after_abort``, ``mshr_upgrade_invalidate_sweep``
+   * - RETRY from the home node
+     - The MSHR issues its request again as a new request after the backoff
+       of section 7.6. No transaction aborts and the loads keep waiting.
+     - ``meet_home_retry``, ``unit-mshr`` (retry)
    * - Full queues and buffers
      - A full store queue holds ``st_req_ready_o[t]`` low. A load that finds
        every MSHR busy or a full target list returns LD_REPLAY, and a store
@@ -1069,12 +1206,76 @@ checker must accept either.
        buffer delays the eviction, clean copy or install that needs an entry.
        The snoop queue cannot overflow, because the fabric sends snoops only
        against credits.
-   * - A TXABORT and a conflict for one thread in one cycle
-     - The conflict cause is recorded (it ranks above EXPLICIT), and TXABORT
-       returns ABORTED.
-   * - An abort and a tracked fill of the thread in one cycle
-     - The abort wins. The fill is installed without R or W, and the loads of
-       the aborted transaction waiting on it return LD_ABORTED.
+     - ``meet_full_store_queue``, ``store_parked_many_misses``, ``unit-mshr``
+       (full)
+   * - A double-bit error on a dirty line read transactionally
+     - The word is poisoned in place, the load returns LD_POISON, the
+       transaction aborts with ECC, the error is logged as DATA_UE, and any
+       later writeback of the line carries the poison.
+     - ``ecc_dirty_tracked_read``
+   * - A nesting overflow while suspended
+     - The TXBEGIN returns ABORTED at depth 15 with NEST_OVERFLOW. The thread
+       stays suspended and doomed, and its untracked accesses proceed.
+     - ``nest_overflow_suspended``, ``nest_overflow_suspended_untracked``
+   * - A snoop or sibling load that conflicts with the token holder inside its
+       window
+     - The snoop is answered SRSP_RETRY and the load returns LD_REPLAY
+       (section 5.7). A snoop that also conflicts with the sibling changes
+       nothing for either thread.
+     - ``escalation_retry_window``, ``unit-snp`` (test_escalated)
+   * - A sibling store to the other thread's R line during escalation
+     - Inside the window the store is parked until the window closes or the
+       holder's transaction ends, and the window opens with it if it was not
+       open. After the window, the store aborts the holder.
+     - ``escalation_sibling_held``, ``escalation_sibling_after_window``
+   * - A snoop and the end of the escalated transaction
+     - A snoop whose conflict is decided in the cycle of the holder's commit
+       or abort finds no conflict with it. A snoop decided RETRY before that
+       cycle is still answered SRSP_RETRY.
+     - No test
+   * - Escalating TXBEGINs of both threads
+     - Only one token request of the L1 is outstanding (section 5.7). When
+       both threads wait, the thread that was not granted last goes first
+       (thread 0 after reset), and the other waits until the TOKEN_REL of
+       the first has been answered.
+     - ``model_token_release_resend``, ``unit-txs-abt`` (test_escalation)
+   * - An escalating TXBEGIN and snoops or answers while it waits
+     - The thread stays idle until the grant, so snoops and sibling accesses
+       meet nothing of it and no RETRY window runs. An answer on the token id
+       other than RSP_COMP is dropped (section 7.6).
+     - No test
+   * - Requests of several sources on REQ
+     - The timeout resends, the MSHRs (requests and COMP_ACK), the writeback
+       buffer and the token are served round robin, from the source after the
+       one served last. Order is free.
+     - No test
+   * - Writeback data and snoop data on WDAT
+     - The two beats of a line leave in consecutive transfers. When both
+       sources wait between lines, they take turns. Order is free.
+     - No test
+   * - A timeout racing a late answer
+     - An answer that arrives in the cycle the timer expires is taken and
+       nothing is resent. After a resend, the first answer of either
+       generation is taken and the other is dropped. An answer in the cycle of
+       the second timeout is taken and nothing is logged as fatal.
+     - ``fabric_read_answer_timeout_edges``, ``fabric_resend_comp_boundary``
+   * - Error events of several units in one cycle
+     - The log captures one and counts the others as overflow, and each
+       counter steps by the number of its events (section 9.5).
+     - ``unit-snp`` (tb_ras test_error_log and test_counters)
+   * - A register read and a counter event
+     - A read in the cycle after the event returns the count from before it
+       (section 9.5).
+     - ``unit-snp`` (tb_ras test_counter_timing)
+   * - CNT_CLEAR and a counter event
+     - Events in the cycle of the clear and in the cycle before it are lost
+       (section 9.5).
+     - No test
+   * - A write of 1 to ERR_STATUS.VALID or an IRQ_STATUS bit and an event in
+       one cycle
+     - The event wins (section 10.1). The log is cleared and captures the new
+       event, and ERR_OVERFLOW restarts from the other events of that cycle.
+     - No test
 
 9 RAS
 =====
@@ -1193,9 +1394,10 @@ thread and recorded cause, each commit point increments the commit counter of
 its thread, and each abort whose conflict was found only in the thread's
 signature increments its signature-hit counter. CNT_RETRY_SENT counts
 SRSP_RETRY answers and CNT_TOKEN_ACQ counts token grants. Writing 1 to
-CTRL.CNT_CLEAR clears every counter, and an event in the same cycle as the
-clear is lost. A counter includes an event from the second cycle after it,
-so a read in the cycle after the event returns the count from before it.
+CTRL.CNT_CLEAR clears every counter. An event in the cycle of the clear or in
+the cycle before it is lost, and an event in the cycle after it is counted.
+A counter includes an event from the second cycle after it, so a read in the
+cycle after the event returns the count from before it.
 
 9.6 Injection
 -------------
