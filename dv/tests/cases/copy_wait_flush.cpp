@@ -4,7 +4,7 @@
 #include <map>
 #include <vector>
 
-#include "pipe_tools.h"
+#include "copy_steps.h"
 
 using namespace stv;
 using namespace stv::cases;
@@ -64,49 +64,15 @@ STV_TEST(copy_wait_flush) {
   for (int event : {kEvict, kAbort, kParity}) {
     for (int delay : kDelays) {
       if (Log::get().stopped()) break;
-      const uint64_t x = kBase + kLineBytes * uint64_t(2 * round);
-      const uint64_t y = x + kLineBytes;
-      const uint64_t tag = uint64_t(round) << 8;
-      watched = line_of(y);
+      watched = line_of(kBase + kLineBytes * uint64_t(2 * round + 1));
       in_flight.clear();
       overlaps.clear();
-
-      // X and Y dirty
-      for (int w = 0; w < 2; ++w) {
-        env.do_store(0, x + 8 * uint64_t(w), 0x1100000000000000ull | tag | uint64_t(w));
-        env.do_store(0, y + 8 * uint64_t(w), 0x2200000000000000ull | tag | uint64_t(w));
-      }
-      env.do_tx(0, OP_TXSTAT);
-      env.wait_idle();
-      const uint64_t from = env.cycle();
-
-      // First copy of X, its RSP_COMP held
-      env.home.config().latency_min = kHeld;
-      env.home.config().latency_max = kHeld;
-      env.do_tx(0, OP_TXBEGIN);
-      env.core.store(0, x, 0x3300000000000000ull | tag);
-      env.run_until([&] { return watch.first(REQ_WB_KEEP_EXCL, line_of(x), from) != 0; }, 400,
-                    "the first clean copy of X");
-      env.run(4);
-      env.home.config().latency_min = latency_min;
-      env.home.config().latency_max = latency_max;
-      OpP commit = env.do_tx(0, OP_TXEND);
-      EXPECT(env, commit->tx_rsp.status == TX_OK, "round %d: first transaction of thread 0 ended with %d", round,
-             commit->tx_rsp.status);
-
-      // Second copy of X waits in the copy engine
-      const uint64_t second_from = env.cycle();
-      env.do_tx(0, OP_TXBEGIN);
-      env.core.store(0, x + 8, 0x4400000000000000ull | tag);
-      env.run(20);
-
-      // Tracked store to Y, then the event
-      env.do_tx(1, OP_TXBEGIN);
-      OpP store = env.core.store(1, y, 0x5500000000000000ull | tag);
-      env.run_until([&] { return store->accepted; }, 200, "the tracked store to Y");
-      env.run(uint64_t(delay));
-      env.home.config().latency_min = 2;
-      env.home.config().latency_max = 2;
+      const CopyWait setup = wait_for_copy(env, watch, kBase, round, kHeld, delay);
+      const uint64_t x = setup.x;
+      const uint64_t y = setup.y;
+      const uint64_t tag = setup.tag;
+      const uint64_t from = setup.from;
+      const uint64_t second_from = setup.second_from;
       const uint64_t event_at = env.cycle();
       uint64_t event_end = 0;
       uint64_t flash_from = event_at;
@@ -217,21 +183,7 @@ STV_TEST(copy_wait_flush) {
       }
       env.wait_idle(10000);
 
-      // Memory holds the committed image
-      env.home.send_snoop_to_l1(SNP_INV, line_of(x), env.cycle());
-      env.home.send_snoop_to_l1(SNP_INV, line_of(y), env.cycle());
-      env.wait_idle(10000);
-      for (uint64_t line : {x, y}) {
-        if (event == kParity && line == y) continue;
-        for (int w = 0; w < 2; ++w) {
-          const uint64_t want = env.serial.committed(line + 8 * uint64_t(w));
-          const uint64_t got = env.home.memory(line_of(line)).word[w];
-          EXPECT(env, got == want,
-                 "round %d (%s, delay %d): memory word %d of line 0x%llx holds 0x%llx, 0x%llx expected", round,
-                 event_name(event), delay, w, (unsigned long long)line, (unsigned long long)got,
-                 (unsigned long long)want);
-        }
-      }
+      check_memory(env, setup, event == kParity, event_name(event), round, delay);
       ++round;
     }
   }

@@ -4,7 +4,7 @@
 #include <string>
 #include <vector>
 
-#include "pipe_tools.h"
+#include "copy_steps.h"
 
 using namespace stv;
 using namespace stv::cases;
@@ -38,53 +38,18 @@ STV_TEST(copy_wait_snoop) {
   for (int op : {SNP_INV, SNP_SHARED}) {
     for (int delay : kDelays) {
       if (Log::get().stopped()) break;
-      const uint64_t x = kBase + kLineBytes * uint64_t(2 * round);
-      const uint64_t y = x + kLineBytes;
-      const uint64_t tag = uint64_t(round) << 8;
+      const CopyWait setup = wait_for_copy(env, watch, kBase, round, kHeld, delay);
+      const uint64_t y = setup.y;
+      const uint64_t tag = setup.tag;
 
-      // X and Y dirty
-      for (int w = 0; w < 2; ++w) {
-        env.do_store(0, x + 8 * uint64_t(w), 0x1100000000000000ull | tag | uint64_t(w));
-        env.do_store(0, y + 8 * uint64_t(w), 0x2200000000000000ull | tag | uint64_t(w));
-      }
-      env.do_tx(0, OP_TXSTAT);
-      env.wait_idle();
-      const uint64_t from = env.cycle();
-
-      // First copy of X, its RSP_COMP held
-      env.home.config().latency_min = kHeld;
-      env.home.config().latency_max = kHeld;
-      env.do_tx(0, OP_TXBEGIN);
-      env.core.store(0, x, 0x3300000000000000ull | tag);
-      env.run_until([&] { return watch.first(REQ_WB_KEEP_EXCL, line_of(x), from) != 0; }, 400,
-                    "the first clean copy of X");
-      env.run(4);
-      env.home.config().latency_min = latency_min;
-      env.home.config().latency_max = latency_max;
-      OpP commit = env.do_tx(0, OP_TXEND);
-      EXPECT(env, commit->tx_rsp.status == TX_OK, "round %d: first transaction of thread 0 ended with %d", round,
-             commit->tx_rsp.status);
-
-      // Second copy of X waits in the copy engine
-      const uint64_t second_from = env.cycle();
-      env.do_tx(0, OP_TXBEGIN);
-      env.core.store(0, x + 8, 0x4400000000000000ull | tag);
-      env.run(20);
-
-      // Tracked store to Y, then the snoop
-      env.do_tx(1, OP_TXBEGIN);
-      OpP store = env.core.store(1, y, 0x5500000000000000ull | tag);
-      env.run_until([&] { return store->accepted; }, 200, "the tracked store to Y");
-      env.run(uint64_t(delay));
-      env.home.config().latency_min = 2;
-      env.home.config().latency_max = 2;
+      // Snoop of Y
       const uint64_t asked = env.cycle();
       const PortWatch::Snoop& s = watch.snoop(line_of(y));
       env.home.send_snoop_to_l1(op, line_of(y), asked);
       env.run_until([&] { return s.sent >= asked && s.answered != 0; }, 2000, "the snoop answer");
       env.run_until([&] { return s.beats == 2 || s.answer != SRSP_ACK_DATA; }, 400, "the snoop data");
       const uint64_t answered = s.answered;
-      const uint64_t second_copy = watch.first(REQ_WB_KEEP_EXCL, line_of(x), second_from);
+      const uint64_t second_copy = watch.first(REQ_WB_KEEP_EXCL, line_of(setup.x), setup.second_from);
       waited += second_copy == 0 || second_copy > answered;
 
       // Y was dirty and every transaction that had it is aborted first
@@ -130,20 +95,7 @@ STV_TEST(copy_wait_snoop) {
              "round %d (%s, delay %d): WB_KEEP_EXCL of Y in cycle %llu, after the snoop answer in cycle %llu", round,
              snoop_name(op), delay, (unsigned long long)late_copy, (unsigned long long)answered);
 
-      // Memory holds the committed image
-      env.home.send_snoop_to_l1(SNP_INV, line_of(x), env.cycle());
-      env.home.send_snoop_to_l1(SNP_INV, line_of(y), env.cycle());
-      env.wait_idle(10000);
-      for (uint64_t line : {x, y}) {
-        for (int w = 0; w < 2; ++w) {
-          const uint64_t want = env.serial.committed(line + 8 * uint64_t(w));
-          const uint64_t got = env.home.memory(line_of(line)).word[w];
-          EXPECT(env, got == want,
-                 "round %d (%s, delay %d): memory word %d of line 0x%llx holds 0x%llx, 0x%llx expected", round,
-                 snoop_name(op), delay, w, (unsigned long long)line, (unsigned long long)got,
-                 (unsigned long long)want);
-        }
-      }
+      check_memory(env, setup, false, snoop_name(op), round, delay);
       ++round;
     }
   }

@@ -1,7 +1,7 @@
 // =============================================================================
 // model_token_id_rest.cpp : TOKEN_ACQ after a resent TOKEN_REL
 // =============================================================================
-#include "model_steps.h"
+#include "token_steps.h"
 
 using namespace stv;
 using namespace stv::cases;
@@ -20,17 +20,12 @@ constexpr uint64_t kTimeout = 600;
 // second it is lost. The next TOKEN_ACQ must wait for the repeated COMP or
 // for FAB_TIMEOUT cycles, and must carry the flipped generation.
 STV_TEST(model_token_id_rest) {
-  bring_up(env);
-  set_timeout(env, kTimeout);
-  watch_token(env);
+  token_bring_up(env, kTimeout);
   FabricLog log(env);
   env.per_cycle = [&](uint64_t c) { log.sample(c); };
 
   const uint64_t a = kBase;
-  saturate_aborts(env, 0, a);
-  env.do_tx(0, OP_TXBEGIN, true);
-  EXPECT(env, env.ref.thread(0).escalated && env.home.token_holder() == kL1,
-         "the fifth constrained TXBEGIN did not escalate");
+  escalate(env, 0, a);
 
   for (int round = 0; round < 2 && !Log::get().stopped(); ++round) {
     const bool repeat_lost = round == 1;
@@ -92,9 +87,5 @@ STV_TEST(model_token_id_rest) {
   env.do_store(0, a, 0x7a11);
   OpP end = env.do_tx(0, OP_TXEND);
   EXPECT(env, end->tx_rsp.status == TX_OK, "the last escalated transaction answered %d", end->tx_rsp.status);
-  env.wait_idle();
-  env.run(2 * kTimeout);
-  EXPECT(env, env.home.token_holder() < 0, "the token is still held after the last release");
-  env.per_cycle = nullptr;
-  env.home.l1_escalated = nullptr;
+  check_token_free(env, kTimeout);
 }

@@ -1,7 +1,7 @@
 // =============================================================================
 // model_token_release_resend.cpp : resent TOKEN_REL reaches the home node late
 // =============================================================================
-#include "model_steps.h"
+#include "token_steps.h"
 
 using namespace stv;
 using namespace stv::cases;
@@ -22,19 +22,14 @@ constexpr uint64_t kTimeout = 800;
 // released it. One id carries both token requests of the L1, so the resend
 // always reaches the home node before thread 1's TOKEN_ACQ.
 STV_TEST(model_token_release_resend) {
-  bring_up(env);
-  set_timeout(env, kTimeout);
-  watch_token(env);
+  token_bring_up(env, kTimeout);
   FabricLog log(env);
   env.per_cycle = [&](uint64_t c) { log.sample(c); };
 
   const uint64_t a = kBase;
   const uint64_t b = kBase + 0x1000;
   saturate_aborts(env, 1, b);
-  saturate_aborts(env, 0, a);
-  env.do_tx(0, OP_TXBEGIN, true);
-  EXPECT(env, env.ref.thread(0).escalated && env.home.token_holder() == kL1,
-         "the fifth constrained TXBEGIN of thread 0 did not escalate");
+  escalate(env, 0, a);
   env.do_load(0, a);
   env.do_store(0, a + 8, 0x4d4);
 
@@ -90,11 +85,6 @@ STV_TEST(model_token_release_resend) {
   EXPECT(env, end1->tx_rsp.status == TX_OK, "thread 1's escalated transaction answered %d", end1->tx_rsp.status);
   env.run_until([&] { return env.home.token_holder() == kPhantomB; }, 2000, "agent B to get the token");
   env.home.agent_request(kPhantomB, REQ_TOKEN_REL, 0, env.cycle());
-  clear_rules(env);
-  env.wait_idle();
-  env.run(2 * kTimeout);
-  EXPECT(env, env.home.token_holder() < 0, "the token is still held at the end");
+  check_token_free(env, kTimeout);
   EXPECT(env, env.home.stats().token_resends >= 1, "no TOKEN_REL was resent");
-  env.per_cycle = nullptr;
-  env.home.l1_escalated = nullptr;
 }
