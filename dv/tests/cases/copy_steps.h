@@ -5,6 +5,8 @@
 
 #include <cstdint>
 #include <initializer_list>
+#include <map>
+#include <vector>
 
 #include "pipe_tools.h"
 
@@ -75,6 +77,102 @@ inline CopyWait wait_for_copy(Env& env, PortWatch& watch, uint64_t base, int rou
   env.home.config().latency_min = 2;
   env.home.config().latency_max = 2;
   return w;
+}
+
+// =============================================================================
+// Writebacks at the fabric port
+// =============================================================================
+// Resends are not counted
+class WritebackLog {
+ public:
+  WritebackLog(Env& env, PortWatch& watch) : env_(env) {
+    watch.each_cycle = [this](uint64_t c) { sample(c); };
+  }
+
+  struct Entry {
+    int op = -1;
+    int id = -1;
+    uint64_t line = 0;
+    uint64_t sent = 0;
+    uint64_t written = 0;   // last WDAT beat
+    uint64_t answered = 0;  // RSP_COMP
+    int beats = 0;
+    LineData data;
+  };
+
+  void sample(uint64_t cycle) {
+    const DutInputs& in = env_.in_;
+    const DutOutputs& out = env_.out_;
+    if (out.req_valid && !out.req.resend && out.req.op >= REQ_WB_FULL && out.req.op <= REQ_WB_KEEP_SHARED) {
+      Entry e;
+      e.op = out.req.op;
+      e.id = out.req.id;
+      e.line = out.req.line;
+      e.sent = cycle;
+      open_[e.id] = entries.size();
+      entries.push_back(e);
+    }
+    if (out.wdat_valid && !out.wdat.snoop && open_.count(out.wdat.id)) {
+      Entry& e = entries[open_[out.wdat.id]];
+      for (int w = 0; w < 4; ++w) e.data.word[4 * out.wdat.beat + w] = out.wdat.data.word[w];
+      e.data.poison |= uint8_t((out.wdat.data.poison & 0xf) << (4 * out.wdat.beat));
+      if (++e.beats == 2) e.written = cycle;
+    }
+    if (in.rsp_valid && in.rsp.op == RSP_COMP && open_.count(in.rsp.id)) {
+      entries[open_[in.rsp.id]].answered = cycle;
+      open_.erase(in.rsp.id);
+    }
+  }
+
+  // Writebacks sent and not yet answered
+  int outstanding() const { return int(open_.size()); }
+
+  std::vector<const Entry*> of(uint64_t line, uint64_t from = 0) const {
+    std::vector<const Entry*> found;
+    for (const Entry& e : entries)
+      if (e.line == line && e.sent >= from) found.push_back(&e);
+    return found;
+  }
+
+  const Entry* first(int op, uint64_t line, uint64_t from = 0) const {
+    for (const Entry& e : entries)
+      if (e.op == op && e.line == line && e.sent >= from) return &e;
+    return nullptr;
+  }
+
+  // A writeback of the line sent while an earlier one waited for RSP_COMP
+  bool overlapped(uint64_t line, uint64_t from = 0) const {
+    uint64_t busy_until = 0;
+    for (const Entry* e : of(line, from)) {
+      if (busy_until != 0 && e->sent <= busy_until) return true;
+      busy_until = e->answered != 0 ? e->answered : ~uint64_t(0);
+    }
+    return false;
+  }
+
+  std::vector<Entry> entries;
+
+ private:
+  const Env& env_;
+  std::map<int, size_t> open_;
+};
+
+inline bool all_done(const std::vector<OpP>& ops) {
+  for (const OpP& op : ops)
+    if (!op->done) return false;
+  return true;
+}
+
+// Every writeback RSP_COMP is held by the home node until release_writebacks
+inline void hold_writebacks(Env& env) {
+  env.home.answer_rule = [](int, int op, bool) {
+    return op >= REQ_WB_FULL && op <= REQ_WB_KEEP_SHARED ? int(ANSWER_HOLD) : int(ANSWER_SEND);
+  };
+}
+
+inline void release_writebacks(Env& env) {
+  env.home.answer_rule = nullptr;
+  for (int id = 0; id < (1 << kFabIdBits); ++id) env.home.release_answers(id);
 }
 
 // =============================================================================

@@ -80,13 +80,7 @@ STV_TEST(copy_wait_flush) {
         // Twice the ways, so that Y goes unless the victim choice passes over it
         std::vector<OpP> fills;
         for (int k = 1; k <= 2 * kWays; ++k) fills.push_back(env.core.load(1, y + uint64_t(k) * kWayStride));
-        env.run_until(
-            [&] {
-              for (const OpP& f : fills)
-                if (!f->done) return false;
-              return true;
-            },
-            4000, "the fills into Y's set");
+        env.run_until([&] { return all_done(fills); }, 4000, "the fills into Y's set");
         event_end = env.cycle();
       } else if (event == kParity) {
         // Thread 0 reads Y to write its state word, then its abort flash
