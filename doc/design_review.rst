@@ -41,7 +41,9 @@ case. The results of those runs are given in the README.
        and a match counts as an R or W bit already set. A load never takes
        data from a sibling's tracked store, and a load that requests a sibling
        abort returns LD_REPLAY (interface sections 5.3 and 8).
-     - ``sibling_same_cycle``, ``sibling_store_hits_read_set``, random tests
+     - ``sibling_same_cycle``, ``sibling_store_hits_read_set``,
+       ``sibling_load_hits_write_set`` (LD_REPLAY of a load that aborts the
+       writer), ``random_alone``
    * - 2
      - A performed store still in the store data buffer is missed by a clean
        copy, a victim read-out or a snoop data read. The store is lost, or is
@@ -50,7 +52,7 @@ case. The results of those runs are given in the README.
      - A whole-line read waits until no buffer entry matches the line, and
        matching entries drain first. A way with a pending entry is never
        chosen as a victim.
-     - ``unit-core`` (clean copies), random tests, ``meet_store_during_copy``
+     - ``unit-core`` (drain), ``meet_store_during_copy``, ``random_alone``
    * - 3
      - A snoop finds no conflict at lookup, and a tracked load or store hits
        the line before the snoop's action invalidates it. The conflict is
@@ -59,7 +61,8 @@ case. The results of those runs are given in the README.
      - The snoop lookup compares against core accesses in flight. From lookup
        to action the line is interlocked, so loads return LD_REPLAY and stores
        park.
-     - ``meet_snoop_commit``, ``unit-snp``
+     - ``unit-snp`` (``test_inflight``), ``meet_snoop_commit`` for a snoop
+       around the commit, and the required-abort check of ``random_agents8``
    * - 4
      - A miss to a line whose writeback is still queued sends RD_SHARED. The
        home node serves it from stale memory because this cache is still the
@@ -67,7 +70,7 @@ case. The results of those runs are given in the README.
      - high
      - A miss to a line with a writeback in flight holds its request until
        that writeback's RSP_COMP.
-     - ``unit-mshr`` (writeback wait), ``eviction_writeback``
+     - ``unit-mshr`` (``wb_wait``), ``eviction_writeback``
    * - 5
      - A fill for a tracked store arrives after its transaction aborted and
        sets W. A later plain store to the line is then invalidated by the next
@@ -76,7 +79,7 @@ case. The results of those runs are given in the README.
      - MSHR targets carry the transaction sequence number. An abort clears its
        thread's tracked targets, and an install sets R or W only for the
        current undoomed transaction.
-     - ``unit-mshr`` (tracked targets), random tests
+     - ``unit-mshr`` (``tracked``), ``random_alone``
    * - 6
      - After a commit, a snoop takes the pre-transaction value from the clean
        copy in the writeback buffer instead of the committed line, and the
@@ -85,7 +88,9 @@ case. The results of those runs are given in the README.
      - The snoop answers from the newest copy: the L1 line outside every
        write set, then a committed victim buffer entry, then the writeback
        buffer. At most one writeback per line is in flight.
-     - ``meet_snoop_writeback_in_flight``, ``unit-snp``, message model (PM1)
+     - ``meet_snoop_writeback_in_flight``, ``unit-snp`` (``test_writeback``,
+       ``test_superseded_writeback``), ``model_copy_superseded_snoop`` for
+       case PM1 of the message model run ``data``
    * - 7
      - A poisoned word in a clean line decodes as uncorrectable, so the line
        is invalidated and refetched with the same poison without end.
@@ -101,7 +106,9 @@ case. The results of those runs are given in the README.
      - The first answer of either generation is taken. The home node never
        acts twice on a resend and ignores a TOKEN_REL from an agent that does
        not hold the token. TOKEN_ACQ has no timer.
-     - ``fabric_timeout_resend``, ``fabric_timeout_fatal``, ``unit-mshr``, message model run ``timeout``
+     - ``fabric_timeout_resend``, ``fabric_timeout_fatal``,
+       ``model_token_release_resend`` (a second TOKEN_REL), ``unit-mshr``
+       (``resend``, ``timeout``), message model run ``timeout``
    * - 9
      - A reset in mid-traffic reuses transaction ids while old answers are in
        flight, abandons half-sent writebacks and pending snoops, and keeps the
@@ -134,7 +141,10 @@ case. The results of those runs are given in the README.
      - high
      - Only the syndrome's non-zero flag is on the T+2 path. A corrected word
        returns in T+4 and the pipe holds for one cycle.
-     - ``inject_single_bit``, ``unit-core``; ``make synth`` has not finished at full size
+     - ``inject_single_bit`` and ``unit-core`` (single-bit errors) for the
+       behaviour, and ``make synth`` for the timing. In the current run the
+       load pipes meet the period after buffering, and the worst path of the
+       data array ends at the correction write-back, not on the T+2 path.
    * - 13
      - An escalated attempt with 20 serial misses after its first conflict
        outlives the 2,048-cycle window and aborts a fifth time.
@@ -149,7 +159,7 @@ case. The results of those runs are given in the README.
      - medium
      - The request is sent in the allocation cycle, the MSHR is freed at the
        last beat, and a two-line install buffer takes the line.
-     - ``perf_miss_bandwidth`` (7.843 B per cycle, a listed known failure),
+     - ``perf_miss_bandwidth`` (a listed known failure),
        ``perf_install_rate``
    * - 15
      - A partial store needs a bank read and a bank write, but the store data
@@ -186,8 +196,10 @@ rules. The cases found are listed in the following table with their fixes.
      - For every clean copy and eviction the line is interlocked from before
        the buffer drain check until its flops change. Stores to it park,
        loads return LD_REPLAY, and lookups already in flight finish first.
-     - ``unit-core``, random tests, pipeline model (PP5),
-       ``meet_store_during_copy``, ``meet_victim_tracked_load``
+     - ``unit-core`` (drain), ``random_alone``, ``meet_store_during_copy``,
+       ``meet_victim_tracked_load``, pipeline model run ``pipeline`` (case
+       PP5). The directed test of PP5 still passes with the copy settle
+       cycle removed, because the drain check guards the same hazard.
    * - 2
      - An agent holding a read-set line answers SNP_SHARED with ACK, and the
        home node drops it from the sharers. A later RD_UNIQUE by another
@@ -276,7 +288,7 @@ failing case before it was fixed.
      - high
      - The line-state array inserts the line into the signatures of the
        threads with R on it, in the cycle it clears the line.
-     - ``txs_invalidate``, ``unit-txs-abt``
+     - ``txs_invalidate``, ``unit-txs-abt`` (invalidate insert)
    * - 4
      - The scrubber invalidates a line or rewrites a word while a load,
        store or snoop on that line is in flight.
@@ -297,7 +309,7 @@ failing case before it was fixed.
      - medium
      - Only RSP_GRANT_E grants an UPGRADE. An answer that the request does
        not expect is dropped, so the request times out.
-     - ``unit-mshr``
+     - ``unit-mshr`` (``id_rest``, which offers RSP_COMP to an UPGRADE)
    * - 7
      - Under streaming misses the install path moved ready lines lowest MSHR
        first, and MSHR 15 starved until the home node reported its missing
@@ -342,7 +354,8 @@ failing case before it was fixed.
        from its own flops one cycle later at the earliest. The search over
        the writeback buffer and the committed victim-buffer entries still
        runs in the allocation cycle.
-     - ``make synth`` (not run again yet), and ``unit-mshr``,
+     - ``make synth``, in which no path ends at ``fab_req_o`` and the worst
+       path into ``u_fab`` has positive slack, and ``unit-mshr``,
        ``formal-mshr``, ``miss_fill`` and ``perf_miss_bandwidth`` for the
        behaviour
    * - 12
@@ -352,8 +365,10 @@ failing case before it was fixed.
      - Beats and swap-back lines are written one cycle after they arrive,
        from flops. An assertion checks that the install never reads a slot
        in the cycle its write is still pending.
-     - ``make synth`` (not run again yet), and ``unit-mshr``
-       (``a_fill_written_before_read``) and ``miss_fill`` for the behaviour
+     - ``make synth``, in which the worst path into the MSHR unit ends at
+       the install sequencer, not at the fill-buffer macros, and
+       ``unit-mshr`` (``a_fill_written_before_read``) and ``miss_fill`` for
+       the behaviour
    * - 13
      - ``wb_wait`` in ``unit-mshr`` stops on ``a_wr_addr_in_range`` of the
        fill buffer at simulator seed 13, at the first clock edge. The
@@ -430,7 +445,7 @@ failing case before it was fixed.
      - A drain that has not ended 8 cycles after it starts takes the bank of
        each refused buffer read or write of its line in the next cycle, as
        a starved line read does. The drain ends within 48 cycles.
-     - ``unit-core`` (drain bound)
+     - ``unit-core`` (drain)
    * - 19
      - A sibling's untracked store is performed on a clean line in the S1
        cycle of a tracked store to the same line. The tracked store's state
@@ -563,10 +578,10 @@ failing case before it was fixed.
        fabric boundary adds the fourth cycle. The two changes each restated
        their own sections, and neither accounted for the other.
      - low
-     - Not fixed in this review. The RTL behaves as both designs intend, so
-       the misses section should give T+4, and the miss bandwidth figures
-       should be measured again with the extra cycle.
-     - ``mshr_miss_request_latency`` (known failure)
+     - The RTL behaves as both designs intend, so the misses section of the
+       interface specification was changed to give T+4. The miss bandwidth
+       was measured again with the extra cycle.
+     - ``mshr_miss_request_latency``, which expects T+4
    * - 30
      - A second access to a missing line, a load of the other thread or a
        store of the same thread, is accepted 0 to 5 cycles after the first,
@@ -663,7 +678,9 @@ failing case before it was fixed.
        earlier cycles already recorded as lost. When another port
        invalidates the line in the cycle of the UPGRADE, the line-state array
        lets the invalidate win, so the line stays invalid and not exclusive.
-     - ``make synth`` (not run again yet), and ``upgrade_lost_invalidated``,
+     - ``make synth``, in which the worst path into the tag copies now
+       starts at the MSHR file flops and still has negative slack, and
+       ``upgrade_lost_invalidated``,
        ``review_upgrade_after_ue_invalidate``,
        ``review_upgrade_after_scrub_invalidate`` and ``unit-mshr``
        (``upgrade_lost``) for the behaviour
@@ -675,7 +692,8 @@ failing case before it was fixed.
        registers its own copy of the write enable and address one cycle
        before the write. The fill buffer uses it, so the write lands in the
        same cycle as before.
-     - ``make synth`` (not run again yet), and ``unit-ram``
+     - ``make synth``, in which the worst path into the MSHR unit no longer
+       ends at the fill-buffer macros, and ``unit-ram``
        (``u_1r1w_18x512_tile_regs``) and ``unit-mshr`` for the behaviour
    * - 39
      - A tracked store to a dirty line waits with its clean-copy request
