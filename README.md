@@ -15,46 +15,91 @@ software is `sw/stv_regs.h`.
 
 ## Block diagram
 
+The units of `stv_top` are shown below. The double lines stand for the
+connections between the units, which are listed in the table that follows.
+
 ```
-              load 0   load 1   store / TX ops          TX rsp   abort note
-                |        |          |                       ^        ^
-          +-----v--------v----------v-----+            +----+--------+----+
-          |            stv_req            |<---------->|     stv_abt      |
-          | 2 load pipes, store pipe,     |  TX ops,   | commit / abort,  |
-          | store queues, store buffer    |  aborts    | causes, token    |
-          +--+---------+----------+-------+            +----+--------+----+
-             |         |          |                         |  flash |
-      +------v--+  +---v------+  +v----------+        +-----v----+   |
-      | stv_tag |  | stv_data |  |  stv_sig  |        | stv_txs  |<--+
-      | 4 tag   |  | 16 banks |  | signatures|        | state    |
-      | copies, |  | SECDED,  |  | victim    |        | words,   |
-      | PLRU    |  | scrubber |  | buffer    |        | R/W bits |
-      +----^----+  +----^-----+  +-----^-----+        +-----^----+
-           |            |              |                    |
-      +----+------------+--------------+--------------------+----+
-      |  stv_mshr (16 MSHRs, install)   stv_snp (snoop queue,    |
-      |  stv_wb (16 writebacks)         conflicts, RETRY)        |
-      +----------------------------+-----------------------------+
-                                   |
-                             +-----v-----+        +-----------+
-                             |  stv_fab  |        |  stv_ras  |<-- APB
-                             | REQ WDAT  |        | registers,|
-                             | SRSP SNP  |        | error log,|
-                             | RSP RDAT  |        | injection |
-                             +-----------+        +-----------+
+     load 0, load 1          store, TX ops                TX rsp, abort notes
+          ^ |                     |                               ^
+          | v                     v                               |
+   +------+-+---------------------+---+   TX ops, aborts   +------+-----------+
+   |             stv_req              |------------------->|     stv_abt      |
+   | 2 load pipes, store pipe, store  |<-------------------| commit, abort,   |
+   | queues, store data buffer        |  thread state,     | causes, token    |
+   +-----------------+----------------+  flash, TX rsp     +-----+-------+----+
+                     |                                           |       |
+   ==================+===========================================+===+   |
+     |            |             |            |                       |   |
++----+----+  +----+-----+  +----+------+  +--+-------+               |   |
+| stv_tag |  | stv_data |  |  stv_sig  |  | stv_txs  |               |   |
+| 4 tag   |  | 16 banks,|  | signatures|  | state    |               |   |
+| copies, |  | SECDED,  |  | victim    |  | words,   |               |   |
+| PLRU    |  | scrubber |  | buffer    |  | R/W bits |               |   |
++----+----+  +----+-----+  +----+------+  +--+-------+               |   |
+     |            |             |            |                       |   |
+   ==+============+=============+============+=======================+   |
+     |                     |                    |                        |
++----+-----------+  +------+---------+  +-------+--------+               |
+|    stv_mshr    |  |     stv_wb     |  |    stv_snp     |               |
+| 16 MSHRs,      |  | 16 writebacks  |  | snoop queue,   |               |
+| install buffer,|  | and clean      |  | conflicts,     |               |
+| copy engine    |  | copies         |  | RETRY          |               |
++----+-----------+  +------+---------+  +-------+--------+               |
+     | REQ, RSP, RDAT      | REQ, WDAT, COMP    | SNP, SRSP, data        | token
++----+---------------------+--------------------+------------------------+----+
+|                                  stv_fab                                    |
+|   credits, ids, timeouts and resends, reset handshake, registered ports     |
++-------------------------------------+---------------------------------------+
+                                      |
+          out: REQ, WDAT, SRSP, snoop credits, fab_reset_o
+          in:  RSP, RDAT, SNP, REQ, WDAT and SRSP credits
+
++--------------+                      +----------------+
+|   stv_ras    |<--> APB, irq_o       |  stv_rst_sync  |<-- rst_ni
+| registers,   |                      | reset of every |
+| error log,   |                      | unit           |
+| counters,    |                      +----------------+
+| injection    |
++--------------+
 ```
+
+The connections of each unit to the others are given in the following table.
+Line-state updates are sent by `stv_req`, `stv_data`, `stv_mshr` and
+`stv_snp`, and every update port is read by `stv_tag`, `stv_txs`, `stv_mshr`
+and `stv_wb`. `stv_rst_sync` drives the reset of every unit.
+
+| Unit | Sends (receiving units) |
+|---|---|
+| `stv_req` | TX operations and empty store queues (`stv_abt`), lookups of the load and store pipes (`stv_tag`, `stv_sig`), load bank reads and store data buffer reads and writes (`stv_data`), store data buffer slots (`stv_data`, `stv_tag`), misses and clean-copy requests (`stv_mshr`), accesses in flight (`stv_snp`) |
+| `stv_abt` | thread state (`stv_req`, `stv_data`, `stv_txs`, `stv_sig`, `stv_mshr`, `stv_snp`), commit and abort flashes (`stv_req`, `stv_txs`, `stv_sig`, `stv_mshr`, `stv_wb`, `stv_snp`), TX responses and store wakes (`stv_req`), token requests (`stv_fab`), transaction events (`stv_ras`) |
+| `stv_tag` | lookup results (`stv_req`, `stv_mshr`, `stv_snp`), victim choices (`stv_mshr`), state-word reads, tag kills and located lines (`stv_txs`), answers to the scrubber's tag reads (`stv_data`) |
+| `stv_data` | ECC results, corrected words, buffer drains, bank steals and scrub wakes (`stv_req`), the scrubber's set and way (`stv_tag`, `stv_txs`), the scrubber's line lock (`stv_req`, `stv_sig`, `stv_snp`) |
+| `stv_txs` | state words (`stv_tag`), TXS_PARITY aborts (`stv_abt`), read-set inserts of invalidated lines (`stv_sig`), state-word error flushes (`stv_mshr`), line locate requests (`stv_tag`), the scrubbed line's state (`stv_data`) |
+| `stv_sig` | victim-buffer lookup results (`stv_req`, `stv_mshr`, `stv_snp`), signature hits (`stv_req`, `stv_snp`), victim-buffer reads (`stv_mshr`, `stv_snp`), committed entries of a missing line (`stv_mshr`), victim-buffer drains (`stv_wb`) |
+| `stv_mshr` | miss accepts, load and store wakes and installed lines (`stv_req`), victim requests (`stv_tag`), whole-line reads and install writes (`stv_data`), signature and victim-buffer inserts and reads (`stv_sig`), writeback and clean-copy allocations (`stv_wb`), writeback searches (`stv_wb`, `stv_sig`), line locks (`stv_req`, `stv_data`, `stv_sig`, `stv_snp`), REQ (`stv_fab`) |
+| `stv_wb` | writeback search hits (`stv_mshr`), lookup hits and entry data (`stv_snp`), writeback REQ and WDAT (`stv_fab`) |
+| `stv_snp` | lookups (`stv_tag`, `stv_sig`), whole-line reads (`stv_data`), victim-buffer reads (`stv_sig`), lookups and data reads (`stv_wb`), line locks (`stv_req`, `stv_data`), set locks (`stv_mshr`), store wakes (`stv_req`), SRSP, snoop data and snoop credits (`stv_fab`), RETRY events (`stv_ras`) |
+| `stv_fab` | RSP, RDAT, resting ids and fatal timeouts (`stv_mshr`), writeback completions and fatal timeouts (`stv_wb`), SNP (`stv_snp`), token grants and releases (`stv_abt`) |
+| `stv_ras` | error injection (`stv_data`, `stv_tag`, `stv_txs`, `stv_sig`), control registers (`stv_data`, `stv_fab`) |
+
+Abort requests reach `stv_abt` from `stv_req`, `stv_data`, `stv_sig`,
+`stv_mshr` and `stv_snp`, and error events reach `stv_ras` from `stv_data`,
+`stv_tag`, `stv_txs`, `stv_sig`, `stv_mshr`, `stv_wb` and `stv_fab`.
 
 ## Layout
 
+The folders of the repository are listed in the following table.
+
 | Folder | Contents |
 |---|---|
-| `rtl/` | one folder per unit, `rtl/common` for the package, RAM wrappers, SECDED, H3 hash, FIFO, credit counter and reset synchronizer; `rtl/stv.f` lists the files |
-| `dv/` | the C++ Verilator harness (`dv/harness`), its testbench top (`dv/tb`), test cases (`dv/tests`), unit testbenches (`dv/unit`) and the mutant table (`dv/mutants`) |
+| `rtl/` | one folder per unit, `rtl/common` for the package, RAM wrappers, SECDED, H3 hash, FIFO, credit counter and reset synchronizer, and `rtl/stv.f` listing the files |
+| `dv/` | the C++ Verilator harness (`dv/harness`), its testbench top (`dv/tb`), test cases and the test list (`dv/tests`), the known failures, unit testbenches (`dv/unit`), the mutant table (`dv/mutants`), coverage scripts (`dv/coverage`) and the gate-level testbench (`dv/gate`) |
 | `formal/` | SymbiYosys proofs |
 | `model/` | Murphi models of the protocol and of the snoop, commit and abort pipeline |
-| `syn/` | OpenROAD flow configuration for ASAP7, elaboration script |
+| `syn/` | OpenROAD flow configuration for ASAP7, constraints, elaboration and timing scripts |
 | `sw/` | register header |
-| `doc/` | specification, microarchitecture, codes, protocol models, design review |
+| `scripts/` | generator of the H3 hash table and the mutant runner |
+| `doc/` | specification, microarchitecture, codes, protocol models, design review, synthesis and sign-off results |
 
 ## Running
 
@@ -82,19 +127,42 @@ random run of the harness is
 
 ## Features
 
-The following features are built and run at the top level under `make test`:
+The following features are built, and each is shown by the top-level tests
+named beside it, which run under `make test`.
 
-- two load ports with a 3-cycle hit (4 with a corrected word), bank conflicts and every REPLAY case of the specification, one store port with per-thread store queues, an 8-entry store data buffer with partial-store merge and forwarding;
-- transactions with flat nesting to 15, suspend and resume, doomed transactions, explicit abort with a code, TXSTAT with cause, code, conflict address, retry hint and depth;
-- requester-wins conflict detection against R and W bits, signatures, the victim buffer and in-flight accesses, for sibling loads and stores, own untracked stores and snoops;
-- one-cycle commit and abort flashes, clean copy before speculation, the 32-line constrained limit, escalation through the token with a 2,048-cycle RETRY window;
-- 16 MSHRs that send their request from their own flops after the allocation cycle, with coalescing, upgrades (granted only by GRANT_E, and completed without a line change when the line was lost meanwhile), RETRY backoff, the 2-line install buffer with two overlapped installs, and eviction by kind into the writeback buffer, the signatures or the victim buffer;
-- a snoop pipe that looks up one snoop per cycle and plans the next action while the previous one answers, and misses that wait for committed victim-buffer entries and writebacks of their line;
-- the fabric channels with credits, transaction ids, the single timed-out resend and the reset handshake, registered at the block's ports in both directions, with an id that rests after a resend blocking only itself;
-- SECDED with inline correction, poison, the scrubber with its own line lock, whole-line reads bounded by taking load banks, parity on tags, state words and signatures, the error log with the line address of every data and tag error, counters and injection registers behind APB;
-- read-set bits of a line invalidated for an uncorrectable error moved into the signatures;
-- state-word parity errors logged with their set, way and line address, and error counters stepped from a registered event;
-- stores woken by their own line's install, bounded drains of the store data buffer and bounded buffer writes under loads on their banks, and clean-copy requests dropped when a snoop locks their line.
+| Feature | Top-level tests |
+|---|---|
+| Two load ports with a 3-cycle hit, 4 with a corrected word | `hit_load_port0`, `hit_load_port1`, `hit_both_ports_same_cycle`, `inject_single_bit` |
+| Port-1 bank-conflict replay, and LD_REPLAY for a tag parity error, a load over a parked store, an uncorrectable error in a clean line, a sibling abort, a scrub action and a bank taken for a line read | `bank_conflict`, `inject_tag_parity`, `load_after_parked_store`, `review_upgrade_after_ue_invalidate`, `sibling_load_hits_write_set`, `scrub_invalidate_load_replay`, `line_read_bank_steal` |
+| One store port with a store queue per thread, and partial stores merged in the store data buffer | `hit_store`, `meet_full_store_queue`, `ecc_partial_store_uncorrectable` |
+| Flat nesting to depth 15, suspend and resume, doomed transactions, explicit abort with a code | `nest_depth_15`, `nest_overflow`, `nest_overflow_suspended`, `suspend_resume`, `doomed_access`, `abort_explicit` |
+| TXSTAT with cause, code, conflict address, retry hint and depth | `txstat_fields`, `abort_explicit`, `inject_double_bit_dirty` |
+| Requester-wins conflicts on the R and W bits for sibling loads and stores, own untracked stores and snoops | `sibling_store_hits_read_set`, `sibling_load_hits_write_set`, `self_conflict`, `snoop_shared_read_set`, `snoop_shared_write_set`, `snoop_inv_write_set` |
+| Conflicts found in the signatures, the victim buffer and accesses in flight | `evict_read_set_snoop_evicted_line`, `review_two_installs_w_victim_snoop`, `sibling_same_cycle` |
+| Commit, and an abort note as fast at a write set of 400 lines as at 1 line | `commit_basic`, `perf_abort_latency_1`, `perf_abort_latency_400` |
+| A clean copy of a dirty line before its first tracked store | `abort_restores_image`, `meet_store_during_copy` |
+| The 32-line limit of constrained transactions | `constrained_33rd_line`, `constrained_32_lines_commit` |
+| Escalation through the token, with a 2,048-cycle RETRY window | `escalation_token`, `escalation_retry_window`, `escalation_sibling_held`, `progress_one_line` |
+| 16 MSHRs, each request at the port in the earliest cycle that the specification allows | `perf_miss_bandwidth`, `mshr_miss_request_latency` |
+| Misses to one line joined in one MSHR | `meet_two_misses_one_line`, `mshr_join_before_send`, `mshr_join_at_hand_over` |
+| UPGRADE of a shared line, completed without a line change when the line was lost meanwhile | `meet_upgrade_invalidated`, `upgrade_lost_evicted`, `upgrade_lost_invalidated`, `mshr_upgrade_invalidate_sweep` |
+| RETRY backoff | `meet_home_retry` |
+| Fills through the install buffer | `perf_install_rate`, `mshr_interleaved_fills` |
+| Eviction by kind into the writeback buffer, the signatures or the victim buffer | `eviction_writeback`, `evict_read_set_signature`, `evict_write_set_victim_buffer` |
+| A snoop pipe that plans the next snoop while the previous one answers | `review_snoop_train_one_set` |
+| Misses that wait for committed victim-buffer entries and writebacks of their line | `vb_committed_miss`, `pipe_committed_victim_drain_load`, `mshr_miss_during_victim_drain` |
+| Fabric channels with credits and transaction ids, registered at the ports in both directions | `fabric_credit_from_flop`, `fabric_snoop_credit_in_flight`, `fabric_reset_boundary_flops` |
+| One resend of a timed-out request, and an id that rests after a resend | `fabric_timeout_resend`, `fabric_timeout_fatal`, `fabric_resend_id_quarantine`, `model_grant_id_rest_new_miss` |
+| The reset handshake | `reset_mid_traffic`, `reset_in_transaction`, `reset_first_cycle_access` |
+| SECDED with inline correction and poison, in the data array and the victim buffer | `inject_single_bit`, `inject_double_bit_dirty`, `poison_fill`, `inject_vb_single_bit`, `inject_vb_double_bit`, `inject_errors` |
+| The scrubber with its own line lock | `scrub_invalidate_load_replay`, `scrub_invalidate_store_parks`, `review_scrub_invalidate_signature` |
+| Parity on tags, state words and signatures | `inject_tag_parity`, `tag_parity_all_copies`, `inject_state_parity`, `inject_state_parity_abort`, `inject_sig_parity` |
+| The error log with the address of data and tag errors, and the set and line address of state-word errors | `ecc_partial_store_uncorrectable`, `ecc_line_read_single_bit`, `tag_parity_all_copies`, `inject_state_parity` |
+| Counters, interrupt and injection registers behind APB | `regs_reset_values`, `regs_access_rules`, `regs_commit_counters`, `regs_pready_idle`, `irq_corrected_error` |
+| Read-set bits of a line invalidated for an uncorrectable error moved into the signatures | `txs_invalidate`, `review_scrub_invalidate_signature` |
+| Stores parked on misses, all performed while every MSHR is busy | `store_parked_many_misses` |
+| Bounded store data buffer drains and writes under loads on their banks | `store_drain_busy_banks` |
+| Clean-copy requests dropped when a snoop locks their line or a state-word error flushes it | `copy_wait_snoop`, `copy_wait_flush` |
 
 ## Measured results
 
