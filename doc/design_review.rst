@@ -19,7 +19,7 @@ terms of the interface specification (Silverton-HTM L1 Data Cache Interface).
 
 The findings of the plan review are listed in the following table. The
 "Covered by" column names the test or model run that exercises the failing
-case. The results of those runs are given in the README.
+case. The results of those runs are given in the Measured results section of the project overview.
 
 .. list-table::
    :header-rows: 1
