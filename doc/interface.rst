@@ -1319,9 +1319,19 @@ An abort for TXS_PARITY applies to each thread that is in a transaction. A
 load that finds an uncorrectable error in a write-set line returns LD_ABORTED
 if it is a tracked load of the owner and LD_REPLAY otherwise. A single-bit
 error found again before its corrected word is written back is counted
-again. The corrected-word write-back is cancelled if the word was
-written, or its way reallocated, since the read. A flash checks the state-word
-parity of every line it clears (section 8).
+again. A flash checks the state-word parity of every line it clears
+(section 8).
+
+A whole-line read (clean copy, eviction, snoop data) logs each word it finds
+in error once and writes the word back into its bank, corrected or poisoned.
+An uncorrectable word is poisoned in place whatever the state of the line,
+because the read has already passed it on poisoned. The line keeps the state
+its user gives it, and a later read of the word finds poison and logs
+nothing. Note that a clean line read for a snoop is therefore not refetched
+for that word.
+
+A corrected or poisoned word is not written back if the word was written, or
+its way reallocated, since the read.
 
 9.3 Poison
 ----------
@@ -1331,8 +1341,10 @@ as DATA_POISON. A full 8-byte store replaces a poisoned word with good data. A
 partial store into a poisoned word leaves it poisoned, and a partial store
 into an uncorrectable word is handled by the policy of section 9.2 before it
 is merged. A poisoned word, or a word of a dirty line found uncorrectable,
-leaves on WDAT with its poison bit set. Every word of a line written back
-after a state-word parity error is poisoned.
+leaves on WDAT with its poison bit set. A word found uncorrectable by a load
+of a dirty line or by a whole-line read stays poisoned in its bank
+(section 9.2). Every word of a line written back after a state-word parity
+error is poisoned.
 
 9.4 Scrubber
 ------------

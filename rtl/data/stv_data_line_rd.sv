@@ -123,7 +123,6 @@ module stv_data_line_rd
   words_t                 poison;
   words_t                 nonzero;
   word_t                  corrected_q   [LineWords];
-  words_t                 fix_q;
   words_t                 error_q;
   words_t                 error_ue_q;
 
@@ -166,15 +165,18 @@ module stv_data_line_rd
     end
   end
 
+  // Every word in error goes back, a corrected word re-encoded and an
+  // uncorrectable one poisoned. The poisoned word has already left on the
+  // response, so the banks must hold it poisoned or the next read logs it again.
   code_t report_code;
 
   stv_secded_enc u_enc (
       .data_i  (corrected_q[report_word]),
-      .poison_i(1'b0),
+      .poison_i(error_ue_q[report_word]),
       .code_o  (report_code)
   );
 
-  assign wb_valid_o = state_q == REPORT && fix_q[report_word] && !cancel_q[report_word];
+  assign wb_valid_o = state_q == REPORT && !cancel_q[report_word];
   assign wb_bank_o = {half, report_word};
   assign wb_row_o = row;
   assign wb_code_o = report_code;
@@ -261,7 +263,6 @@ module stv_data_line_rd
       req_q <= req_i;
     end
     if (state_q == DECODE) begin
-      fix_q <= corrected;
       error_ue_q <= uncorrectable;
       for (int unsigned w = 0; w < LineWords; w++) begin
         corrected_q[w] <= data[w];

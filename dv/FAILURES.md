@@ -47,3 +47,4 @@ current RTL. Their tests stay in the suite.
 | copy_wait_flush | a clean-copy request waiting for the copy engine still sent WB_KEEP_EXCL after its thread aborted on a state-word parity error of its line, ahead of the poisoned WB_FULL (sections 6.2, 6.3 and 9.2) |
 | inject_state_parity | the test read the counters before the flush's poisoned writeback had left the L1 (a test fault, fixed in the test) |
 | evict_write_set_victim_buffer | a load of a line draining from the victim buffer was not answered within 20,000 cycles (seen once, not reproduced since) |
+| copy_data_error | a double-bit error found by a clean copy in a dirty line left poisoned on WDAT but stayed unpoisoned in the bank, so the next load of the word logged DATA_UE a second time (sections 9.2 and 9.3) |
