@@ -669,9 +669,9 @@ An abort, in one cycle, clears the valid bit of every line with W set for the
 thread, clears R and W of the thread, clears its signature, frees its victim
 buffer entries, drops its tracked stores that have not been written into a
 bank and stops its MSHR targets from setting R or W. The notification is
-valid in the next cycle. A clean copy already in the writeback buffer
-continues, because its data is not speculative. If the thread held the token,
-TOKEN_REL is sent.
+valid in the next cycle. A clean copy that has started for a store of the
+thread is finished and sent, because its data is not speculative
+(section 6.3). If the thread held the token, TOKEN_REL is sent.
 
 An abort leaves exactly the pre-transaction memory image, because every line
 with W set was clean before its first tracked store (section 6.3) and the
@@ -698,6 +698,16 @@ Such a copy is also cancelled when the thread of its store aborts, or when
 its line is marked for a state-word parity error. A marked line leaves only
 as the poisoned WB_FULL of section 9.2, and the aborted store is dropped as
 section 6.2 gives.
+
+A copy that has started is not cancelled by an abort of its store's thread.
+The copy engine interlocks the line and reads it before it asks for a
+writeback entry, so a copy that waits for an entry has already read the line.
+Its data is the line's committed data, because the line has no W bit while
+its copy is being made. The copy therefore sends WB_KEEP_EXCL and its data
+even when the abort comes first. Unless a snoop acts on the line meanwhile,
+the line is then left valid, clean and exclusive in the L1 with that data.
+The aborted store is dropped, and the next tracked store to the line needs
+neither a copy nor a fabric request.
 
 6.4 Meeting of commit and abort
 -------------------------------
@@ -1166,10 +1176,12 @@ it.
      - ``pipe_commit_victim_install``, ``unit-snp`` (test_vb_search, commit
        only)
    * - An abort and a clean copy for a store of its thread
-     - A copy that has not started is cancelled (section 6.3). A copy already
-       taken by the copy engine continues to its RSP_COMP, because its data is
-       committed data.
-     - ``copy_wait_flush`` (waiting copy only)
+     - A copy that has not started is cancelled. A copy that has started,
+       including one that has read its line and waits for a writeback entry,
+       sends WB_KEEP_EXCL with the committed data and leaves the line
+       clean and exclusive (section 6.3).
+     - ``copy_wait_flush`` (copy not started), ``copy_wait_abort``,
+       ``copy_abort_started``
    * - Two misses to one line in one cycle
      - They share one MSHR and send one request, RD_UNIQUE if either is a
        store.

@@ -393,12 +393,14 @@ STV_TEST(copy_marked_line) {
 // Abort while the copy request waits
 // =============================================================================
 // Sixteen copies of thread 0 take every writeback entry and their RSP_COMP is
-// held, so the copy for thread 1's tracked store to dirty Y cannot start.
-// A swept number of cycles later thread 1 presents TXABORT, or is aborted by a
-// snoop of line Z that it has read, or by a plain store of thread 0 to Z.
-// TXABORT waits behind the parked store, so it must not be answered while the
-// copy waits. After the other two aborts the copy must be cancelled, so Y never
-// leaves as WB_KEEP_EXCL. Memory ends with the committed image.
+// held, so the copy for thread 1's tracked store to dirty Y has read its line
+// and waits for an entry. A swept number of cycles later thread 1 presents
+// TXABORT, or is aborted by a snoop of line Z that it has read, or by a plain
+// store of thread 0 to Z. TXABORT waits behind the parked store, so it must
+// not be answered while the copy waits. After the other two aborts the copy is
+// still sent, once, with the committed data, and Y stays valid, clean and
+// exclusive: its words load as committed and the thread's next tracked store
+// to it sends no request of Y. Memory ends with the committed image.
 STV_TEST(copy_wait_abort) {
   bring_up(env);
   PortWatch watch(env);
@@ -461,15 +463,34 @@ STV_TEST(copy_wait_abort) {
         EXPECT(env, !(aborted && waiting), "round %d (delay %d): TXABORT answered while the store before it was parked",
                round, delay);
       } else if (aborted && waiting) {
-        EXPECT(env, copy == nullptr,
-               "round %d (%s, delay %d): WB_KEEP_EXCL of Y sent in cycle %llu for a store whose thread aborted while "
-               "the copy waited",
-               round, kHow[how], delay, copy ? (unsigned long long)copy->sent : 0ull);
+        EXPECT(env, copy != nullptr && log.of(line_of(y), from).size() == 1,
+               "round %d (%s, delay %d): %zu writebacks of Y, the one WB_KEEP_EXCL of the copy that had read Y "
+               "expected",
+               round, kHow[how], delay, log.of(line_of(y), from).size());
       }
       EXPECT(env, !log.overlapped(line_of(y), from), "round %d: two writebacks of Y in flight at once", round);
       if (copy) check_sent(env, *copy, y, 0, "the copy");
 
+      // Y left clean and exclusive by the copy of an aborted store
+      const bool kept = how != kTxabort && aborted && waiting;
+      if (kept) {
+        for (int w = 0; w < 2; ++w) {
+          OpP load = env.do_load(0, y + 8 * uint64_t(w));
+          const uint64_t want = env.serial.committed(y + 8 * uint64_t(w));
+          EXPECT(env, load->ld_rsp.status == LD_OK && load->ld_rsp.data == want,
+                 "round %d (%s, delay %d): load of word %d of Y returned %s 0x%llx, 0x%llx expected", round,
+                 kHow[how], delay, w, status_name(load->ld_rsp.status), (unsigned long long)load->ld_rsp.data,
+                 (unsigned long long)want);
+        }
+      }
+      const uint64_t next = env.cycle();
       check_next_transaction(env, 1, y, 0x6600000000000000ull | tag, round);
+      if (kept) {
+        EXPECT(env, watch.reads(line_of(y), next) == 0 && log.of(line_of(y), next).empty(),
+               "round %d (%s, delay %d): the next tracked store to Y sent %d reads and %zu writebacks of Y, none "
+               "expected for a clean exclusive line",
+               round, kHow[how], delay, watch.reads(line_of(y), next), log.of(line_of(y), next).size());
+      }
       check_memory_line(env, y, 0, kHow[how], round);
       ++round;
     }
