@@ -1039,10 +1039,16 @@ it.
      - No test
    * - An eviction and a clean copy of the victim line
      - An install does not evict a line whose clean copy is waiting or under
-       way. It asks for a victim again until the copy has finished. A waiting
-       copy whose way has been filled with another line is not made, and its
+       way. The victim choice does not skip such a line, so an install whose
+       choice falls on it asks for a victim again until the choice names
+       another way (hits in the set move the PLRU) or the copy has finished.
+       Later installs into the set wait behind it, and installs whose choice
+       falls on another way go ahead. At most two lines are held in this way
+       (the copy being made and one waiting request), and a held install
+       goes ahead at the latest when the copy has finished. A waiting copy
+       whose way has been filled with another line is not made, and its
        store looks the line up again.
-     - No test
+     - ``copy_wait_evict``
    * - A scrub action and accesses to the line
      - Before the scrubber rewrites a word, invalidates a line or asks for an
        ECC abort, it reads the line's tag and interlocks the line for 3

@@ -503,21 +503,26 @@ STV_TEST(copy_wait_abort) {
 }
 
 // =============================================================================
-// Eviction while the copy request waits
+// Eviction while the copy waits
 // =============================================================================
-// As in copy_wait_abort the copy for thread 1's store to dirty Y waits for a
-// writeback entry. Sixteen fills into Y's set then try to evict Y, and the
-// held RSP_COMPs are released a swept number of cycles later, so the copy and
-// the eviction race for the freed entries. Y's writebacks must never overlap,
-// WB_KEEP_EXCL must never follow the WB_FULL that gave the line up, thread 1
-// commits, and memory ends with the committed image.
+// As in copy_wait_abort the copy for thread 1's tracked store to dirty Y has
+// read its line and waits for a writeback entry. Sixteen loads then miss into
+// Y's set, and the held RSP_COMPs are released a swept number of cycles later.
+// Y must not be evicted while its copy waits or is under way, so Y's first
+// writeback is its one WB_KEEP_EXCL, with the committed data. The victim
+// choice does not skip Y, so an install whose choice falls on Y asks again
+// until the choice moves or the copy has finished, and the installs into the
+// set behind it wait too. Fills that chose other ways are answered while the
+// copy waits, some round must hold a granted fill until the copy has left,
+// and every fill is answered in the end. Thread 1 commits, and memory ends
+// with the committed image.
 STV_TEST(copy_wait_evict) {
   bring_up(env);
   PortWatch watch(env);
   WritebackLog log(env, watch);
   int round = 0;
-  int evicted_first = 0;
-  int copied_first = 0;
+  int answered_while_waiting = 0;
+  int held_behind_copy = 0;
 
   for (int delay : kReleaseDelays) {
     if (Log::get().stopped()) break;
@@ -536,36 +541,59 @@ STV_TEST(copy_wait_evict) {
 
     // Fills into Y's set, then the entries free up
     std::vector<OpP> fills;
+    const uint64_t asked = env.cycle();
     for (int k = 1; k <= 2 * kWays; ++k) fills.push_back(env.core.load(0, y + uint64_t(k) * kWayStride));
     env.run(uint64_t(delay));
     const bool waiting = log.outstanding() == kWbEntries && log.of(line_of(y), from).empty();
+    int early = 0;
+    for (const OpP& fill : fills) early += fill->done;
+    const uint64_t released = env.cycle();
     release_writebacks(env);
     env.run_until([&] { return all_done(fills); }, 8000, "the fills into Y's set");
+    env.run_until(
+        [&] {
+          const WritebackLog::Entry* sent_copy = log.first(REQ_WB_KEEP_EXCL, line_of(y), from);
+          return sent_copy && sent_copy->written != 0;
+        },
+        400, "the data of Y's copy");
+    if (const WritebackLog::Entry* sent_copy = log.first(REQ_WB_KEEP_EXCL, line_of(y), from))
+      check_sent(env, *sent_copy, y, 0, "the copy");
     OpP end = env.do_tx(1, OP_TXEND);
     EXPECT(env, end->tx_rsp.status == TX_OK, "round %d (delay %d): thread 1 ended with %d cause %s", round, delay,
            end->tx_rsp.status, cause_name(end->tx_rsp.cause));
     env.wait_idle(10000);
 
-    // Order of Y's writebacks
+    // Y's writebacks: the copy first, once
     const std::vector<const WritebackLog::Entry*> sent = log.of(line_of(y), from);
     const WritebackLog::Entry* copy = log.first(REQ_WB_KEEP_EXCL, line_of(y), from);
     const WritebackLog::Entry* evicted = log.first(REQ_WB_FULL, line_of(y), from);
-    const bool eviction_first = waiting && evicted && (!copy || evicted->sent < copy->sent);
-    evicted_first += eviction_first;
-    copied_first += waiting && copy && (!evicted || copy->sent < evicted->sent);
-    printf("copy_wait_evict: round %2d release delay %3d: %s, WB_KEEP_EXCL %llu, WB_FULL %llu, %zu writebacks\n",
-           round, delay, waiting ? "copy waited" : "copy did not wait", copy ? (unsigned long long)copy->sent : 0ull,
-           evicted ? (unsigned long long)evicted->sent : 0ull, sent.size());
+    int stuck = 0;
+    int copies = 0;
+    for (int k = 0; k < 2 * kWays; ++k) {
+      const uint64_t granted = watch.granted(line_of(y + uint64_t(k + 1) * kWayStride), asked);
+      stuck += copy && granted != 0 && granted < released && fills[k]->done_cycle > copy->sent;
+    }
+    for (const WritebackLog::Entry* entry : sent) copies += entry->op == REQ_WB_KEEP_EXCL;
+    if (waiting) {
+      answered_while_waiting += early;
+      held_behind_copy += stuck > 0;
+    }
+    printf("copy_wait_evict: round %2d release delay %3d: %s, %d fills answered before the release in cycle %llu, "
+           "%d granted before it and answered after the copy, WB_KEEP_EXCL %llu, WB_FULL %llu, %zu writebacks\n",
+           round, delay, waiting ? "copy waited" : "copy did not wait", early, (unsigned long long)released, stuck,
+           copy ? (unsigned long long)copy->sent : 0ull, evicted ? (unsigned long long)evicted->sent : 0ull,
+           sent.size());
+    EXPECT(env, copy && !sent.empty() && sent.front() == copy && copies == 1,
+           "round %d (delay %d): Y's writebacks did not start with its one WB_KEEP_EXCL (%zu writebacks, first op %d)",
+           round, delay, sent.size(), sent.empty() ? -1 : sent.front()->op);
     EXPECT(env, !log.overlapped(line_of(y), from), "round %d (delay %d): two writebacks of Y in flight at once", round,
            delay);
-    EXPECT(env, !(copy && evicted && evicted->sent < copy->sent),
-           "round %d (delay %d): WB_KEEP_EXCL of Y in cycle %llu, after its WB_FULL in cycle %llu", round, delay,
-           copy ? (unsigned long long)copy->sent : 0ull, evicted ? (unsigned long long)evicted->sent : 0ull);
     check_memory_line(env, y, 0, "eviction", round);
     ++round;
   }
 
-  printf("copy_wait_evict: Y evicted before its copy in %d rounds, copied first in %d rounds\n", evicted_first,
-         copied_first);
-  EXPECT(env, evicted_first > 0, "no round evicted Y while its copy waited for a writeback entry");
+  printf("copy_wait_evict: %d fills answered while Y's copy waited, %d rounds with fills held until the copy left\n",
+         answered_while_waiting, held_behind_copy);
+  EXPECT(env, answered_while_waiting > 0, "no fill into Y's set was answered while its copy waited");
+  EXPECT(env, held_behind_copy > 0, "no round held a fill into Y's set until Y's copy had left");
 }
