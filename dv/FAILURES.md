@@ -23,6 +23,21 @@ of every port event and every failure instead of the first.
    Seen: 7.672 B per cycle. Each MSHR use takes 133.5 cycles, 129.35 of them
    from the REQ to the last RDAT beat (section 7.1) and 4.17 in the L1.
 
+3. A line marked while its clean copy is under way still leaves unpoisoned
+   (copy_marked_line).
+   Stimulus: thread 1 reads dirty line Y and then stores to it, so the store
+   needs a clean copy. A flipped parity bit goes into Y's state word, and a
+   swept number of cycles after the store thread 1 is aborted by TXABORT or
+   by a snoop of a line Z that it has read, so the abort flash finds the
+   upset and marks Y.
+   Expected: once Y is marked it leaves only as a WB_FULL with every word
+   poisoned, and a copy already under way sends no WB_KEEP_EXCL (sections
+   6.3 and 9.2, and the section 8 row on a state-word flush and a clean
+   copy).
+   Seen: with the snoop abort 5 cycles after the store, Y was marked in
+   cycle 16,065 and its unpoisoned WB_KEEP_EXCL left in cycle 16,066, ahead
+   of the poisoned WB_FULL in cycle 16,117 (seed 11).
+
 ## Seen on earlier RTL, passing now
 
 The cases below failed on the RTL of earlier in the day and pass on the
