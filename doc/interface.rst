@@ -1042,12 +1042,13 @@ it.
        way. The victim choice does not skip such a line, so an install whose
        choice falls on it asks for a victim again until the choice names
        another way (hits in the set move the PLRU) or the copy has finished.
-       Later installs into the set wait behind it, and installs whose choice
-       falls on another way go ahead. At most two lines are held in this way
-       (the copy being made and one waiting request), and a held install
-       goes ahead at the latest when the copy has finished. A waiting copy
-       whose way has been filled with another line is not made, and its
-       store looks the line up again.
+       The install keeps its install entry meanwhile, and a later install
+       into the same set waits behind it. When both entries are held in this
+       way, no line is installed in any set until the copy has finished,
+       which can take as long as the writeback buffer stays full. At most two
+       lines are held (the copy being made and one waiting request). A
+       waiting copy whose way has been filled with another line is not made,
+       and its store looks the line up again.
      - ``copy_wait_evict``
    * - A scrub action and accesses to the line
      - Before the scrubber rewrites a word, invalidates a line or asks for an
