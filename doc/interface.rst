@@ -669,9 +669,9 @@ An abort, in one cycle, clears the valid bit of every line with W set for the
 thread, clears R and W of the thread, clears its signature, frees its victim
 buffer entries, drops its tracked stores that have not been written into a
 bank and stops its MSHR targets from setting R or W. The notification is
-valid in the next cycle. A clean copy already in the writeback buffer
-continues, because its data is not speculative. If the thread held the token,
-TOKEN_REL is sent.
+valid in the next cycle. A clean copy that has started for a store of the
+thread is finished and sent, because its data is not speculative
+(section 6.3). If the thread held the token, TOKEN_REL is sent.
 
 An abort leaves exactly the pre-transaction memory image, because every line
 with W set was clean before its first tracked store (section 6.3) and the
@@ -698,6 +698,16 @@ Such a copy is also cancelled when the thread of its store aborts, or when
 its line is marked for a state-word parity error. A marked line leaves only
 as the poisoned WB_FULL of section 9.2, and the aborted store is dropped as
 section 6.2 gives.
+
+A copy that has started is not cancelled by an abort of its store's thread.
+The copy engine interlocks the line and reads it before it asks for a
+writeback entry, so a copy that waits for an entry has already read the line.
+Its data is the line's committed data, because the line has no W bit while
+its copy is being made. The copy therefore sends WB_KEEP_EXCL and its data
+even when the abort comes first. Unless a snoop acts on the line meanwhile,
+the line is then left valid, clean and exclusive in the L1 with that data.
+The aborted store is dropped, and the next tracked store to the line needs
+neither a copy nor a fabric request.
 
 6.4 Meeting of commit and abort
 -------------------------------
@@ -1029,10 +1039,17 @@ it.
      - No test
    * - An eviction and a clean copy of the victim line
      - An install does not evict a line whose clean copy is waiting or under
-       way. It asks for a victim again until the copy has finished. A waiting
-       copy whose way has been filled with another line is not made, and its
-       store looks the line up again.
-     - No test
+       way. The victim choice does not skip such a line, so an install whose
+       choice falls on it asks for a victim again until the choice names
+       another way (hits in the set move the PLRU) or the copy has finished.
+       The install keeps its install entry meanwhile, and a later install
+       into the same set waits behind it. When both entries are held in this
+       way, no line is installed in any set until the copy has finished,
+       which can take as long as the writeback buffer stays full. At most two
+       lines are held (the copy being made and one waiting request). A
+       waiting copy whose way has been filled with another line is not made,
+       and its store looks the line up again.
+     - ``copy_wait_evict``
    * - A scrub action and accesses to the line
      - Before the scrubber rewrites a word, invalidates a line or asks for an
        ECC abort, it reads the line's tag and interlocks the line for 3
@@ -1166,10 +1183,12 @@ it.
      - ``pipe_commit_victim_install``, ``unit-snp`` (test_vb_search, commit
        only)
    * - An abort and a clean copy for a store of its thread
-     - A copy that has not started is cancelled (section 6.3). A copy already
-       taken by the copy engine continues to its RSP_COMP, because its data is
-       committed data.
-     - ``copy_wait_flush`` (waiting copy only)
+     - A copy that has not started is cancelled. A copy that has started,
+       including one that has read its line and waits for a writeback entry,
+       sends WB_KEEP_EXCL with the committed data and leaves the line
+       clean and exclusive (section 6.3).
+     - ``copy_wait_flush`` (copy not started), ``copy_wait_abort``,
+       ``copy_abort_started``
    * - Two misses to one line in one cycle
      - They share one MSHR and send one request, RD_UNIQUE if either is a
        store.
@@ -1319,9 +1338,19 @@ An abort for TXS_PARITY applies to each thread that is in a transaction. A
 load that finds an uncorrectable error in a write-set line returns LD_ABORTED
 if it is a tracked load of the owner and LD_REPLAY otherwise. A single-bit
 error found again before its corrected word is written back is counted
-again. The corrected-word write-back is cancelled if the word was
-written, or its way reallocated, since the read. A flash checks the state-word
-parity of every line it clears (section 8).
+again. A flash checks the state-word parity of every line it clears
+(section 8).
+
+A whole-line read (clean copy, eviction, snoop data) logs each word it finds
+in error once and writes the word back into its bank, corrected or poisoned.
+An uncorrectable word is poisoned in place whatever the state of the line,
+because the read has already passed it on poisoned. The line keeps the state
+its user gives it, and a later read of the word finds poison and logs
+nothing. Note that a clean line read for a snoop is therefore not refetched
+for that word.
+
+A corrected or poisoned word is not written back if the word was written, or
+its way reallocated, since the read.
 
 9.3 Poison
 ----------
@@ -1331,8 +1360,10 @@ as DATA_POISON. A full 8-byte store replaces a poisoned word with good data. A
 partial store into a poisoned word leaves it poisoned, and a partial store
 into an uncorrectable word is handled by the policy of section 9.2 before it
 is merged. A poisoned word, or a word of a dirty line found uncorrectable,
-leaves on WDAT with its poison bit set. Every word of a line written back
-after a state-word parity error is poisoned.
+leaves on WDAT with its poison bit set. A word found uncorrectable by a load
+of a dirty line or by a whole-line read stays poisoned in its bank
+(section 9.2). Every word of a line written back after a state-word parity
+error is poisoned.
 
 9.4 Scrubber
 ------------

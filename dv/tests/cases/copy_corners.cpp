@@ -393,12 +393,14 @@ STV_TEST(copy_marked_line) {
 // Abort while the copy request waits
 // =============================================================================
 // Sixteen copies of thread 0 take every writeback entry and their RSP_COMP is
-// held, so the copy for thread 1's tracked store to dirty Y cannot start.
-// A swept number of cycles later thread 1 presents TXABORT, or is aborted by a
-// snoop of line Z that it has read, or by a plain store of thread 0 to Z.
-// TXABORT waits behind the parked store, so it must not be answered while the
-// copy waits. After the other two aborts the copy must be cancelled, so Y never
-// leaves as WB_KEEP_EXCL. Memory ends with the committed image.
+// held, so the copy for thread 1's tracked store to dirty Y has read its line
+// and waits for an entry. A swept number of cycles later thread 1 presents
+// TXABORT, or is aborted by a snoop of line Z that it has read, or by a plain
+// store of thread 0 to Z. TXABORT waits behind the parked store, so it must
+// not be answered while the copy waits. After the other two aborts the copy is
+// still sent, once, with the committed data, and Y stays valid, clean and
+// exclusive: its words load as committed and the thread's next tracked store
+// to it sends no request of Y. Memory ends with the committed image.
 STV_TEST(copy_wait_abort) {
   bring_up(env);
   PortWatch watch(env);
@@ -461,15 +463,34 @@ STV_TEST(copy_wait_abort) {
         EXPECT(env, !(aborted && waiting), "round %d (delay %d): TXABORT answered while the store before it was parked",
                round, delay);
       } else if (aborted && waiting) {
-        EXPECT(env, copy == nullptr,
-               "round %d (%s, delay %d): WB_KEEP_EXCL of Y sent in cycle %llu for a store whose thread aborted while "
-               "the copy waited",
-               round, kHow[how], delay, copy ? (unsigned long long)copy->sent : 0ull);
+        EXPECT(env, copy != nullptr && log.of(line_of(y), from).size() == 1,
+               "round %d (%s, delay %d): %zu writebacks of Y, the one WB_KEEP_EXCL of the copy that had read Y "
+               "expected",
+               round, kHow[how], delay, log.of(line_of(y), from).size());
       }
       EXPECT(env, !log.overlapped(line_of(y), from), "round %d: two writebacks of Y in flight at once", round);
       if (copy) check_sent(env, *copy, y, 0, "the copy");
 
+      // Y left clean and exclusive by the copy of an aborted store
+      const bool kept = how != kTxabort && aborted && waiting;
+      if (kept) {
+        for (int w = 0; w < 2; ++w) {
+          OpP load = env.do_load(0, y + 8 * uint64_t(w));
+          const uint64_t want = env.serial.committed(y + 8 * uint64_t(w));
+          EXPECT(env, load->ld_rsp.status == LD_OK && load->ld_rsp.data == want,
+                 "round %d (%s, delay %d): load of word %d of Y returned %s 0x%llx, 0x%llx expected", round,
+                 kHow[how], delay, w, status_name(load->ld_rsp.status), (unsigned long long)load->ld_rsp.data,
+                 (unsigned long long)want);
+        }
+      }
+      const uint64_t next = env.cycle();
       check_next_transaction(env, 1, y, 0x6600000000000000ull | tag, round);
+      if (kept) {
+        EXPECT(env, watch.reads(line_of(y), next) == 0 && log.of(line_of(y), next).empty(),
+               "round %d (%s, delay %d): the next tracked store to Y sent %d reads and %zu writebacks of Y, none "
+               "expected for a clean exclusive line",
+               round, kHow[how], delay, watch.reads(line_of(y), next), log.of(line_of(y), next).size());
+      }
       check_memory_line(env, y, 0, kHow[how], round);
       ++round;
     }
@@ -482,21 +503,26 @@ STV_TEST(copy_wait_abort) {
 }
 
 // =============================================================================
-// Eviction while the copy request waits
+// Eviction while the copy waits
 // =============================================================================
-// As in copy_wait_abort the copy for thread 1's store to dirty Y waits for a
-// writeback entry. Sixteen fills into Y's set then try to evict Y, and the
-// held RSP_COMPs are released a swept number of cycles later, so the copy and
-// the eviction race for the freed entries. Y's writebacks must never overlap,
-// WB_KEEP_EXCL must never follow the WB_FULL that gave the line up, thread 1
-// commits, and memory ends with the committed image.
+// As in copy_wait_abort the copy for thread 1's tracked store to dirty Y has
+// read its line and waits for a writeback entry. Sixteen loads then miss into
+// Y's set, and the held RSP_COMPs are released a swept number of cycles later.
+// Y must not be evicted while its copy waits or is under way, so Y's first
+// writeback is its one WB_KEEP_EXCL, with the committed data. The victim
+// choice does not skip Y, so an install whose choice falls on Y asks again
+// until the choice moves or the copy has finished, and the installs into the
+// set behind it wait too. Fills that chose other ways are answered while the
+// copy waits, some round must hold a granted fill until the copy has left,
+// and every fill is answered in the end. Thread 1 commits, and memory ends
+// with the committed image.
 STV_TEST(copy_wait_evict) {
   bring_up(env);
   PortWatch watch(env);
   WritebackLog log(env, watch);
   int round = 0;
-  int evicted_first = 0;
-  int copied_first = 0;
+  int answered_while_waiting = 0;
+  int held_behind_copy = 0;
 
   for (int delay : kReleaseDelays) {
     if (Log::get().stopped()) break;
@@ -515,36 +541,59 @@ STV_TEST(copy_wait_evict) {
 
     // Fills into Y's set, then the entries free up
     std::vector<OpP> fills;
+    const uint64_t asked = env.cycle();
     for (int k = 1; k <= 2 * kWays; ++k) fills.push_back(env.core.load(0, y + uint64_t(k) * kWayStride));
     env.run(uint64_t(delay));
     const bool waiting = log.outstanding() == kWbEntries && log.of(line_of(y), from).empty();
+    int early = 0;
+    for (const OpP& fill : fills) early += fill->done;
+    const uint64_t released = env.cycle();
     release_writebacks(env);
     env.run_until([&] { return all_done(fills); }, 8000, "the fills into Y's set");
+    env.run_until(
+        [&] {
+          const WritebackLog::Entry* sent_copy = log.first(REQ_WB_KEEP_EXCL, line_of(y), from);
+          return sent_copy && sent_copy->written != 0;
+        },
+        400, "the data of Y's copy");
+    if (const WritebackLog::Entry* sent_copy = log.first(REQ_WB_KEEP_EXCL, line_of(y), from))
+      check_sent(env, *sent_copy, y, 0, "the copy");
     OpP end = env.do_tx(1, OP_TXEND);
     EXPECT(env, end->tx_rsp.status == TX_OK, "round %d (delay %d): thread 1 ended with %d cause %s", round, delay,
            end->tx_rsp.status, cause_name(end->tx_rsp.cause));
     env.wait_idle(10000);
 
-    // Order of Y's writebacks
+    // Y's writebacks: the copy first, once
     const std::vector<const WritebackLog::Entry*> sent = log.of(line_of(y), from);
     const WritebackLog::Entry* copy = log.first(REQ_WB_KEEP_EXCL, line_of(y), from);
     const WritebackLog::Entry* evicted = log.first(REQ_WB_FULL, line_of(y), from);
-    const bool eviction_first = waiting && evicted && (!copy || evicted->sent < copy->sent);
-    evicted_first += eviction_first;
-    copied_first += waiting && copy && (!evicted || copy->sent < evicted->sent);
-    printf("copy_wait_evict: round %2d release delay %3d: %s, WB_KEEP_EXCL %llu, WB_FULL %llu, %zu writebacks\n",
-           round, delay, waiting ? "copy waited" : "copy did not wait", copy ? (unsigned long long)copy->sent : 0ull,
-           evicted ? (unsigned long long)evicted->sent : 0ull, sent.size());
+    int stuck = 0;
+    int copies = 0;
+    for (int k = 0; k < 2 * kWays; ++k) {
+      const uint64_t granted = watch.granted(line_of(y + uint64_t(k + 1) * kWayStride), asked);
+      stuck += copy && granted != 0 && granted < released && fills[k]->done_cycle > copy->sent;
+    }
+    for (const WritebackLog::Entry* entry : sent) copies += entry->op == REQ_WB_KEEP_EXCL;
+    if (waiting) {
+      answered_while_waiting += early;
+      held_behind_copy += stuck > 0;
+    }
+    printf("copy_wait_evict: round %2d release delay %3d: %s, %d fills answered before the release in cycle %llu, "
+           "%d granted before it and answered after the copy, WB_KEEP_EXCL %llu, WB_FULL %llu, %zu writebacks\n",
+           round, delay, waiting ? "copy waited" : "copy did not wait", early, (unsigned long long)released, stuck,
+           copy ? (unsigned long long)copy->sent : 0ull, evicted ? (unsigned long long)evicted->sent : 0ull,
+           sent.size());
+    EXPECT(env, copy && !sent.empty() && sent.front() == copy && copies == 1,
+           "round %d (delay %d): Y's writebacks did not start with its one WB_KEEP_EXCL (%zu writebacks, first op %d)",
+           round, delay, sent.size(), sent.empty() ? -1 : sent.front()->op);
     EXPECT(env, !log.overlapped(line_of(y), from), "round %d (delay %d): two writebacks of Y in flight at once", round,
            delay);
-    EXPECT(env, !(copy && evicted && evicted->sent < copy->sent),
-           "round %d (delay %d): WB_KEEP_EXCL of Y in cycle %llu, after its WB_FULL in cycle %llu", round, delay,
-           copy ? (unsigned long long)copy->sent : 0ull, evicted ? (unsigned long long)evicted->sent : 0ull);
     check_memory_line(env, y, 0, "eviction", round);
     ++round;
   }
 
-  printf("copy_wait_evict: Y evicted before its copy in %d rounds, copied first in %d rounds\n", evicted_first,
-         copied_first);
-  EXPECT(env, evicted_first > 0, "no round evicted Y while its copy waited for a writeback entry");
+  printf("copy_wait_evict: %d fills answered while Y's copy waited, %d rounds with fills held until the copy left\n",
+         answered_while_waiting, held_behind_copy);
+  EXPECT(env, answered_while_waiting > 0, "no fill into Y's set was answered while its copy waited");
+  EXPECT(env, held_behind_copy > 0, "no round held a fill into Y's set until Y's copy had left");
 }
