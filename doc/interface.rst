@@ -376,8 +376,9 @@ A load returns LD_REPLAY in exactly these cases:
 8. The load conflicts with the sibling while the sibling holds the escalation
    token inside its RETRY window (section 5.7).
 9. The load hits, and its bank is taken in that cycle for a whole-line read
-   that has waited, for the store data buffer drain before one, or for a
-   store data buffer read or write that has been refused 8 cycles in a row
+   or an install that has waited, for the store data buffer drain before a
+   whole-line read, or for a store data buffer read or write, a corrected-word
+   write-back or a scrub read that has been refused 8 cycles in a row
    (section 8).
 
 A replayed load sets no R bit and adds no line to the constrained count,
@@ -997,9 +998,19 @@ it.
        engine's drain and read.
      - ``line_read_bank_steal``, ``store_drain_busy_banks``
    * - An install and loads on its banks
-     - Loads go first. The install writes each word of its line in a cycle in
-       which no load hit uses that bank, and it never takes a bank from the
-       loads. No bound is given for this wait.
+     - Loads go first. An install that still lacks words 8 cycles after its
+       first bank write request takes the banks of those words in the next
+       cycle, after any whole-line read or store data buffer access that takes
+       them in that cycle, and a load hit on one of them in that cycle returns
+       LD_REPLAY. Every word of the line is therefore written within 16 cycles
+       of the first request, even with two loads per cycle on its banks.
+     - ``install_load_starve``
+   * - A corrected-word write-back or a scrub read and loads on its bank
+     - Loads go first. A write-back of a corrected or poisoned word (section
+       9.2), or a scrub read (section 9.4), that has been refused 8 cycles in
+       a row takes its bank from the loads in the next cycle, after the
+       requesters of the rows above, and a load hit on that bank in that cycle
+       returns LD_REPLAY.
      - No test
    * - A corrected-word write-back racing a store
      - The write-back is cancelled if its word was written, or its way
@@ -1341,8 +1352,9 @@ When CTRL.SCRUB_EN is set, the scrubber starts one line every SCRUB_INTERVAL
 cycles (a value of 0 acts as 1), visiting line indices set x Ways + way in
 increasing order and wrapping. An invalid line is skipped without bank
 accesses. The words of a valid line are read in bank cycles that no access
-needs and are handled by the policy of section 9.2, except that poisoned words
-are skipped. A word in error is acted on under the line interlock of section 8.
+needs, or in the cycle after a read has been refused 8 times in a row, when it
+takes its bank from the loads (section 8). They are handled by the policy of
+section 9.2, except that poisoned words are skipped. A word in error is acted on under the line interlock of section 8.
 
 9.5 Error log and counters
 --------------------------

@@ -84,7 +84,8 @@ buffer) first waits until no buffer entry matches the line, and matching
 entries drain ahead of others. A way with a pending entry is never a victim.
 A bank read or write that the scheduler refuses is requested again until it
 is granted, and after 8 refusals in a row the scheduler takes the bank from
-the loads for one cycle.
+the loads for one cycle. Corrected-word write-backs and scrub reads are
+bounded the same way.
 A store that needs a clean copy parks, and its request waits in a one-entry
 register until the copy engine of the MSHR unit takes it. A snoop that locks
 the line meanwhile cancels the request, and the store looks the line up again.
@@ -139,7 +140,8 @@ earlier than two cycles after it takes the line. Each install buffer entry has
 its own install sequence, so two installs overlap. They share the victim, line read, line
 write and state update ports, oldest first, and never work in one set at the
 same time. An install takes the victim way from stv_tag, moves the victim out,
-writes the line into its 8 banks in free bank cycles, writes the tag into all
+writes the line into its 8 banks in free bank cycles (taking from the loads,
+after 8 cycles, the banks it still lacks), writes the tag into all
 four copies and sets R or W for the current undoomed transaction of each
 tracked target. COMP_ACK follows, and the load targets are issued again
 through their pipes. The install's writes and updates do not depend on the
@@ -235,7 +237,7 @@ The budgets behind the measured targets are given in the following table.
 ============================================  ================================================================================================
 Target                                        Budget
 ============================================  ================================================================================================
-1.9 loads and 1 store per cycle on hits       16 banks give 1.94 loads per cycle on a uniform stream, and the store buffer, copies, scrub and installs use free banks only
+1.9 loads and 1 store per cycle on hits       16 banks give 1.94 loads per cycle on a uniform stream, and the store buffer, copies, scrub and installs use free banks unless starved for 8 cycles
 Clean copies in that stream                   a copy holds a writeback entry for about one round trip, so 16 entries sustain one copy per 8 cycles
 Abort note within 12 cycles of snoop accept   6 cycles to the decision, 1 to stv_abt, 1 to the registered notification, independent of the write-set size
 8 B per cycle at 128-cycle fabric latency     16 lines of 64 B per 128 cycles leaves no cycle for the second beat or the MSHR's own 2 cycles (allocation and send), so 16 MSHRs give at most 7.82 B per cycle

@@ -94,6 +94,12 @@ module stv_data_sched
   // takes its bank from the loads in the next cycle
   localparam int unsigned SdbAge = 8;
 
+  // The install, the correction write-backs and the scrub read take their
+  // banks the same way, after the line read and buffer steals
+  localparam int unsigned InstallAge = 8;
+  localparam int unsigned FixAge = 8;
+  localparam int unsigned Takers = Requesters - ReqLineWr;
+
   typedef logic [Banks-1:0] bank_mask_t;
   typedef logic [RowBits-1:0] row_t;
 
@@ -208,10 +214,26 @@ module stv_data_sched
     sdb_late[1] = sdb_wr_valid_i && (refused[1] || drained[1]);
   end
 
+  // Install, correction and scrub starvation, indexed from ReqLineWr
+  logic       [WaitBits-1:0] install_age_q;
+  logic       [  Takers-1:0] taker_late;
+  bank_mask_t [  Takers-1:0] taker_steal_q;
+  bank_mask_t [  Takers-1:0] taker_steal_d;
+
+  always_comb begin
+    taker_late[0] = install_age_q >= WaitBits'(InstallAge - 1);
+    for (int unsigned t = 1; t < Takers; t++) begin
+      taker_late[t] = wait_q[ReqLineWr+t] >= WaitBits'(FixAge - 1);
+    end
+  end
+
   always_comb begin
     stolen = sdb_steal_q[0] | sdb_steal_q[1];
     for (int unsigned e = 0; e < LineReadPorts; e++) begin
       stolen = stolen | steal_q[e];
+    end
+    for (int unsigned t = 0; t < Takers; t++) begin
+      stolen = stolen | taker_steal_q[t];
     end
   end
 
@@ -229,6 +251,10 @@ module stv_data_sched
     busy = busy | grant[ReqSdbRd];
     grant[ReqSdbWr] = request[ReqSdbWr] & sdb_steal_q[1] & ~busy;
     busy = busy | grant[ReqSdbWr];
+    for (int unsigned t = 0; t < Takers; t++) begin
+      grant[ReqLineWr+t] = request[ReqLineWr+t] & taker_steal_q[t] & ~busy;
+      busy = busy | grant[ReqLineWr+t];
+    end
     for (int unsigned pass = 0; pass < 2; pass++) begin
       for (int unsigned r = 0; r < Requesters; r++) begin
         if (urgent[r] == (pass == 0)) begin
@@ -252,6 +278,14 @@ module stv_data_sched
     sdb_steal_d[0] = sdb_late[0] ? request[ReqSdbRd] & ~grant[ReqSdbRd] & ~taken : '0;
     taken = taken | sdb_steal_d[0];
     sdb_steal_d[1] = sdb_late[1] ? request[ReqSdbWr] & ~grant[ReqSdbWr] & ~taken : '0;
+    taken = taken | sdb_steal_d[1];
+    for (int unsigned t = 0; t < Takers; t++) begin
+      taker_steal_d[t] = '0;
+      if (taker_late[t]) begin
+        taker_steal_d[t] = request[ReqLineWr+t] & ~grant[ReqLineWr+t] & ~taken;
+        taken = taken | taker_steal_d[t];
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -261,6 +295,8 @@ module stv_data_sched
       steal_q <= '0;
       drain_age_q <= '0;
       sdb_steal_q <= '0;
+      install_age_q <= '0;
+      taker_steal_q <= '0;
     end else begin
       for (int unsigned r = 0; r < Requesters; r++) begin
         if (request[r] == '0 || grant[r] != '0) begin
@@ -285,6 +321,12 @@ module stv_data_sched
         end
       end
       sdb_steal_q <= sdb_steal_d;
+      if ((request[ReqLineWr] & ~grant[ReqLineWr]) == '0) begin
+        install_age_q <= '0;
+      end else if (!(&install_age_q)) begin
+        install_age_q <= install_age_q + 1'b1;
+      end
+      taker_steal_q <= taker_steal_d;
     end
   end
 
