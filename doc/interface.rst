@@ -700,6 +700,14 @@ its line is marked for a state-word parity error. A marked line leaves only
 as the poisoned WB_FULL of section 9.2, and the aborted store is dropped as
 section 6.2 gives.
 
+A copy under way is cancelled too if a mark is seen before its line read has
+answered. The copy engine sees the mark when the flush names the copy's line,
+or as a rollback of either thread while any line waits for its flush, because
+the flush names one marked line at a time. A cancelled copy sends nothing and
+leaves the line dirty, and its store looks the line up again. A mark seen after
+the read has answered does not stop the copy. Its WB_KEEP_EXCL is sent with the
+data read before the mark, and the poisoned WB_FULL follows after its RSP_COMP.
+
 6.4 Meeting of commit and abort
 -------------------------------
 
@@ -1077,10 +1085,11 @@ it.
        those that have.
      - ``copy_wait_flush``
    * - A state-word flush and a clean copy of the line
-     - A waiting copy is cancelled (section 6.3). A copy already under way when
-       the line is marked must not send WB_KEEP_EXCL either, so the line leaves
-       only as the poisoned WB_FULL.
-     - ``copy_wait_flush`` (waiting copy only)
+     - A waiting copy is cancelled, and so is a copy under way whose line read
+       has not yet answered (section 6.3). The line then leaves only as the
+       poisoned WB_FULL. A copy that has been read out is sent as
+       WB_KEEP_EXCL, and the flush waits for it.
+     - ``copy_wait_flush`` (waiting copy), ``unit-mshr`` (marked_copy)
    * - A store and a snoop of one line
      - A store performed before the snoop looks the line up is part of the
        snoop's answer, because the snoop's data read waits for the line's

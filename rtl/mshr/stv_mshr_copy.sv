@@ -17,6 +17,12 @@ module stv_mshr_copy
     output line_lock_t                 lock_o,
     input  set_lock_t  [LockSlots-1:0] snp_set_lock_i,
 
+    // Flush of an error-marked line
+    input logic               flush_valid_i,
+    input set_t               flush_set_i,
+    input way_t               flush_way_i,
+    input logic [Threads-1:0] rollback_i,
+
     // Data array
     output logic           line_rd_valid_o,
     output line_read_req_t line_rd_o,
@@ -55,6 +61,8 @@ module stv_mshr_copy
   line_data_t        data_q;
   line_mask_t        poison_q;
   logic              set_locked;
+  logic              marked;
+  logic              drop_q;
 
   always_comb begin
     set_locked = 1'b0;
@@ -62,6 +70,13 @@ module stv_mshr_copy
       set_locked |= snp_set_lock_i[slot].valid && snp_set_lock_i[slot].set == copy_q.set;
     end
   end
+
+  // A marked line may leave only as the poisoned WB_FULL, so the copy is
+  // dropped if a mark is seen before its line read answers. The flush names
+  // only the lowest marked line, and every mark rolls back both threads, so a
+  // rollback while any line is marked drops the copy too.
+  assign marked = flush_valid_i && ((flush_set_i == copy_q.set && flush_way_i == copy_q.way) ||
+                                    rollback_i != '0);
 
   assign copy_ready_o = state_q == C_IDLE && copy_allowed_i;
   assign lock_o.valid = !(state_q inside {C_IDLE, C_SKIP});
@@ -107,12 +122,14 @@ module stv_mshr_copy
       state_q  <= C_IDLE;
       copy_q   <= '0;
       settle_q <= '0;
+      drop_q   <= 1'b0;
     end else begin
       unique case (state_q)
         C_IDLE: begin
           if (copy_valid_i && copy_ready_o) begin
             copy_q   <= copy_i;
             settle_q <= 2'(SettleCycles);
+            drop_q   <= 1'b0;
             // A line replaced while its copy waited is not copied, and its
             // store is woken to look it up again
             state_q  <= copy_stale_i ? C_SKIP : C_SETTLE;
@@ -122,20 +139,26 @@ module stv_mshr_copy
         // Lookups already in flight finish before the read is asked for
         C_SETTLE: begin
           settle_q <= settle_q - 1'b1;
-          if (settle_q == 2'd1) begin
+          if (marked) begin
+            state_q <= C_SKIP;
+          end else if (settle_q == 2'd1) begin
             state_q <= C_READ;
           end
         end
 
+        // An offered line read cannot be withdrawn, so a mark seen from here
+        // on drops the copy when the read answers
         C_READ: begin
+          drop_q <= drop_q || marked;
           if (line_rd_ready_i) begin
             state_q <= C_WAIT;
           end
         end
 
         C_WAIT: begin
+          drop_q <= drop_q || marked;
           if (line_rd_rsp_valid_i) begin
-            state_q <= C_ALLOC;
+            state_q <= (drop_q || marked) ? C_SKIP : C_ALLOC;
           end
         end
 
@@ -193,7 +216,13 @@ module stv_mshr_copy
 
   a_lock_until_clean :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(state_q inside {C_IDLE, C_SKIP}) && !(clean_valid_o && clean_ready_i) |=> lock_o.valid);
+      !(state_q inside {C_IDLE, C_SKIP}) && !(clean_valid_o && clean_ready_i) |=>
+      lock_o.valid || state_q == C_SKIP);
+
+  // A copy of a marked line is never offered to the writeback buffer
+  a_marked_not_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == C_WAIT && line_rd_rsp_valid_i && (drop_q || marked) |=> state_q == C_SKIP);
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -45,6 +45,16 @@ $(MSHR_BUILD)/test_mshr: $(MSHR_SRC) dv/unit/mshr/mshr.mk
 	@mkdir -p $(@D)
 	$(MSHR_VERILATOR) $(MSHR_VFLAGS) --top-module tb_mshr --Mdir $(@D) -o $(@F) $(MSHR_SRC)
 
+# The clean copy engine alone, with a line error mark at each offset
+MSHR_COPY_BUILD := $(MSHR_BUILD)/copy
+MSHR_COPY_SRC   := rtl/common/stv_pkg.sv \
+                   rtl/mshr/stv_mshr_copy.sv \
+                   dv/unit/mshr/tb_mshr_copy.sv
+
+$(MSHR_COPY_BUILD)/test_mshr_copy: $(MSHR_COPY_SRC) dv/unit/mshr/mshr.mk
+	@mkdir -p $(@D)
+	$(MSHR_VERILATOR) $(MSHR_VFLAGS) --top-module tb_mshr_copy --Mdir $(@D) -o $(@F) $(MSHR_COPY_SRC)
+
 .PHONY: unit-mshr
 
 # Each run prints one PASS or FAIL line. An assertion message or a missing
@@ -54,7 +64,20 @@ unit-mshr:
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(MSHR_BUILD)/test_mshr \
 	  > $(MSHR_BUILD)/build.log 2>&1 \
 	  || { tail -30 $(MSHR_BUILD)/build.log; echo "FAIL unit-mshr (build)"; exit 1; }
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(MSHR_COPY_BUILD)/test_mshr_copy \
+	  > $(MSHR_BUILD)/build_copy.log 2>&1 \
+	  || { tail -30 $(MSHR_BUILD)/build_copy.log; echo "FAIL unit-mshr (copy build)"; exit 1; }
 	@status=0; \
+	log=$(MSHR_BUILD)/marked_copy.log; \
+	timeout 300 $(MSHR_COPY_BUILD)/test_mshr_copy $(MSHR_RUNFLAGS) > $$log 2>&1; \
+	if grep -q '%Error' $$log; then \
+	  echo "FAIL unit-mshr marked_copy (assertion, see $$log)"; status=1; \
+	elif grep -q "^PASS tb_mshr_copy" $$log; then \
+	  grep "^PASS tb_mshr_copy" $$log; \
+	else \
+	  grep "^FAIL tb_mshr_copy" $$log || echo "FAIL unit-mshr marked_copy (no result, see $$log)"; \
+	  status=1; \
+	fi; \
 	for test in $(MSHR_TESTS); do \
 	  seeds="$(MSHR_SEED)"; \
 	  case " $(MSHR_SEEDED_TESTS) " in *" $$test "*) seeds="$(MSHR_RANDOM_SEEDS)";; esac; \
