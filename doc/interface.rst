@@ -1018,8 +1018,9 @@ it.
        9.2), or a scrub read (section 9.4), that has been refused 8 cycles in
        a row takes its bank from the loads in the next cycle, after the
        requesters of the rows above, and a load hit on that bank in that cycle
-       returns LD_REPLAY.
-     - No test
+       returns LD_REPLAY. With two loads per cycle on the bank and no other
+       requester of it, each is granted within 9 cycles of its first refusal.
+     - ``correction_load_starve`` (write-back only)
    * - A corrected-word write-back racing a store
      - The write-back is cancelled if its word was written, or its way
        reallocated, since the read. The store's data stays.
