@@ -696,17 +696,18 @@ was invalidated or downgraded. WB_KEEP_EXCL is sent only for a line that the
 L1 holds modified when the copy is read out.
 
 Such a copy is also cancelled when the thread of its store aborts, or when
-its line is marked for a state-word parity error. A marked line leaves only
-as the poisoned WB_FULL of section 9.2, and the aborted store is dropped as
-section 6.2 gives.
+its line is marked for a state-word parity error. The aborted store is dropped
+as section 6.2 gives, and the marked line is written back as the poisoned
+WB_FULL of section 9.2.
 
 A copy under way is cancelled too if a mark is seen before its line read has
 answered. The copy engine sees the mark when the flush names the copy's line,
-or as a rollback of either thread while any line waits for its flush, because
-the flush names one marked line at a time. A cancelled copy sends nothing and
-leaves the line dirty, and its store looks the line up again. A mark seen after
-the read has answered does not stop the copy. Its WB_KEEP_EXCL is sent with the
-data read before the mark, and the poisoned WB_FULL follows after its RSP_COMP.
+or as a rollback of either thread while any marked line waits for its flush,
+because the flush names one marked line at a time. A cancelled copy sends
+nothing and leaves the line dirty, and its store looks the line up again. A
+mark seen after the read has answered does not stop the copy. Its
+WB_KEEP_EXCL is sent with the data read before the mark, and the poisoned
+WB_FULL follows after its RSP_COMP.
 
 6.4 Meeting of commit and abort
 -------------------------------
