@@ -376,8 +376,9 @@ A load returns LD_REPLAY in exactly these cases:
 8. The load conflicts with the sibling while the sibling holds the escalation
    token inside its RETRY window (section 5.7).
 9. The load hits, and its bank is taken in that cycle for a whole-line read
-   that has waited, for the store data buffer drain before one, or for a
-   store data buffer read or write that has been refused 8 cycles in a row
+   or an install that has waited, for the store data buffer drain before a
+   whole-line read, or for a store data buffer read or write, a corrected-word
+   write-back or a scrub read that has been refused 8 cycles in a row
    (section 8).
 
 A replayed load sets no R bit and adds no line to the constrained count,
@@ -695,9 +696,18 @@ was invalidated or downgraded. WB_KEEP_EXCL is sent only for a line that the
 L1 holds modified when the copy is read out.
 
 Such a copy is also cancelled when the thread of its store aborts, or when
-its line is marked for a state-word parity error. A marked line leaves only
-as the poisoned WB_FULL of section 9.2, and the aborted store is dropped as
-section 6.2 gives.
+its line is marked for a state-word parity error. The aborted store is dropped
+as section 6.2 gives, and the marked line is written back as the poisoned
+WB_FULL of section 9.2.
+
+A copy under way is cancelled too if a mark is seen before its line read has
+answered. The copy engine sees the mark when the flush names the copy's line,
+or as a rollback of either thread while any marked line waits for its flush,
+because the flush names one marked line at a time. A cancelled copy sends
+nothing and leaves the line dirty, and its store looks the line up again. A
+mark seen after the read has answered does not stop the copy. Its
+WB_KEEP_EXCL is sent with the data read before the mark, and the poisoned
+WB_FULL follows after its RSP_COMP.
 
 A copy that has started is not cancelled by an abort of its store's thread.
 The copy engine interlocks the line and reads it before it asks for a
@@ -1007,10 +1017,21 @@ it.
        engine's drain and read.
      - ``line_read_bank_steal``, ``store_drain_busy_banks``
    * - An install and loads on its banks
-     - Loads go first. The install writes each word of its line in a cycle in
-       which no load hit uses that bank, and it never takes a bank from the
-       loads. No bound is given for this wait.
-     - No test
+     - Loads go first. An install that still lacks words 8 cycles after its
+       first bank write request takes the banks of those words in the next
+       cycle, after any whole-line read or store data buffer access that takes
+       them in that cycle, and a load hit on one of them in that cycle returns
+       LD_REPLAY. Every word of the line is therefore written within 16 cycles
+       of the first request, even with two loads per cycle on its banks.
+     - ``install_load_starve``
+   * - A corrected-word write-back or a scrub read and loads on its bank
+     - Loads go first. A write-back of a corrected or poisoned word (section
+       9.2), or a scrub read (section 9.4), that has been refused 8 cycles in
+       a row takes its bank from the loads in the next cycle, after the
+       requesters of the rows above, and a load hit on that bank in that cycle
+       returns LD_REPLAY. With two loads per cycle on the bank and no other
+       requester of it, each is granted within 9 cycles of its first refusal.
+     - ``correction_load_starve`` (write-back only)
    * - A corrected-word write-back racing a store
      - The write-back is cancelled if its word was written, or its way
        reallocated, since the read. The store's data stays.
@@ -1083,10 +1104,11 @@ it.
        those that have.
      - ``copy_wait_flush``
    * - A state-word flush and a clean copy of the line
-     - A waiting copy is cancelled (section 6.3). A copy already under way when
-       the line is marked must not send WB_KEEP_EXCL either, so the line leaves
-       only as the poisoned WB_FULL.
-     - ``copy_wait_flush`` (waiting copy only)
+     - A waiting copy is cancelled, and so is a copy under way whose line read
+       has not yet answered (section 6.3). The line then leaves only as the
+       poisoned WB_FULL. A copy that has been read out is sent as
+       WB_KEEP_EXCL, and the flush waits for it.
+     - ``copy_wait_flush`` (waiting copy), ``unit-mshr`` (marked_copy)
    * - A store and a snoop of one line
      - A store performed before the snoop looks the line up is part of the
        snoop's answer, because the snoop's data read waits for the line's
@@ -1372,8 +1394,9 @@ When CTRL.SCRUB_EN is set, the scrubber starts one line every SCRUB_INTERVAL
 cycles (a value of 0 acts as 1), visiting line indices set x Ways + way in
 increasing order and wrapping. An invalid line is skipped without bank
 accesses. The words of a valid line are read in bank cycles that no access
-needs and are handled by the policy of section 9.2, except that poisoned words
-are skipped. A word in error is acted on under the line interlock of section 8.
+needs, or in the cycle after a read has been refused 8 times in a row, when it
+takes its bank from the loads (section 8). They are handled by the policy of
+section 9.2, except that poisoned words are skipped. A word in error is acted on under the line interlock of section 8.
 
 9.5 Error log and counters
 --------------------------
