@@ -739,3 +739,45 @@ failing case before it was fixed.
        are named by the state-word flush as stale, so the engine skips it
        and wakes the store.
      - ``copy_wait_flush``
+   * - 42
+     - Both load ports read one word of a line in every cycle while a fill
+       of another line in the same half waits to be installed. The install
+       is given only the banks the loads leave free, so it waits as long as
+       the loads go on, and with it its waiting load, its parked stores, its
+       MSHR and any state-word flush. The waiting load was not answered
+       after 3,000 cycles, against 12 cycles without the loads.
+     - high
+     - An install still short of words 8 cycles after its first request
+       takes their banks from the loads, which return LD_REPLAY. Every word
+       is written within 16 cycles of the first request.
+     - ``install_load_starve``
+   * - 43
+     - A corrected word's write-back is refused in every cycle because loads
+       of another line hold its bank. The word is never rewritten, so it is
+       counted again on the next read, and a second upset would make it
+       uncorrectable. Scrub reads and scrub write-backs wait in the same way.
+     - medium
+     - Corrected-word write-backs, scrub reads and scrub write-backs
+       refused 8 cycles in a row take their bank from the loads, so each is
+       granted within 9 cycles of its first refusal.
+     - ``correction_load_starve`` (the scrub-read bound has no test)
+   * - 44
+     - A line is marked for a state-word parity error while its clean copy
+       is being read. The copy still sends WB_KEEP_EXCL with unpoisoned data
+       ahead of the line's poisoned WB_FULL.
+     - high
+     - The copy engine drops a copy whose line is marked before its line
+       read answers, and the line leaves only as the poisoned WB_FULL. A mark
+       seen after the read has answered still lets the copy go, with the
+       ECC-checked data read before the mark, as section 6.3 of the interface
+       specification states.
+     - ``unit-mshr`` (``marked_copy``), ``copy_marked_line``
+   * - 45
+     - A double-bit error sits in a word of a dirty line, and a tracked store
+       to another word of the line starts its clean copy. The copy leaves
+       with the word poisoned, but the word is left unpoisoned in its bank,
+       so the next load of it logs DATA_UE a second time.
+     - medium
+     - A whole-line read writes every word it finds in error back to its
+       bank, a corrected word re-encoded and an uncorrectable word poisoned.
+     - ``copy_data_error``
