@@ -199,7 +199,10 @@ The macros drive undefined data on the cycle after a write or an idle read, so
 both wrappers hold the last word read in flops of their own. The simulation
 models of the macros in ``dv/unit/ram/macros`` drive random data in those
 cycles, and ``make unit-ram`` checks every shape below against the model with
-and without the tiling.
+and without the tiling. The wrapper flops that steer an access (the read flag
+and the per-tile write enables and addresses) take the asynchronous reset, so
+that no row is written at a clock edge in reset. The held read word has no
+reset.
 
 The tiling of each array is given in the following table.
 

@@ -9,6 +9,10 @@ module stv_ram_1r1w #(
     parameter bit          TileWriteRegs = 1'b0
 ) (
     input  logic                     clk_i,
+    // Not used by the behavioural model without tile write flops
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic                     rst_ni,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic                     rd_en_i,
     input  logic [$clog2(Depth)-1:0] rd_addr_i,
     output logic [        Width-1:0] rd_data_o,
@@ -44,15 +48,21 @@ module stv_ram_1r1w #(
     logic                     model_wr_en;
     logic [$clog2(Depth)-1:0] model_wr_addr;
 
-    // The caller holds the enable low through reset, so these flops need no
-    // reset of their own. The same holds for the tile flops below.
+    // The registered enable is reset, because its power-up value could
+    // otherwise write a row at the first clock edge in reset. The tile flops
+    // below are reset for the same reason.
     if (TileWriteRegs) begin : gen_write_regs
       logic                     wr_en_q;
       logic [$clog2(Depth)-1:0] wr_addr_q;
 
-      always_ff @(posedge clk_i) begin
-        wr_en_q   <= wr_en_i;
-        wr_addr_q <= wr_addr_i;
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          wr_en_q   <= 1'b0;
+          wr_addr_q <= '0;
+        end else begin
+          wr_en_q   <= wr_en_i;
+          wr_addr_q <= wr_addr_i;
+        end
       end
 
       assign model_wr_en   = wr_en_q;
@@ -91,8 +101,8 @@ module stv_ram_1r1w #(
     localparam int unsigned MacroAddrBits = $clog2(MacroDepth);
 
     // Macro outputs are undefined after an idle read cycle, so the wrapper
-    // keeps its own copy of the last word read. These flops have no reset
-    // because they only steer data that is undefined before a read.
+    // keeps its own copy of the last word read. The copy has no reset because
+    // it is undefined before the first read.
     logic                     read_q;
     logic [        Width-1:0] hold_q;
     logic [       Slices-1:0] slice_wr_en;
@@ -106,8 +116,12 @@ module stv_ram_1r1w #(
     logic [MacroAddrBits-1:0] macro_rd_addr;
     logic [MacroAddrBits-1:0] macro_wr_addr;
 
-    always_ff @(posedge clk_i) begin
-      read_q <= rd_en_i;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_q <= 1'b0;
+      end else begin
+        read_q <= rd_en_i;
+      end
     end
 
     always_ff @(posedge clk_i) begin
@@ -131,9 +145,14 @@ module stv_ram_1r1w #(
         logic [MacroAddrBits-1:0] wr_addr_q;
 
         (* keep *)
-        always_ff @(posedge clk_i) begin
-          wr_en_q   <= wr_en_i;
-          wr_addr_q <= macro_wr_addr;
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            wr_en_q   <= 1'b0;
+            wr_addr_q <= '0;
+          end else begin
+            wr_en_q   <= wr_en_i;
+            wr_addr_q <= macro_wr_addr;
+          end
         end
 
         assign slice_wr_en[slice]   = wr_en_q;
@@ -186,6 +205,20 @@ module stv_ram_1r1w #(
 
   a_wr_addr_in_range :
   assert property (@(posedge clk_i) wr_en_i |-> int'(wr_addr_i) < Depth);
+
+  // Tile write flops idle in reset. The assertion samples rst_ni as a
+  // condition, which is not a synchronous reset.
+  // verilator lint_off SYNCASYNCNET
+  if (TileWriteRegs) begin : gen_reset_assertion
+`ifdef STV_ASAP7
+    a_no_write_in_reset :
+    assert property (@(posedge clk_i) !rst_ni |-> gen_macros.slice_wr_en == '0);
+`else
+    a_no_write_in_reset :
+    assert property (@(posedge clk_i) !rst_ni |-> !gen_model.model_wr_en);
+`endif
+  end
+  // verilator lint_on SYNCASYNCNET
 `endif
 
 endmodule

@@ -7,6 +7,10 @@ module stv_ram_1rw #(
     parameter int unsigned Width = 72
 ) (
     input  logic                     clk_i,
+    // Not used by the behavioural model
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic                     rst_ni,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic                     req_i,
     input  logic                     we_i,
     input  logic [$clog2(Depth)-1:0] addr_i,
@@ -65,14 +69,18 @@ module stv_ram_1rw #(
     localparam int unsigned AddrBits = $clog2(Depth);
 
     // The macros drive undefined data after a write or an idle cycle, so the
-    // wrapper keeps its own copy of the last word read. These flops have no
-    // reset because they only steer data that is undefined before a read.
+    // wrapper keeps its own copy of the last word read. The copy and the half
+    // select have no reset because they only carry data read after reset.
     logic             read_q;
     logic [Width-1:0] macro_rdata;
     logic [Width-1:0] hold_q;
 
-    always_ff @(posedge clk_i) begin
-      read_q <= read;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_q <= 1'b0;
+      end else begin
+        read_q <= read;
+      end
     end
 
     always_ff @(posedge clk_i) begin

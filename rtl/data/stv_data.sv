@@ -116,6 +116,7 @@ module stv_data
         .Width(CodeBits)
     ) u_bank (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .req_i  (bank_req[b]),
         .we_i   (bank_we[b]),
         .addr_i (bank_row[b]),

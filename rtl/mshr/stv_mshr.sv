@@ -324,6 +324,7 @@ module stv_mshr
       .TileWriteRegs(1'b1)
   ) u_fill (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .rd_en_i  (ram_rd),
       .rd_addr_i(SlotIndexBits'(ram_rd_slot)),
       .rd_data_o(ram_rd_data),

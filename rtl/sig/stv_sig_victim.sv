@@ -357,6 +357,7 @@ module stv_sig_victim
       .Width(RamWidth)
   ) u_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .req_i  (ram_req),
       .we_i   (ram_we),
       .addr_i (ram_addr),

@@ -33,6 +33,7 @@ module stv_tag_copy #(
       .Width(Width)
   ) u_ram (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .rd_en_i  (rd_en_i),
       .rd_addr_i(rd_set_i),
       .rd_data_o(ram_rd_data),

@@ -169,6 +169,7 @@ module stv_wb
       .Width(StoredBits)
   ) u_data (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .rd_en_i  (ram_rd),
       .rd_addr_i(ram_rd_index),
       .rd_data_o(ram_rdata),

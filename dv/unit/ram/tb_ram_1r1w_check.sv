@@ -17,6 +17,7 @@ module tb_ram_1r1w_check #(
 
   typedef logic [Width-1:0] word_t;
 
+  logic                 rst_n;
   logic                 rd_en;
   logic  [AddrBits-1:0] rd_addr;
   word_t                rd_data;
@@ -35,6 +36,7 @@ module tb_ram_1r1w_check #(
       .TileWriteRegs(TileWriteRegs)
   ) u_dut (
       .clk_i    (clk_i),
+      .rst_ni   (rst_n),
       .rd_en_i  (rd_en),
       .rd_addr_i(rd_addr),
       .rd_data_o(rd_data),
@@ -61,6 +63,7 @@ module tb_ram_1r1w_check #(
   initial begin
     done_o = 1'b0;
     errors_o = 0;
+    rst_n = 1'b1;
     rd_en = 1'b0;
     rd_addr = '0;
     wr_en = 1'b0;
@@ -74,6 +77,12 @@ module tb_ram_1r1w_check #(
     for (int unsigned index = 0; index < Depth; index++) begin
       known[index] = '0;
     end
+
+    // Reset falls after time zero, so that its edge is seen before the first
+    // clock edge as it would be in silicon.
+    #1 rst_n = 1'b0;
+    repeat (3) @(negedge clk_i);
+    rst_n = 1'b1;
 
     for (int unsigned cycle = 0; cycle < Cycles; cycle++) begin
       @(negedge clk_i);

@@ -16,6 +16,7 @@ module tb_ram_1rw_check #(
 
   typedef logic [Width-1:0] word_t;
 
+  logic                 rst_n;
   logic                 req;
   logic                 we;
   logic  [AddrBits-1:0] addr;
@@ -27,6 +28,7 @@ module tb_ram_1rw_check #(
       .Width(Width)
   ) u_dut (
       .clk_i  (clk_i),
+      .rst_ni (rst_n),
       .req_i  (req),
       .we_i   (we),
       .addr_i (addr),
@@ -51,6 +53,7 @@ module tb_ram_1rw_check #(
   initial begin
     done_o = 1'b0;
     errors_o = 0;
+    rst_n = 1'b1;
     req = 1'b0;
     we = 1'b0;
     addr = '0;
@@ -60,6 +63,12 @@ module tb_ram_1rw_check #(
     for (int unsigned index = 0; index < Depth; index++) begin
       written[index] = 1'b0;
     end
+
+    // Reset falls after time zero, so that its edge is seen before the first
+    // clock edge as it would be in silicon.
+    #1 rst_n = 1'b0;
+    repeat (3) @(negedge clk_i);
+    rst_n = 1'b1;
 
     for (int unsigned cycle = 0; cycle < Cycles; cycle++) begin
       @(negedge clk_i);

@@ -138,6 +138,5 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 12. A clean copy already taken by the copy engine continues after its thread aborts, and a line marked in error while the engine reads it leaves as WB_KEEP_EXCL before its poisoned WB_FULL. Both were found by reading the RTL and have no test. The data of such a copy is committed data, not speculative.
 13. A store parked on a miss is also woken by MSHR wakes that carry no line (retries, scrub wakes, skipped copies), which costs store pipe passes, and a lost UPGRADE whose wake falls within a cycle of an unrelated line update waits for the 64-cycle time-out.
 14. If the repeated answer to a resent request is lost, or arrives more than FAB_TIMEOUT cycles after the first, the id's rest ends and a still later repeat could be taken by the next request on the id. The specification gives the home node no bound on a late answer.
-15. The per-tile write flops of the fill buffer's RAM wrapper have no reset, so the first clock edge in reset can write a random fill-buffer slot. No slot is read before a fill writes it.
-16. `copy_wait_flush` does not reach an eviction of a line, or a TXABORT of its thread, while the line's clean-copy request waits, so those two orders are covered only by reading the RTL.
-17. The directed tests of the protocol and pipeline model cases were run once each on a copy with the case's rule removed (section 10.1 of `doc/protocol_model.rst`). Those of PM1, PM2, PM5, PM7, PM8, PP6, PP8 and PP9 fail as they must. Those of PM3, PP1, PP2, PP3, PP5 and PP7 still pass without their rule, so they do not yet show the case, and PM6 and PP4 have no single fix to remove. PM4 cannot be reached at the ports, because the L1 has one token id that rests after a resend.
+15. `copy_wait_flush` does not reach an eviction of a line, or a TXABORT of its thread, while the line's clean-copy request waits, so those two orders are covered only by reading the RTL.
+16. The directed tests of the protocol and pipeline model cases were run once each on a copy with the case's rule removed (section 10.1 of `doc/protocol_model.rst`). Those of PM1, PM2, PM5, PM7, PM8, PP6, PP8 and PP9 fail as they must. Those of PM3, PP1, PP2, PP3, PP5 and PP7 still pass without their rule, so they do not yet show the case, and PM6 and PP4 have no single fix to remove. PM4 cannot be reached at the ports, because the L1 has one token id that rests after a resend.
