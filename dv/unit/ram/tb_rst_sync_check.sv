@@ -31,7 +31,11 @@ module tb_rst_sync_check #(
   initial begin
     done_o = 1'b0;
     errors_o = 0;
-    rst_n = 1'b0;
+    rst_n = 1'b1;
+
+    // Reset falls after time zero, so that its edge is seen before the first
+    // clock edge as it would be in silicon.
+    #1 rst_n = 1'b0;
     repeat (2) @(negedge clk_i);
 
     for (int unsigned pulse = 0; pulse < Pulses; pulse++) begin
