@@ -380,25 +380,24 @@ module stv_txs
   // Reads
   // ===========================================================================
 
-  function automatic line_state_t view(set_index_t set, way_index_t way);
-    line_state_t state;
-    state.valid = valid_q[set][way];
-    state.dirty = dirty_q[set][way];
-    state.excl  = excl_q[set][way];
-    state.error = error_q[set][way];
-    for (int thread = 0; thread < Threads; thread++) begin
-      state.rd[thread] = rd_q[thread][set][way];
-      state.wr[thread] = wr_q[thread][set][way];
-    end
-    return state;
-  endfunction
+  // State word of every line, gathered from the planes
+  line_state_t [Cfg.Sets-1:0][Cfg.Ways-1:0] words;
 
-  for (genvar way = 0; way < Cfg.Ways; way++) begin : gen_victim_read
-    localparam way_index_t WayIndex = way_index_t'(way);
-    assign victim_state_o[way] = view(set_of(victim_set_i), WayIndex);
+  for (genvar set = 0; set < Cfg.Sets; set++) begin : gen_word_set
+    for (genvar way = 0; way < Cfg.Ways; way++) begin : gen_word_way
+      assign words[set][way].valid = valid_q[set][way];
+      assign words[set][way].dirty = dirty_q[set][way];
+      assign words[set][way].excl  = excl_q[set][way];
+      assign words[set][way].error = error_q[set][way];
+      for (genvar thread = 0; thread < Threads; thread++) begin : gen_thread
+        assign words[set][way].rd[thread] = rd_q[thread][set][way];
+        assign words[set][way].wr[thread] = wr_q[thread][set][way];
+      end
+    end
   end
 
-  assign scrub_state_o = view(set_of(scrub_set_i), way_of(scrub_way_i));
+  assign victim_state_o = words[set_of(victim_set_i)];
+  assign scrub_state_o  = words[set_of(scrub_set_i)][way_of(scrub_way_i)];
 
   // ===========================================================================
   // Lookup reads
@@ -425,12 +424,7 @@ module stv_txs
   ) u_lookup (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .valid_i         (valid_q),
-      .dirty_i         (dirty_q),
-      .excl_i          (excl_q),
-      .error_i         (error_q),
-      .rd_i            (rd_q),
-      .wr_i            (wr_q),
+      .words_i         (words),
       .bad_i           (bad),
       .update_valid_i  (update_valid_i),
       .update_i        (update_i),
@@ -745,7 +739,7 @@ module stv_txs
     for (int port = 0; port < LookupPorts; port++) begin
       direct_error[port] = 1'b0;
       for (int way = 0; way < Cfg.Ways; way++) begin
-        direct_state[port][way] = view(lookup_set_q[port], way_index_t'(way));
+        direct_state[port][way] = words[lookup_set_q[port]][way];
         direct_error[port] = direct_error[port] ||
             ^{direct_state[port][way], parity_q[lookup_set_q[port]][way]};
       end

@@ -10,14 +10,9 @@ module stv_txs_lookup
     input logic clk_i,
     input logic rst_ni,
 
-    // State planes and their parity check
-    input logic [Cfg.Sets-1:0][Cfg.Ways-1:0]               valid_i,
-    input logic [Cfg.Sets-1:0][Cfg.Ways-1:0]               dirty_i,
-    input logic [Cfg.Sets-1:0][Cfg.Ways-1:0]               excl_i,
-    input logic [Cfg.Sets-1:0][Cfg.Ways-1:0]               error_i,
-    input logic [ Threads-1:0][Cfg.Sets-1:0][Cfg.Ways-1:0] rd_i,
-    input logic [ Threads-1:0][Cfg.Sets-1:0][Cfg.Ways-1:0] wr_i,
-    input logic [Cfg.Sets-1:0][Cfg.Ways-1:0]               bad_i,
+    // State words and their parity check
+    input line_state_t [Cfg.Sets-1:0][Cfg.Ways-1:0] words_i,
+    input logic        [Cfg.Sets-1:0][Cfg.Ways-1:0] bad_i,
 
     // Line state updates of this cycle
     input logic [UpdatePorts-1:0] update_valid_i,
@@ -72,19 +67,6 @@ module stv_txs_lookup
     return way[WayBits-1:0];
   endfunction
   // verilator lint_on UNUSEDSIGNAL
-
-  function automatic line_state_t view(set_index_t set, way_index_t way);
-    line_state_t state;
-    state.valid = valid_i[set][way];
-    state.dirty = dirty_i[set][way];
-    state.excl  = excl_i[set][way];
-    state.error = error_i[set][way];
-    for (int thread = 0; thread < Threads; thread++) begin
-      state.rd[thread] = rd_i[thread][set][way];
-      state.wr[thread] = wr_i[thread][set][way];
-    end
-    return state;
-  endfunction
 
   // ===========================================================================
   // Replay of one line
@@ -190,10 +172,10 @@ module stv_txs_lookup
     assign kill_here       = kill_valid_i && set_of(kill_set_i) == set;
     assign inject_set_here = inject_valid_i && set_of(inject_set_i) == set;
 
+    assign read_word       = words_i[set];
+
     for (genvar way = 0; way < Cfg.Ways; way++) begin : gen_way
       localparam way_index_t WayIndex = way_index_t'(way);
-
-      assign read_word[way] = view(set, WayIndex);
 
       always_comb begin
         read_edit[way] = '0;
