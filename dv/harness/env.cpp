@@ -170,50 +170,39 @@ void Env::reset(int cycles) {
 // Registers
 // =============================================================================
 bool Env::apb_write(uint32_t addr, uint32_t data, bool* slverr, uint64_t limit) {
-  in_.psel = true;
-  in_.penable = false;
-  in_.pwrite = true;
-  in_.paddr = addr;
-  in_.pwdata = data;
-  tick();
-  in_.penable = true;
-  uint64_t start = cycle();
-  for (;;) {
-    tick();
-    if (out_.pready) break;
-    if (!in_reset() && cycle() == start + 1)
-      STV_FAIL(cycle(), "apb: write to 0x%03x had a wait state", addr);
-    if (cycle() - start > limit) {
-      in_.psel = in_.penable = false;
-      STV_FAIL(cycle(), "apb: write to 0x%03x got no PREADY", addr);
-      return false;
-    }
-  }
-  if (slverr) *slverr = out_.pslverr;
-  in_.psel = in_.penable = false;
-  return true;
+  return apb_access(true, addr, data, nullptr, slverr, limit);
 }
 
 bool Env::apb_read(uint32_t addr, uint32_t* data, bool* slverr, uint64_t limit) {
+  return apb_access(false, addr, 0, data, slverr, limit);
+}
+
+bool Env::apb_access(bool write, uint32_t addr, uint32_t wdata, uint32_t* rdata, bool* slverr,
+                     uint64_t limit) {
+  const char* what = write ? "write to" : "read of";
+
   in_.psel = true;
   in_.penable = false;
-  in_.pwrite = false;
+  in_.pwrite = write;
   in_.paddr = addr;
+  if (write) in_.pwdata = wdata;
   tick();
+
   in_.penable = true;
   uint64_t start = cycle();
   for (;;) {
     tick();
     if (out_.pready) break;
     if (!in_reset() && cycle() == start + 1)
-      STV_FAIL(cycle(), "apb: read of 0x%03x had a wait state", addr);
+      STV_FAIL(cycle(), "apb: %s 0x%03x had a wait state", what, addr);
     if (cycle() - start > limit) {
       in_.psel = in_.penable = false;
-      STV_FAIL(cycle(), "apb: read of 0x%03x got no PREADY", addr);
+      STV_FAIL(cycle(), "apb: %s 0x%03x got no PREADY", what, addr);
       return false;
     }
   }
-  if (data) *data = out_.prdata;
+
+  if (rdata) *rdata = out_.prdata;
   if (slverr) *slverr = out_.pslverr;
   in_.psel = in_.penable = false;
   return true;

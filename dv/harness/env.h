@@ -84,6 +84,8 @@ class Env {
   int sabotage_done = 0;
 
  private:
+  bool apb_access(bool write, uint32_t addr, uint32_t wdata, uint32_t* rdata, bool* slverr,
+                  uint64_t limit);
   void check_reset_outputs();
   void apply_sabotage();
   bool assert_reported_ = false;
