@@ -7,6 +7,19 @@
 
 namespace stv {
 
+namespace {
+
+// One request on the store port, a store or a transaction operation
+OpP store_port_op(int thread, int code) {
+  auto op = std::make_shared<Op>();
+  op->kind = Op::STORE_PORT;
+  op->thread = thread;
+  op->st.thread = thread;
+  op->st.op = code;
+  return op;
+}
+}  // namespace
+
 Core::Core() {
   for (auto& t : id_used_)
     for (auto& u : t) u = false;
@@ -29,11 +42,7 @@ OpP Core::load(int thread, uint64_t addr, int size, int port) {
 }
 
 OpP Core::store(int thread, uint64_t addr, uint64_t data, uint8_t mask) {
-  auto op = std::make_shared<Op>();
-  op->kind = Op::STORE_PORT;
-  op->thread = thread;
-  op->st.thread = thread;
-  op->st.op = OP_ST;
+  auto op = store_port_op(thread, OP_ST);
   op->st.addr = addr;
   op->st.data = data;
   op->st.mask = mask;
@@ -41,11 +50,7 @@ OpP Core::store(int thread, uint64_t addr, uint64_t data, uint8_t mask) {
 }
 
 OpP Core::txop(int thread, int txop, bool constrained, uint8_t code) {
-  auto op = std::make_shared<Op>();
-  op->kind = Op::STORE_PORT;
-  op->thread = thread;
-  op->st.thread = thread;
-  op->st.op = txop;
+  auto op = store_port_op(thread, txop);
   op->st.constrained = constrained;
   op->st.code = code;
   return push(op);

@@ -19,6 +19,16 @@ uint64_t lane_value(const OpP& op) {
   int offset = int(op->ld.addr & 7);
   return op->ld_rsp.data << (8 * offset);
 }
+
+// Accesses of the transaction, dropped when it starts and when it ends
+void clear_accesses(RefThread& th) {
+  th.spec.clear();
+  th.read_lines.clear();
+  th.touched.clear();
+  th.counted.clear();
+  th.written.clear();
+  th.reads.clear();
+}
 }  // namespace
 
 // =============================================================================
@@ -63,12 +73,7 @@ void RefModel::begin(int t, uint64_t cycle, bool constrained) {
   th.escalated = constrained && th.consecutive >= kEscalateAborts;
   th.serial = ++tx_serial_;
   th.start = cycle;
-  th.spec.clear();
-  th.read_lines.clear();
-  th.touched.clear();
-  th.counted.clear();
-  th.written.clear();
-  th.reads.clear();
+  clear_accesses(th);
   th.snoop_lines.clear();
   th.sibling_lines.clear();
   th.self_lines.clear();
@@ -94,12 +99,7 @@ void RefModel::end_tx(int t, uint64_t cycle, bool committed) {
   th.suspended = false;
   th.doomed = false;
   th.escalated = false;
-  th.spec.clear();
-  th.touched.clear();
-  th.counted.clear();
-  th.written.clear();
-  th.read_lines.clear();
-  th.reads.clear();
+  clear_accesses(th);
 }
 
 void RefModel::record_abort(int t, uint64_t cycle, int cause, uint64_t line, bool line_valid,
