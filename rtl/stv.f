@@ -28,6 +28,7 @@ rtl/tag/stv_tag_victim.sv
 rtl/tag/stv_tag_repair.sv
 rtl/tag/stv_tag.sv
 rtl/txs/stv_txs_capacity.sv
+rtl/txs/stv_txs_first.sv
 rtl/txs/stv_txs_locate.sv
 rtl/txs/stv_txs_lookup.sv
 rtl/txs/stv_txs.sv

@@ -12,12 +12,13 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS stv_pkg.sv stv_txs_capacity.sv stv_txs_locate.sv stv_txs_lookup.sv stv_txs.sv stv_abt_token.sv stv_abt_thread.sv stv_abt.sv stv_abt_formal.sv --top stv_abt_formal
+read_slang -DSYNTHESIS stv_pkg.sv stv_txs_capacity.sv stv_txs_first.sv stv_txs_locate.sv stv_txs_lookup.sv stv_txs.sv stv_abt_token.sv stv_abt_thread.sv stv_abt.sv stv_abt_formal.sv --top stv_abt_formal
 prep -top stv_abt_formal
 
 [files]
 ../../rtl/common/stv_pkg.sv
 ../../rtl/txs/stv_txs_capacity.sv
+../../rtl/txs/stv_txs_first.sv
 ../../rtl/txs/stv_txs_locate.sv
 ../../rtl/txs/stv_txs_lookup.sv
 ../../rtl/txs/stv_txs.sv

@@ -508,35 +508,22 @@ module stv_txs
   // Flush request
   // ===========================================================================
 
-  // The lowest valid line with the error mark, found per set and then per way
-  plane_t                    marked;
-  logic       [Cfg.Sets-1:0] set_marked;
-  set_index_t                flush_set;
-  way_index_t                flush_way;
+  // The lowest valid line with the error mark
+  plane_t     marked;
+  set_index_t flush_set;
+  way_index_t flush_way;
 
   assign marked = valid_q & error_q;
 
-  always_comb begin
-    for (int set = 0; set < Cfg.Sets; set++) begin
-      set_marked[set] = |marked[set];
-    end
+  stv_txs_first #(
+      .Cfg(Cfg)
+  ) u_flush_first (
+      .marked_i(marked),
+      .set_o   (flush_set),
+      .way_o   (flush_way)
+  );
 
-    flush_set = '0;
-    for (int set = Cfg.Sets - 1; set >= 0; set--) begin
-      if (set_marked[set]) begin
-        flush_set = set_index_t'(set);
-      end
-    end
-
-    flush_way = '0;
-    for (int way = Cfg.Ways - 1; way >= 0; way--) begin
-      if (marked[flush_set][way]) begin
-        flush_way = way_index_t'(way);
-      end
-    end
-  end
-
-  assign flush_valid_o = |set_marked;
+  assign flush_valid_o = |marked;
   assign flush_set_o   = set_t'(flush_set);
   assign flush_way_o   = way_t'(flush_way);
 

@@ -55,29 +55,16 @@ module stv_txs_locate
   // Lowest failing line
   // ===========================================================================
 
-  logic       [Cfg.Sets-1:0] set_bad;
-  set_index_t                bad_set;
-  way_index_t                bad_way;
+  set_index_t bad_set;
+  way_index_t bad_way;
 
-  always_comb begin
-    for (int set = 0; set < Cfg.Sets; set++) begin
-      set_bad[set] = |bad_i[set];
-    end
-
-    bad_set = '0;
-    for (int set = Cfg.Sets - 1; set >= 0; set--) begin
-      if (set_bad[set]) begin
-        bad_set = set_index_t'(set);
-      end
-    end
-
-    bad_way = '0;
-    for (int way = Cfg.Ways - 1; way >= 0; way--) begin
-      if (bad_i[bad_set][way]) begin
-        bad_way = way_index_t'(way);
-      end
-    end
-  end
+  stv_txs_first #(
+      .Cfg(Cfg)
+  ) u_bad_first (
+      .marked_i(bad_i),
+      .set_o   (bad_set),
+      .way_o   (bad_way)
+  );
 
   // ===========================================================================
   // Tag writes before the read
@@ -107,7 +94,7 @@ module stv_txs_locate
     install_way_q <= install_way_i;
     kill_set_q    <= kill_set_i;
     kill_way_q    <= kill_way_i;
-    if (set_bad != '0) begin
+    if (bad_i != '0) begin
       found_set_q <= bad_set;
       found_way_q <= bad_way;
     end

@@ -14,6 +14,7 @@ TXS_ABT_SRC := rtl/common/stv_pkg.sv \
                rtl/tag/stv_tag_repair.sv \
                rtl/tag/stv_tag.sv \
                rtl/txs/stv_txs_capacity.sv \
+               rtl/txs/stv_txs_first.sv \
                rtl/txs/stv_txs_locate.sv \
                rtl/txs/stv_txs_lookup.sv \
                rtl/txs/stv_txs.sv \
