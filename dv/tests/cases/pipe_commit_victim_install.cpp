@@ -1,6 +1,8 @@
 // =============================================================================
 // pipe_commit_victim_install.cpp : commit flash meeting a W-line eviction
 // =============================================================================
+#include <map>
+
 #include "pipe_tools.h"
 
 using namespace stv;
@@ -8,19 +10,29 @@ using namespace stv::cases;
 
 namespace {
 constexpr uint64_t kBase = 0x80130000ull;
-}
+constexpr int kLatency = 40;
+constexpr int kFirstOffset = kLatency - 12;
+constexpr int kRounds = 44;
+}  // namespace
 
 // Thread 1 writes every way of a set in a transaction, so the install of a
 // ninth line Y, missed by thread 0, must move one of thread 1's lines to the
-// victim buffer. Thread 1's TXEND is accepted 0 to 12 cycles after Y's last
-// fill beat, which puts the commit flash in each cycle of the install. The
-// commit must succeed, and a read of each written line by another agent must
-// then find thread 1's committed value, in the line, the victim buffer or
-// memory.
+// victim buffer. The home node answers after a fixed latency, and thread 1's
+// TXEND is accepted from 12 cycles before Y's grant to 31 cycles after it, so
+// the commit flash (the cycle before the TXEND response) passes over every
+// cycle of the install. The commit must succeed, and every written line must
+// keep its committed value after thread 1 runs and aborts another
+// transaction, which frees any entry of its own still speculative.
 STV_TEST(pipe_commit_victim_install) {
   bring_up(env);
+  env.home.config().latency_min = kLatency;
+  env.home.config().latency_max = kLatency;
+  env.home.config().beat_swap = 0.0;
   PortWatch watch(env);
-  for (int round = 0; round < 13 && !Log::get().stopped(); ++round) {
+  std::map<long, int> install_spread;
+  long flash_first = 0, flash_last = 0;
+
+  for (int round = 0; round < kRounds && !Log::get().stopped(); ++round) {
     const uint64_t set_base = kBase + kLineBytes * uint64_t(round);
     auto way_line = [&](int i) { return set_base + kWayStride * uint64_t(i); };
     auto value_of = [&](int i) { return 0x0707000000000000ull | (uint64_t(round) << 8) | uint64_t(i); };
@@ -37,36 +49,59 @@ STV_TEST(pipe_commit_victim_install) {
     const uint64_t from = env.cycle();
     OpP end;
     OpP y_load = env.core.load(0, y);
+    // The TXEND is handed to the core in the cycle before it is due. A
+    // store-port op with a later not_before can still be presented through
+    // the core model's free store slot, so it is never queued early.
     watch.each_cycle = [&](uint64_t c) {
-      if (end || !watch.granted(line_of(y), from)) return;
+      const uint64_t sent = watch.first(REQ_RD_SHARED, line_of(y), from);
+      if (end || !sent || c + 1 < sent + uint64_t(kFirstOffset + round)) return;
       end = env.core.txop(1, OP_TXEND);
-      end->not_before = c + 1 + uint64_t(round);
     };
     env.wait(y_load);
-    env.run_until([&] { return end != nullptr; }, 2000, "the fill of Y");
+    env.run_until([&] { return end != nullptr; }, 2000, "the TXEND cycle");
     if (!end) break;
     env.wait(end);
+    env.run_until([&] { return watch.first(REQ_COMP_ACK, line_of(y), from) != 0; }, 2000, "the COMP_ACK of Y");
     watch.each_cycle = nullptr;
+
+    const uint64_t grant = watch.granted(line_of(y), from);
+    const long flash = long(end->done_cycle) - 1 - long(grant);
+    const long ack = long(watch.first(REQ_COMP_ACK, line_of(y), from)) - long(grant);
+    install_spread[ack]++;
+    if (round == 0) flash_first = flash;
+    flash_last = flash;
     EXPECT(env, y_load->ld_rsp.status == LD_OK, "round %d: load of Y returned %s", round,
            status_name(y_load->ld_rsp.status));
-    EXPECT(env, end->tx_rsp.status == TX_OK, "round %d: TXEND %llu cycles after Y's fill returned %d cause %s", round,
-           (unsigned long long)(end->accept_cycle - watch.granted(line_of(y), from)), end->tx_rsp.status,
-           cause_name(end->tx_rsp.cause));
+    EXPECT(env, end->tx_rsp.status == TX_OK, "round %d: TXEND with its flash %ld cycles after Y's grant returned %d "
+           "cause %s", round, flash, end->tx_rsp.status, cause_name(end->tx_rsp.cause));
+    env.wait_idle();
+
+    // Another transaction of thread 1, aborted
+    env.do_tx(1, OP_TXBEGIN);
+    env.do_load(1, way_line(0) + 8);
+    env.do_tx(1, OP_TXABORT, false, uint8_t(round));
     env.wait_idle();
 
     // Committed values behind each line
     for (int i = 0; i < kWays; ++i) {
       const uint64_t line = line_of(way_line(i));
+      const uint64_t want = env.serial.committed(way_line(i));
       const uint64_t asked = env.cycle();
       const PortWatch::Snoop& s = watch.snoop(line);
       env.home.send_snoop_to_l1(SNP_INV, line, asked);
       env.wait_idle();
       if (s.sent >= asked && s.answer == SRSP_ACK_DATA)
-        EXPECT(env, s.data.word[0] == value_of(i), "round %d: snoop data of way line %d holds 0x%llx, 0x%llx expected",
-               round, i, (unsigned long long)s.data.word[0], (unsigned long long)value_of(i));
-      uint64_t held = env.home.memory(line).word[0];
-      EXPECT(env, held == value_of(i), "round %d: memory holds 0x%llx for way line %d, 0x%llx expected", round,
-             (unsigned long long)held, i, (unsigned long long)value_of(i));
+        EXPECT(env, s.data.word[0] == want, "round %d (flash %ld cycles after the grant): snoop data of way line %d "
+               "holds 0x%llx, 0x%llx expected", round, flash, i, (unsigned long long)s.data.word[0],
+               (unsigned long long)want);
+      const uint64_t held = env.home.memory(line).word[0];
+      EXPECT(env, held == want, "round %d (flash %ld cycles after the grant): memory holds 0x%llx for way line %d, "
+             "0x%llx expected", round, flash, (unsigned long long)held, i, (unsigned long long)want);
     }
   }
+
+  printf("pipe_commit_victim_install: flash from %ld to %ld cycles after Y's grant, COMP_ACK of Y", flash_first,
+         flash_last);
+  for (const auto& k : install_spread) printf(" %ld cycles after it in %d rounds,", k.first, k.second);
+  printf(" of %d\n", kRounds);
 }
