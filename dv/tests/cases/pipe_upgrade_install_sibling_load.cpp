@@ -1,6 +1,7 @@
 // =============================================================================
 // pipe_upgrade_install_sibling_load.cpp : sibling read as an UPGRADE installs
 // =============================================================================
+#include "model_steps.h"
 #include "pipe_tools.h"
 
 using namespace stv;
@@ -8,6 +9,7 @@ using namespace stv::cases;
 
 namespace {
 constexpr uint64_t kBase = 0x800f0000ull;
+constexpr uint64_t kWindowBase = 0x800f8000ull;
 }
 
 // Every read is granted shared, so thread 0's tracked store to X, a line it
@@ -69,4 +71,88 @@ STV_TEST(pipe_upgrade_install_sibling_load) {
   }
   printf("pipe_upgrade_install_sibling_load: the reader aborted in %d of 12 rounds, the writer in the rest\n",
          sibling_aborts);
+}
+
+// =============================================================================
+// Upgraded line held in a RETRY window
+// =============================================================================
+// Thread 1 runs escalated and has read X. Thread 0's tracked store to X
+// parks on an UPGRADE whose grant is held until thread 1 has read X, so its
+// replay after the install conflicts with thread 1 inside the window and
+// parks again until thread 1 commits. The store is not performed meanwhile,
+// so X is outside thread 0's write set and thread 1's loads of X abort
+// nothing. Both transactions must commit, and X must hold thread 0's value.
+STV_TEST(pipe_upgrade_install_window) {
+  bring_up(env);
+  env.home.config().grant_e_alone = false;
+  watch_token(env);
+  FabricLog log(env);
+  int upgrade_id = -1;
+  env.home.answer_rule = [&](int id, int op, bool repeat) {
+    if (op != REQ_UPGRADE || repeat) return int(ANSWER_SEND);
+    upgrade_id = id;
+    return int(ANSWER_HOLD);
+  };
+
+  for (int round = 0; round < 4 && !Log::get().stopped(); ++round) {
+    const uint64_t x = kWindowBase + kLineBytes * uint64_t(2 * round);
+    const uint64_t other = x + kLineBytes;
+    const uint64_t value = 0x0313000000000000ull | uint64_t(round);
+    saturate_aborts(env, 1, other);
+    env.do_load(0, x + 8);
+    env.wait_idle();
+
+    // Escalated reader
+    env.do_tx(1, OP_TXBEGIN, true);
+    EXPECT(env, env.ref.thread(1).escalated && env.home.token_holder() == kL1,
+           "round %d: the constrained TXBEGIN of thread 1 did not escalate", round);
+
+    // Writer parked on the UPGRADE
+    env.do_tx(0, OP_TXBEGIN);
+    env.do_load(0, x);
+    const uint64_t from = env.cycle();
+    upgrade_id = -1;
+    env.core.store(0, x, value);
+    env.run_until([&] { return upgrade_id >= 0 && env.home.held_answers(upgrade_id) > 0; }, 4000,
+                  "the held grant of the UPGRADE");
+    if (upgrade_id < 0) break;
+    EXPECT(env, log.count(REQ_UPGRADE, line_of(x), from) == 1, "round %d: %d UPGRADE requests for X", round,
+           log.count(REQ_UPGRADE, line_of(x), from));
+    OpP first = env.do_load(1, x + 16);
+    EXPECT(env, first->ld_rsp.status == LD_OK, "round %d: thread 1's first load of X returned %s", round,
+           status_name(first->ld_rsp.status));
+
+    // Install, then the replay parks in the window
+    env.home.release_answers(upgrade_id);
+    env.run_until([&] { return log.count(REQ_COMP_ACK, line_of(x), from) > 0; }, 2000, "the COMP_ACK of the UPGRADE");
+    env.run(40);
+
+    // Reads of the holder while the store waits
+    for (int k = 0; k < 4; ++k) {
+      OpP again = env.do_load(1, x + 8 * uint64_t(k));
+      EXPECT(env, again->ld_rsp.status == LD_OK, "round %d: thread 1's load of word %d of X returned %s", round, k,
+             status_name(again->ld_rsp.status));
+    }
+    // Thread 0's TX operations queue behind its parked store, so its state
+    // is taken from the abort note instead of a TXSTAT
+    env.run(20);
+    EXPECT(env, !env.ref.thread(0).doomed, "round %d: thread 0 aborted with %s while its store to X was parked",
+           round, cause_name(env.ref.thread(0).cause));
+
+    // Both commit
+    OpP end1 = env.do_tx(1, OP_TXEND);
+    OpP end0 = env.do_tx(0, OP_TXEND);
+    EXPECT(env, end1->tx_rsp.status == TX_OK, "round %d: thread 1 TXEND %d cause %s", round, end1->tx_rsp.status,
+           cause_name(end1->tx_rsp.cause));
+    EXPECT(env, end0->tx_rsp.status == TX_OK, "round %d: thread 0 TXEND %d cause %s", round, end0->tx_rsp.status,
+           cause_name(end0->tx_rsp.cause));
+    env.wait_idle();
+    OpP after = env.do_load(1, x);
+    const uint64_t want = env.serial.committed(x);
+    EXPECT(env, after->ld_rsp.status == LD_OK && after->ld_rsp.data == want,
+           "round %d: X reads %s 0x%llx, 0x%llx expected", round, status_name(after->ld_rsp.status),
+           (unsigned long long)after->ld_rsp.data, (unsigned long long)want);
+  }
+  clear_rules(env);
+  env.home.l1_escalated = nullptr;
 }
