@@ -247,14 +247,19 @@ STV_TEST(meet_w_eviction_invalidate) {
 // A store landing while its line is copied out
 // =============================================================================
 // Line X is dirty with no R or W bit. Thread 0's tracked store to X starts a
-// clean copy, thread 1's untracked store to word 0 of X follows it by 0 to 15
-// cycles, which spans the copy's read-out, and thread 0 then aborts. Thread 1's store must stay in the cache
-// and reach memory, whichever of the two stores was performed first.
+// clean copy, thread 1's untracked store to word 0 of X follows it by 1 to 16
+// cycles, which spans the copy's read-out, and thread 0 then aborts. Thread
+// 1's store must stay in the cache and reach memory, whichever of the two
+// stores was performed first. A plain store performed between the copy and
+// the tracked store's replay leaves X dirty again, so some rounds make a
+// second copy. The plain store is handed to the core only in the cycle
+// before it is due, because the core model can present a store-port op
+// through its free store slot before its not_before cycle.
 STV_TEST(meet_store_during_copy) {
   bring_up(env);
   env.home.config().latency_min = 60;
   env.home.config().latency_max = 120;
-  int copies = 0;
+  int copies = 0, copied = 0;
   for (int round = 0; round < 32 && !Log::get().stopped(); ++round) {
     const int offset = round % 16;
     const uint64_t x = kBase + 0x20000 + 0x40 * uint64_t(round);
@@ -268,14 +273,15 @@ STV_TEST(meet_store_during_copy) {
     env.do_tx(0, OP_TXBEGIN);
     OpP tracked = env.core.store(0, own, 0x5500 + uint64_t(round));
     env.run_until([&] { return tracked->accepted; }, 200, "the tracked store to be accepted");
+    env.run(uint64_t(offset));
     OpP plain = env.core.store(1, x, 0x7700 + uint64_t(round));
-    plain->not_before = env.cycle() + uint64_t(offset);
     env.wait(plain);
     env.run(uint64_t(offset % 4));
     OpP abort = env.do_tx(0, OP_TXABORT, false, uint8_t(round));
     EXPECT(env, abort->tx_rsp.status == TX_ABORTED, "round %d: TXABORT answered %d", round, abort->tx_rsp.status);
     env.do_tx(1, OP_TXSTAT);
     env.wait_idle();
+    copied += env.home.stats().l1_reqs[REQ_WB_KEEP_EXCL] > copies0;
     copies += int(env.home.stats().l1_reqs[REQ_WB_KEEP_EXCL] - copies0);
 
     // The cache holds thread 1's word and the pre-transaction word 1
@@ -297,7 +303,7 @@ STV_TEST(meet_store_during_copy) {
     }
   }
   printf("meet_store_during_copy: %d clean copies in 32 rounds\n", copies);
-  EXPECT(env, copies == 32, "%d of 32 tracked stores to a dirty line without W sent WB_KEEP_EXCL", copies);
+  EXPECT(env, copied == 32, "only %d of 32 tracked stores to a dirty line without W sent WB_KEEP_EXCL", copied);
 }
 
 // =============================================================================
@@ -364,4 +370,76 @@ STV_TEST(meet_victim_tracked_load) {
          full, shared, near, hits);
   EXPECT(env, full + shared >= 48, "line 0 was the victim in only %d of 96 rounds", full + shared);
   EXPECT(env, hits >= 1, "no tracked load hit line 0 before its writeback left");
+}
+
+// =============================================================================
+// A partial store ahead of a clean copy
+// =============================================================================
+// Thread 0's plain partial store to word 1 of a dirty line X is accepted from
+// 4 cycles before to 3 cycles after thread 1's tracked store to word 0, so it
+// is in S2 or still in the store data buffer (read, merge and write) when the
+// copy engine takes the tracked store's request. In half of the rounds both
+// threads load word 1 of another line on the same bank meanwhile, which holds
+// the partial store's bank write back. Thread 1 then aborts, which
+// invalidates X, so memory must hold thread 0's store in word 1 and the
+// pre-transaction word 0.
+STV_TEST(meet_partial_store_during_copy) {
+  bring_up(env);
+  constexpr int kOffsets = 8;
+  int copies = 0;
+  for (int round = 0; round < 2 * kOffsets && !Log::get().stopped(); ++round) {
+    const int step = round % kOffsets;
+    const int offset = step < kOffsets / 2 ? step - kOffsets / 2 : step - kOffsets / 2 + 1;
+    const bool busy_bank = round >= kOffsets;
+    const uint64_t x = kBase + 0x28000 + 0x80 * uint64_t(round);
+    const uint64_t other = x + 0x1000;
+    for (int w = 0; w < 2; ++w) env.do_store(0, x + 8 * uint64_t(w), 0x6000 + 0x10 * uint64_t(round) + uint64_t(w));
+    env.do_load(0, other + 8);
+    env.do_tx(0, OP_TXSTAT);
+    env.do_tx(1, OP_TXSTAT);
+    env.wait_idle();
+    const uint64_t copies0 = env.home.stats().l1_reqs[REQ_WB_KEEP_EXCL];
+    env.do_tx(1, OP_TXBEGIN);
+
+    // Plain partial store and tracked store, in either order
+    const uint64_t partial = 0x0000000089abcdefull ^ (uint64_t(round) << 24);
+    const int first_thread = offset < 0 ? 0 : 1;
+    OpP first = offset < 0 ? env.core.store(0, x + 8, partial, 0x0f) : env.core.store(1, x, 0x8800 + uint64_t(round));
+
+    // Both load ports on the bank of word 1, behind the first store
+    if (busy_bank)
+      for (int k = 0; k < 24; ++k) env.core.load(first_thread, other + 8, SIZE_8, k & 1);
+
+    env.run_until([&] { return first->accepted; }, 200, "the first store to be accepted");
+    env.run(uint64_t(offset < 0 ? -offset : offset) - 1);
+    OpP second = offset < 0 ? env.core.store(1, x, 0x8800 + uint64_t(round)) : env.core.store(0, x + 8, partial, 0x0f);
+    env.wait(second);
+    const OpP& tracked = offset < 0 ? second : first;
+    const OpP& plain = offset < 0 ? first : second;
+    const long gap = long(plain->accept_cycle) - long(tracked->accept_cycle);
+
+    // Copy read out before the abort, which would cancel it
+    for (int k = 0; k < 400 && env.home.stats().l1_reqs[REQ_WB_KEEP_EXCL] == copies0; ++k) env.tick();
+    env.run(20);
+    OpP abort = env.do_tx(1, OP_TXABORT, false, uint8_t(round));
+    EXPECT(env, abort->tx_rsp.status == TX_ABORTED, "round %d: TXABORT answered %d", round, abort->tx_rsp.status);
+    env.do_tx(0, OP_TXSTAT);
+    env.wait_idle();
+    copies += int(env.home.stats().l1_reqs[REQ_WB_KEEP_EXCL] - copies0);
+
+    // Memory once the line is taken away
+    env.home.send_snoop_to_l1(SNP_INV, line_of(x), env.cycle());
+    env.wait_idle();
+    for (int w = 0; w < 2; ++w) {
+      const uint64_t want = env.serial.committed(x + 8 * uint64_t(w));
+      const uint64_t got = env.home.memory(line_of(x)).word[w];
+      EXPECT(env, got == want, "round %d (plain store %ld cycles after the tracked one%s): memory word %d of line "
+             "0x%llx holds 0x%llx, 0x%llx expected", round, gap, busy_bank ? ", bank busy" : "", w,
+             (unsigned long long)x, (unsigned long long)got, (unsigned long long)want);
+    }
+    env.do_load(0, x + 8);
+  }
+  printf("meet_partial_store_during_copy: %d clean copies in %d rounds\n", copies, 2 * kOffsets);
+  EXPECT(env, copies >= kOffsets, "only %d of %d tracked stores to a dirty line sent WB_KEEP_EXCL", copies,
+         2 * kOffsets);
 }
