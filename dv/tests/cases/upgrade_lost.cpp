@@ -1,6 +1,7 @@
 // =============================================================================
 // upgrade_lost.cpp : UPGRADE answered after its shared line left the L1
 // =============================================================================
+#include <algorithm>
 #include <vector>
 #include "env.h"
 #include "regs.h"
@@ -162,4 +163,107 @@ STV_TEST(upgrade_lost_invalidated) {
          req.count(REQ_RD_UNIQUE, line_of(a), start));
   env.do_load(1, a + 8);
   check_set(env, req, a, 1, kWays + 1);
+}
+
+// =============================================================================
+// Lost UPGRADE with its way refilled
+// =============================================================================
+// A store to X joins the load miss that brings X in shared, so it parks on an
+// UPGRADE, whose grant is held. Thread 1 then loads 9 to 16 new lines of X's
+// set at once, which evicts X in some rounds and refills its way. The grant
+// must change no line. The store of X misses again with RD_UNIQUE, which is
+// held while thread 1 stores to each new line, newest first, and each of
+// those stores must send exactly one UPGRADE or RD_UNIQUE. A snoop of each
+// line then finds the stored value in memory.
+STV_TEST(upgrade_lost_refilled) {
+  bring_up(env);
+  Requests req(env);
+  bool hold_upgrade = false, hold_unique = false;
+  int upgrade_id = -1, unique_id = -1;
+  env.home.answer_rule = [&](int id, int op, bool repeat) {
+    if (repeat) return int(ANSWER_SEND);
+    if (hold_upgrade && op == REQ_UPGRADE) {
+      upgrade_id = id;
+      hold_upgrade = false;
+      return int(ANSWER_HOLD);
+    }
+    if (hold_unique && op == REQ_RD_UNIQUE) {
+      unique_id = id;
+      hold_unique = false;
+      return int(ANSWER_HOLD);
+    }
+    return int(ANSWER_SEND);
+  };
+
+  int evicted = 0;
+  for (int round = 0; round < kWays && !Log::get().stopped(); ++round) {
+    const int refills = kWays + 1 + round;
+    const uint64_t base = kBase + 0x400 + kLineBytes * uint64_t(round);
+    auto line_k = [&](int k) { return base + kStride * uint64_t(k); };
+    const uint64_t x = line_k(0);
+
+    // Store to X parked on its UPGRADE
+    const uint64_t start = env.cycle();
+    hold_upgrade = true;
+    upgrade_id = -1;
+    OpP first = env.core.load(1, x + 8);
+    env.run_until([&] { return req.count(REQ_RD_SHARED, line_of(x), start) == 1; }, 400, "the RD_SHARED of X");
+    OpP st = env.core.store(0, x, 0xe3e30000ull | uint64_t(round));
+    env.wait(first);
+    env.run_until([&] { return upgrade_id >= 0; }, 2000, "the UPGRADE of X");
+    if (upgrade_id < 0) break;
+
+    // Ways refilled
+    std::vector<OpP> loads;
+    for (int k = 1; k <= refills; ++k) loads.push_back(env.core.load(1, line_k(k) + 8));
+    for (auto& l : loads) env.wait(l);
+    std::vector<int> newest;
+    for (int k = 1; k <= refills; ++k) newest.push_back(k);
+    std::sort(newest.begin(), newest.end(),
+              [&](int a, int b) { return loads[size_t(a - 1)]->done_cycle > loads[size_t(b - 1)]->done_cycle; });
+
+    // Grant of the UPGRADE, with a new miss of X held
+    hold_unique = true;
+    unique_id = -1;
+    env.home.release_answers(upgrade_id);
+    env.run_until([&] { return req.count(REQ_COMP_ACK, line_of(x), start) >= 2; }, 2000, "the COMP_ACK of the UPGRADE");
+    env.run(100);
+    hold_unique = false;
+    const bool lost = unique_id >= 0;
+    evicted += lost;
+
+    // Each new line still shared
+    for (int k : newest) {
+      if (Log::get().stopped()) break;
+      const uint64_t a = line_k(k);
+      const uint64_t from = env.cycle();
+      env.do_store(1, a + 16, 0x5300 + uint64_t(32 * round + k));
+      env.run_until([&] { return req.for_store(line_of(a), from) > 0; }, 2000, "the request of a store to a shared line");
+      env.run(20);
+      EXPECT(env, req.for_store(line_of(a), from) == 1, "round %d (X %s): store to line %d (0x%llx) sent %d UPGRADE or "
+             "RD_UNIQUE", round, lost ? "evicted" : "kept", k, (unsigned long long)line_of(a),
+             req.for_store(line_of(a), from));
+    }
+
+    // Store of X completed, every line in memory
+    if (lost) env.home.release_answers(unique_id);
+    env.wait(st, 4000);
+    env.wait_idle();
+    EXPECT(env, req.count(REQ_RD_UNIQUE, line_of(x), start) == int(lost), "round %d: %d RD_UNIQUE for X", round,
+           req.count(REQ_RD_UNIQUE, line_of(x), start));
+    for (int k = 0; k <= refills; ++k) {
+      const uint64_t a = line_k(k);
+      env.home.send_snoop_to_l1(SNP_INV, line_of(a), env.cycle());
+      env.wait_idle();
+      for (int w = 0; w < 3; w += 2) {
+        const uint64_t want = env.serial.committed(a + 8 * uint64_t(w));
+        const uint64_t held = env.home.memory(line_of(a)).word[w];
+        EXPECT(env, held == want, "round %d: memory holds 0x%llx for word %d of line %d, 0x%llx expected", round,
+               (unsigned long long)held, w, k, (unsigned long long)want);
+      }
+    }
+  }
+  env.home.answer_rule = nullptr;
+  printf("upgrade_lost_refilled: X evicted under its UPGRADE in %d of %d rounds\n", evicted, kWays);
+  EXPECT(env, evicted > 0, "X was never evicted while its UPGRADE was outstanding");
 }
