@@ -238,7 +238,7 @@ STV_TEST(upgrade_lost_refilled) {
       const uint64_t a = line_k(k);
       const uint64_t from = env.cycle();
       env.do_store(1, a + 16, 0x5300 + uint64_t(32 * round + k));
-      env.run_until([&] { return req.for_store(line_of(a), from) > 0; }, 2000, "the request of a store to a shared line");
+      for (int c = 0; c < 2000 && req.for_store(line_of(a), from) == 0; ++c) env.tick();
       env.run(20);
       EXPECT(env, req.for_store(line_of(a), from) == 1, "round %d (X %s): store to line %d (0x%llx) sent %d UPGRADE or "
              "RD_UNIQUE", round, lost ? "evicted" : "kept", k, (unsigned long long)line_of(a),
