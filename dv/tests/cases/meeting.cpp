@@ -376,13 +376,13 @@ STV_TEST(meet_victim_tracked_load) {
 // A partial store ahead of a clean copy
 // =============================================================================
 // Thread 0's plain partial store to word 1 of a dirty line X is accepted from
-// 4 cycles before to 3 cycles after thread 1's tracked store to word 0, so it
+// 4 cycles before to 4 cycles after thread 1's tracked store to word 0, so it
 // is in S2 or still in the store data buffer (read, merge and write) when the
-// copy engine takes the tracked store's request. In half of the rounds both
-// threads load word 1 of another line on the same bank meanwhile, which holds
-// the partial store's bank write back. Thread 1 then aborts, which
-// invalidates X, so memory must hold thread 0's store in word 1 and the
-// pre-transaction word 0.
+// copy engine takes the tracked store's request. In half of the rounds the
+// thread of the first store meanwhile loads word 1 of another line on the
+// same bank through both ports, which holds the partial store's bank write
+// back. Thread 1 then aborts, which invalidates X, so memory must hold
+// thread 0's store in word 1 and the pre-transaction word 0.
 STV_TEST(meet_partial_store_during_copy) {
   bring_up(env);
   constexpr int kOffsets = 8;
