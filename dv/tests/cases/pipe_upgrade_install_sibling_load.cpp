@@ -10,6 +10,7 @@ using namespace stv::cases;
 namespace {
 constexpr uint64_t kBase = 0x800f0000ull;
 constexpr uint64_t kWindowBase = 0x800f8000ull;
+constexpr uint64_t kDroppedBase = 0x800fc000ull;
 }
 
 // Every read is granted shared, so thread 0's tracked store to X, a line it
@@ -155,4 +156,69 @@ STV_TEST(pipe_upgrade_install_window) {
   }
   clear_rules(env);
   env.home.l1_escalated = nullptr;
+}
+
+// =============================================================================
+// Upgrade granted after its store was dropped
+// =============================================================================
+// Thread 0 reads Q and X, and its tracked store to X parks on an UPGRADE
+// whose grant is held. A snoop of Q aborts the transaction, which drops the
+// store, and thread 0 begins a new transaction that never touches X. The
+// grant then installs X exclusive without any store to perform, so X must
+// stay outside thread 0's write set. Thread 1's tracked load of X must abort
+// nobody, and both transactions must commit.
+STV_TEST(pipe_upgrade_install_after_abort) {
+  bring_up(env);
+  env.home.config().grant_e_alone = false;
+  FabricLog log(env);
+  int upgrade_id = -1;
+  env.home.answer_rule = [&](int id, int op, bool repeat) {
+    if (op != REQ_UPGRADE || repeat) return int(ANSWER_SEND);
+    upgrade_id = id;
+    return int(ANSWER_HOLD);
+  };
+
+  for (int round = 0; round < 4 && !Log::get().stopped(); ++round) {
+    const uint64_t x = kDroppedBase + kLineBytes * uint64_t(2 * round);
+    const uint64_t q = x + kLineBytes;
+
+    // Store to X parked, then the transaction aborted
+    env.do_tx(0, OP_TXBEGIN);
+    env.do_load(0, q);
+    env.do_load(0, x);
+    const uint64_t from = env.cycle();
+    upgrade_id = -1;
+    env.core.store(0, x, 0x0323000000000000ull | uint64_t(round));
+    env.run_until([&] { return upgrade_id >= 0 && env.home.held_answers(upgrade_id) > 0; }, 4000,
+                  "the held grant of the UPGRADE");
+    if (upgrade_id < 0) break;
+    env.home.send_snoop_to_l1(SNP_INV, line_of(q), env.cycle());
+    env.run_until([&] { return env.ref.thread(0).doomed; }, 2000, "the abort of thread 0");
+    OpP closed = env.do_tx(0, OP_TXEND);
+    EXPECT(env, closed->tx_rsp.status == TX_ABORTED && closed->tx_rsp.cause == CAUSE_CONFLICT_EXT,
+           "round %d: TXEND after the snoop of Q returned %d cause %s", round, closed->tx_rsp.status,
+           cause_name(closed->tx_rsp.cause));
+    env.do_tx(0, OP_TXBEGIN);
+
+    // Grant with nothing left to store
+    env.home.release_answers(upgrade_id);
+    env.run_until([&] { return log.count(REQ_COMP_ACK, line_of(x), from) > 0; }, 2000, "the COMP_ACK of the UPGRADE");
+    env.run(20);
+
+    // Sibling reader
+    env.do_tx(1, OP_TXBEGIN);
+    OpP read = env.do_load(1, x + 8);
+    EXPECT(env, read->ld_rsp.status == LD_OK, "round %d: thread 1's load of X returned %s", round,
+           status_name(read->ld_rsp.status));
+    EXPECT(env, !env.ref.thread(0).doomed, "round %d: thread 0's transaction without X aborted with %s", round,
+           cause_name(env.ref.thread(0).cause));
+    OpP end1 = env.do_tx(1, OP_TXEND);
+    OpP end0 = env.do_tx(0, OP_TXEND);
+    EXPECT(env, end1->tx_rsp.status == TX_OK, "round %d: thread 1 TXEND %d cause %s", round, end1->tx_rsp.status,
+           cause_name(end1->tx_rsp.cause));
+    EXPECT(env, end0->tx_rsp.status == TX_OK, "round %d: thread 0's transaction without X ended %d cause %s", round,
+           end0->tx_rsp.status, cause_name(end0->tx_rsp.cause));
+    env.wait_idle();
+  }
+  env.home.answer_rule = nullptr;
 }
