@@ -1,6 +1,7 @@
 // =============================================================================
 // pipe_commit_victim_install.cpp : commit flash meeting a W-line eviction
 // =============================================================================
+#include <algorithm>
 #include <map>
 
 #include "pipe_tools.h"
@@ -10,23 +11,20 @@ using namespace stv::cases;
 
 namespace {
 constexpr uint64_t kBase = 0x80130000ull;
-constexpr int kLatency = 40;
-constexpr int kFirstOffset = kLatency - 12;
-constexpr int kRounds = 44;
+constexpr int kOffsets = 30;
+constexpr int kRounds = 2 * kOffsets;
 }  // namespace
 
 // Thread 1 writes every way of a set in a transaction, so the install of a
 // ninth line Y, missed by thread 0, must move one of thread 1's lines to the
-// victim buffer. The home node answers after a fixed latency, and thread 1's
-// TXEND is accepted from 12 cycles before Y's grant to 31 cycles after it, so
-// the commit flash (the cycle before the TXEND response) passes over every
-// cycle of the install. The commit must succeed, and every written line must
-// keep its committed value after thread 1 runs and aborts another
-// transaction, which frees any entry of its own still speculative.
+// victim buffer. Thread 1's TXEND is accepted 1 to 30 cycles after Y's grant,
+// each offset in two rounds, so the commit flash (the cycle before the TXEND
+// response) passes over every cycle of the install. The commit must succeed,
+// and every written line must keep its committed value after thread 1 runs
+// and aborts another transaction, which frees any entry of its own still
+// speculative.
 STV_TEST(pipe_commit_victim_install) {
   bring_up(env);
-  env.home.config().latency_min = kLatency;
-  env.home.config().latency_max = kLatency;
   env.home.config().beat_swap = 0.0;
   PortWatch watch(env);
   std::map<long, int> install_spread;
@@ -52,13 +50,14 @@ STV_TEST(pipe_commit_victim_install) {
     // The TXEND is handed to the core in the cycle before it is due. A
     // store-port op with a later not_before can still be presented through
     // the core model's free store slot, so it is never queued early.
+    const int offset = 1 + round % kOffsets;
     watch.each_cycle = [&](uint64_t c) {
-      const uint64_t sent = watch.first(REQ_RD_SHARED, line_of(y), from);
-      if (end || !sent || c + 1 < sent + uint64_t(kFirstOffset + round)) return;
+      const uint64_t grant = watch.granted(line_of(y), from);
+      if (end || !grant || c + 1 < grant + uint64_t(offset)) return;
       end = env.core.txop(1, OP_TXEND);
     };
     env.wait(y_load);
-    env.run_until([&] { return end != nullptr; }, 2000, "the TXEND cycle");
+    env.run_until([&] { return end != nullptr; }, 2000, "the grant of Y");
     if (!end) break;
     env.wait(end);
     env.run_until([&] { return watch.first(REQ_COMP_ACK, line_of(y), from) != 0; }, 2000, "the COMP_ACK of Y");
@@ -69,7 +68,7 @@ STV_TEST(pipe_commit_victim_install) {
     const long ack = long(watch.first(REQ_COMP_ACK, line_of(y), from)) - long(grant);
     install_spread[ack]++;
     if (round == 0) flash_first = flash;
-    flash_last = flash;
+    flash_last = std::max(flash_last, flash);
     EXPECT(env, y_load->ld_rsp.status == LD_OK, "round %d: load of Y returned %s", round,
            status_name(y_load->ld_rsp.status));
     EXPECT(env, end->tx_rsp.status == TX_OK, "round %d: TXEND with its flash %ld cycles after Y's grant returned %d "
