@@ -47,10 +47,11 @@ STV_TEST(pipe_commit_victim_install) {
     const uint64_t from = env.cycle();
     OpP end;
     OpP y_load = env.core.load(0, y);
+    const int offset = 1 + round % kOffsets;
+
     // The TXEND is handed to the core in the cycle before it is due. A
     // store-port op with a later not_before can still be presented through
     // the core model's free store slot, so it is never queued early.
-    const int offset = 1 + round % kOffsets;
     watch.each_cycle = [&](uint64_t c) {
       const uint64_t grant = watch.granted(line_of(y), from);
       if (end || !grant || c + 1 < grant + uint64_t(offset)) return;

@@ -134,6 +134,7 @@ STV_TEST(pipe_upgrade_install_window) {
       EXPECT(env, again->ld_rsp.status == LD_OK, "round %d: thread 1's load of word %d of X returned %s", round, k,
              status_name(again->ld_rsp.status));
     }
+
     // Thread 0's TX operations queue behind its parked store, so its state
     // is taken from the abort note instead of a TXSTAT
     env.run(20);
