@@ -884,8 +884,11 @@ test by its testbench and test name.
        COMP_ACK. If X is evicted, A sends COMP_ACK without changing a line,
        the store misses again, and its RD_UNIQUE returns the committed value
        of X from memory. In both cases the store is performed once.
-     - ``upgrade_lost_evicted``, outside a transaction, with X granted shared
-       by the home node instead of held exclusive by B.
+     - ``upgrade_lost_refilled``, with X evicted and another line refilled
+       into its way before the grant, so that a grant taken for X would make
+       that line exclusive. ``upgrade_lost_evicted`` covers the eviction
+       outside a transaction, with X granted shared by the home node instead
+       of held exclusive by B.
    * - PM7
      - timeout_without_hold
      - Thread 0 of A releases the token and its COMP is held past the timeout,
@@ -933,10 +936,13 @@ test by its testbench and test name.
      - The install sets no W (L9). The replayed store of thread 0 conflicts
        with thread 1's R in S1, thread 1 aborts with CONFLICT_SIB, then the
        store is performed.
-     - ``pipe_upgrade_install_sibling_load``, with thread 1's load accepted 0
-       to 11 cycles after RSP_GRANT_E. Exactly one thread must abort, with
-       CONFLICT_SIB, because the order of the load and the replayed store
-       depends on the offset.
+     - ``pipe_upgrade_install_window``, with thread 0's store parked in a
+       RETRY window, and ``pipe_upgrade_install_after_abort``, with thread 0's
+       store dropped by an abort before the install. In both, thread 0 must
+       not abort with CONFLICT_SIB. ``pipe_upgrade_install_sibling_load``
+       accepts thread 1's load 0 to 11 cycles after RSP_GRANT_E and checks
+       that exactly one thread aborts, because the order of the load and the
+       replayed store depends on the offset.
    * - PP4
      - pipeline
      - Thread 1 transactional store to X performed, thread 0's plain store
@@ -955,7 +961,8 @@ test by its testbench and test name.
      - The clean copy starts a cycle later (L10) and copies the line with
        thread 0's store in it. An abort of thread 1 leaves thread 0's value.
      - ``meet_store_during_copy``, with thread 0 storing in the transaction and
-       thread 1 storing plainly.
+       thread 1 storing plainly, and ``meet_partial_store_during_copy``, with a
+       partial plain store accepted 0 to 15 cycles after the tracked store.
    * - PP6
      - pipeline
      - Thread 0 transactional store to a dirty X makes a clean copy, then
@@ -975,8 +982,8 @@ test by its testbench and test name.
      - The install waits one cycle (L8) and X moves as a committed entry. A
        snoop for X then returns thread 1's committed value.
      - ``pipe_commit_victim_install``, with every way of the set written by
-       thread 1 and its TXEND accepted 0 to 12 cycles after Y's last fill
-       beat.
+       thread 1 and its TXEND accepted 1 to 30 cycles after Y's grant, each
+       offset twice.
    * - PP8
      - pipeline_victim
      - Thread 1 transaction has W on X and X is in the victim buffer. Thread 1
@@ -1035,8 +1042,10 @@ means that the test does not catch the missing rule.
      - FAIL
    * - PM6
      - UPGRADE not marked lost on an eviction of its line (L1 exception)
-     - ``upgrade_lost_evicted``
-     - PASS, not isolated: other logic also sends the store out again
+     - ``upgrade_lost_refilled``
+     - FAIL, the grant made the line refilled into the evicted way
+       exclusive, and a store to that line sent no request.
+       ``upgrade_lost_evicted`` still passes.
    * - PM7
      - Token id does not rest after a resend (L3)
      - ``model_token_id_rest``
@@ -1056,8 +1065,11 @@ means that the test does not catch the missing rule.
      - PASS, the victim read-out delays the install write anyway
    * - PP3
      - UPGRADE install sets W for its first tracked target (L9)
-     - ``pipe_upgrade_install_sibling_load``
-     - PASS, the replayed store's conflict check aborts the same thread
+     - ``pipe_upgrade_install_window``, ``pipe_upgrade_install_after_abort``
+     - FAIL, a sibling load aborted the store's thread with CONFLICT_SIB while
+       its store was parked in a RETRY window, or after an abort had dropped
+       it. ``pipe_upgrade_install_sibling_load`` still passes, because either
+       thread may abort there.
    * - PP4
      - No separate fix. Stand-in: a load ignores the W bits of a doomed
        sibling (L6)
@@ -1065,8 +1077,11 @@ means that the test does not catch the missing rule.
      - PASS, not isolated
    * - PP5
      - Copy settle cycle skipped (L10)
-     - ``meet_store_during_copy``
-     - PASS, the line read's drain check guards the same hazard
+     - ``meet_store_during_copy``, ``meet_partial_store_during_copy``
+     - PASS, the drain check of the copy's line read waits for every store
+       data buffer entry the settle cycle would. With that drain check also
+       removed, ``meet_partial_store_during_copy`` fails, because memory lacks
+       a partial store accepted one cycle after the tracked store.
    * - PP6
      - Clean line with a superseded writeback answers without data
      - ``pipe_superseded_copy_snoop``
@@ -1075,7 +1090,10 @@ means that the test does not catch the missing rule.
      - Install allowed in the commit flash cycle, and the victim buffer's
        commit at insert removed (L8)
      - ``pipe_commit_victim_install``
-     - PASS, not shown that any TXEND offset reaches the flash cycle
+     - PASS, the victim buffer stores an insert whose owner commits at the
+       same edge as committed. With that commit at insert also removed, the
+       test fails in the round whose flash meets the install (15 cycles after
+       the grant), and the committed values are lost.
    * - PP8
      - Store does not hit the victim buffer
      - ``pipe_victim_store_hit``

@@ -146,6 +146,7 @@ void Core::present(DutInputs& in, uint64_t cycle) {
   st_slot_.reset();
   presented_[0].clear();
   presented_[1].clear();
+  cycle_ = cycle;
   if (!enabled || !in.rst_n) return;
 
   bool port_free[2] = {true, true};
@@ -308,6 +309,7 @@ void Core::finalize(DutInputs& in, const DutOutputs& r) {
       if (prog_[t].empty()) continue;
       auto& op = prog_[t].front();
       if (op->kind != Op::STORE_PORT || op->presented) continue;
+      if (op->not_before > cycle_) continue;
       if (waits_for_loads(op->st.op) && final_loads_pending(t)) continue;
       bool loads_presented = false;
       for (auto& q : presented_[t]) loads_presented |= q->kind == Op::LOAD && q->presented;

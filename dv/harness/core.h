@@ -110,6 +110,7 @@ class Core {
   OpP st_slot_;
   std::vector<OpP> presented_[2];
   int rr_ = 0;
+  uint64_t cycle_ = 0;
 };
 
 }  // namespace stv
