@@ -1087,8 +1087,7 @@ means that the test does not catch the missing rule.
      - ``pipe_superseded_copy_snoop``
      - FAIL
    * - PP7
-     - Install allowed in the commit flash cycle, and the victim buffer's
-       commit at insert removed (L8)
+     - Install allowed in the commit flash cycle (L8)
      - ``pipe_commit_victim_install``
      - PASS, the victim buffer stores an insert whose owner commits at the
        same edge as committed. With that commit at insert also removed, the
