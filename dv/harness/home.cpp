@@ -106,6 +106,11 @@ void HomeNode::agent_writeback(int agent, int op, uint64_t line, const LineData&
   r.ready = cycle;
   r.data_done = true;
   r.data = data;
+  if (single_wb_agents_ & bit(agent)) ++agent_wb_open_[agent];
+  if (cfg_.writeback_waits_busy && dir(line).busy) {
+    waiting_.push_back(r);
+    return;
+  }
   writeback(r, cycle);
 }
 
@@ -133,6 +138,10 @@ void HomeNode::process(uint64_t cycle) {
     } else if (r.op == REQ_TOKEN_REL) {
       token_release(r.agent, r.gen, cycle);
     } else if (is_wb(r.op)) {
+      if (cfg_.writeback_waits_busy && dir(r.line).busy) {
+        ++it;
+        continue;
+      }
       writeback(r, cycle);
     } else if (dir(r.line).busy) {
       ++it;
@@ -426,13 +435,30 @@ void HomeNode::answer(int agent, int id, int gen, uint64_t line, int rsp_op, boo
     return;
   }
   if (!clients_.count(agent)) {
+    const bool one_entry = (single_wb_agents_ & bit(agent)) != 0;
+    if (one_entry && rsp_op == RSP_COMP) {
+      schedule(when, [this, agent]() {
+        if (--agent_wb_open_[agent] > 0) return;
+        auto installs = std::move(agent_installs_[agent]);
+        agent_installs_.erase(agent);
+        for (auto& install : installs) install();
+      });
+      return;
+    }
+
     // Only the directed requester's own transaction ends here, never one
     // that a writeback COMP of that requester meets on the line
     auto t = dir(line).busy;
     if (!t || t->req.agent != agent) return;
-    schedule(when, [this, line, t]() {
+    auto complete = [this, line, t]() {
       Dir& d = dir(line);
       if (d.busy == t) d.busy.reset();
+    };
+    schedule(when, [this, agent, one_entry, complete]() {
+      if (one_entry && agent_wb_open_[agent] > 0)
+        agent_installs_[agent].push_back(complete);
+      else
+        complete();
     });
     return;
   }

@@ -47,6 +47,10 @@ struct HomeConfig {
   uint64_t fab_timeout = 0x1000;  // FAB_TIMEOUT as programmed in the L1
   double token_rel_loss = 0.0;    // chance that the COMP to an L1 TOKEN_REL is lost
   double token_late = 0.0;        // chance that the COMP to an L1 TOKEN_ACQ or TOKEN_REL is held past FAB_TIMEOUT
+  // A writeback to a busy line waits for the line instead of taking COMP at
+  // once. Never set by a test: it removes the home-node rule H6 on a scratch
+  // copy, to show which test catches the crossed writeback wait.
+  bool writeback_waits_busy = false;
 };
 
 // What a directed test does with one answer to the L1
@@ -80,6 +84,9 @@ class HomeNode {
   // Requests from model agents
   void agent_request(int agent, int op, uint64_t line, uint64_t cycle);
   void agent_writeback(int agent, int op, uint64_t line, const LineData& data, uint64_t cycle);
+  // The directed requester acts as a cache with one writeback entry: a grant
+  // to it completes only once the COMP of its own writeback has arrived
+  void single_writeback_entry(int agent) { single_wb_agents_ |= uint32_t(1) << agent; }
 
   // Directed-test hooks
   void send_snoop_to_l1(int op, uint64_t line, uint64_t cycle);  // outside any transaction
@@ -248,6 +255,11 @@ class HomeNode {
   std::map<int, L1Snoop> l1_snoops_;     // by snoop id
   std::map<uint64_t, std::shared_ptr<Txn>> await_ack_;  // L1 grants waiting for COMP_ACK, by line
   std::map<std::pair<int, uint64_t>, std::shared_ptr<Txn>> agent_ack_;
+
+  // Directed requesters with one writeback entry
+  uint32_t single_wb_agents_ = 0;
+  std::map<int, int> agent_wb_open_;
+  std::map<int, std::vector<std::function<void()>>> agent_installs_;
   int next_snoop_id_ = 0;
 
   // Directed-test holds

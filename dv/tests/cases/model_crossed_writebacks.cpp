@@ -16,19 +16,24 @@ bool is_writeback(int op) { return op == REQ_WB_FULL || op == REQ_WB_KEEP_EXCL |
 
 }  // namespace
 
-// The L1 holds P modified and B holds Q modified. The L1's writebacks are kept
-// in the fabric until its writeback buffer is full, P among them. The set of Q
-// is full of dirty lines, so the install of Q needs a writeback entry. The L1
-// reads Q and B reads P, whose snoop is answered from the writeback buffer.
-// B's writeback of Q reaches the home node while Q waits for the L1's
-// COMP_ACK. Then the L1's writebacks are released. Every writeback must get
-// its COMP, the install of Q must complete, every busy line must end, and no
-// request may time out.
+// The L1 holds P modified and B holds Q modified, and each has a writeback
+// in flight that the other's install waits for. The L1's writebacks are kept
+// in the fabric until its writeback buffer is full, P among them, and the set
+// of Q is full of dirty lines, so the install of Q needs a writeback entry.
+// B is a cache with one writeback entry, so its install of P, and with it the
+// end of P's busy period, waits for the COMP of its writeback of Q. The L1
+// reads Q, B writes Q back while Q waits for the L1's COMP_ACK, and B reads P,
+// whose snoop is answered from the writeback buffer. Then only the L1's
+// writeback of P is released. Each writeback meets a busy line, so both must
+// get COMP at once for the install of Q to complete while the other 15
+// writebacks are still held. A home node that holds them leaves both sides
+// waiting on each other.
 STV_TEST(model_crossed_writebacks) {
   bring_up(env);
   set_timeout(env, kTimeout);
   FabricLog log(env);
   env.per_cycle = [&](uint64_t c) { log.sample(c); };
+  env.home.single_writeback_entry(kPhantomB);
   const uint64_t p = kSetP;
   const uint64_t q = kSetQ;
 
@@ -49,11 +54,23 @@ STV_TEST(model_crossed_writebacks) {
   env.run(200);
   const int held = log.count(REQ_WB_FULL, ~uint64_t(0), filled_from);
   EXPECT(env, held == kWbEntries, "%d writebacks left the L1 with %d entries", held, kWbEntries);
-  EXPECT(env, log.count(REQ_WB_FULL, line_of(p), filled_from) == 1, "P was not among the held writebacks");
+  const SentReq* wb_p = log.last(REQ_WB_FULL, line_of(p));
+  EXPECT(env, wb_p && wb_p->cycle >= filled_from, "P was not among the held writebacks");
+  if (!wb_p) return;
+  const int wb_p_id = wb_p->req.id;
 
-  // Crossed reads
+  // The L1 reads Q and is granted, the install waits for an entry
   OpP read_q = env.core.load(0, q + 8);
   env.run_until([&] { return log.count(REQ_RD_SHARED, line_of(q), filled_from) == 1; }, 2000, "the L1's read of Q");
+  const SentReq* rd_q = log.last(REQ_RD_SHARED, line_of(q));
+  const int rd_q_id = rd_q ? rd_q->req.id : -1;
+  const uint64_t rd_q_sent = rd_q ? rd_q->cycle : 0;
+  env.run_until([&] { return !log.answers_of(rd_q_id, rd_q_sent).empty(); }, 2000, "the grant of Q to the L1");
+
+  // B writes Q back while Q waits for the L1's COMP_ACK
+  env.home.agent_writeback(kPhantomB, REQ_WB_FULL, line_of(q), env.home.memory(line_of(q)), env.cycle());
+
+  // B reads P, its install waits for the COMP of Q
   std::vector<int> p_answers;
   env.home.on_snoop_answered = [&](uint64_t c, const FabSnp& snp, int op) {
     env.ref.snoop_answered(c, snp, op);
@@ -64,22 +81,29 @@ STV_TEST(model_crossed_writebacks) {
   env.run(300);
   EXPECT(env, !read_q->done, "the load of Q finished with the writeback buffer full");
 
-  // B's writeback of Q meets the busy line, then the L1's writebacks arrive
-  env.home.agent_writeback(kPhantomB, REQ_WB_FULL, line_of(q), env.home.memory(line_of(q)), env.cycle());
-  env.run(100);
+  // Only the writeback of P reaches the home node
   env.home.hold_request = nullptr;
-  int released = 0;
+  const uint64_t released_at = env.cycle();
+  const int released_p = env.home.release_requests(wb_p_id);
+  EXPECT(env, released_p == 1, "%d requests were held on the id of P's writeback", released_p);
+  env.run_until([&] { return read_q->done; }, 4000,
+                "the load of Q with only P's writeback released (the two writebacks wait on each other's busy line)");
+  const bool p_completed = !log.answers_of(wb_p_id, released_at).empty();
+  EXPECT(env, p_completed, "the writeback of P, sent to a line busy for B, got no COMP");
+
+  // The other writebacks
+  int released = released_p;
   for (int id = kFabIdWbBase; id < kFabIdWbBase + kWbEntries; ++id) released += env.home.release_requests(id);
-  env.wait(read_q, 4000);
   for (auto& op : stores) env.wait(op, 4000);
   env.wait_idle(20000);
   env.home.on_snoop_answered = [&env](uint64_t c, const FabSnp& s, int a) { env.ref.snoop_answered(c, s, a); };
   env.per_cycle = nullptr;
 
   const uint32_t timeouts = read(env, reg::cnt_err(reg::kFabTimeoutClass));
-  printf("model_crossed_writebacks: %d writebacks held and released, snoop of P answered %d, load of Q %s, "
-         "%u fabric timeouts\n",
-         released, p_answers.empty() ? -1 : p_answers[0], status_name(read_q->ld_rsp.status), timeouts);
+  printf("model_crossed_writebacks: %d writebacks held and released, snoop of P answered %d, load of Q %s "
+         "%llu cycles after P's writeback was released, %u fabric timeouts\n",
+         released, p_answers.empty() ? -1 : p_answers[0], status_name(read_q->ld_rsp.status),
+         (unsigned long long)(read_q->done ? read_q->done_cycle - released_at : 0), timeouts);
   EXPECT(env, p_answers.size() == 1 && p_answers[0] == SRSP_ACK_DATA,
          "the snoop of P, whose writeback was in flight, was answered %d", p_answers.empty() ? -1 : p_answers[0]);
   EXPECT(env, env.home.memory(line_of(p)).word[0] == env.serial.committed(p),
