@@ -102,7 +102,7 @@ STV_TEST(model_crossed_writebacks) {
   const uint32_t timeouts = read(env, reg::cnt_err(reg::kFabTimeoutClass));
   printf("model_crossed_writebacks: %d writebacks held and released, snoop of P answered %d, load of Q %s "
          "%llu cycles after P's writeback was released, %u fabric timeouts\n",
-         released, p_answers.empty() ? -1 : p_answers[0], status_name(read_q->ld_rsp.status),
+         released, p_answers.empty() ? -1 : p_answers[0], read_q->done ? status_name(read_q->ld_rsp.status) : "pending",
          (unsigned long long)(read_q->done ? read_q->done_cycle - released_at : 0), timeouts);
   EXPECT(env, p_answers.size() == 1 && p_answers[0] == SRSP_ACK_DATA,
          "the snoop of P, whose writeback was in flight, was answered %d", p_answers.empty() ? -1 : p_answers[0]);

@@ -10,58 +10,79 @@ using namespace stv::cases;
 
 namespace {
 constexpr uint64_t kBase = 0x800d0000ull;
-}
+constexpr int kRounds = 16;
+const uint64_t kAfter[] = {1, 2, 3, 5, 8};  // load offsets from the store's acceptance
+}  // namespace
 
-// Thread 0 reads word X on one port in each of 12 cycles while thread 1's
-// plain store to X is accepted in the fifth, so one load of the train is in
-// its lookup while the store is written into the store data buffer. A load
-// accepted after another load has returned the new value must return it too,
-// because the store was performed by then.
+// X is modified in the L1 and both store queues are empty, so thread 1's plain
+// store to word w of X looks X up in its acceptance cycle A and is performed
+// without parking. Thread 0 loads word w in A-1 and A, and from a per-cycle
+// hook in A+1, A+2, A+3, A+5 and A+8. A load and a sibling store of one line
+// are ordered by acceptance, with the load first when both are accepted in
+// one cycle (interface specification, section 8). A load accepted up to A
+// must return the old value and every later one the store's. The load in
+// A+1 is in its lookup while the store enters the store data buffer, so it
+// can only take the store's bytes from the buffer search of its data cycle.
 STV_TEST(pipe_sibling_store_forward) {
   bring_up(env);
-  int saw_new = 0;
-  for (int round = 0; round < 16 && !Log::get().stopped(); ++round) {
+  int reached = 0;
+  for (int round = 0; round < kRounds && !Log::get().stopped(); ++round) {
     const uint64_t x = kBase + kLineBytes * uint64_t(round) + 8 * uint64_t(round % 8);
     const int port = round & 1;
     const uint64_t old_value = 0x1100000000000000ull | uint64_t(round);
     const uint64_t new_value = 0x7700000000000000ull | uint64_t(round);
     env.do_store(1, x, old_value);
     env.do_load(0, x);
+    env.do_tx(1, OP_TXSTAT);
     env.wait_idle();
 
-    // Train and store
+    // Loads before and with the store
     const uint64_t start = env.cycle() + 2;
-    std::vector<OpP> train;
-    for (int k = 0; k < 12; ++k) {
+    std::vector<OpP> loads;
+    for (uint64_t at : {start - 1, start}) {
       OpP load = env.core.load(0, x, SIZE_8, port);
-      load->not_before = start + uint64_t(k);
-      train.push_back(load);
+      load->not_before = at;
+      loads.push_back(load);
     }
     OpP store = env.core.store(1, x, new_value);
-    store->not_before = start + 4;
-    for (const OpP& load : train) env.wait(load);
+    store->not_before = start;
+
+    // Loads after the store, timed from its acceptance
+    env.per_cycle = [&](uint64_t c) {
+      if (!store->accepted || store->accept_cycle != c) return;
+      for (uint64_t after : kAfter) {
+        OpP load = env.core.load(0, x, SIZE_8, port);
+        load->not_before = c + after;
+        loads.push_back(load);
+      }
+    };
+    env.run_until([&] { return store->accepted; }, 200, "the acceptance of thread 1's store");
+    env.run(2);
+    env.per_cycle = nullptr;
+    for (const OpP& load : loads) env.wait(load);
+    env.do_tx(1, OP_TXSTAT);
     env.wait_idle();
 
-    // Once seen, never lost
-    uint64_t seen_at = 0;
-    for (const OpP& load : train) {
-      if (load->ld_rsp.status != LD_OK) continue;
-      bool fresh = load->ld_rsp.data == new_value;
-      EXPECT(env, fresh || load->ld_rsp.data == old_value, "round %d: load accepted in cycle %llu returned 0x%llx",
-             round, (unsigned long long)load->accept_cycle, (unsigned long long)load->ld_rsp.data);
-      EXPECT(env, fresh || !seen_at || load->accept_cycle <= seen_at,
-             "round %d: load accepted in cycle %llu returned the old value after a load answered in cycle %llu had "
-             "returned the store's (store accepted in cycle %llu)",
-             round, (unsigned long long)load->accept_cycle, (unsigned long long)seen_at,
-             (unsigned long long)store->accept_cycle);
-      if (fresh && !seen_at) seen_at = load->done_cycle;
+    // Old value up to the store's cycle, new value after it
+    const uint64_t accepted = store->accept_cycle;
+    bool next_cycle = false;
+    for (const OpP& load : loads) {
+      const bool ordered_after = load->accept_cycle > accepted;
+      const uint64_t want = ordered_after ? new_value : old_value;
+      next_cycle |= load->accept_cycle == accepted + 1;
+      EXPECT(env, load->ld_rsp.status == LD_OK && load->ld_rsp.data == want,
+             "round %d: load accepted %lld cycles after thread 1's store returned %s 0x%llx, 0x%llx expected", round,
+             (long long)(load->accept_cycle - accepted), status_name(load->ld_rsp.status),
+             (unsigned long long)load->ld_rsp.data, (unsigned long long)want);
     }
-    saw_new += seen_at != 0;
+    EXPECT(env, next_cycle, "round %d: no load was accepted in the cycle after thread 1's store", round);
+    reached += next_cycle;
     OpP after = env.do_load(0, x);
     EXPECT(env, after->ld_rsp.status == LD_OK && after->ld_rsp.data == new_value,
            "round %d: load after the store returned %s 0x%llx, 0x%llx expected", round,
            status_name(after->ld_rsp.status), (unsigned long long)after->ld_rsp.data,
            (unsigned long long)new_value);
   }
-  printf("pipe_sibling_store_forward: the store's value reached a train load in %d of 16 rounds\n", saw_new);
+  printf("pipe_sibling_store_forward: a load was accepted in the cycle after the store in %d of %d rounds\n", reached,
+         kRounds);
 }
