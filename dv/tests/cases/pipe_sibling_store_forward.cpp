@@ -36,19 +36,24 @@ STV_TEST(pipe_sibling_store_forward) {
     env.do_tx(1, OP_TXSTAT);
     env.wait_idle();
 
-    // Loads before and with the store
-    const uint64_t start = env.cycle() + 2;
+    // Loads before and with the store, which is pushed from the hook because
+    // a store at the head of the program is presented without regard to
+    // not_before
+    const uint64_t start = env.cycle();
     std::vector<OpP> loads;
-    for (uint64_t at : {start - 1, start}) {
+    for (uint64_t at : {start, start + 1}) {
       OpP load = env.core.load(0, x, SIZE_8, port);
       load->not_before = at;
       loads.push_back(load);
     }
-    OpP store = env.core.store(1, x, new_value);
-    store->not_before = start;
+    OpP store;
 
     // Loads after the store, timed from its acceptance
     env.per_cycle = [&](uint64_t c) {
+      if (!store) {
+        store = env.core.store(1, x, new_value);
+        return;
+      }
       if (!store->accepted || store->accept_cycle != c) return;
       for (uint64_t after : kAfter) {
         OpP load = env.core.load(0, x, SIZE_8, port);
@@ -56,9 +61,10 @@ STV_TEST(pipe_sibling_store_forward) {
         loads.push_back(load);
       }
     };
-    env.run_until([&] { return store->accepted; }, 200, "the acceptance of thread 1's store");
+    env.run_until([&] { return store && store->accepted; }, 200, "the acceptance of thread 1's store");
     env.run(2);
     env.per_cycle = nullptr;
+    if (!store || !store->accepted) break;
     for (const OpP& load : loads) env.wait(load);
     env.do_tx(1, OP_TXSTAT);
     env.wait_idle();
