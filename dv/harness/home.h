@@ -48,8 +48,8 @@ struct HomeConfig {
   double token_rel_loss = 0.0;    // chance that the COMP to an L1 TOKEN_REL is lost
   double token_late = 0.0;        // chance that the COMP to an L1 TOKEN_ACQ or TOKEN_REL is held past FAB_TIMEOUT
   // A writeback to a busy line waits for the line instead of taking COMP at
-  // once. Never set by a test: it removes the home-node rule H6 on a scratch
-  // copy, to show which test catches the crossed writeback wait.
+  // once. No test sets it. A scratch copy sets it to take out rule H6 and
+  // show that the crossed writeback test then fails.
   bool writeback_waits_busy = false;
 };
 

@@ -83,6 +83,7 @@ STV_TEST(pipe_sibling_store_forward) {
     }
     EXPECT(env, next_cycle, "round %d: no load was accepted in the cycle after thread 1's store", round);
     reached += next_cycle;
+    if (Log::get().stopped()) break;
     OpP after = env.do_load(0, x);
     EXPECT(env, after->ld_rsp.status == LD_OK && after->ld_rsp.data == new_value,
            "round %d: load after the store returned %s 0x%llx, 0x%llx expected", round,
