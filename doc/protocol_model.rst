@@ -853,7 +853,10 @@ test by its testbench and test name.
      - Both writebacks get COMP at once although P and Q are busy (H6). Both
        installs complete, both busy periods end and no request times out.
      - ``model_crossed_writebacks``, with all 16 writeback entries of A held
-       in the fabric and B as a directed requester.
+       in the fabric and B a directed requester with one writeback entry of
+       its own, whose grant completes only after its writeback's COMP. Only
+       A's writeback of P is released, and the load of Q must finish while
+       the other 15 writebacks are still held.
    * - PM4
      - case c, token
      - Thread 0 of A holds the token and sends TOKEN_REL. Its COMP is held
@@ -917,9 +920,10 @@ test by its testbench and test name.
        load of X in T+1.
      - The load returns the stored value, forwarded from the store data buffer
        in T+2 (L7).
-     - ``pipe_sibling_store_forward``, with a load of X accepted in each of 12
-       cycles around the store. A load accepted after another load has
-       returned the stored value must return it too.
+     - ``pipe_sibling_store_forward``, with loads of X accepted from one
+       cycle before to eight cycles after the store. A load accepted up to the
+       store's cycle must return the old value, and a later one the stored
+       value.
    * - PP2
      - pipeline
      - Thread 0 load of X in T+1 in the same cycle as a fill of Y is ready to
@@ -928,7 +932,8 @@ test by its testbench and test name.
        load returns X's data.
      - ``pipe_install_victim_load``, with X the only way of the set without R
        or W and the load of X accepted 0 to 15 cycles after Y's last fill
-       beat.
+       beat, and ``pipe_install_clean_victim_store``, with X clean and a store
+       to it accepted 1 to 25 cycles after Y's last beat.
    * - PP3
      - pipeline
      - Thread 0 transaction reads X (shared) and stores X (UPGRADE sent).
@@ -1007,8 +1012,11 @@ test by its testbench and test name.
 Each case's covering test was run once at seed 11 on a copy of the tree with
 the case's rule taken out by the smallest edit, as given in the following
 table. Rules H5 to H7 belong to the home node, so for PM2 to PM5 the edit was
-made in the harness's home node model. The copies were not committed. A PASS
-means that the test does not catch the missing rule.
+made in the harness's home node model. The copies were not committed. Each
+edit was applied with ``patch`` and checked with a diff of the copy's RTL
+against the tree, because ``git apply`` run inside a folder of the working
+tree leaves the copy unchanged without an error. A PASS means that the test
+does not catch the missing rule.
 
 .. list-table::
    :header-rows: 1
@@ -1029,8 +1037,9 @@ means that the test does not catch the missing rule.
    * - PM3
      - Home node holds writebacks to busy lines (H6)
      - ``model_crossed_writebacks``
-     - PASS, the directed requester ends its transaction on its answer, so
-       the crossed wait never forms
+     - FAIL, with the home node's ``writeback_waits_busy`` switch set. After
+       only P's writeback is released the load of Q never completes, because
+       each writeback waits for the other's busy line.
    * - PM4
      - Home node acts on a resend twice (H7)
      - ``model_token_release_resend``
@@ -1058,11 +1067,17 @@ means that the test does not catch the missing rule.
    * - PP1
      - T+2 store forwarding from a flop instead of the live search (L7)
      - ``pipe_sibling_store_forward``
-     - PASS, the test checks only that loads never go back to the old value
+     - FAIL, the load accepted one cycle after the sibling store returns the
+       old value.
    * - PP2
      - Install settle cycles after the victim line lock skipped (L8)
-     - ``pipe_install_victim_load``
-     - PASS, the victim read-out delays the install write anyway
+     - ``pipe_install_victim_load``, ``pipe_install_clean_victim_store``
+     - PASS, the victim state update and the store's S2 lock test stop every
+       lookup the settle cycles wait for. With the S2 test also removed,
+       ``pipe_install_clean_victim_store`` fails on the install sequencer's
+       assertion ``a_hold_owner_only`` for a store accepted 2 cycles after
+       Y's last fill beat, and the run then hangs with the load of X
+       replayed.
    * - PP3
      - UPGRADE install sets W for its first tracked target (L9)
      - ``pipe_upgrade_install_window``, ``pipe_upgrade_install_after_abort``
@@ -1073,8 +1088,9 @@ means that the test does not catch the missing rule.
    * - PP4
      - No separate fix. Stand-in: a load ignores the W bits of a doomed
        sibling (L6)
-     - ``pipe_plain_store_abort_load``, ``sibling_load_hits_write_set``
-     - PASS, not isolated
+     - ``pipe_plain_store_abort_load``
+     - FAIL, the load whose lookup falls in the abort flash cycle returns
+       thread 1's speculative word.
    * - PP5
      - Copy settle cycle skipped (L10)
      - ``meet_store_during_copy``, ``meet_partial_store_during_copy``
@@ -1102,5 +1118,7 @@ means that the test does not catch the missing rule.
      - ``pipe_committed_victim_drain_load``
      - FAIL
 
-The tests of PM3, PP1, PP2, PP3, PP5 and PP7 do not yet fail without their
-rule, and PM6 and PP4 have no single fix to remove. These are open.
+Every case but PM4 now has a test that fails without its rule. For PP2,
+PP5 and PP7 the rule is covered by other logic, so the test fails only with
+that logic removed too, as the table gives. PP4 has no fix of its own, and
+the stand-in rule is the one removed.
