@@ -761,9 +761,12 @@ sent against, so the snoop queue needs no entry beyond the four credits.
 -------------------
 
 MSHR m uses id m (0 to 15), writeback buffer entry w uses id 16 + w (16 to 31)
-and the escalation token uses id 32. A new request has resend low and keeps
-the generation bit its id last used, which is 0 after reset. The timeout
-resend repeats the request with gen flipped and resend high. A request that
+and the escalation token uses id 32. A new request has resend low and carries
+the generation of its id, which is 0 after reset. The timeout resend repeats
+the request with gen flipped and resend high, and the id keeps the flipped
+generation. When a resent request takes an answer, its id changes to the
+generation of that answer once the resend has left, so a late answer of the
+other generation does not match the next request on the id. A request that
 has not been resent takes only answers of its own generation.
 
 7.3 Requests and answers
@@ -877,6 +880,11 @@ The home node obeys the following rules, and the L1 relies on them:
     own snoops to it as ACK without data, releases the token if the L1 held it
     and records the L1 as holding no lines. It returns the L1's credits only
     after this clean-up and after ``fab_reset_o`` has fallen.
+12. Every answer to a resent request, the original's and the repeated one,
+    arrives at the L1 with its last RSP or RDAT beat no later than
+    FAB_TIMEOUT cycles after the cycle in which the resend left the L1, or
+    never. The home node discards an answer that it cannot deliver by then.
+    Until the resend has left, the answer to the original is not bounded.
 
 7.6 Timeouts and the resend
 ---------------------------
@@ -900,18 +908,28 @@ dropped. An answer of the other generation that arrives before the resend has
 left does not end the rest. This applies to every id, the writeback ids and
 the token id included.
 
+A rest that the other answer does not end lasts until at least FAB_TIMEOUT
+cycles after the resend left, so every answer that rule 12 of section 7.5
+allows has arrived before a new request on the id leaves. An answer that
+arrives later than the rule allows is still dropped by a new request that has
+not been resent, because that request carries the generation of the answer
+taken (section 7.2). The L1 cannot tell such an answer from a genuine one once
+the new request has been resent or after a failed request, and relies on the
+home node there.
+
 An answer for an id with no request outstanding is dropped, and so is an
 answer that arrives no later than the cycle in which the request on its id
 leaves. A dataless answer that the table of section 7.3 does not list for the
 request outstanding on its id is dropped as well.
 
 When the timer of the resend reaches FAB_TIMEOUT, the error is logged as
-FAB_FATAL and the request completes as failed. A failed MSHR returns LD_ERROR
-to each of its loads, drops its stores, and aborts with cause FABRIC every
-transaction that has a tracked target in it. A failed writeback frees its
-entry and releases any miss that waited for it. A failed TOKEN_REL leaves the
-token released in the L1. The first timeout of a request is logged and counted
-as FAB_TIMEOUT.
+FAB_FATAL and the request completes as failed. Its id does not rest, because
+rule 12 of section 7.5 leaves no answer to arrive after that cycle. A failed
+MSHR returns LD_ERROR to each of its loads, drops its stores, and aborts with
+cause FABRIC every transaction that has a tracked target in it. A failed
+writeback frees its entry and releases any miss that waited for it. A failed
+TOKEN_REL leaves the token released in the L1. The first timeout of a request
+is logged and counted as FAB_TIMEOUT.
 
 After RSP_RETRY, the MSHR issues the same request again as a new request
 (resend low) 32 cycles later, and its loads keep waiting.

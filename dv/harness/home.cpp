@@ -551,7 +551,7 @@ void HomeNode::drive(DutInputs& in, uint64_t cycle) {
     IdState& s = ids_[in.rsp.id & 63];
     s.delivered = true;
     ++s.answers_seen;
-    if (!s.first_answer) s.first_answer = cycle;
+    if (!s.first_answer) took_answer(s, in.rsp.gen, cycle);
     if (in.rsp.op == RSP_RETRY) retry_at_[in.rsp.id & 63] = cycle;
   }
   in.rdat_valid = false;
@@ -562,12 +562,18 @@ void HomeNode::drive(DutInputs& in, uint64_t cycle) {
     STV_INFO(cycle, "home: RDAT id %d gen %d beat %d excl %d", in.rdat.id, in.rdat.gen, in.rdat.beat,
              int(in.rdat.exclusive));
     IdState& s = ids_[in.rdat.id & 63];
-    if (!s.first_answer) s.first_answer = cycle;
+    if (!s.first_answer) took_answer(s, in.rdat.gen, cycle);
     if (++s.beats_seen % 2 == 0) {
       s.delivered = true;
       ++s.answers_seen;
     }
   }
+}
+
+// A resent id goes on with the generation of the answer it took
+void HomeNode::took_answer(IdState& s, int gen, uint64_t cycle) {
+  s.first_answer = cycle;
+  if (s.active && (s.resent || gen == s.req.gen)) last_gen_[s.req.id & 63] = gen;
 }
 
 void HomeNode::l1_reset_cleanup(uint64_t cycle) {
@@ -854,7 +860,7 @@ void HomeNode::check_l1_request(const FabReq& q, uint64_t cycle) {
       STV_FAIL(cycle, "fabric: id %d resent although its answer arrived in cycle %llu", q.id,
                (unsigned long long)s.first_answer);
     ids_[q.id & 63].resent = cycle;
-    last_gen_[q.id & 63] = q.gen;
+    if (!s.first_answer) last_gen_[q.id & 63] = q.gen;
     return;
   }
   if (q.op == REQ_COMP_ACK) {

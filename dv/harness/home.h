@@ -184,6 +184,7 @@ class HomeNode {
     LineData last_data;
     uint64_t line = 0;
   };
+  void took_answer(IdState& s, int gen, uint64_t cycle);
 
   Dir& dir(uint64_t line) { return dir_[line]; }
   void schedule(uint64_t when, std::function<void()> fire);

@@ -295,6 +295,7 @@ module stv_fab_track
         end
         if (quar_expire[i]) begin
           quar_q[i] <= 1'b0;
+          gen_q[i]  <= !quar_gen_q[i];
         end
       end
 
@@ -332,6 +333,14 @@ module stv_fab_track
         data_q[rdat_id]      <= 1'b1;
         take_gen_q[rdat_id]  <= rdat_i.gen;
         take_beat_q[rdat_id] <= rdat_i.beat;
+
+        // A resent id moves to the generation of the answer it took, so a
+        // late other answer does not match its next request. While the
+        // resend still waits for a credit this is done when the rest ends,
+        // because the resend must leave with the flipped generation.
+        if (resent_q[rdat_id] && !resend_pend_q[rdat_id]) begin
+          gen_q[rdat_id] <= rdat_i.gen;
+        end
         if (resent_q[rdat_id]) begin
           quar_q[rdat_id]       <= resend_pend_q[rdat_id] || !(rsp_known && rsp_id == rdat_id);
           quar_gen_q[rdat_id]   <= !rdat_i.gen;
@@ -349,12 +358,16 @@ module stv_fab_track
         quar_beats_q[rdat_id][rdat_i.beat] <= 1'b1;
         if (quar_beats_q[rdat_id][!rdat_i.beat]) begin
           quar_q[rdat_id] <= 1'b0;
+          gen_q[rdat_id]  <= !quar_gen_q[rdat_id];
         end
       end
 
       // First answer on RSP
       if (rsp_first) begin
         out_q[rsp_id] <= 1'b0;
+        if (resent_q[rsp_id] && !resend_pend_q[rsp_id]) begin
+          gen_q[rsp_id] <= rsp_i.gen;
+        end
         if (resent_q[rsp_id]) begin
           quar_q[rsp_id]       <= 1'b1;
           quar_gen_q[rsp_id]   <= !rsp_i.gen;
@@ -365,6 +378,7 @@ module stv_fab_track
 
       if (rsp_quar) begin
         quar_q[rsp_id] <= 1'b0;
+        gen_q[rsp_id]  <= !quar_gen_q[rsp_id];
       end
     end
   end

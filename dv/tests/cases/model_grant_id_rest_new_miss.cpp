@@ -31,8 +31,8 @@ bool id_carries(const FabricLog& log, int id, uint64_t line) {
 // is held. A snoop then takes X away and the L1 misses on X again. No new
 // request may use the resting id before the repeated grant, delivered half a
 // timeout after the first, has arrived, and one that does must carry the
-// flipped generation. X leaves by a snoop rather than by an eviction, so that
-// the new miss is of the same line.
+// generation of the original grant it took. X leaves by a snoop rather than
+// by an eviction, so that the new miss is of the same line.
 STV_TEST(model_grant_id_rest_new_miss) {
   bring_up(env);
   set_timeout(env, kTimeout);
@@ -62,6 +62,7 @@ STV_TEST(model_grant_id_rest_new_miss) {
   EXPECT(env, !got.empty(), "the original grant of X never reached the L1");
   if (got.empty()) return;
   const uint64_t taken = got.front().cycle;
+  const int taken_gen = got.front().gen;
   env.home.send_snoop_to_l1(SNP_INV, line_x, env.cycle());
   env.run(200);
 
@@ -98,8 +99,9 @@ STV_TEST(model_grant_id_rest_new_miss) {
     if (r.cycle <= taken || r.req.id != resting || r.req.op == REQ_COMP_ACK) continue;
     EXPECT(env, r.cycle > other, "%s on resting id %d in cycle %llu, before the repeated grant in cycle %llu",
            req_name(r.req.op), resting, (unsigned long long)r.cycle, (unsigned long long)other);
-    EXPECT(env, r.req.gen == resend_gen, "%s on id %d carries generation %d, the resend used %d", req_name(r.req.op),
-           resting, r.req.gen, resend_gen);
+    EXPECT(env, r.req.gen == taken_gen && taken_gen != resend_gen,
+           "%s on id %d carries generation %d, the grant taken had %d and the resend %d", req_name(r.req.op), resting,
+           r.req.gen, taken_gen, resend_gen);
   }
   EXPECT(env, again->ld_rsp.status == LD_OK, "the load of X after the new miss returned %s",
          status_name(again->ld_rsp.status));

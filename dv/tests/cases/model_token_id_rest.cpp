@@ -18,7 +18,7 @@ constexpr uint64_t kTimeout = 600;
 // COMP of TOKEN_REL is held past FAB_TIMEOUT, then delivered after the resend.
 // In the first round the repeated COMP arrives half a timeout later, in the
 // second it is lost. The next TOKEN_ACQ must wait for the repeated COMP or
-// for FAB_TIMEOUT cycles, and must carry the flipped generation.
+// for FAB_TIMEOUT cycles, and must carry the generation of the COMP taken.
 STV_TEST(model_token_id_rest) {
   token_bring_up(env, kTimeout);
   FabricLog log(env);
@@ -50,6 +50,7 @@ STV_TEST(model_token_id_rest) {
     env.home.release_answers(kFabIdToken, 1);
     env.run_until([&] { return !log.answers_of(kFabIdToken, released).empty(); }, 100, "the original COMP");
     const uint64_t taken = log.answers_of(kFabIdToken, released).front().cycle;
+    const int taken_gen = log.answers_of(kFabIdToken, released).front().gen;
     OpP again = env.core.txop(0, OP_TXBEGIN, true);
 
     uint64_t other = 0;
@@ -75,8 +76,9 @@ STV_TEST(model_token_id_rest) {
     EXPECT(env, repeat_lost ? acq->cycle >= allowed : acq->cycle > allowed,
            "round %d: TOKEN_ACQ in cycle %llu, before the id could be used again in cycle %llu", round,
            (unsigned long long)acq->cycle, (unsigned long long)allowed);
-    EXPECT(env, acq->req.gen == resend_gen, "round %d: TOKEN_ACQ carries generation %d, the resend used %d", round,
-           acq->req.gen, resend_gen);
+    EXPECT(env, acq->req.gen == taken_gen && taken_gen != resend_gen,
+           "round %d: TOKEN_ACQ carries generation %d, the COMP taken had %d and the resend %d", round, acq->req.gen,
+           taken_gen, resend_gen);
     EXPECT(env, again->tx_rsp.status == TX_OK && env.ref.thread(0).escalated && env.home.token_holder() == kL1,
            "round %d: the TXBEGIN after the release answered %d without the token", round, again->tx_rsp.status);
     clear_rules(env);
