@@ -591,7 +591,9 @@ entry was made (a committed transactional store, or a plain store) is marked
 superseded. It completes its writeback but never answers a snoop with data.
 
 L3. The first answer of either generation is taken. A new request keeps the
-generation its id last used, so after a resend it carries the flipped bit.
+generation its id last used. After a resend the id moves to the generation
+of the answer it took, so a repeat that arrives after the rest carries the
+other bit.
 After a resent request has taken its answer, its id carries no new request
 until the other answer has arrived or FAB_TIMEOUT cycles have passed, so a
 stale answer never meets a request of its own generation. The models wait
@@ -732,11 +734,13 @@ following table.
 ==============================  ===========================  ===========================================
 Point                           Specification                Model result
 ==============================  ===========================  ===========================================
-Generation of the next request  the generation the id last   passes (timeout, retry_lost). Without the
-after a resend                  used, and no new request on  hold the timeout_without_hold run finds a
-                                a resent id until its other  stale answer of the same generation as the
-                                answer has gone (sections    next request
-                                7.2 and 7.6)
+Generation of the next request  the generation of the       passes (timeout, retry_lost). The models
+after a resend                  answer the id took, and no   keep the generation the id last used,
+                                new request on a resent id   which behaves the same under the hold.
+                                until its other answer has   Without the hold the timeout_without_hold
+                                gone or FAB_TIMEOUT cycles   run finds a stale answer of the same
+                                have passed (sections 7.2,   generation as the next request
+                                7.5 and 7.6)
 Dataless answer to a sharer's   RSP_GRANT_E (section 7.3)    passes in every finished run with UPGRADE
 UPGRADE
 Eviction of a shared line with  allowed, and the UPGRADE      passes (upgrade_eviction)
@@ -899,7 +903,7 @@ test by its testbench and test name.
        delivered, the repeated COMP is held, and thread 0 escalates again.
      - The next TOKEN_ACQ waits until the repeated COMP has arrived and been
        dropped, or FAB_TIMEOUT cycles have passed, and then carries the
-       flipped generation.
+       generation of the answer that was taken (the original's).
      - ``model_token_id_rest``, with the repeated COMP delivered half a
        timeout later in one round and lost in the other.
    * - PM8
@@ -909,7 +913,8 @@ test by its testbench and test name.
        delivered, A installs X, and the repeated grant is held. A evicts X and
        misses on X again.
      - The new RD_SHARED waits until the repeated grant has arrived and been
-       dropped, or FAB_TIMEOUT cycles have passed, and then carries gen 1.
+       dropped, or FAB_TIMEOUT cycles have passed, and then carries gen 0,
+       the generation of the grant that was taken.
      - ``model_grant_id_rest_new_miss``, with X invalidated by a snoop
        instead of evicted, because no miss that could evict it is sent while
        the id rests. ``fabric_resend_id_quarantine`` and ``tb_mshr`` test
