@@ -734,7 +734,7 @@ following table.
 ==============================  ===========================  ===========================================
 Point                           Specification                Model result
 ==============================  ===========================  ===========================================
-Generation of the next request  the generation of the       passes (timeout, retry_lost). The models
+Generation of the next request  the generation of the        passes (timeout, retry_lost). The models
 after a resend                  answer the id took, and no   keep the generation the id last used,
                                 new request on a resent id   which behaves the same under the hold.
                                 until its other answer has   Without the hold the timeout_without_hold
