@@ -781,3 +781,17 @@ failing case before it was fixed.
      - A whole-line read writes every word it finds in error back to its
        bank, a corrected word re-encoded and an uncorrectable word poisoned.
      - ``copy_data_error``
+   * - 46
+     - A read is resent after FAB_TIMEOUT, its original's grant is taken, and
+       the repeated grant arrives after the id's rest has ended. The next
+       miss on the id carries the resend's generation, so it takes the late
+       repeat as its own grant and installs another line's data. A late
+       RSP_COMP completes a new writeback early in the same way, or is taken
+       as a token grant.
+     - high
+     - The specification bounds every answer to a resent request to
+       FAB_TIMEOUT cycles after the resend (rule 12 of section 7.5), and the
+       id moves to the generation of the answer it took, so a repeat beyond
+       the rest no longer matches the next request.
+     - ``fabric_late_repeat_read``, ``fabric_late_repeat_writeback``,
+       ``fabric_late_repeat_token``
