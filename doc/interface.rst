@@ -322,6 +322,10 @@ A load returns the bytes it names in the low bits of ``data``, zero extended.
 It sees every store of its own thread accepted in an earlier cycle, and a store
 of its own thread accepted in the same cycle is ordered after it. It sees a
 store of the sibling thread once that store has been performed (section 4.5).
+A sibling store that enters the store pipe in the cycle it is accepted is
+ordered by acceptance, so a load accepted in any later cycle sees it and a
+load accepted in the same cycle does not (section 8). A store that waits in
+its queue is seen only by loads accepted after it has been performed.
 
 4.3 Misses
 ----------
