@@ -392,13 +392,9 @@ A store writes the bytes of ``data`` selected by ``mask`` into the aligned
 which requires its line to be valid and exclusive in the cache. A store that
 cannot be performed at once (miss, upgrade, clean copy, interlock, escalation
 hold) is parked in the store queue of its thread and performed when the cause
-ends. A store whose miss was taken by an MSHR is run again when its own line
-is installed or upgraded, at once if that happened between its lookup and its
-park, and when an MSHR finishes without changing any line (a lost UPGRADE,
-section 8). A store whose miss was refused because every MSHR was busy is run
-again when an MSHR is free. A store is tracked when its thread is in a
-transaction and not suspended. A tracked store sets W for its thread when it
-is performed. A store gets no response.
+ends. A store is tracked when its thread is in a transaction and not
+suspended. A tracked store sets W for its thread when it is performed. A store
+gets no response.
 
 Operations on the store port take effect in program order per thread. A store
 or TX operation waits behind every earlier store of its thread that has not
@@ -413,6 +409,34 @@ the pipe takes the threads in turn, so a thread with a waiting store is
 passed over for at most one cycle. A store accepted in a cycle where no other
 store is waiting, and no store of its own thread is parked, enters the pipe
 in that cycle.
+
+A store whose miss was taken by an MSHR is run again when that MSHR's install
+entry ends for the store's line. The entry ends in the cycle after it writes
+the line state (an install or an upgrade), or, for an UPGRADE that completes
+without changing any line (a lost UPGRADE, section 8), in the first cycle in
+which its COMP_ACK is offered. The store enters the pipe in the cycle after
+the end, or one cycle later when the sibling thread's store takes the pipe in
+that cycle. Only one entry wakes its stores per cycle. When two entries end
+in the same cycle, the stores of one of them are run again one cycle later,
+as is a store that joined an entry in the cycle of its line state write. The
+store is run again at once if its line was installed or upgraded between its
+lookup and its park. Neither the end of an entry for another line nor a wake
+that names no line runs it again. The wakes that name no line are given in
+the following table.
+
+=================================  ============================================
+Wake                               Stores it concerns
+=================================  ============================================
+An MSHR is free after a refusal    stores whose miss was refused
+A clean copy ends or is skipped    stores waiting for a clean copy
+A scrub action releases its line   stores parked on the scrubber's interlock
+=================================  ============================================
+
+A store parked for any cause other than its own accepted miss is run again by
+each of these wakes and by the end of every install entry that had a store
+miss. A parked store that no wake has run again enters the pipe 65 cycles after
+the cycle in which it was parked, or one cycle later when the sibling thread's
+store takes the pipe in that cycle.
 
 4.6 TX operations
 -----------------
@@ -1213,7 +1237,8 @@ it.
        without data. The UPGRADE completes without changing any line, its
        COMP_ACK is sent, and the parked store misses again with RD_UNIQUE.
      - ``upgrade_lost_evicted``, ``upgrade_lost_invalidated``,
-       ``upgrade_lost_after_abort``, ``mshr_upgrade_invalidate_sweep``
+       ``upgrade_lost_after_abort``, ``mshr_upgrade_invalidate_sweep``,
+       ``store_wake_lineless``
    * - RETRY from the home node
      - The MSHR issues its request again as a new request after the backoff
        of section 7.6. No transaction aborts and the loads keep waiting.

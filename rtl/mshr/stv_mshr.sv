@@ -28,6 +28,8 @@ module stv_mshr
     output load_wake_t [1:0] wake_o,
     input  logic       [1:0] wake_ready_i,
     output logic             store_wake_o,
+    output logic             line_wake_valid_o,
+    output line_addr_t       line_wake_addr_o,
 
     // Clean copy before speculation
     input  logic      copy_valid_i,
@@ -361,6 +363,7 @@ module stv_mshr
   logic           install_update_valid;
   line_update_t   install_update;
   logic           install_store_wake;
+  line_addr_t     install_store_line;
 
   stv_mshr_install #(
       .Cfg(Cfg)
@@ -432,6 +435,7 @@ module stv_mshr
       .wake_o             (wake_o),
       .wake_ready_i       (wake_ready_i),
       .store_wake_o       (install_store_wake),
+      .store_line_o       (install_store_line),
       .thread_state_i     (thread_state_i),
       .flash_i            (flash_i),
       .abort_valid_o      (abort_valid_o),
@@ -578,7 +582,22 @@ module stv_mshr
   assign update_valid_o = install_update_valid || clean_valid;
   assign update_o       = install_update_valid ? install_update : clean;
 
-  assign store_wake_o   = install_store_wake || copy_store_wake || store_retry;
+  // Store wakes. An install entry's wake names its line and leaves its
+  // flop directly. The others concern every store not parked on a miss of
+  // its own.
+  logic store_wake_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_wake_q <= 1'b0;
+    end else begin
+      store_wake_q <= copy_store_wake || store_retry;
+    end
+  end
+
+  assign store_wake_o      = store_wake_q;
+  assign line_wake_valid_o = install_store_wake;
+  assign line_wake_addr_o  = install_store_line;
 
   // Interlocks. The second install takes slot 3.
   always_comb begin

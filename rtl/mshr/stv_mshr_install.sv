@@ -97,6 +97,7 @@ module stv_mshr_install
     output load_wake_t [1:0] wake_o,
     input  logic       [1:0] wake_ready_i,
     output logic             store_wake_o,
+    output line_addr_t       store_line_o,
 
     // Transactional state
     input  thread_state_t [Threads-1:0] thread_state_i,
@@ -258,6 +259,24 @@ module stv_mshr_install
   entry_t        [         1:0] wake_hold_entry;
   entry_t                       ack_entry;
   logic          [Installs-1:0] store_ready;
+  logic          [Installs-1:0] store_next;
+  line_addr_t    [Installs-1:0] store_next_line;
+
+  // Entries whose store wake is due next cycle. A store that joins in the
+  // cycle its entry ends is left to the cycle after, to keep the join path
+  // short.
+  always_comb begin
+    for (int unsigned e = 0; e < Installs; e++) begin
+      store_next[e] = valid_q[e] && store_pend_q[e] && !store_ready[e] &&
+                      (installed_q[e] || install_done[e]);
+      store_next_line[e] = rec_q[e].addr;
+    end
+    if (move_valid_i && move_i.store && (move_i.kind == INSTALL_DROP ||
+        (move_i.kind == INSTALL_UPGRADE && move_i.lost))) begin
+      store_next[free_index]      = 1'b1;
+      store_next_line[free_index] = move_i.addr;
+    end
+  end
 
   stv_mshr_wake #(
       .Cfg(Cfg)
@@ -271,7 +290,8 @@ module stv_mshr_install
       .target_i           (target_q),
       .older_i            (older_q),
       .ack_pend_i         (ack_pend_q),
-      .store_pend_i       (store_pend_q),
+      .store_next_i       (store_next),
+      .store_next_line_i  (store_next_line),
       .wake_valid_o       (wake_valid_o),
       .wake_o             (wake_o),
       .wake_ready_i       (wake_ready_i),
@@ -288,7 +308,8 @@ module stv_mshr_install
       .keep_done_id_o     (keep_done_id_o),
       .keep_done_way_o    (keep_done_way_o),
       .store_ready_o      (store_ready),
-      .store_wake_o       (store_wake_o)
+      .store_wake_o       (store_wake_o),
+      .store_line_o       (store_line_o)
   );
 
   // ===========================================================================

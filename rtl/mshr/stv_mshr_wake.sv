@@ -16,17 +16,19 @@ module stv_mshr_wake
     input logic rst_ni,
 
     // Install buffer entries
-    input logic     [Installs-1:0]               valid_i,
-    input logic     [Installs-1:0]               installed_i,
+    input logic       [Installs-1:0]               valid_i,
+    input logic       [Installs-1:0]               installed_i,
     // Only the address, id, generation, way and flags are read
     // verilator lint_off UNUSEDSIGNAL
-    input install_t [Installs-1:0]               rec_i,
+    input install_t   [Installs-1:0]               rec_i,
     // verilator lint_on UNUSEDSIGNAL
-    input logic     [Installs-1:0][ Targets-1:0] target_valid_i,
-    input target_t  [Installs-1:0][ Targets-1:0] target_i,
-    input logic     [Installs-1:0][Installs-1:0] older_i,
-    input logic     [Installs-1:0]               ack_pend_i,
-    input logic     [Installs-1:0]               store_pend_i,
+    input logic       [Installs-1:0][ Targets-1:0] target_valid_i,
+    input target_t    [Installs-1:0][ Targets-1:0] target_i,
+    input logic       [Installs-1:0][Installs-1:0] older_i,
+    input logic       [Installs-1:0]               ack_pend_i,
+    // Entries with a store to wake from the next cycle on, and their lines
+    input logic       [Installs-1:0]               store_next_i,
+    input line_addr_t [Installs-1:0]               store_next_line_i,
 
     // Wakes to the load pipes
     output logic       [1:0]                       wake_valid_o,
@@ -48,8 +50,9 @@ module stv_mshr_wake
     output way_t                            keep_done_way_o,
 
     // Store wakes
-    output logic [Installs-1:0] store_ready_o,
-    output logic                store_wake_o
+    output logic       [Installs-1:0] store_ready_o,
+    output logic                      store_wake_o,
+    output line_addr_t                store_line_o
 );
 
   typedef logic [InstallIndexBits-1:0] entry_t;
@@ -204,15 +207,38 @@ module stv_mshr_wake
   assign keep_done_id_o  = rec_i[ack_entry].id;
   assign keep_done_way_o = rec_i[ack_entry].way;
 
-  logic [Installs-1:0] store_ready;
+  // One store wake per cycle, so that every wake names exactly one line. The
+  // choice is made a cycle ahead from the next state of the entries, so the
+  // registered wake leaves in the first cycle of the entry's end.
+  logic       store_wake_q;
+  entry_t     store_entry_q;
+  line_addr_t store_line_q;
+  entry_t     store_next_entry;
 
-  always_comb begin
-    for (int unsigned e = 0; e < Installs; e++) begin
-      store_ready[e] = valid_i[e] && installed_i[e] && store_pend_i[e];
+  assign store_next_entry = first_of(store_next_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_wake_q  <= 1'b0;
+      store_entry_q <= '0;
+      store_line_q  <= '0;
+    end else begin
+      store_wake_q <= |store_next_i;
+      if (|store_next_i) begin
+        store_entry_q <= store_next_entry;
+        store_line_q  <= store_next_line_i[store_next_entry];
+      end
     end
   end
 
-  assign store_wake_o        = |store_ready;
+  always_comb begin
+    for (int unsigned e = 0; e < Installs; e++) begin
+      store_ready_o[e] = store_wake_q && store_entry_q == entry_t'(e);
+    end
+  end
+
+  assign store_wake_o        = store_wake_q;
+  assign store_line_o        = store_line_q;
 
   assign wake_taken_o        = wake_taken;
   assign wake_taken_entry_o  = wake_taken_entry;
@@ -220,7 +246,6 @@ module stv_mshr_wake
   assign wake_hold_o         = wake_hold_q;
   assign wake_hold_entry_o   = wake_hold_entry_q;
   assign ack_entry_o         = ack_entry;
-  assign store_ready_o       = store_ready;
 
   // ===========================================================================
   // Assertions
@@ -246,6 +271,11 @@ module stv_mshr_wake
       ack_valid_o && !ack_ready_i |=> ack_valid_o && $stable(
       ack_o
   ));
+
+  a_store_wake_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      store_wake_o |-> valid_i[store_entry_q] && installed_i[store_entry_q] &&
+      rec_i[store_entry_q].addr == store_line_q);
 
   a_ack_after_install :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ack_valid_o |-> installed_i[ack_entry]);

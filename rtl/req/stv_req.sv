@@ -57,6 +57,8 @@ module stv_req
     input  logic             mshr_store_wake_i,
     input  logic             snp_store_wake_i,
     input  logic             abt_store_wake_i,
+    input  logic             mshr_line_wake_valid_i,
+    input  line_addr_t       mshr_line_wake_addr_i,
     input  logic             line_wake_valid_i,
     input  line_addr_t       line_wake_addr_i,
 
@@ -146,13 +148,10 @@ module stv_req
 
   always_comb begin
     store_wake = '0;
-    store_wake[WakeMshr] = mshr_store_wake_i;
+    store_wake[WakeMshr] = mshr_store_wake_i || mshr_line_wake_valid_i;
     store_wake[WakeSnoop] = snp_store_wake_i;
     store_wake[WakeAbort] = abt_store_wake_i;
     store_wake[WakeRelease] = miss_released;
-    // An MSHR store wake with no line update around it names no line (a lost
-    // UPGRADE, a dropped install), so it goes to the stores parked on misses
-    store_wake[WakeLineless] = mshr_store_wake_i && !line_wake_valid_i && !line_wake_q;
   end
 
   // The port slices of the top level put the load pipes first, in order
@@ -277,6 +276,8 @@ module stv_req
       .store_wake_i      (store_wake),
       .line_wake_valid_i (line_wake_q),
       .line_wake_addr_i  (line_wake_addr_q),
+      .mshr_line_valid_i (mshr_line_wake_valid_i),
+      .mshr_line_addr_i  (mshr_line_wake_addr_i),
       .pending_thread_o  (pending_thread),
       .pending_line_o    (pending_line),
       .pending_load_i    (pending_load),
@@ -303,10 +304,12 @@ module stv_req
   );
 
   // ===========================================================================
-  // Line installs for parked stores
+  // Line installs seen by the store pipe
   // ===========================================================================
 
-  // Registered to keep the install logic of the MSHR unit off the park path
+  // Registered to keep the install logic of the MSHR unit off the park path.
+  // They catch an install between a store's lookup and its park, and the
+  // parked stores wait for the MSHR wake of their line instead.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       line_wake_q <= 1'b0;

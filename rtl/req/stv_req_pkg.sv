@@ -54,8 +54,7 @@ package stv_req_pkg;
   localparam int unsigned WakeSnoop = 1;
   localparam int unsigned WakeAbort = 2;
   localparam int unsigned WakeRelease = 3;
-  localparam int unsigned WakeLineless = 4;
-  localparam int unsigned WakeSources = 5;
+  localparam int unsigned WakeSources = 4;
 
   typedef logic [WakeSources-1:0] wake_set_t;
 

@@ -46,6 +46,8 @@ module stv_req_store_pipe
     input  wake_set_t  store_wake_i,
     input  logic       line_wake_valid_i,
     input  line_addr_t line_wake_addr_i,
+    input  logic       mshr_line_valid_i,
+    input  line_addr_t mshr_line_addr_i,
     output logic       copy_valid_o,
     output copy_req_t  copy_o,
     input  logic       copy_ready_i,
@@ -185,8 +187,8 @@ module stv_req_store_pipe
         .flush_i          (flush[t]),
         .park_line_i      (park_line),
         .refused_i        (refused_q && refused_thread_q == thread_t'(t)),
-        .line_wake_valid_i(line_wake_valid_i),
-        .line_wake_addr_i (line_wake_addr_i),
+        .line_wake_valid_i(mshr_line_valid_i),
+        .line_wake_addr_i (mshr_line_addr_i),
         .view_o           (queue_view_o[t])
     );
   end
@@ -651,14 +653,13 @@ module stv_req_store_pipe
   // A store parked for a clean copy is run again only by an MSHR wake, which
   // ends its copy or the copy ahead of it, and ignores a wake of its park
   // cycle, which cannot be that copy's. A store whose miss was taken waits
-  // for the install of its own line. If that install came after the lookup,
-  // the store is run again at once, because nothing else would wake it. It
-  // also takes an MSHR wake that comes with no line update, because a lost
-  // UPGRADE completes without changing its line and its store must then
-  // miss again. A
-  // refused miss waits for an MSHR to come free. The queue learns of the
-  // refusal one cycle after the park, to keep the MSHR's accept off the park
-  // path, and the MSHR's retry comes one cycle later at the earliest.
+  // for the MSHR wake that names its line, which follows an install and a
+  // lost UPGRADE alike. If the line was installed after the lookup, or its
+  // wake comes in the park cycle, the store is run again at once, because
+  // nothing else would wake it. A refused miss waits for an MSHR to come
+  // free. The queue learns of the refusal one cycle after the park, to keep
+  // the MSHR's accept off the park path, and the MSHR's retry comes one
+  // cycle later at the earliest.
   always_comb begin
     park_wake  = '1;
     park_woken = store_wake_i != '0;
@@ -668,10 +669,9 @@ module stv_req_store_pipe
       park_wake[WakeMshr] = 1'b1;
       park_woken = (store_wake_i[WakeMshr] || copy_drop) && !copy_start;
     end else if (miss_valid_o) begin
-      park_wake = '0;
-      park_wake[WakeLineless] = 1'b1;
-      park_line = 1'b1;
-      park_woken = line_installed || store_wake_i[WakeLineless];
+      park_wake  = '0;
+      park_line  = 1'b1;
+      park_woken = line_installed || (mshr_line_valid_i && mshr_line_addr_i == line);
     end
   end
 

@@ -34,8 +34,8 @@ module stv_req_store_queue
     input wake_set_t wake_i,
     input logic      flush_i,
 
-    // A store parked on its own miss listens only for its line's install,
-    // unless the miss turns out to have been refused
+    // A store parked on its own miss listens only for MSHR wakes of its
+    // line, unless the miss turns out to have been refused
     input logic       park_line_i,
     input logic       refused_i,
     input logic       line_wake_valid_i,

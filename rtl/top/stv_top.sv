@@ -118,6 +118,8 @@ module stv_top
   load_wake_t       [1:0]                          wake;
   logic             [1:0]                          wake_ready;
   logic                                            mshr_store_wake;
+  logic                                            mshr_line_wake;
+  line_addr_t                                      mshr_line_wake_addr;
   logic                                            snp_store_wake;
   logic                                            copy_valid;
   copy_req_t                                       copy;
@@ -337,6 +339,8 @@ module stv_top
       .mshr_store_wake_i     (mshr_store_wake || scrub_store_wake),
       .snp_store_wake_i      (snp_store_wake),
       .abt_store_wake_i      (abt_store_wake),
+      .mshr_line_wake_valid_i(mshr_line_wake),
+      .mshr_line_wake_addr_i (mshr_line_wake_addr),
       .line_wake_valid_i     (update_valid[UpdateMshr]),
       .line_wake_addr_i      (update[UpdateMshr].addr),
       .copy_valid_o          (copy_valid),
@@ -612,6 +616,8 @@ module stv_top
       .wake_o             (wake),
       .wake_ready_i       (wake_ready),
       .store_wake_o       (mshr_store_wake),
+      .line_wake_valid_o  (mshr_line_wake),
+      .line_wake_addr_o   (mshr_line_wake_addr),
       .copy_valid_i       (copy_valid),
       .copy_i             (copy),
       .copy_ready_o       (copy_ready),

@@ -180,6 +180,8 @@ module tb_core
       .mshr_store_wake_i     (mshr_store_wake || share_wake || scrub_store_wake),
       .snp_store_wake_i      (snoop_wake),
       .abt_store_wake_i      (1'b0),
+      .mshr_line_wake_valid_i(mshr_line_wake),
+      .mshr_line_wake_addr_i (mshr_line_wake_addr),
       .line_wake_valid_i     (line_wake_valid),
       .line_wake_addr_i      (line_wake_addr),
       .copy_valid_o          (copy_valid),
@@ -412,6 +414,8 @@ module tb_core
 
   miss_req_t   miss_queue      [$];
   logic        mshr_store_wake;
+  logic        mshr_line_wake;
+  line_addr_t  mshr_line_wake_addr;
   logic        line_wake_valid;
   line_addr_t  line_wake_addr;
   int unsigned line_wake_count;
@@ -486,6 +490,8 @@ module tb_core
 
   initial begin
     mshr_store_wake = 1'b0;
+    mshr_line_wake = 1'b0;
+    mshr_line_wake_addr = '0;
     line_wake_valid = 1'b0;
     line_wake_addr = '0;
     line_wake_count = 0;
@@ -495,6 +501,7 @@ module tb_core
     forever begin
       @(posedge clk);
       mshr_store_wake <= 1'b0;
+      mshr_line_wake <= 1'b0;
       if (miss_queue.size() != 0 && model_on) begin
         miss_req_t  head;
         line_addr_t line;
@@ -512,7 +519,8 @@ module tb_core
         end
         @(posedge clk);
         if (head.port == PORT_ST) begin
-          mshr_store_wake <= 1'b1;
+          mshr_line_wake <= 1'b1;
+          mshr_line_wake_addr <= line;
         end else begin
           int unsigned p;
           p = head.port == PORT_LD0 ? 0 : 1;
@@ -1033,7 +1041,7 @@ module tb_core
       if (waiting != '0 && snoop_wake) begin
         copy_wait_checks++;
       end
-      if (mshr_store_wake) begin
+      if (mshr_store_wake || mshr_line_wake) begin
         waiting = '0;
       end
       copy_waiting <= waiting;

@@ -79,6 +79,8 @@ module tb_mshr;
   load_wake_t      [            1:0] wake;
   logic            [            1:0] wake_ready;
   logic                              store_wake;
+  logic                              line_wake_valid;
+  line_addr_t                        line_wake_addr;
   logic                              copy_valid;
   copy_req_t                         copy;
   logic                              copy_ready;
@@ -199,6 +201,8 @@ module tb_mshr;
       .wake_o             (wake),
       .wake_ready_i       (wake_ready),
       .store_wake_o       (store_wake),
+      .line_wake_valid_o  (line_wake_valid),
+      .line_wake_addr_o   (line_wake_addr),
       .copy_valid_i       (copy_valid),
       .copy_i             (copy),
       .copy_ready_o       (copy_ready),
@@ -1871,7 +1875,7 @@ module tb_mshr;
         parked.push_back(store_of(plan[p].req));
       end
     end
-    if (store_wake) retry_stores();
+    if (store_wake || line_wake_valid) retry_stores();
     check_id_rest();
     apply_flash();
     if (stimulus_on) plan_random();
