@@ -465,10 +465,11 @@ failing case before it was fixed.
        including those of other lines. Under many misses each parked store
        takes a store pipe pass per install and misses again.
      - low
-     - A store whose miss was taken waits for the install of its own line,
-       or for an MSHR wake that comes with no line update, as a lost
-       UPGRADE's does.
-     - ``unit-core`` (store misses)
+     - A store whose miss was taken waits for the MSHR wake that names its
+       own line, sent when the install of the line or its lost UPGRADE ends.
+       Wakes that name no line (MSHR-free retries, clean-copy ends) are sent
+       separately.
+     - ``unit-core`` (store misses), ``store_wake_lineless``
    * - 21
      - With per-line wakes, a store refused because all 16 MSHRs are busy
        has no line install to wait for and stays parked until its time-out.
@@ -795,3 +796,13 @@ failing case before it was fixed.
        the rest no longer matches the next request.
      - ``fabric_late_repeat_read``, ``fabric_late_repeat_writeback``,
        ``fabric_late_repeat_token``
+   * - 47
+     - A lost UPGRADE ends in the cycle an install of another line writes its
+       line state. The store queue took a wake next to a line update for that
+       line's wake, so the parked store waited for its 64-cycle time-out and
+       its RD_UNIQUE left 57 cycles after the COMP_ACK.
+     - low
+     - Every store wake of the MSHR unit names its line, or is sent on a
+       separate wake for every parked store, and a store parked on its own
+       miss compares only the named line.
+     - ``store_wake_lineless``

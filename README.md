@@ -204,7 +204,7 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 10. The registered lookup copies of the state words and their correction flops carry no parity, so an upset of the state planes during S1 is seen one cycle later, through the both-thread TXS_PARITY abort of the next flash.
 11. A state-word parity error waits for a read of the snoop tag copy before it is logged, so its log entry and counter can wait while snoop lookups keep that copy busy, and more than 7 such errors waiting at once saturate the queue (an assertion in simulation). The abort is not delayed. The error counters lag the error log by one cycle, as the specification states.
 12. A line marked for a state-word parity error after its clean copy's line read has answered still leaves as WB_KEEP_EXCL, with the ECC-checked data read before the mark, ahead of its poisoned WB_FULL (section 6.3 of the specification). A mark seen before the read answers cancels the copy (`unit-mshr`, `marked_copy`). Poisoning the late case needs the writeback buffer to poison a live WB_KEEP_EXCL entry when the flush offers the line's WB_FULL, which was not built. `copy_marked_line` fails on this case and is a known failure.
-13. A store parked on a miss is also woken by MSHR wakes that carry no line (retries, scrub wakes, skipped copies), which costs store pipe passes, and a lost UPGRADE whose wake falls within a cycle of an unrelated line update waits for the 64-cycle time-out.
+13. A store parked for another cause than its own miss (a refused miss, a lock) is woken by every MSHR store wake, and its next pass may find the same cause again. Store pipe passes are not visible at the ports, so this cost was not measured.
 14. The L1 relies on the home node for late answers to resent requests. Rule 12 of section 7.5 of the specification requires every answer to a resent request to arrive within FAB_TIMEOUT cycles of the resend or never, and within that bound no answer is taken by a request it does not answer (`fabric_late_repeat_read`, `fabric_late_repeat_writeback`, `fabric_late_repeat_token`). Beyond the bound, a repeat is dropped unless the next request on its id has itself been resent, and an answer of the resend's generation that arrives before the resend has left is taken. Both were found by reasoning and have no test.
 15. A clean copy that waits for a writeback entry holds its line, and an install whose victim choice falls on that line asks again until the pseudo-LRU choice moves or the copy leaves. With every writeback entry waiting for RSP_COMP, installs in every set can wait behind such a copy (seen with a test that was not kept: a load to another set unanswered after 1,500 cycles). The wait ends when the home node answers the writebacks. Adding the ways held by copies to the victim choice's blocked ways would remove it, and was not built.
 16. Model case PM4 (a resent TOKEN_REL acted on twice by the home node) cannot be reached at the ports, because the L1 has one token id that rests after a resend. Its test fails only with that rest also removed (section 10.1 of `doc/protocol_model.rst`). Every other model case has a test that fails on a copy without its rule, or, for PP2, PP5 and PP7, without the rule and the logic that also covers it.
