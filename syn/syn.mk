@@ -14,7 +14,7 @@ SYN_FLOW = env TMPDIR=/tmp $(MAKE) --no-print-directory -C $$FLOW_HOME \
 
 SYN_TIMING = run RUN_SCRIPT=$(abspath syn/synth_timing.tcl)
 
-.PHONY: synth synth-layout pnr pnr-table synth-bank syn-flow-check
+.PHONY: synth synth-layout pnr pnr-subunits pnr-table synth-bank syn-flow-check
 
 syn-flow-check:
 	@test -n "$$FLOW_HOME" && test -f "$$FLOW_HOME/Makefile" \
@@ -59,6 +59,13 @@ PNR_PARAMS := Cfg stv_pkg::StvLayoutCfg
 # its die edge holds 2,208 pin positions for 2,891 pins, so it gets a larger die.
 PNR_UTILIZATION_snp := 20
 
+# Flow call of one unit: work folder, then unit name
+pnr_flow = $(SYN_FLOW) WORK_HOME=$(abspath $(1)) \
+             DESIGN_NAME=$(or $(PNR_DESIGN_$(2)),stv_$(2)) \
+             STV_DEFINES="$(SYN_PNR_DEFINES)" \
+             STV_TOP_PARAMS="$(or $(PNR_PARAMS_$(2)),$(PNR_PARAMS))" \
+             $(if $(PNR_UTILIZATION_$(2)),CORE_UTILIZATION=$(PNR_UTILIZATION_$(2)))
+
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 
 # The wall time is removed first, so that a run that fails leaves its unit
@@ -68,14 +75,47 @@ pnr-%: syn-flow-check
 	@rm -f $(SYN_WORK)/pnr/$*/wall_seconds
 	@echo "pnr-$*: log in $(SYN_WORK)/pnr/$*/flow.log"
 	@start=$$(date +%s); \
-	  $(SYN_FLOW) WORK_HOME=$(abspath $(SYN_WORK)/pnr/$*) DESIGN_NAME=stv_$* \
-	    STV_DEFINES="$(SYN_PNR_DEFINES)" STV_TOP_PARAMS="$(PNR_PARAMS)" \
-	    $(if $(PNR_UTILIZATION_$*),CORE_UTILIZATION=$(PNR_UTILIZATION_$*)) \
+	  $(call pnr_flow,$(SYN_WORK)/pnr/$*,$*) \
 	    finish run RUN_SCRIPT=$(abspath syn/pnr_timing.tcl) \
 	    > $(SYN_WORK)/pnr/$*/flow.log 2>&1 \
 	    || { tail -30 $(SYN_WORK)/pnr/$*/flow.log; echo "FAIL pnr-$*"; exit 1; }; \
 	  echo $$(( $$(date +%s) - start )) > $(SYN_WORK)/pnr/$*/wall_seconds
 	@python3 syn/summary.py $(SYN_WORK)/pnr/$* pnr
+
+# Synthesis and timing of one unit as pnr-NAME sets it up, without layout
+synth-unit-%: syn-flow-check
+	@mkdir -p $(SYN_WORK)/unit/$*
+	@echo "synth-unit-$*: log in $(SYN_WORK)/unit/$*/flow.log"
+	@$(call pnr_flow,$(SYN_WORK)/unit/$*,$*) synth $(SYN_TIMING) \
+	  > $(SYN_WORK)/unit/$*/flow.log 2>&1 \
+	  || { tail -30 $(SYN_WORK)/unit/$*/flow.log; echo "FAIL synth-unit-$*"; exit 1; }
+	@python3 syn/summary.py $(SYN_WORK)/unit/$* synth
+
+# -----------------------------------------------------------------------------
+# Layout of stv_data and stv_req by submodule
+# -----------------------------------------------------------------------------
+
+# Both units are above 40,000 cells at the layout configuration, so they are
+# laid out by submodule with pnr-NAME, from the same config and constraints.
+# The glue logic of the two unit tops is not covered. stv_req_store_queue is
+# left out of the list because it is laid out inside stv_req_store_pipe, but
+# pnr-req_store_queue works on its own.
+PNR_SUBUNITS ?= data_bank data_fix data_line_rd data_line_wr data_sched data_scrub \
+                req_load_pipe0 req_load_pipe1 req_miss_table req_sdb req_store_pipe
+
+# Parameters other than Cfg take the expressions of the parent instance
+PNR_DESIGN_data_bank       := stv_ram_1rw
+PNR_PARAMS_data_bank       := Depth stv_pkg::StvLayoutCfg.Sets*stv_pkg::StvLayoutCfg.Ways/2 \
+                              Width stv_pkg::CodeBits
+PNR_PARAMS_data_sched      := Cfg stv_pkg::StvLayoutCfg FixSlots stv_pkg::LineReadPorts+3
+PNR_DESIGN_req_load_pipe0  := stv_req_load_pipe
+PNR_PARAMS_req_load_pipe0  := Cfg stv_pkg::StvLayoutCfg Port 0
+PNR_DESIGN_req_load_pipe1  := stv_req_load_pipe
+PNR_PARAMS_req_load_pipe1  := Cfg stv_pkg::StvLayoutCfg Port 1
+PNR_PARAMS_req_miss_table  := Entries stv_pkg::StvLayoutCfg.Mshrs+stv_pkg::StvLayoutCfg.InstallEntries+2
+PNR_PARAMS_req_store_queue := Depth stv_pkg::StvLayoutCfg.StoreQueueDepth
+
+pnr-subunits: $(addprefix pnr-,$(PNR_SUBUNITS))
 
 # Layout table of every unit folder under build/syn/pnr, in list-table form
 pnr-table:
