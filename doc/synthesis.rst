@@ -568,16 +568,284 @@ removes the path from the unit.
 32-bit saturating add of ``stv_ras_counters`` follows in the same cycle.
 Registering the counter steps before the add removes the path.
 
+4.3 Layout by submodule
+-----------------------
+
+``stv_data`` and ``stv_req`` are above 40,000 cells each at the layout
+configuration, so they are laid out by submodule. Each submodule is laid out
+as its own top level by ``make pnr-NAME``, with the same configuration and
+constraints as the units. The list ``PNR_SUBUNITS`` of ``syn/syn.mk`` names
+them, and ``make pnr-subunits`` runs them one after another. ``Cfg`` is
+``StvLayoutCfg`` in every run. A submodule with other parameters has its
+full parameter list in ``PNR_PARAMS_NAME``, each value written as the
+expression of the parent instance with ``StvLayoutCfg`` in place of ``Cfg``.
+``PNR_DESIGN_NAME`` gives the module where the target name differs from it.
+
+The submodules are given in the following table. The cells alone and the
+setup slack come from ``make synth-unit-NAME``, which runs the synthesis and
+timing steps of ``make pnr-NAME`` with the same settings in
+``build/syn/unit/NAME``. The slack is that of ``syn/synth_timing.tcl`` after
+buffering, in ps. The cells in the block are those of one instance in the
+``make synth-layout`` run of section 5, including its SECDED codecs. No
+submodule has been laid out yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 20 18 8 9 9 9 9
+
+   * - Target
+     - Module
+     - Parameters
+     - Instances
+     - Cells alone
+     - Cells in block
+     - Setup WC
+     - Setup BC
+   * - ``pnr-data_bank``
+     - ``stv_ram_1rw``
+     - ``Depth`` 32, ``Width`` 72
+     - 16
+     - 310
+     - 310
+     - +1,317.7
+     - +1,348.9
+   * - ``pnr-data_fix``
+     - ``stv_data_fix``
+     - ``Cfg``
+     - 2
+     - 5,161
+     - 5,352
+     - +331.2
+     - +629.0
+   * - ``pnr-data_line_rd``
+     - ``stv_data_line_rd``
+     - ``Cfg``
+     - 2
+     - 12,216
+     - 13,551
+     - +739.8
+     - +878.8
+   * - ``pnr-data_line_wr``
+     - ``stv_data_line_wr``
+     - ``Cfg``
+     - 1
+     - 3,949
+     - 4,264
+     - +686.8
+     - +794.5
+   * - ``pnr-data_sched``
+     - ``stv_data_sched``
+     - ``Cfg``, ``FixSlots`` 5
+     - 1
+     - 15,463
+     - 16,113
+     - −309.6
+     - +312.6
+   * - ``pnr-data_scrub``
+     - ``stv_data_scrub``
+     - ``Cfg``
+     - 1
+     - 4,546
+     - 4,546
+     - +381.7
+     - +682.6
+   * - ``pnr-req_load_pipe0``
+     - ``stv_req_load_pipe``
+     - ``Cfg``, ``Port`` 0
+     - 1
+     - 7,835
+     - 7,988
+     - +377.4
+     - +648.9
+   * - ``pnr-req_load_pipe1``
+     - ``stv_req_load_pipe``
+     - ``Cfg``, ``Port`` 1
+     - 1
+     - 7,945
+     - 8,072
+     - +378.8
+     - +642.6
+   * - ``pnr-req_miss_table``
+     - ``stv_req_miss_table``
+     - ``Entries`` 8
+     - 1
+     - 5,632
+     - 5,481
+     - +325.6
+     - +620.8
+   * - ``pnr-req_sdb``
+     - ``stv_req_sdb``
+     - ``Cfg``
+     - 1
+     - 7,490
+     - 7,467
+     - −703.3
+     - +126.5
+   * - ``pnr-req_store_pipe``
+     - ``stv_req_store_pipe``
+     - ``Cfg``
+     - 1
+     - 13,851
+     - 14,415
+     - +189.2
+     - +552.2
+   * - ``pnr-req_store_queue``
+     - ``stv_req_store_queue``
+     - ``Depth`` 4
+     - 2
+     - 4,677
+     - in the store pipe
+     - +1,058.2
+     - +1,335.9
+
+Each data bank holds two ``fakeram_32x46`` macros and the flops that keep the
+last word read, and one layout stands for all 16 banks. The two load pipes
+differ in ``Port``, because port 1 also checks the bank claimed by port 0,
+so both are laid out. ``stv_req_store_pipe`` holds one
+``stv_req_store_queue`` per thread and is laid out with them. The queue is
+therefore left out of ``PNR_SUBUNITS``, and ``pnr-req_store_queue`` serves
+only to check it alone.
+
+The submodule layouts do not cover the logic of the two unit tops. In
+``stv_data`` this is the read return of the store data buffer with its merge
+decoder, the write-back slots of the line reads and the scrubber, the error
+event holding and selection, error injection and the bank request wiring,
+10,172 cells in the block (9,429 in ``stv_data`` and 743 in its merge
+decoder). The logic of ``stv_req`` is below the threshold for a kept module,
+so yosys merges it into ``stv_top``, whose own logic is 304 cells in total.
+A path from one submodule into another is timed in each layout against the
+block's port delays (705.9 ps at each end) and never as a whole.
+
+``stv_data_sched`` and ``stv_req_sdb`` fail setup at WC before placement,
+on paths that pass through the module without a register. In
+``stv_data_sched`` the load bank request ``ld_valid_i[1]`` selects the row
+on ``bank_row_o[46]``, and in ``stv_req_sdb`` the drained line on
+``line_drain_i[4]`` reaches the encoded write word on ``wr_code_o[70]``.
+With the port delay at both ends, 891.2 ps remain for each of these paths.
+In the block, ``bank_row_o`` drives the address of the bank macro directly,
+so the layout of ``stv_data_sched`` alone charges that path a larger output
+delay than the block does.
+
 5 Gate-level check
 ==================
 
-5.1 Reset and first miss
-------------------------
+5.1 Netlist
+-----------
 
 The netlist of this section was written by one run of ``make synth-layout``
-on the RTL of this revision, at ``NUM_CORES`` 2. The run took 18 minutes and
-gave 297,749 cells, of which 15,795 are flops without reset and 8,177 flops
-with asynchronous reset. The figures of section 3 come from an earlier run.
+on the current RTL, at ``NUM_CORES`` 2, on a machine shared with three unit
+layouts and other builds. Its figures are given in the following table.
+Section 3 gives an earlier run on older RTL. The summary ends with
+``FAIL synth``, because the WC setup slack after buffering is negative.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Figure
+     - Value
+   * - Standard cells
+     - 313,463
+   * - Area, cells and macros
+     - 44,650 um²
+   * - Flops without reset
+     - 16,726
+   * - Flops with asynchronous reset
+     - 9,203
+   * - Macros
+     - 45 ``fakeram_32x46``, 41 ``fakeregfile_32x46``
+   * - Setup slack, mapped netlist, WC and BC
+     - −7,920.2 ps and −1,430.4 ps
+   * - Setup slack after buffering, WC and BC
+     - −1,224.0 ps and +491.3 ps
+   * - Reset net setup slack, WC and BC
+     - −51,786.9 ps and −20,777.3 ps
+   * - Wall time, synthesis and timing
+     - 34 min, of which 25 min in yosys
+   * - Peak memory
+     - 0.9 GB in yosys, 1.6 GB in the timing step
+
+Cells per unit are summed over the kept modules of ``synth_stat.txt`` and
+given in the following table, with the worst WC setup path after buffering
+into each top-level instance. The area includes the macros of the unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 10 12 50
+
+   * - Instance
+     - Cells
+     - Area (um²)
+     - Slack WC (ps)
+     - From, to
+   * - ``u_data``
+     - 77,861
+     - 11,576
+     - −1,084.1
+     - ``u_req.gen_load[0].u_load/hold_q`` to ``gen_fix[0].u_fix/wb_code_o``
+   * - ``u_req``
+     - 43,423
+     - 5,137
+     - −476.3
+     - ``u_req.gen_load[0].u_load/hold_q`` to ``u_sdb/older_q``
+   * - ``u_sig``
+     - 41,737
+     - 6,175
+     - −862.3
+     - tag copy macro read to ``u_signature/sig_q``
+   * - ``u_mshr``
+     - 37,660
+     - 5,712
+     - −880.4
+     - ``u_req.gen_load[0].u_load/hold_q`` to ``u_install/u_seq/state_q``
+   * - ``u_fab``
+     - 24,004
+     - 3,012
+     - +426.7
+     - ``u_mshr/u_install/inst_valid_o`` to ``u_track/timer_q``
+   * - ``u_wb``
+     - 22,577
+     - 3,802
+     - +111.9
+     - ``u_mshr/u_file/state_q`` to ``superseded_q``
+   * - ``u_txs``
+     - 20,319
+     - 2,351
+     - −649.4
+     - tag copy macro read to ``u_capacity.count_q``
+   * - ``u_tag``
+     - 17,697
+     - 3,388
+     - −289.1
+     - ``u_mshr/u_file/state_q`` to the tag copy macro write data
+   * - ``u_ras``
+     - 13,949
+     - 1,775
+     - −1,224.0
+     - ``u_mshr/u_file/state_q`` to ``u_counters/step_q``
+   * - ``u_snp``
+     - 8,972
+     - 1,100
+     - +896.1
+     - tag copy macro read to ``pending_q``
+   * - ``u_abt``
+     - 4,960
+     - 585
+     - −603.0
+     - tag copy macro read to ``gen_thread[1].u_thread/rsp_o``
+   * - top
+     - 304
+     - 40
+     - −416.1
+     - tag copy macro read to ``u_abt.u_token.state_q``
+
+Within ``u_req`` the worst paths at WC end at ``u_sdb`` (−476.3 ps), the
+store pipe (+99.3 ps), the load pipes (+443.5 ps) and the miss table
+(+613.2 ps). At BC every instance has positive slack, and the worst path
+runs from ``apb_req_i`` to ``apb_rsp_o``.
+
+5.2 Reset and first miss
+------------------------
 
 ``make gate`` simulates the netlist of ``make synth-layout`` in Icarus with
 the ASAP7 cell models of the flow and the macro models of
@@ -600,7 +868,8 @@ that it checks that every valid, ready and credit output, PREADY, PSLVERR and
   with the id of the request.
 * A 4-byte load of the installed line returns three cycles after acceptance.
 
-The results are given in the following table.
+The results on the current RTL are given in the following table. On the RTL
+of an earlier revision the load miss was answered after 15 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -609,14 +878,14 @@ The results are given in the following table.
    * - Run
      - Result
    * - ``make gate``
-     - Pass, in 4 minutes. No control output unknown from reset onwards.
-       The load miss was answered 15 cycles after acceptance and the hit 3
-       cycles after.
+     - Pass, in 4 minutes with 3.6 GB peak memory. No control output unknown
+       from reset onwards. The load miss was answered 18 cycles after
+       acceptance and the hit 3 cycles after.
    * - ``make gate-rtl``
      - Pass, on the RTL of the layout configuration, with the same cycle
-       counts.
+       counts, in 5 minutes with 1.9 GB peak memory.
 
-5.2 Harness tests on the netlist
+5.3 Harness tests on the netlist
 --------------------------------
 
 ``make gate-harness`` runs tests of the top-level suite on the netlist of
