@@ -933,9 +933,9 @@ The tests run by default (``GATE_TESTS``) are given in the following table.
        to its read set. TXSTAT gives the cause, the conflict address and
        the retry hint, and TXEND returns aborted.
 
-The results of one run of each target at seed 11 are given in the
-following table. The build times were measured on a machine shared with
-other builds, with ``GATE_JOBS`` 2.
+The results of one run of each target at seed 11 on the current RTL are
+given in the following table. The build times were measured on a machine
+shared with three unit layouts and other builds, with ``GATE_JOBS`` 2.
 
 .. list-table::
    :header-rows: 1
@@ -944,22 +944,23 @@ other builds, with ``GATE_JOBS`` 2.
    * - Run
      - Result
    * - ``make gate-harness``, flattening
-     - 411 s, 7.8 GB peak memory in yosys. The flat netlist holds 15,795
-       flops without reset, 8,154 with asynchronous reset and the 86 macros.
+     - 558 s, 8.1 GB peak memory in yosys. The flat netlist holds 16,726
+       flops without reset, 9,144 with asynchronous reset and the 86 macros.
    * - ``make gate-harness``, build
-     - 1,409 s, 8.1 GB peak memory in Verilator.
+     - 1,556 s, 8.6 GB peak memory in Verilator.
    * - ``make gate-harness``, tests
-     - Pass for all three tests, each in at most 1 s (``commit_basic`` runs
-       about 180 cycles).
+     - Pass for all three tests, each in at most 1 s. The whole target took
+       35 minutes.
    * - ``make gate-harness-rtl``
-     - Pass for all three tests, build and tests in 5 minutes.
+     - Pass for all three tests, build and tests in 4 minutes with 1.6 GB
+       peak memory.
 
-The flat netlist has 23 flops with asynchronous reset fewer than the netlist,
+The flat netlist has 59 flops with asynchronous reset fewer than the netlist,
 because flops whose outputs drive nothing are removed when it is flattened.
-With ``--verbose``, ``commit_basic`` printed the same port events in the same
-cycles on the netlist and on the RTL.
 
-Other tests were run by hand on both models, outside the make target. ``hit_load_port0``, ``hit_load_port1``, ``hit_sizes``, ``miss_fill``,
+On the RTL of an earlier revision, other tests were run by hand on both
+models, outside the make target, and were not repeated on the current RTL.
+``hit_load_port0``, ``hit_load_port1``, ``hit_sizes``, ``miss_fill``,
 ``abort_explicit``, ``suspend_resume``, ``txstat_fields``,
 ``regs_commit_counters``, ``doomed_access``, ``nest_depth_15``,
 ``eviction_writeback`` and ``random_alone`` passed on both
