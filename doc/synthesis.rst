@@ -736,8 +736,12 @@ delay than the block does.
 -----------
 
 The netlist of this section was written by one run of ``make synth-layout``
-on the current RTL, at ``NUM_CORES`` 2, on a machine shared with three unit
-layouts and other builds. Its figures are given in the following table.
+at ``NUM_CORES`` 2, on a machine shared with three unit layouts and other
+builds. It was made from the RTL before the bank scheduler's install bound,
+the poison write-back of whole-line reads, the clean-copy cancel on a
+state-word mark, the line-naming store wakes, the generation rule of resent
+ids and the reset of the RAM wrappers' control flops were added, and it has
+not been repeated since. The runs of sections 5.2 and 5.3 used the same RTL. Its figures are given in the following table.
 Section 3 gives an earlier run on older RTL. The summary ends with
 ``FAIL synth``, because the WC setup slack after buffering is negative.
 
@@ -871,7 +875,7 @@ that it checks that every valid, ready and credit output, PREADY, PSLVERR and
   with the id of the request.
 * A 4-byte load of the installed line returns three cycles after acceptance.
 
-The results on the current RTL are given in the following table. On the RTL
+The results on the RTL of section 5.1 are given in the following table. On the RTL
 of an earlier revision the load miss was answered after 15 cycles.
 
 .. list-table::
@@ -936,8 +940,8 @@ The tests run by default (``GATE_TESTS``) are given in the following table.
        to its read set. TXSTAT gives the cause, the conflict address and
        the retry hint, and TXEND returns aborted.
 
-The results of one run of each target at seed 11 on the current RTL are
-given in the following table. The build times were measured on a machine
+The results of one run of each target at seed 11 on the RTL of section 5.1
+are given in the following table. The build times were measured on a machine
 shared with three unit layouts and other builds, with ``GATE_JOBS`` 2.
 
 .. list-table::
@@ -962,7 +966,7 @@ The flat netlist has 59 flops with asynchronous reset fewer than the netlist,
 because flops whose outputs drive nothing are removed when it is flattened.
 
 On the RTL of an earlier revision, other tests were run by hand on both
-models, outside the make target, and were not repeated on the current RTL.
+models, outside the make target, and were not repeated on the RTL of section 5.1.
 ``hit_load_port0``, ``hit_load_port1``, ``hit_sizes``, ``miss_fill``,
 ``abort_explicit``, ``suspend_resume``, ``txstat_fields``,
 ``regs_commit_counters``, ``doomed_access``, ``nest_depth_15``,
