@@ -3,7 +3,6 @@
 // =============================================================================
 #include <cstdio>
 #include <functional>
-#include <map>
 
 #include "case_tools.h"
 #include "env.h"
@@ -148,8 +147,8 @@ STV_TEST(meet_a_flush_store) {
     env.wait_idle();
     if (Log::get().stopped()) break;
 
-    // Before the response the store may still be performed on the line ahead
-    // of the flash, and it is then written back poisoned with the rest
+    // A store accepted before the note can be performed on the line ahead of
+    // the mark, and it is then written back poisoned with the rest
     const bool before_flush = trace.wb_sent && store->accept_cycle < trace.wb_sent;
     if (after_flash && before_flush) ++met;
     if (!after_flash) ++early;

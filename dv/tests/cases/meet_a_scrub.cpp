@@ -183,7 +183,9 @@ STV_TEST(meet_a_scrub_read_bound) {
 // installs another line in X's way, or a full store to word 2. Whoever acts,
 // the data leaving the L1 and the data held afterwards must be the stored
 // value, never the flipped one, and the full store's value must not be
-// overwritten by a late corrected word.
+// overwritten by a late corrected word. In the last group X is invalidated
+// without error before the visit and filled again around it, and no error
+// may be counted.
 STV_TEST(meet_a_scrub_line_users) {
   bring_up(env);
   Injector inj(env);
@@ -221,15 +223,15 @@ STV_TEST(meet_a_scrub_line_users) {
     }
   };
 
-  enum User { kSnoopInv, kSnoopShared, kCopy, kEvict, kStore, kUsers };
-  const char* names[kUsers] = {"SNP_INV", "SNP_SHARED", "clean copy", "eviction", "store"};
-  int reached[kUsers] = {0, 0, 0, 0, 0};
-  int rounds[kUsers] = {0, 0, 0, 0, 0};
+  enum User { kSnoopInv, kSnoopShared, kCopy, kEvict, kStore, kInstall, kUsers };
+  const char* names[kUsers] = {"SNP_INV", "SNP_SHARED", "clean copy", "eviction", "store", "install"};
+  int reached[kUsers] = {0, 0, 0, 0, 0, 0};
+  int rounds[kUsers] = {0, 0, 0, 0, 0, 0};
 
   // Cycles from a user's first request to the action seen on the fabric,
   // taken from the previous round because the fills of an eviction queue
   // behind each other in the set
-  int64_t lead[kUsers] = {0, 0, 12, 60, 0};
+  int64_t lead[kUsers] = {0, 0, 12, 60, 0, kFillLatency + 8};
   std::map<int, int> distances[kUsers];
 
   // Sweep length
@@ -259,7 +261,20 @@ STV_TEST(meet_a_scrub_line_users) {
       if (!store_with_ce(env, word, value ^ 1)) return;
       const uint64_t placed = ce.next(kSweepLimit, "the placing report of X");
       env.run(200);
-      if (!store_with_ce(env, word, value)) return;
+      uint32_t ce_before = 0;
+      uint32_t ue_before = 0;
+      if (user == kInstall) {
+        // X leaves clean and without error, so that the scrubber finds its
+        // way empty and the fill then lands in it
+        env.do_store(0, word, value);
+        fence(env);
+        env.home.send_snoop_to_l1(SNP_INV, line_of(line), env.cycle());
+        env.wait_idle();
+        ce_before = read(env, reg::cnt_err(reg::kDataCe));
+        ue_before = read(env, reg::cnt_err(reg::kDataUe));
+      } else if (!store_with_ce(env, word, value)) {
+        return;
+      }
       const uint64_t visit = placed + sweep;
       if (int64_t(env.cycle()) + 40 + lead[user] >= int64_t(visit)) {
         STV_FAIL(env.cycle(), "round %d: the error was put back too late for the predicted report", round);
@@ -295,6 +310,10 @@ STV_TEST(meet_a_scrub_line_users) {
         met = watch.first(REQ_WB_KEEP_EXCL, line_of(line), from);
         env.wait(store);
         commit = env.do_tx(1, OP_TXEND);
+      } else if (user == kInstall) {
+        OpP fill = env.core.load(1, word);
+        env.wait(fill);
+        met = watch.granted(line_of(line), from);
       } else {
         store = env.core.store(1, word, later);
         env.wait(store);
@@ -322,6 +341,13 @@ STV_TEST(meet_a_scrub_line_users) {
         EXPECT(env, memory.word[2] == value && !(memory.poison & 4),
                "round %d (%s, offset %d): memory holds word 2 as 0x%llx poison 0x%x, 0x%llx expected", round,
                names[user], offset, (unsigned long long)memory.word[2], memory.poison, (unsigned long long)value);
+      }
+      if (user == kInstall) {
+        const uint32_t ce_rise = read(env, reg::cnt_err(reg::kDataCe)) - ce_before;
+        const uint32_t ue_rise = read(env, reg::cnt_err(reg::kDataUe)) - ue_before;
+        EXPECT(env, ce_rise == 0 && ue_rise == 0,
+               "round %d (install, offset %d): DATA_CE rose by %u and DATA_UE by %u with no error in X", round,
+               offset, ce_rise, ue_rise);
       }
       if (user == kCopy)
         EXPECT(env, commit && commit->tx_rsp.status == TX_OK, "round %d (clean copy, offset %d): TXEND gave %d",
