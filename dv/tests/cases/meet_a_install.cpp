@@ -103,5 +103,7 @@ STV_TEST(meet_a_two_installs_one_set) {
   printf("meet_a_two_installs_one_set: grant gaps");
   for (int gap : gaps) printf(" %d", gap);
   printf(" cycles, %d rounds with the fills at most 8 cycles apart\n", close);
+  printf("  the harness does not see an install start or end, so the two installs working in the set together is "
+         "inferred from the grant gaps and not shown\n");
   EXPECT(env, close >= 1, "the two fills never arrived within 8 cycles of each other");
 }
