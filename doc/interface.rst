@@ -1077,7 +1077,8 @@ it.
        requesters of the rows above, and a load hit on that bank in that cycle
        returns LD_REPLAY. With two loads per cycle on the bank and no other
        requester of it, each is granted within 9 cycles of its first refusal.
-     - ``correction_load_starve`` (write-back only)
+     - ``correction_load_starve`` (write-back), ``meet_a_scrub_read_bound``
+       (scrub read)
    * - A corrected-word write-back racing a store
      - The write-back is cancelled if its word was written, or its way
        reallocated, since the read. The store's data stays.
@@ -1103,7 +1104,8 @@ it.
      - The two installs never work in one set at the same time, so the later
        one waits there until the earlier one has finished. They share the
        victim, line read, line write and state update ports, oldest first.
-     - No test
+     - ``meet_a_two_installs_one_set`` (the install order is not visible at the
+       ports)
    * - An eviction and a clean copy of the victim line
      - An install does not evict a line whose clean copy is waiting or under
        way. The victim choice does not skip such a line, so an install whose
@@ -1132,7 +1134,8 @@ it.
        copy or snoop holds, and it leaves alone a word written after its read,
        whoever wrote it. Once the scrubber holds the line, a snoop action or
        an eviction of it waits for the lock as in the row above.
-     - No test
+     - ``meet_a_scrub_line_users`` (the scrubber's hold is not visible at the
+       ports, so its timing is predicted from the sweep)
    * - An upset W bit during a flash
      - Every line the flash clears has its state-word parity checked. A line
        that fails keeps its valid bit with a sticky error mark, both threads
@@ -1144,7 +1147,7 @@ it.
        invalidated the line, and then misses. Its request waits for the
        RSP_COMP of the poisoned WB_FULL (section 4.3). Tracked stores of the
        aborted transactions are dropped.
-     - No test
+     - ``meet_a_flush_store``
    * - A state-word flush and an install
      - The flush goes ahead of installs that have not started and waits for
        those that have.
@@ -1203,7 +1206,7 @@ it.
        answered from the writeback buffer. Otherwise the snoop is answered
        SRSP_ACK_DATA with every word poisoned and invalidates the line, for
        SNP_SHARED as well, and no flush of the line follows.
-     - No test
+     - ``meet_a_snoop_marked``
    * - A snoop in the same cycle as commit
      - Order is free. If the snoop's conflict is decided before the commit
        takes effect, TXEND returns ABORTED and the snoop sees the
