@@ -4,6 +4,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <map>
+#include <string>
 #include <vector>
 
 #include "token_steps.h"
@@ -349,6 +350,7 @@ STV_TEST(meet_b_both_escalate) {
     env.run(40);
     EXPECT(env, !other_begin->done && !holder_begin->done, "step %d: a TXBEGIN answered before the release",
            step);
+    EXPECT(env, other_begin->accepted && holder_begin->accepted, "step %d: a TXBEGIN was not accepted", step);
     const int acquires = fabric.count(REQ_TOKEN_ACQ);
 
     // The thread not granted last goes first
@@ -452,6 +454,74 @@ STV_TEST(meet_b_req_sources) {
   check_token_free(env, 300);
 }
 
+// Clean copies and reads held at a closed REQ gate, then let through. The
+// MSHRs and the writeback buffer must take turns while both still hold
+// requests from before the gate opened.
+STV_TEST(meet_b_req_round_robin) {
+  bring_up(env);
+  const uint64_t base = kArea + 0x500000;
+  for (int set = 0; set < 8; ++set) env.core.store(0, base + 0x40 * uint64_t(set), 0x4400 + uint64_t(set));
+  env.wait_idle();
+
+  // Credit gate on REQ
+  bool closed = false, draining = false;
+  int owed = 0;
+  std::vector<FabReq> drained;
+  env.per_cycle = [&](uint64_t) {
+    if (draining && env.out_.req_valid) drained.push_back(env.out_.req);
+    if (closed && env.in_.req_credit) {
+      env.in_.req_credit = false;
+      ++owed;
+      env.dut_.settle(env.in_);
+    } else if (!closed && owed > 0 && !env.in_.req_credit) {
+      env.in_.req_credit = true;
+      --owed;
+      env.dut_.settle(env.in_);
+    }
+  };
+
+  // Credits the L1 held are used up first
+  env.do_tx(0, OP_TXBEGIN);
+  closed = true;
+  for (int set = 8; set < 12; ++set) env.core.load(1, base + 0x40 * uint64_t(set));
+  env.run(200);
+
+  // Clean copies of the dirty lines and reads of other sets wait at the gate
+  for (int set = 0; set < 8; ++set) env.core.store(0, base + 0x40 * uint64_t(set), 0x4500 + uint64_t(set));
+  for (int i = 0; i < 8; ++i) env.core.load(1, base + 0x40 * uint64_t(i + 16));
+  env.run(1500);
+
+  // Open and record
+  draining = true;
+  closed = false;
+  env.do_tx(0, OP_TXEND);
+  env.wait_idle();
+  draining = false;
+  env.per_cycle = nullptr;
+
+  std::string order;
+  for (const FabReq& q : drained)
+    order += q.resend                                                                        ? 'R'
+             : q.op == REQ_WB_FULL || q.op == REQ_WB_KEEP_EXCL || q.op == REQ_WB_KEEP_SHARED ? 'W'
+             : q.op == REQ_TOKEN_ACQ || q.op == REQ_TOKEN_REL                                ? 'T'
+                                                                                             : 'M';
+  printf("meet_b_req_round_robin: REQ order after the gate opened %s\n", order.c_str());
+
+  // Every copy and at least as many MSHR requests waited, so the two
+  // sources alternate up to the last copy
+  const int copies = int(std::count(order.begin(), order.end(), 'W'));
+  const int mshr = int(std::count(order.begin(), order.end(), 'M'));
+  EXPECT(env, copies == 8 && mshr >= 8,
+         "%d clean copies and %d MSHR requests passed the gate, 8 and 8 or more expected",
+         copies, mshr);
+  const size_t last_copy = order.find_last_of('W');
+  for (size_t i = 0; last_copy != std::string::npos && i < last_copy; ++i) {
+    EXPECT(env, order[i] != order[i + 1], "REQ transfers %zu and %zu both served %s while the other source waited",
+           i, i + 1, order[i] == 'W' ? "the writeback buffer" : "the MSHRs");
+    if (order[i] == order[i + 1]) break;
+  }
+}
+
 // Evictions of dirty lines and snoops of other dirty lines compete for WDAT
 // under credit stalls
 STV_TEST(meet_b_wdat_sources) {
@@ -516,6 +586,74 @@ STV_TEST(meet_b_wdat_sources) {
   }
 }
 
+// Clean copy data and snoop data held at a closed WDAT gate, then let
+// through one credit every 20 cycles. The slow credits give the snoop
+// engine time to have its next line ready at every line boundary.
+STV_TEST(meet_b_wdat_turns) {
+  constexpr uint64_t kSpacing = 50;
+  bring_up(env);
+  const uint64_t base = kArea + 0x600000;
+  for (int set = 0; set < 16; ++set) env.core.store(0, base + 0x40 * uint64_t(set), 0x4600 + uint64_t(set));
+  env.wait_idle();
+
+  // Credit gate on WDAT
+  bool closed = false, draining = false;
+  int owed = 0;
+  std::string order, early;
+  env.per_cycle = [&](uint64_t c) {
+    if (draining && env.out_.wdat_valid && env.out_.wdat.beat == 0) order += env.out_.wdat.snoop ? 'S' : 'W';
+    if (closed && env.out_.wdat_valid && env.out_.wdat.beat == 0) early += env.out_.wdat.snoop ? 'S' : 'W';
+    if (closed && env.in_.wdat_credit) {
+      env.in_.wdat_credit = false;
+      ++owed;
+      env.dut_.settle(env.in_);
+    } else if (!closed && owed > 0 && !env.in_.wdat_credit && c % kSpacing == 0) {
+      env.in_.wdat_credit = true;
+      --owed;
+      env.dut_.settle(env.in_);
+    }
+  };
+
+  // Copies of eight lines and snoops of eight others
+  env.do_tx(0, OP_TXBEGIN);
+  closed = true;
+  env.run(100);
+  for (int set = 0; set < 8; ++set) env.core.store(0, base + 0x40 * uint64_t(set), 0x4700 + uint64_t(set));
+  for (int set = 8; set < 16; ++set)
+    env.home.send_snoop_to_l1(SNP_SHARED, line_of(base + 0x40 * uint64_t(set)), env.cycle());
+  env.run(1500);
+
+  // Open and record
+  draining = true;
+  closed = false;
+  env.run_until([&] { return owed == 0; }, 20000, "the held credits");
+  env.do_tx(0, OP_TXEND);
+  env.wait_idle();
+  draining = false;
+  env.per_cycle = nullptr;
+  printf("meet_b_wdat_turns: WDAT lines on held credits %s, after the gate opened %s\n", early.c_str(),
+         order.c_str());
+
+  const std::string all = early + order;
+  const int copies = int(std::count(all.begin(), all.end(), 'W'));
+  const int snoops = int(std::count(all.begin(), all.end(), 'S'));
+  EXPECT(env, copies == 8 && snoops == 8, "%d copy lines and %d snoop lines, 8 of each expected", copies, snoops);
+
+  // Turns up to the last copy and the last snoop that sat in the snoop queue
+  // when the gate opened. Later snoops come in only as queue credits return.
+  int queued = kSnoopQueueDepth - int(std::count(early.begin(), early.end(), 'S'));
+  size_t last = order.find_last_of('W');
+  for (size_t i = 0; i < order.size(); ++i)
+    if (order[i] == 'S' && --queued == 0) last = std::min(last, i);
+  if (queued > 0) last = std::string::npos;
+  for (size_t i = 0; last != std::string::npos && i < last; ++i) {
+    EXPECT(env, order[i] != order[i + 1], "WDAT lines %zu and %zu both came from %s while the other source waited",
+           i, i + 1, order[i] == 'W' ? "the writeback buffer" : "the snoop engine");
+    if (order[i] == order[i + 1]) break;
+  }
+  EXPECT(env, last != std::string::npos && last >= 3, "fewer than two turns could be checked");
+}
+
 // =============================================================================
 // Registers
 // =============================================================================
@@ -576,13 +714,9 @@ STV_TEST(meet_b_status_clear) {
   bring_up(env);
   set_timeout(env, kShort);
   FabricLog fabric(env);
-  int lost = 0;
-  env.home.answer_rule = [&](int, int op, bool repeat) {
-    if ((op == REQ_RD_SHARED || op == REQ_RD_UNIQUE) && !repeat && lost < 1000) {
-      ++lost;
-      return int(ANSWER_LOSE);
-    }
-    return int(ANSWER_SEND);
+  // First answers lost, the repeats for the resends delivered
+  env.home.answer_rule = [](int, int op, bool repeat) {
+    return int((op == REQ_RD_SHARED || op == REQ_RD_UNIQUE) && !repeat ? ANSWER_LOSE : ANSWER_SEND);
   };
 
   // irq_o watched from every cycle
