@@ -1500,6 +1500,8 @@ signature increments its signature-hit counter. CNT_RETRY_SENT counts
 SRSP_RETRY answers and CNT_TOKEN_ACQ counts token grants. Writing 1 to
 CTRL.CNT_CLEAR clears every counter. An event in the cycle of the clear or in
 the cycle before it is lost, and an event in the cycle after it is counted.
+The event of an abort is in the cycle of its notification (section 6.2), one
+cycle after the abort takes effect.
 A counter includes an event from the second cycle after it, so a read in the
 cycle after the event returns the count from before it.
 

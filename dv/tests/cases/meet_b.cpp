@@ -686,8 +686,8 @@ STV_TEST(meet_b_cnt_clear) {
       EXPECT(env, notes.notes.size() == seen + 1, "round %d: %zu abort notes, 1 expected", round,
              notes.notes.size() - seen);
       if (notes.notes.size() != seen + 1) continue;
-      // The abort takes effect in the cycle before its note
-      event = notes.notes.back().first - 1;
+      // An abort is counted in the cycle of its note
+      event = notes.notes.back().first;
     }
 
     // Counted only after the clear cycle
