@@ -1233,7 +1233,8 @@ it.
      - The thread aborts once with that cause and one notification. The
        conflict address is that of one of the two accesses, and which one is
        free.
-     - No test
+     - ``meet_b_two_sibling_conflicts`` (the decision cycle of each conflict is
+       not visible at the ports)
    * - A conflict and the end of the transaction it names
      - The abort is dropped when the transaction has committed or aborted
        before the abort would take effect, and the thread's next transaction
@@ -1323,27 +1324,28 @@ it.
      - A snoop whose conflict is decided in the cycle of the holder's commit
        or abort finds no conflict with it. A snoop decided RETRY before that
        cycle is still answered SRSP_RETRY.
-     - No test
+     - ``meet_b_snoop_escalated_end``
    * - Escalating TXBEGINs of both threads
      - Only one token request of the L1 is outstanding (section 5.7). When
        both threads wait, the thread that was not granted last goes first
        (thread 0 after reset), and the other waits until the TOKEN_REL of
        the first has been answered.
-     - ``model_token_release_resend``, ``unit-txs-abt`` (test_escalation)
+     - ``meet_b_both_escalate``, ``model_token_release_resend``, ``unit-txs-abt``
+       (test_escalation). The order after reset has no test.
    * - An escalating TXBEGIN and snoops or answers while it waits
      - The thread stays idle until the grant, so snoops and sibling accesses
        meet nothing of it and no RETRY window runs. An answer on the token id
        other than RSP_COMP is dropped (section 7.6).
-     - No test
+     - ``meet_b_escalate_wait_snoops``
    * - Requests of several sources on REQ
      - The timeout resends, the MSHRs (requests and COMP_ACK), the writeback
        buffer and the token are served round robin, from the source after the
        one served last. Order is free.
-     - No test
+     - ``meet_b_req_round_robin``, ``meet_b_req_sources``
    * - Writeback data and snoop data on WDAT
      - The two beats of a line leave in consecutive transfers. When both
        sources wait between lines, they take turns. Order is free.
-     - No test
+     - ``meet_b_wdat_turns``, ``meet_b_wdat_sources``
    * - A timeout racing a late answer
      - An answer that arrives in the cycle the timer expires is taken and
        nothing is resent. After a resend, the first answer of either
@@ -1361,12 +1363,12 @@ it.
    * - CNT_CLEAR and a counter event
      - Events in the cycle of the clear and in the cycle before it are lost
        (section 9.5).
-     - No test
+     - ``meet_b_cnt_clear``
    * - A write of 1 to ERR_STATUS.VALID or an IRQ_STATUS bit and an event in
        one cycle
      - The event wins (section 10.1). The log is cleared and captures the new
        event, and ERR_OVERFLOW restarts from the other events of that cycle.
-     - No test
+     - ``meet_b_status_clear``
 
 9 RAS
 =====
