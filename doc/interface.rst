@@ -339,6 +339,13 @@ already has a miss outstanding, or whose fill waits in the install buffer, is
 answered after that install and sends no request. A load whose MSHR meets a
 second fabric timeout returns LD_ERROR (section 7.6).
 
+An install never chooses as its victim a way that has store data waiting in
+the store data buffer, or a way whose line is held by a clean copy that is
+under way or waiting to start (section 6.3). When no way of the set is free
+of both, the install asks for a victim again until one is released. A held
+line therefore delays only installs into its own set, and only while that set
+has no other way to give.
+
 For a load or store accepted in cycle T that misses, the REQ of the miss is
 presented in T+4 at the earliest, one cycle of which is the REQ output flop
 of section 7.1. It is later while the L1 holds no REQ
@@ -1106,17 +1113,14 @@ it.
      - No test
    * - An eviction and a clean copy of the victim line
      - An install does not evict a line whose clean copy is waiting or under
-       way. The victim choice does not skip such a line, so an install whose
-       choice falls on it asks for a victim again until the choice names
-       another way (hits in the set move the PLRU) or the copy has finished.
-       The install keeps its install entry meanwhile, and a later install
-       into the same set waits behind it. When both entries are held in this
-       way, no line is installed in any set until the copy has finished,
-       which can take as long as the writeback buffer stays full. At most two
-       lines are held (the copy being made and one waiting request). A
-       waiting copy whose way has been filled with another line is not made,
-       and its store looks the line up again.
-     - ``copy_wait_evict``
+       way. The way of such a line is left out of the victim choice (section
+       4.3), so the install takes another way of the set even while the copy
+       waits for a writeback entry. At most two lines are held (the copy being
+       made and one waiting request). A copy asked for after the install's
+       victim request was taken, and naming the line chosen, makes the
+       install ask again. A waiting copy whose way has been filled with
+       another line is not made, and its store looks the line up again.
+     - ``copy_wait_evict``, ``copy_blocks_install``
    * - A scrub action and accesses to the line
      - Before the scrubber rewrites a word, invalidates a line or asks for an
        ECC abort, it reads the line's tag and interlocks the line for 3

@@ -81,7 +81,8 @@ writes without a read. A partial store reads its word, and a two-stage merge
 corrects, merges and re-encodes it. Stores to one word combine in the buffer.
 Any whole-line read (clean copy, eviction, snoop data, move to the victim
 buffer) first waits until no buffer entry matches the line, and matching
-entries drain ahead of others. A way with a pending entry is never a victim.
+entries drain ahead of others. A way with a pending entry is never a victim,
+and neither is a way whose line the copy engine holds (section 3.4).
 A bank read or write that the scheduler refuses is requested again until it
 is granted, and after 8 refusals in a row the scheduler takes the bank from
 the loads for one cycle. Corrected-word write-backs and scrub reads are
@@ -150,7 +151,14 @@ invalidates in the same cycle is still sent, and stv_txs lets the invalidate
 win.
 
 Victims are chosen in this order: an invalid way, a way without R or W (by
-PLRU), a way with R only, and last a W way. A clean victim is dropped, a dirty
+PLRU), a way with R only, and last a W way. A way with store data waiting and
+a way held by the copy engine (the copy under way and the one waiting
+request) are never chosen. stv_mshr_install_seq marks the copy engine's ways in
+its victim request, and stv_tag registers them with the store data buffer
+ways when the request is taken, so the answer path does not grow. When every
+way of the set is held, stv_tag gives no answer and the install asks again.
+A copy request that arrives after the victim request was taken is still
+caught by the address check on the answer. A clean victim is dropped, a dirty
 one goes to the writeback buffer (WB_KEEP_SHARED if it has R), a victim with R
 is inserted into the signatures, and a W victim moves to the victim buffer at
 the same clock edge that clears its valid bit. A line invalidated for an

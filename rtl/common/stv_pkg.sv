@@ -499,11 +499,13 @@ package stv_pkg;
     logic [Threads-1:0] wr;
   } line_update_t;
 
-  // A forced request names its way, for the flush of an error-marked line
+  // A forced request names its way, for the flush of an error-marked line. The
+  // held ways are those a clean copy holds in the set.
   typedef struct packed {
-    set_t set;
-    way_t way;
-    logic forced;
+    set_t                         set;
+    way_t                         way;
+    logic                         forced;
+    logic [(1 << WayBitsMax)-1:0] held;
   } victim_req_t;
 
   typedef struct packed {

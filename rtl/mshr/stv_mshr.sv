@@ -185,6 +185,7 @@ module stv_mshr
   line_lock_t                                      install_vb_lock;
   line_lock_t [Installs-1:0]                       victim_lock;
   line_lock_t                                      copy_lock;
+  way_t                                            copy_lock_way;
   line_lock_t                                      copy_wait;
   logic                                            store_retry;
 
@@ -394,7 +395,9 @@ module stv_mshr
       .vb_lock_o          (install_vb_lock),
       .victim_lock_o      (victim_lock),
       .copy_lock_i        (copy_lock),
+      .copy_lock_way_i    (copy_lock_way),
       .copy_wait_i        (copy_wait),
+      .copy_wait_way_i    (copy_i.way),
       .snp_set_lock_i     (snp_set_lock_i),
       .ram_rd_o           (ram_rd),
       .ram_rd_slot_o      (ram_rd_slot),
@@ -505,6 +508,7 @@ module stv_mshr
       .copy_stale_i       (copy_stale_q || copy_replaced),
       .copy_ready_o       (copy_ready_o),
       .lock_o             (copy_lock),
+      .lock_way_o         (copy_lock_way),
       .snp_set_lock_i     (snp_set_lock_i),
       .flush_valid_i      (flush_valid_i),
       .flush_set_i        (flush_set_i),

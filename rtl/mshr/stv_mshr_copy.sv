@@ -15,6 +15,7 @@ module stv_mshr_copy
     input  logic                       copy_stale_i,
     output logic                       copy_ready_o,
     output line_lock_t                 lock_o,
+    output way_t                       lock_way_o,
     input  set_lock_t  [LockSlots-1:0] snp_set_lock_i,
 
     // Flush of an error-marked line
@@ -81,6 +82,7 @@ module stv_mshr_copy
   assign copy_ready_o = state_q == C_IDLE && copy_allowed_i;
   assign lock_o.valid = !(state_q inside {C_IDLE, C_SKIP});
   assign lock_o.addr = copy_q.addr;
+  assign lock_way_o = copy_q.way;
 
   // Line read
   assign line_rd_valid_o = state_q == C_READ;

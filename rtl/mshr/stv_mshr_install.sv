@@ -42,7 +42,9 @@ module stv_mshr_install
     output line_lock_t                 vb_lock_o,
     output line_lock_t [ Installs-1:0] victim_lock_o,
     input  line_lock_t                 copy_lock_i,
+    input  way_t                       copy_lock_way_i,
     input  line_lock_t                 copy_wait_i,
+    input  way_t                       copy_wait_way_i,
     input  set_lock_t  [LockSlots-1:0] snp_set_lock_i,
 
     // Fill buffer
@@ -204,7 +206,9 @@ module stv_mshr_install
       .evict_addr_o       (evict_addr_o),
       .victim_lock_o      (victim_lock_o),
       .copy_lock_i        (copy_lock_i),
+      .copy_lock_way_i    (copy_lock_way_i),
       .copy_wait_i        (copy_wait_i),
+      .copy_wait_way_i    (copy_wait_way_i),
       .snp_set_lock_i     (snp_set_lock_i),
       .ram_rd_o           (ram_rd_o),
       .ram_rd_slot_o      (ram_rd_slot_o),

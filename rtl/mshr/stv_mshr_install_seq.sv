@@ -39,7 +39,9 @@ module stv_mshr_install_seq
     // Interlocks
     output line_lock_t [ Installs-1:0] victim_lock_o,
     input  line_lock_t                 copy_lock_i,
+    input  way_t                       copy_lock_way_i,
     input  line_lock_t                 copy_wait_i,
+    input  way_t                       copy_wait_way_i,
     input  set_lock_t  [LockSlots-1:0] snp_set_lock_i,
 
     // Fill buffer
@@ -284,12 +286,23 @@ module stv_mshr_install_seq
     end
   end
 
-  assign victim_grant = pick(victim_want, older_i);
-  assign victim_index = index_of(victim_grant);
+  assign victim_grant   = pick(victim_want, older_i);
+  assign victim_index   = index_of(victim_grant);
   assign victim_valid_o = |victim_want;
-  assign victim_o.set = cur_set[victim_index];
-  assign victim_o.way = flush_way_q;
-  assign victim_o.forced = is_flush[victim_index];
+
+  // The ways held by the copy engine are kept out of the choice
+  always_comb begin
+    victim_o        = '0;
+    victim_o.set    = cur_set[victim_index];
+    victim_o.way    = flush_way_q;
+    victim_o.forced = is_flush[victim_index];
+    if (copy_lock_i.valid && set_of(copy_lock_i.addr) == cur_set[victim_index]) begin
+      victim_o.held[copy_lock_way_i] = 1'b1;
+    end
+    if (copy_wait_i.valid && set_of(copy_wait_i.addr) == cur_set[victim_index]) begin
+      victim_o.held[copy_wait_way_i] = 1'b1;
+    end
+  end
 
   // ===========================================================================
   // Victim state and facts

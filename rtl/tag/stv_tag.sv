@@ -285,12 +285,12 @@ module stv_tag
   logic                      victim_found;
   logic       [ WayBits-1:0] victim_way;
 
-  // Ways with store data waiting, registered at acceptance to keep the store
-  // data buffer off the answer path. A store performed in the acceptance cycle
-  // has no slot until the next edge, so its way is taken from the store
-  // update port.
+  // Ways with store data waiting or held by a clean copy, registered at
+  // acceptance to keep the store data buffer off the answer path. A store
+  // performed in the acceptance cycle has no slot until the next edge, so its
+  // way is taken from the store update port.
   always_comb begin
-    victim_blocked_d = '0;
+    victim_blocked_d = victim_i.held[Cfg.Ways-1:0];
     for (int slot = 0; slot < Cfg.StoreBufferEntries; slot++) begin
       if (sdb_slot_i[slot].valid &&
           sdb_slot_i[slot].set[SetBits-1:0] == victim_i.set[SetBits-1:0]) begin
@@ -344,7 +344,7 @@ module stv_tag
 
   assign victim_pick = victim_forced_q ? victim_forced_way_q : victim_way;
   // A forced request is answered for its own way, whatever its class, once no
-  // store data waits for that way
+  // store data waits for that way and no clean copy holds it
   assign victim_rsp_valid_o = victim_accept_q &&
                               (victim_forced_q ? !victim_blocked_q[victim_forced_way_q] :
                                                  victim_found);
