@@ -81,6 +81,7 @@ module tb_mshr_copy;
       .copy_stale_i       (1'b0),
       .copy_ready_o       (copy_ready),
       .lock_o             (lock),
+      .lock_way_o         (),
       .snp_set_lock_i     (snp_set_lock),
       .flush_valid_i      (flush_valid),
       .flush_set_i        (flush_set),
