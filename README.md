@@ -192,7 +192,7 @@ except where the row says otherwise.
 
 Each line is a failing test, a missed target or a feature not yet built, with its reason.
 
-1. `perf_hit_throughput` misses both halves of its target with a load offered on both load ports and a store on the store port in every cycle: 1.888 loads and 0.980 stores per cycle against 1.9 and 1. Port-1 bank-conflict replays, which the specification requires, cost 1,341 load slots, and in 402 cycles neither thread has a store ready because both store queues wait behind clean copies. Letting a store wait in the store data buffer while its clean copy runs would remove the second loss; it needs a copy-pending mark in the line state, the thread in the copy request and snoop holds on the waiting line, and was not built. With the earlier load, load, store stream the figures were 1.926 and 0.963. This target has had three rounds of work.
+1. `perf_hit_throughput` misses both halves of its target with a load offered on both load ports and a store on the store port in every cycle: 1.891 loads and 0.981 stores per cycle against 1.9 and 1. Port-1 bank-conflict replays, which the specification requires, cost 1,306 load slots, and in 386 cycles neither thread has a store ready because both store queues wait behind clean copies. Letting a store wait in the store data buffer while its clean copy runs would remove the second loss. It needs a copy-pending mark in the line state, the thread in the copy request and snoop holds on the waiting line, and was not built. This target has had three rounds of work.
 2. `perf_miss_bandwidth` misses: 7.672 B per cycle against 8 at a 128-cycle fabric latency. 8 B per cycle needs every MSHR turned over in 128 cycles, which leaves nothing for the second beat or the L1 itself. A use takes 133.5 cycles, 129.35 from the REQ to the last RDAT beat and 4.17 in the L1 (allocation, the send from the MSHR flops, and the registered REQ and RDAT ports). The install path is not the limit (`perf_install_rate`).
 3. Full-size synthesis misses the clock. `make synth` finishes at 693,012 cells and 106 macros with setup slack, after pre-placement buffering, of -1,606.3 ps at WC and +388.2 ps at BC (-2,929.3 ps and -355.0 ps for the RTL before the last round of timing work, with the same script). The worst path runs from a load pipe's hold flop to the corrected-word writeback code in `u_data`. The worst WC slack per unit is -1,592 ps in `u_ras`, -1,486 ps in `u_sig`, -1,448 ps in `u_txs`, -1,312 ps in `u_mshr`, -1,074 ps in the store data buffer, -823 ps in `u_tag` and -615 ps in `u_abt`. The victim and scrub state reads are still combinational. The run was made before the `stv_txs` lookup read moved into its own module, which changed no logic. This target has had two rounds of work.
 4. Layout, unit by unit at the layout configuration: `stv_abt` and `stv_ras` pass on the current RTL; `stv_fab` and `stv_tag` were started on the current RTL but had not finished routing when this was written, so they have no figure; `stv_snp`, `stv_wb`, `stv_mshr`, `stv_sig` and `stv_txs` have not been laid out on the current RTL, and `stv_data` and `stv_req` (over 40,000 cells) have not been laid out by submodule.
@@ -206,5 +206,6 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 12. A line marked for a state-word parity error after its clean copy's line read has answered still leaves as WB_KEEP_EXCL, with the ECC-checked data read before the mark, ahead of its poisoned WB_FULL (section 6.3 of the specification). A mark seen before the read answers cancels the copy (`unit-mshr`, `marked_copy`). Poisoning the late case needs the writeback buffer to poison a live WB_KEEP_EXCL entry when the flush offers the line's WB_FULL, which was not built. `copy_marked_line` fails on this case and is a known failure.
 13. A store parked for another cause than its own miss (a refused miss, a lock) is woken by every MSHR store wake, and its next pass may find the same cause again. Store pipe passes are not visible at the ports, so this cost was not measured.
 14. The L1 relies on the home node for late answers to resent requests. Rule 12 of section 7.5 of the specification requires every answer to a resent request to arrive within FAB_TIMEOUT cycles of the resend or never, and within that bound no answer is taken by a request it does not answer (`fabric_late_repeat_read`, `fabric_late_repeat_writeback`, `fabric_late_repeat_token`). Beyond the bound, a repeat is dropped unless the next request on its id has itself been resent, and an answer of the resend's generation that arrives before the resend has left is taken. Both were found by reasoning and have no test.
-15. A clean copy that waits for a writeback entry holds its line, and an install whose victim choice falls on that line asks again until the pseudo-LRU choice moves or the copy leaves. With every writeback entry waiting for RSP_COMP, installs in every set can wait behind such a copy (seen with a test that was not kept: a load to another set unanswered after 1,500 cycles). The wait ends when the home node answers the writebacks. Adding the ways held by copies to the victim choice's blocked ways would remove it, and was not built.
+15. An install waits, keeping its install entry, while every way of its set is held by store data buffer entries or by the clean copy under way and the one waiting (section 4.3 of the specification). This was found by reasoning and has no test.
 16. Model case PM4 (a resent TOKEN_REL acted on twice by the home node) cannot be reached at the ports, because the L1 has one token id that rests after a resend. Its test fails only with that rest also removed (section 10.1 of `doc/protocol_model.rst`). Every other model case has a test that fails on a copy without its rule, or, for PP2, PP5 and PP7, without the rule and the logic that also covers it.
+17. `inject_state_parity_abort` does not reach the parity check of a flash: the TXS_PARITY abort notes of both threads come four cycles after a TXSTAT, before the TXABORT whose flash the test aims at is accepted. The row of section 8 of the specification on an upset W bit during a flash is therefore covered only by the unit tests of `unit-txs-abt`.

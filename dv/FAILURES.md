@@ -11,8 +11,8 @@ of every port event and every failure instead of the first.
    over a 20,000-cycle window.
    Expected: at least 1.9 loads and 1 store per cycle (the targets of the
    requirements).
-   Seen: 1.888 loads and 0.980 stores per cycle, with 1,341 port-1
-   bank-conflict replays (section 4.4, case 1) and 402 cycles in which
+   Seen: 1.891 loads and 0.981 stores per cycle, with 1,306 port-1
+   bank-conflict replays (section 4.4, case 1) and 386 cycles in which
    neither thread had a store ready because both store queues waited behind
    clean copies (section 6.3).
 
