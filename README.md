@@ -171,11 +171,11 @@ except where the row says otherwise.
 
 | Target | Requirement | Measured | Make target (test) |
 |---|---|---|---|
-| Hit throughput, random hits in transactions, 20,000 cycles, a load on both ports and a store offered in every cycle | at least 1.9 loads and 1 store per cycle | 1.888 loads, 0.980 stores per cycle (0.008 clean copies per store); misses (known issue 1) | `make test` (`perf_hit_throughput`) |
+| Hit throughput, random hits in transactions, 20,000 cycles, a load on both ports and a store offered in every cycle | at least 1.9 loads and 1 store per cycle | 1.891 loads, 0.981 stores per cycle (0.008 clean copies per store); misses (known issue 1) | `make test` (`perf_hit_throughput`) |
 | Abort latency, snoop accept to abort note | 12 cycles or fewer at write sets of 1 and 400 lines | 5 and 5 cycles | `make test` (`perf_abort_latency_1`, `perf_abort_latency_400`) |
 | Error injection, one per 1,000 accesses over 200,000 accesses | no silent corruption, every single-bit error corrected | 200 injected, 200 handled as specified, none missed | `make test` (`inject_errors`) |
-| Progress, 8 agents on one line | every escalated constrained transaction commits within 5 attempts | worst 5 attempts (395 escalated L1 commits) | `make test` (`progress_one_line`) |
-| Random run with 8 agents, conflicts and injection, with token and RETRY checks | serializable, pre-transaction image after every abort, exclusive token, bounded RETRY | passes: 2,297 L1 commits, 939 aborts, 24 errors injected and handled, longest RETRY window 2,014 cycles, 3 token answers lost and 5 TOKEN_REL resends | `make test` (`random_agents8_inject`) |
+| Progress, 8 agents on one line | every escalated constrained transaction commits within 5 attempts | worst 5 attempts (382 escalated L1 commits) | `make test` (`progress_one_line`) |
+| Random run with 8 agents, conflicts and injection, with token and RETRY checks | serializable, pre-transaction image after every abort, exclusive token, bounded RETRY | passes: 1,087 and 1,132 L1 commits and 439 and 476 aborts of the two threads, 23 errors injected and handled, longest RETRY window 2,031 cycles, 4 token answers lost and 5 TOKEN_REL resends | `make test` (`random_agents8_inject`) |
 | Miss bandwidth, 16 MSHRs at a 128-cycle fabric latency | 8 B per cycle | 7.672 B per cycle (133.5 cycles per MSHR use, 4.17 of them in the L1); misses (known issue 2) | `make test` (`perf_miss_bandwidth`) |
 | Install rate at a 32-cycle fabric latency | not stated | 11.704 B per cycle (5.47 cycles per line) | `make test` (`perf_install_rate`) |
 | Line and branch coverage of `rtl/` | 90% | 97.6% of 2,542 lines, 95.1% of 1,492 branch arms, no exclusions | `make coverage` |
@@ -186,7 +186,7 @@ except where the row says otherwise.
 | Protocol models | escalation and RETRY checked at three caches by two lines | every run of `make model` ends as expected; at three caches by two lines the escalation model runs without the token holder's clean copies and dirty evictions (`retry_without_writebacks`, 383,590 states), which `retry_one_line` checks at three caches by one line (known issue 6) | `make model` |
 | Synthesis at full size, ASAP7 at 425 MHz (2.353 ns) | synthesized and timed, no negative slack | finishes at 693,012 cells, 106 macros; setup slack after pre-placement buffering -1,606.3 ps at WC and +388.2 ps at BC, against -2,929.3 ps and -355.0 ps for the RTL before the last round of timing work (known issue 3) | `make synth` |
 | Layout, unit by unit at the layout configuration | every net routed, no DRC violation, no negative setup or hold slack at both corners | `stv_abt` and `stv_ras` pass (`stv_ras` +5.2 ps setup at WC); `stv_fab` and `stv_tag` had not finished routing when this was written, and the other units have not been laid out on the current RTL (known issue 4) | `make pnr-abt`, `make pnr-ras` |
-| Gate-level check | the netlist leaves reset from X with every control output known, and passes one top-level test | the layout netlist leaves reset with every control output known and serves a miss and a hit (Icarus); `commit_basic`, `abort_restores_image` and `requirement_example` pass on the netlist flattened to Liberty cell functions (known issue 5). Measured on the RTL before this session's timing changes | `make gate`, `make gate-harness` |
+| Gate-level check | the netlist leaves reset from X with every control output known, and passes one top-level test | the layout netlist leaves reset with every control output known and serves a miss and a hit (Icarus); `commit_basic`, `abort_restores_image` and `requirement_example` pass on the netlist flattened to Liberty cell functions (known issue 5). Measured on the RTL named in section 5.1 of `doc/synthesis.rst`, before the latest RTL changes | `make gate`, `make gate-harness` |
 
 ## Known issues
 
