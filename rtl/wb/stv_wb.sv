@@ -543,14 +543,36 @@ module stv_wb
     end
   end
 
+  // The event leaves from flops, because the decode of the buffer read and
+  // the port's output delay do not fit in one cycle
+  err_event_t err_event;
+  logic       err_valid_q;
+  err_event_t err_q;
+
   always_comb begin
-    err_valid_o      = read_done && (|read_uncorrectable || |read_corrected);
-    err_o            = '0;
-    err_o.cls        = |read_uncorrectable ? ERR_WB_UE : ERR_DATA_CE;
-    err_o.unit       = UNIT_WB;
-    err_o.addr_valid = 1'b1;
-    err_o.addr       = {read_addr_q, err_word, 3'b000};
+    err_event            = '0;
+    err_event.cls        = |read_uncorrectable ? ERR_WB_UE : ERR_DATA_CE;
+    err_event.unit       = UNIT_WB;
+    err_event.addr_valid = 1'b1;
+    err_event.addr       = {read_addr_q, err_word, 3'b000};
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q <= 1'b0;
+    end else begin
+      err_valid_q <= read_done && (|read_uncorrectable || |read_corrected);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_done) begin
+      err_q <= err_event;
+    end
+  end
+
+  assign err_valid_o = err_valid_q;
+  assign err_o       = err_q;
 
   // ===========================================================================
   // Assertions
