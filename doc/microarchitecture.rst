@@ -79,6 +79,10 @@ hazards and conflicts) and S2 (perform or park). A performed store enters the
 write per cycle, each to a bank the load pipes leave free. A full-word store
 writes without a read. A partial store reads its word, and a two-stage merge
 corrects, merges and re-encodes it. Stores to one word combine in the buffer.
+Every entry keeps the check bits of its word, computed as the word enters the
+entry, so no encoder lies between the write choice and the bank. The write
+choice is formed for every possible read choice of the same cycle, and the
+read then selects one of them.
 Any whole-line read (clean copy, eviction, snoop data, move to the victim
 buffer) first waits until no buffer entry matches the line, and matching
 entries drain ahead of others. A way with a pending entry is never a victim.
@@ -207,8 +211,8 @@ The tag way entry holds the 31-bit tag and its parity bit. The line state word
 holds valid, dirty, exclusive, the error mark, R0, R1, W0, W1 and parity. A
 line's MESI state is decoded from the valid, exclusive and dirty flops, and
 reset clears the flops, so the SRAMs need no initialisation sweep. The data
-words of the victim buffer and writeback buffer are stored with their check
-bits.
+words of the victim buffer, writeback buffer and store data buffer are stored
+with their check bits.
 
 5 Flow control
 ==============

@@ -59,6 +59,7 @@ module stv_req_sdb
   typedef logic [IndexBits-1:0] index_t;
   typedef logic [Entries-1:0] entry_mask_t;
   typedef logic [RowBits-1:0] row_t;
+  typedef stv_secded_pkg::syndrome_t check_t;
 
   typedef struct packed {
     line_addr_t         line;
@@ -85,6 +86,7 @@ module stv_req_sdb
   entry_mask_t reading_q;
   entry_mask_t older_q   [Entries];
   entry_t      entries_q [Entries];
+  check_t      check_q   [Entries];
 
   // The helpers take a whole entry and read a few of its fields
   // verilator lint_off UNUSEDSIGNAL
@@ -214,7 +216,6 @@ module stv_req_sdb
   endfunction
 
   entry_mask_t read_bank_free;
-  entry_mask_t write_bank_free;
   index_t      read_start_q;
   index_t      write_start_q;
 
@@ -265,19 +266,39 @@ module stv_req_sdb
 
   assign read_index = index_of(read_pick);
 
-  // The write also keeps off the bank of this cycle's read
+  // The write also keeps off the bank of this cycle's read. A write pick is
+  // formed for every possible read pick and the read then selects one, so
+  // that the two arbiters run side by side rather than in series.
+  entry_mask_t same_bank       [  Entries];
+  entry_mask_t write_bank_free [Entries+1];
+  entry_mask_t write_pick_after[Entries+1];
+
   always_comb begin
     for (int unsigned i = 0; i < Entries; i++) begin
-      write_bank_free[i] = read_bank_free[i] &&
-          !(rd_valid_o && bank_of(entries_q[i]) == bank_of(entries_q[read_index]));
+      for (int unsigned j = 0; j < Entries; j++) begin
+        same_bank[i][j] = bank_of(entries_q[i]) == bank_of(entries_q[j]);
+      end
     end
   end
 
   always_comb begin
-    if (write_held) begin
-      write_pick = entry_mask_t'(1) << write_hold_index_q;
-    end else begin
-      write_pick = pick_first(write_eligible, draining, write_bank_free, write_start_q);
+    for (int unsigned k = 0; k <= Entries; k++) begin
+      write_bank_free[k] = k < Entries ? read_bank_free & ~same_bank[k] : read_bank_free;
+      if (write_held) begin
+        write_pick_after[k] = entry_mask_t'(1) << write_hold_index_q;
+      end else begin
+        write_pick_after[k] =
+            pick_first(write_eligible, draining, write_bank_free[k], write_start_q);
+      end
+    end
+  end
+
+  always_comb begin
+    write_pick = read_pick == '0 ? write_pick_after[Entries] : '0;
+    for (int unsigned k = 0; k < Entries; k++) begin
+      if (read_pick[k]) begin
+        write_pick = write_pick | write_pick_after[k];
+      end
     end
   end
 
@@ -376,19 +397,24 @@ module stv_req_sdb
   // Write
   // ===========================================================================
 
-  code_t write_code;
-  logic  write_done;
+  logic write_done;
 
-  stv_secded_enc u_write_enc (
-      .data_i  (entries_q[write_index].data),
-      .poison_i(entries_q[write_index].poison),
-      .code_o  (write_code)
-  );
+  // The check bits are kept with each entry, so no encoder sits between the
+  // pick and the port.
+  always_comb begin
+    wr_bank_o = '0;
+    wr_row_o  = '0;
+    wr_code_o = '0;
+    for (int unsigned i = 0; i < Entries; i++) begin
+      if (write_pick[i]) begin
+        wr_bank_o = wr_bank_o | bank_of(entries_q[i]);
+        wr_row_o  = wr_row_o | row_of(entries_q[i]);
+        wr_code_o = wr_code_o | {check_q[i], entries_q[i].data};
+      end
+    end
+  end
 
   assign wr_valid_o = write_pick != '0;
-  assign wr_bank_o  = bank_of(entries_q[write_index]);
-  assign wr_row_o   = row_of(entries_q[write_index]);
-  assign wr_code_o  = write_code;
   assign write_done = wr_valid_o && wr_grant_i;
 
   // ===========================================================================
@@ -446,40 +472,57 @@ module stv_req_sdb
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  // Entry data with its check bits
+  word_t data_next  [Entries];
+  logic  poison_next[Entries];
+
+  always_comb begin
     for (int unsigned i = 0; i < Entries; i++) begin
+      data_next[i]   = entries_q[i].data;
+      poison_next[i] = entries_q[i].poison;
       if (alloc[i]) begin
-        entries_q[i].line <= push_i.line;
-        entries_q[i].set <= push_i.set;
-        entries_q[i].way <= push_i.way;
-        entries_q[i].word <= push_i.word;
-        entries_q[i].data <= push_i.data;
-        entries_q[i].mask <= push_i.mask;
-        entries_q[i].owners <= Threads'(1) << push_i.thread;
-        entries_q[i].thread <= push_i.thread;
-        entries_q[i].tracked <= push_i.tracked;
-        entries_q[i].poison <= 1'b0;
+        data_next[i]   = push_i.data;
+        poison_next[i] = 1'b0;
       end else begin
         for (int unsigned b = 0; b < 8; b++) begin
           if (push_valid_i && push_combine[i] && push_i.mask[b]) begin
-            entries_q[i].data[8*b+:8] <= push_i.data[8*b+:8];
+            data_next[i][8*b+:8] = push_i.data[8*b+:8];
           end else if (merge_live && merge_index_q == index_t'(i) && !entries_q[i].mask[b]) begin
-            entries_q[i].data[8*b+:8] <= merge_word[8*b+:8];
+            data_next[i][8*b+:8] = merge_word[8*b+:8];
           end
-        end
-        if (push_valid_i && push_combine[i]) begin
-          entries_q[i].mask   <= entries_q[i].mask | push_i.mask;
-          entries_q[i].owners <= entries_q[i].owners | (Threads'(1) << push_i.thread);
         end
         // A partial store keeps a poisoned or uncorrectable word poisoned,
         // and a full store replaces it with good data.
         if (push_valid_i && push_combine[i] && push_i.mask == 8'hFF) begin
-          entries_q[i].poison <= 1'b0;
+          poison_next[i] = 1'b0;
         end else if (merge_live && merge_index_q == index_t'(i)
                      && (merge_poison || merge_uncorrectable)
                      && (entries_q[i].mask | (push_combine[i] ? push_i.mask : 8'h00)) != 8'hFF) begin
-          entries_q[i].poison <= 1'b1;
+          poison_next[i] = 1'b1;
         end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < Entries; i++) begin
+      entries_q[i].data <= data_next[i];
+      entries_q[i].poison <= poison_next[i];
+      check_q[i] <= stv_secded_pkg::check_bits(
+          data_next[i]
+      ) ^ (poison_next[i] ? stv_secded_pkg::PoisonSyndrome : '0);
+      if (alloc[i]) begin
+        entries_q[i].line    <= push_i.line;
+        entries_q[i].set     <= push_i.set;
+        entries_q[i].way     <= push_i.way;
+        entries_q[i].word    <= push_i.word;
+        entries_q[i].mask    <= push_i.mask;
+        entries_q[i].owners  <= Threads'(1) << push_i.thread;
+        entries_q[i].thread  <= push_i.thread;
+        entries_q[i].tracked <= push_i.tracked;
+      end else if (push_valid_i && push_combine[i]) begin
+        entries_q[i].mask   <= entries_q[i].mask | push_i.mask;
+        entries_q[i].owners <= entries_q[i].owners | (Threads'(1) << push_i.thread);
       end
     end
   end
