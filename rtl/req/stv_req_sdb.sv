@@ -613,6 +613,17 @@ module stv_req_sdb
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       wr_valid_o |-> (older_q[write_index] & valid_q) == '0);
 
+  // The stored check bits match the entry being written
+  check_t write_check;
+
+  assign write_check = stv_secded_pkg::check_bits(
+      entries_q[write_index].data
+  ) ^ (entries_q[write_index].poison ? stv_secded_pkg::PoisonSyndrome : '0);
+
+  a_write_code :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_valid_o |-> check_q[write_index] == write_check);
+
   a_merge_decode :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       merge_live && merge_corrected |-> merge_nonzero);
