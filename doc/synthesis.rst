@@ -680,10 +680,10 @@ submodule has been laid out yet.
      - ``stv_req_sdb``
      - ``Cfg``
      - 1
-     - 7,490
-     - 7,467
-     - −703.3
-     - +126.5
+     - 9,533
+     - 7,467 (earlier RTL)
+     - +48.3
+     - +485.7
    * - ``pnr-req_store_pipe``
      - ``stv_req_store_pipe``
      - ``Cfg``
@@ -719,12 +719,15 @@ so yosys merges it into ``stv_top``, whose own logic is 304 cells in total.
 A path from one submodule into another is timed in each layout against the
 block's port delays (705.9 ps at each end) and never as a whole.
 
-``stv_data_sched`` and ``stv_req_sdb`` fail setup at WC before placement,
-on paths that pass through the module without a register. In
-``stv_data_sched`` the load bank request ``ld_valid_i[1]`` selects the row
-on ``bank_row_o[46]``, and in ``stv_req_sdb`` the drained line on
-``line_drain_i[4]`` reaches the encoded write word on ``wr_code_o[70]``.
-With the port delay at both ends, 891.2 ps remain for each of these paths.
+``stv_data_sched`` fails setup at WC before placement, on a path that
+passes through the module without a register: the load bank request
+``ld_valid_i[1]`` selects the row on ``bank_row_o[46]``. With the port delay
+at both ends, 891.2 ps remain for such a path. ``stv_req_sdb`` failed in the
+same way (−703.3 ps), from the drained line on ``line_drain_i[4]`` through
+the SECDED encoder to ``wr_code_o[70]``. Each entry now keeps its own check
+bits, computed when a word enters it, so the write port only selects stored
+bits, and its row of the table gives ``make synth-unit-req_sdb`` on that
+RTL.
 In the block, ``bank_row_o`` drives the address of the bank macro directly,
 so the layout of ``stv_data_sched`` alone charges that path a larger output
 delay than the block does.
