@@ -85,7 +85,10 @@ entries drain ahead of others. A way with a pending entry is never a victim.
 A bank read or write that the scheduler refuses is requested again until it
 is granted, and after 8 refusals in a row the scheduler takes the bank from
 the loads for one cycle. Corrected-word write-backs and scrub reads are
-bounded the same way.
+bounded the same way. The scheduler arbitrates the other requesters as if the
+loads were absent, in an order that depends only on flops, and then removes
+the banks that the loads hold, so a load request only selects the row at a
+bank port.
 A store that needs a clean copy parks, and its request waits in a one-entry
 register until the copy engine of the MSHR unit takes it. A snoop that locks
 the line meanwhile cancels the request, and the store looks the line up again.

@@ -239,30 +239,80 @@ module stv_data_sched
 
   assign ld_steal_o = stolen;
 
+  // The loads own their banks outright, so the arbitration below runs as if
+  // they were absent and its grants are masked afterwards. Each grant is
+  // also flattened against a precedence matrix built from flops, so no
+  // priority chain lies between the request ports and the bank ports.
+  bank_mask_t                                  load_owned;
+  bank_mask_t [Requesters-1:0]                 steal_mask;
+  bank_mask_t [Requesters-1:0]                 steal_grant;
+  bank_mask_t                                  steal_taken;
+  logic       [Requesters-1:0][Requesters-1:0] precede;
+  bank_mask_t [Requesters-1:0]                 grant_free;
+
+  assign load_owned = load_busy & ~stolen;
+
   always_comb begin
-    bank_mask_t busy;
-    busy  = load_busy & ~stolen;
-    grant = '0;
+    steal_mask = '0;
     for (int unsigned e = 0; e < LineReadPorts; e++) begin
-      grant[ReqLineRd+e] = request[ReqLineRd+e] & steal_q[e] & ~busy;
-      busy = busy | grant[ReqLineRd+e];
+      steal_mask[ReqLineRd+e] = steal_q[e];
     end
-    grant[ReqSdbRd] = request[ReqSdbRd] & sdb_steal_q[0] & ~busy;
-    busy = busy | grant[ReqSdbRd];
-    grant[ReqSdbWr] = request[ReqSdbWr] & sdb_steal_q[1] & ~busy;
-    busy = busy | grant[ReqSdbWr];
+    steal_mask[ReqSdbRd] = sdb_steal_q[0];
+    steal_mask[ReqSdbWr] = sdb_steal_q[1];
     for (int unsigned t = 0; t < Takers; t++) begin
-      grant[ReqLineWr+t] = request[ReqLineWr+t] & taker_steal_q[t] & ~busy;
-      busy = busy | grant[ReqLineWr+t];
+      steal_mask[ReqLineWr+t] = taker_steal_q[t];
     end
-    for (int unsigned pass = 0; pass < 2; pass++) begin
+  end
+
+  // Urgent requesters first, then index order
+  always_comb begin
+    for (int unsigned q = 0; q < Requesters; q++) begin
       for (int unsigned r = 0; r < Requesters; r++) begin
-        if (urgent[r] == (pass == 0)) begin
-          grant[r] = grant[r] | (request[r] & ~busy);
-          busy = busy | grant[r];
-        end
+        precede[q][r] = (urgent[q] && !urgent[r]) || (urgent[q] == urgent[r] && q < r);
       end
     end
+  end
+
+  // Steals go to the line reads, the buffer and then the other takers. The
+  // masks are disjoint out of reset, but the order keeps one grant per bank
+  // in any state.
+  function automatic int unsigned steal_rank(int unsigned r);
+    if (r >= ReqLineRd && r < ReqLineWr) begin
+      return r - ReqLineRd;
+    end
+    return r < ReqLineRd ? r + LineReadPorts : r;
+  endfunction
+
+  always_comb begin
+    steal_taken = '0;
+    for (int unsigned r = 0; r < Requesters; r++) begin
+      bank_mask_t ahead;
+      ahead = '0;
+      for (int unsigned q = 0; q < Requesters; q++) begin
+        if (steal_rank(q) < steal_rank(r)) begin
+          ahead = ahead | (request[q] & steal_mask[q]);
+        end
+      end
+      steal_grant[r] = request[r] & steal_mask[r] & ~ahead;
+      steal_taken = steal_taken | (request[r] & steal_mask[r]);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned r = 0; r < Requesters; r++) begin
+      bank_mask_t blocked;
+      blocked = steal_taken;
+      for (int unsigned q = 0; q < Requesters; q++) begin
+        if (precede[q][r]) begin
+          blocked = blocked | request[q];
+        end
+      end
+      grant_free[r] = steal_grant[r] | (request[r] & ~blocked);
+    end
+  end
+
+  for (genvar r = 0; r < Requesters; r++) begin : gen_grant
+    assign grant[r] = grant_free[r] & ~load_owned;
   end
 
   always_comb begin
@@ -347,38 +397,45 @@ module stv_data_sched
   // Bank ports
   // ===========================================================================
 
+  // Rows and write data of the other requesters are selected without the
+  // loads. A bank a load owns never writes, so its write data is left as is.
+  bank_mask_t             free_req;
+  bank_mask_t             free_we;
+  row_t       [Banks-1:0] free_row;
+
   always_comb begin
-    bank_req_o = '0;
-    bank_we_o = '0;
-    bank_row_o = '0;
+    free_req = '0;
+    free_we = '0;
+    free_row = '0;
     bank_wdata_o = '0;
+    for (int unsigned b = 0; b < Banks; b++) begin
+      for (int unsigned r = 0; r < Requesters; r++) begin
+        free_req[b] = free_req[b] | grant_free[r][b];
+        free_we[b]  = free_we[b] | (grant_free[r][b] & request_write[r]);
+        free_row[b] = free_row[b] | (grant_free[r][b] ? request_row[r] : '0);
+      end
+      bank_wdata_o[b] = (grant_free[ReqSdbWr][b] ? sdb_wr_code_i : '0) |
+          (grant_free[ReqLineWr][b] ? line_wr_code_i[b%HalfWords] : '0);
+      for (int unsigned f = 0; f < FixSlots; f++) begin
+        bank_wdata_o[b] = bank_wdata_o[b] | (grant_free[ReqFix+f][b] ? fix_code_i[f] : '0);
+      end
+    end
+  end
+
+  always_comb begin
     for (int unsigned b = 0; b < Banks; b++) begin
       if (ld_valid_i[0] && ld_bank_i[0] == BankBits'(b)) begin
         bank_req_o[b] = 1'b1;
+        bank_we_o[b]  = 1'b0;
         bank_row_o[b] = ld_row_i[0];
       end else if (ld_valid_i[1] && ld_bank_i[1] == BankBits'(b)) begin
         bank_req_o[b] = 1'b1;
+        bank_we_o[b]  = 1'b0;
         bank_row_o[b] = ld_row_i[1];
       end else begin
-        for (int unsigned r = 0; r < Requesters; r++) begin
-          if (grant[r][b]) begin
-            bank_req_o[b] = 1'b1;
-            bank_we_o[b]  = request_write[r];
-            bank_row_o[b] = request_row[r];
-          end
-        end
-      end
-      // Write data
-      if (grant[ReqSdbWr][b]) begin
-        bank_wdata_o[b] = sdb_wr_code_i;
-      end else if (grant[ReqLineWr][b]) begin
-        bank_wdata_o[b] = line_wr_code_i[b%HalfWords];
-      end else begin
-        for (int unsigned f = 0; f < FixSlots; f++) begin
-          if (grant[ReqFix+f][b]) begin
-            bank_wdata_o[b] = fix_code_i[f];
-          end
-        end
+        bank_req_o[b] = free_req[b];
+        bank_we_o[b]  = free_we[b];
+        bank_row_o[b] = free_row[b];
       end
     end
   end
