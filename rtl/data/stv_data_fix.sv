@@ -179,8 +179,10 @@ module stv_data_fix
     end
   end
 
+  // The slot contents load without the cancel check, which comes late from
+  // the bank ports. A cancelled word is never marked valid.
   always_ff @(posedge clk_i) begin
-    if (!slot_valid_q && repair && !cancel_now) begin
+    if (!slot_valid_q && repair) begin
       wb_bank_o <= b_bank_q;
       wb_row_o  <= b_row_q;
       wb_code_o <= repair_code;
