@@ -640,10 +640,10 @@ submodule has been laid out yet.
      - ``stv_data_sched``
      - ``Cfg``, ``FixSlots`` 5
      - 1
-     - 15,463
-     - 16,113
-     - −309.6
-     - +312.6
+     - 15,463 (earlier RTL)
+     - 16,113 (earlier RTL)
+     - +106.3
+     - +516.1
    * - ``pnr-data_scrub``
      - ``stv_data_scrub``
      - ``Cfg``
@@ -719,15 +719,21 @@ so yosys merges it into ``stv_top``, whose own logic is 304 cells in total.
 A path from one submodule into another is timed in each layout against the
 block's port delays (705.9 ps at each end) and never as a whole.
 
-``stv_data_sched`` fails setup at WC before placement, on a path that
-passes through the module without a register: the load bank request
-``ld_valid_i[1]`` selects the row on ``bank_row_o[46]``. With the port delay
-at both ends, 891.2 ps remain for such a path. ``stv_req_sdb`` failed in the
-same way (−703.3 ps), from the drained line on ``line_drain_i[4]`` through
-the SECDED encoder to ``wr_code_o[70]``. Each entry now keeps its own check
-bits, computed when a word enters it, so the write port only selects stored
-bits, and its row of the table gives ``make synth-unit-req_sdb`` on that
-RTL.
+``stv_data_sched`` and ``stv_req_sdb`` failed setup at WC before placement,
+on paths that passed through the module without a register, with 891.2 ps
+left for each between the port delays. In ``stv_data_sched`` the load bank
+request ``ld_valid_i[1]`` reached the bank row and write data through a
+serial priority chain (−309.6 ps, and −676.1 ps once waiting installs,
+corrected-word write-backs and scrub reads could take banks from the loads).
+The other requesters are now granted side by side from a precedence built
+from the wait counters, as if the loads were absent, and the banks the loads
+hold are removed afterwards. In ``stv_req_sdb`` the drained line on
+``line_drain_i[4]`` reached ``wr_code_o[70]`` through the SECDED encoder
+(−703.3 ps). Each entry now keeps its own check bits, computed when a word
+enters it, so the write port only selects stored bits. The slack columns of
+both rows give ``make synth-unit-data_sched`` and
+``make synth-unit-req_sdb`` on the changed RTL, and their cell columns the
+earlier runs where so marked.
 In the block, ``bank_row_o`` drives the address of the bank macro directly,
 so the layout of ``stv_data_sched`` alone charges that path a larger output
 delay than the block does.
