@@ -806,3 +806,24 @@ failing case before it was fixed.
        separate wake for every parked store, and a store parked on its own
        miss compares only the named line.
      - ``store_wake_lineless``
+   * - 48
+     - Every writeback entry waits for its RSP_COMP, a clean copy waits for an
+       entry, and fills arrive for the copy's set. The pseudo-LRU choice keeps
+       naming the copy's line, so both install entries ask again for a victim
+       while the copy waits, and a load to another set was still unanswered
+       after 1,500 cycles.
+     - medium
+     - The ways of the copy under way and of the waiting copy request join the
+       blocked ways of the victim choice, registered when the victim request
+       is accepted, so an install takes another way. An install waits only
+       while every way of its set is held.
+     - ``copy_blocks_install``
+   * - 49
+     - A CTRL write with CNT_CLEAR in the cycle in which an abort takes effect
+       leaves the abort counted, because the counter event of an abort is in
+       its notification cycle. The specification did not say which cycle an
+       abort's counter event is in.
+     - low
+     - The specification gives the notification cycle as the event cycle of
+       an abort (section 9.5).
+     - ``meet_b_cnt_clear``
