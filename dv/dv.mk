@@ -87,6 +87,8 @@ vstv-shell: $(DV_BUILD)/vstv-shell
 # that cannot run (no binary, a crash, the wall-clock limit) is a FAIL.
 DV_TESTS := $(shell sed -e 's/\#.*//' $(DV_DIR)/tests/test_list.txt 2>/dev/null | awk 'NF {print $$1}')
 DV_TEST_TIMEOUT ?= 420
+# A unit target builds its own testbenches one after another before it runs
+DV_UNIT_TIMEOUT ?= 900
 DV_TEST_JOBS    ?= $(shell nproc)
 
 DV_ALL_RESULTS := $(foreach t,$(DV_TESTS),$(DV_RESULTS)/$(t).result) \
@@ -94,7 +96,7 @@ DV_ALL_RESULTS := $(foreach t,$(DV_TESTS),$(DV_RESULTS)/$(t).result) \
 
 $(DV_RESULTS)/unit.%.result: FORCE
 	@mkdir -p $(DV_RESULTS)
-	@$(DV_DIR)/scripts/run_unit.sh $* $(DV_TEST_TIMEOUT) $@ > /dev/null
+	@$(DV_DIR)/scripts/run_unit.sh $* $(DV_UNIT_TIMEOUT) $@ > /dev/null
 
 $(DV_RESULTS)/%.result: FORCE
 	@mkdir -p $(DV_RESULTS)

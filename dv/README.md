@@ -47,7 +47,8 @@ The make targets and the binary are given in the following table.
 prints every port event, and `--keep-going` prints every failure of a run
 instead of stopping at the first. A test prints `PASS name` or
 `FAIL name: reason`, and a test that crashes, hangs or exceeds its cycle
-watchdog or wall-clock limit is a failure. A test named in
+watchdog or wall-clock limit (420 s for a test, 900 s for a unit target,
+which builds its own testbenches first) is a failure. A test named in
 dv/known_failures.txt still runs and prints `FAIL (known)`, but does not fail
 `make test`.
 
