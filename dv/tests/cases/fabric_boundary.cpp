@@ -5,6 +5,7 @@
 
 #include "case_tools.h"
 #include "env.h"
+#include "fabric_steps.h"
 #include "regs.h"
 
 using namespace stv;
@@ -233,46 +234,31 @@ STV_TEST(fabric_wb_resend_after_rest) {
 
   // Credit gate on the REQ channel
   WbEvents events;
-  bool closed = false;
+  CreditGate gate;
   bool armed = true;
-  int owed = 0;
   env.per_cycle = [&](uint64_t c) {
     const int op = env.out_.req.op;
     if (env.out_.req_valid && (op == REQ_WB_FULL || op == REQ_WB_KEEP_EXCL || op == REQ_WB_KEEP_SHARED))
       events.reqs.push_back({c, env.out_.req.id, env.out_.req.line, env.out_.req.resend != 0});
     if (env.in_.rsp_valid && env.in_.rsp.id >= kFabIdWbBase && env.in_.rsp.id < kFabIdToken)
       events.rsps.push_back({c, env.in_.rsp.id});
-    if (armed && !closed && events.first_req(line_of(addr[0])).found()) {
-      closed = true;
+    if (armed && !gate.closed && events.first_req(line_of(addr[0])).found()) {
+      gate.closed = true;
       armed = false;
     }
-    if (closed && env.in_.req_credit) {
-      env.in_.req_credit = false;
-      ++owed;
-      env.dut_.settle(env.in_);
-    } else if (!closed && owed > 0 && !env.in_.req_credit) {
-      env.in_.req_credit = true;
-      --owed;
-      env.dut_.settle(env.in_);
-    }
+    gate.step(env, c);
   };
 
   // First copy, its COMP held past the timeout
   bool held = false;
-  env.home.answer_rule = [&](int, int op, bool repeat) {
-    if (op == REQ_WB_KEEP_EXCL && !repeat && !held) {
-      held = true;
-      return int(ANSWER_HOLD);
-    }
-    return int(ANSWER_SEND);
-  };
+  hold_first(env, REQ_WB_KEEP_EXCL, held);
   env.do_tx(0, OP_TXBEGIN);
   const WbEvents::Req first = clean_copy(env, events, addr[0], 1);
   if (!first.found()) return;
   const int id = first.id;
   const uint64_t sent = first.cycle;
   env.run_until([&] { return env.cycle() >= sent + kTimeout + 8; }, 2 * kTimeout, "the timeout");
-  EXPECT(env, closed && owed > 0, "the REQ credit was never withheld");
+  EXPECT(env, gate.closed && gate.owed > 0, "the REQ credit was never withheld");
   EXPECT(env, !events.resend(id, sent).found(), "the resend of id %d left without a credit", id);
 
   // COMP delivered, the entry is free, and a second copy takes it
@@ -283,7 +269,7 @@ STV_TEST(fabric_wb_resend_after_rest) {
   env.run_until([&] { return env.cycle() >= answered + kTimeout + 20; }, 2 * kTimeout, "one timeout after the COMP");
 
   // Credit back: the resend, then the second copy
-  closed = false;
+  gate.closed = false;
   env.wait(store, 4000);
   env.do_tx(0, OP_TXEND);
   env.home.answer_rule = nullptr;

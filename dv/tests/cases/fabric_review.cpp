@@ -3,6 +3,7 @@
 // =============================================================================
 #include <algorithm>
 
+#include "fabric_steps.h"
 #include "model_steps.h"
 
 using namespace stv;
@@ -13,27 +14,6 @@ namespace {
 constexpr uint64_t kFirst = 0x80340000ull;
 constexpr uint64_t kSecond = 0x80344000ull;
 constexpr uint64_t kTimeout = 100;
-
-// REQ credit pulses from the home node, withheld while closed and handed on
-// later one per cycle
-struct CreditGate {
-  bool closed = false;
-  int owed = 0;
-  uint64_t handed = 0;
-
-  void step(Env& env, uint64_t c) {
-    if (closed && env.in_.req_credit) {
-      env.in_.req_credit = false;
-      ++owed;
-      env.dut_.settle(env.in_);
-    } else if (!closed && owed > 0 && !env.in_.req_credit) {
-      env.in_.req_credit = true;
-      --owed;
-      handed = c;
-      env.dut_.settle(env.in_);
-    }
-  }
-};
 
 }  // namespace
 
@@ -68,13 +48,7 @@ STV_TEST(fabric_resend_after_rest) {
 
   // Original grant held
   bool held = false;
-  env.home.answer_rule = [&](int, int op, bool repeat) {
-    if (op == REQ_RD_SHARED && !repeat && !held) {
-      held = true;
-      return int(ANSWER_HOLD);
-    }
-    return int(ANSWER_SEND);
-  };
+  hold_first(env, REQ_RD_SHARED, held);
 
   // First miss, then its timeout with no credit for the resend
   OpP first = env.core.load(0, kFirst);
@@ -277,13 +251,7 @@ STV_TEST(fabric_credit_from_flop) {
 
   // First grant held, so that no COMP_ACK competes for the credit
   bool held = false;
-  env.home.answer_rule = [&](int, int op, bool repeat) {
-    if (op == REQ_RD_SHARED && !repeat && !held) {
-      held = true;
-      return int(ANSWER_HOLD);
-    }
-    return int(ANSWER_SEND);
-  };
+  hold_first(env, REQ_RD_SHARED, held);
 
   OpP first = env.core.load(0, kFirst);
   env.run_until([&] { return log.count(REQ_RD_SHARED, line_of(kFirst)) == 1; }, 200, "the first RD_SHARED");
@@ -408,13 +376,7 @@ STV_TEST(fabric_reset_boundary_flops) {
   watch();
   gate.closed = true;
   bool held_first = false;
-  env.home.answer_rule = [&](int, int op, bool repeat) {
-    if (op == REQ_RD_SHARED && !repeat && !held_first) {
-      held_first = true;
-      return int(ANSWER_HOLD);
-    }
-    return int(ANSWER_SEND);
-  };
+  hold_first(env, REQ_RD_SHARED, held_first);
   const uint64_t line_a = line_of(kFirst);
   env.core.load(0, kFirst);
   env.run_until([&] { return log.count(REQ_RD_SHARED, line_a) == 1; }, 200, "the first RD_SHARED");

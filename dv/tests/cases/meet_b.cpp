@@ -7,6 +7,7 @@
 #include <string>
 #include <vector>
 
+#include "fabric_steps.h"
 #include "token_steps.h"
 
 using namespace stv;
@@ -328,13 +329,7 @@ STV_TEST(meet_b_both_escalate) {
     const int other = 1 - holder;
     const bool holder_first = step % 2 == 1;
     bool held = false;
-    env.home.answer_rule = [&](int, int op, bool repeat) {
-      if (op == REQ_TOKEN_REL && !repeat && !held) {
-        held = true;
-        return int(ANSWER_HOLD);
-      }
-      return int(ANSWER_SEND);
-    };
+    hold_first(env, REQ_TOKEN_REL, held);
 
     // Both threads wait behind the release
     const int releases = fabric.count(REQ_TOKEN_REL);
@@ -464,25 +459,17 @@ STV_TEST(meet_b_req_round_robin) {
   env.wait_idle();
 
   // Credit gate on REQ
-  bool closed = false, draining = false;
-  int owed = 0;
+  CreditGate gate;
+  bool draining = false;
   std::vector<FabReq> drained;
-  env.per_cycle = [&](uint64_t) {
+  env.per_cycle = [&](uint64_t c) {
     if (draining && env.out_.req_valid) drained.push_back(env.out_.req);
-    if (closed && env.in_.req_credit) {
-      env.in_.req_credit = false;
-      ++owed;
-      env.dut_.settle(env.in_);
-    } else if (!closed && owed > 0 && !env.in_.req_credit) {
-      env.in_.req_credit = true;
-      --owed;
-      env.dut_.settle(env.in_);
-    }
+    gate.step(env, c);
   };
 
   // Credits the L1 held are used up first
   env.do_tx(0, OP_TXBEGIN);
-  closed = true;
+  gate.closed = true;
   for (int set = 8; set < 12; ++set) env.core.load(1, base + 0x40 * uint64_t(set));
   env.run(200);
 
@@ -493,7 +480,7 @@ STV_TEST(meet_b_req_round_robin) {
 
   // Open and record
   draining = true;
-  closed = false;
+  gate.closed = false;
   env.do_tx(0, OP_TXEND);
   env.wait_idle();
   draining = false;
