@@ -94,6 +94,35 @@ OpP run_upset(Env& env, uint64_t line, uint64_t tag, int delay, const std::funct
   return env.do_tx(0, OP_TXABORT, false, 5);
 }
 
+// Bring-up with parity and poison provoked
+bool start_upsets(Env& env) {
+  bring_up(env);
+  Injector inj(env);
+  if (!inj.probe()) return false;
+  env.ref.provoked.parity = true;
+  env.ref.provoked.poison = true;
+  env.home.config().latency_min = 20;
+  env.home.config().latency_max = 40;
+  return true;
+}
+
+// Line trace and thread 0's first abort note. The previous abort hook is kept
+// in chained, and the test must put it back before it ends.
+struct UpsetWatch {
+  LineTrace trace;
+  PortWatch watch;
+  uint64_t note = 0;
+  std::function<void(uint64_t, const AbortNote&)> chained;
+
+  explicit UpsetWatch(Env& env) : watch(env), chained(env.core.on_abort) {
+    watch.each_cycle = [this, &env](uint64_t cycle) { trace.watch(env, cycle); };
+    env.core.on_abort = [this](uint64_t cycle, const AbortNote& abort_note) {
+      chained(cycle, abort_note);
+      if (abort_note.thread == 0 && !note) note = cycle;
+    };
+  }
+};
+
 }  // namespace
 
 // =============================================================================
@@ -104,24 +133,10 @@ OpP run_upset(Env& env, uint64_t line, uint64_t tag, int delay, const std::funct
 // the abort note must miss once the flush has invalidated the line, send its
 // read only after the RSP_COMP of the poisoned WB_FULL, and keep its data.
 STV_TEST(meet_a_flush_store) {
-  bring_up(env);
-  Injector inj(env);
-  if (!inj.probe()) return;
-  env.ref.provoked.parity = true;
-  env.ref.provoked.poison = true;
-  env.home.config().latency_min = 20;
-  env.home.config().latency_max = 40;
-
-  LineTrace trace;
-  PortWatch watch(env);
-  watch.each_cycle = [&](uint64_t cycle) { trace.watch(env, cycle); };
-
-  uint64_t note = 0;
-  auto chained = env.core.on_abort;
-  env.core.on_abort = [&](uint64_t cycle, const AbortNote& abort_note) {
-    chained(cycle, abort_note);
-    if (abort_note.thread == 0 && !note) note = cycle;
-  };
+  if (!start_upsets(env)) return;
+  UpsetWatch upsets(env);
+  LineTrace& trace = upsets.trace;
+  uint64_t& note = upsets.note;
 
   int round = 0, met = 0, early = 0;
   for (int delay = kFirstDelay; delay <= kLastDelay && !Log::get().stopped(); ++delay, ++round) {
@@ -172,7 +187,7 @@ STV_TEST(meet_a_flush_store) {
     env.wait_idle();
   }
 
-  env.core.on_abort = chained;
+  env.core.on_abort = upsets.chained;
   printf("meet_a_flush_store: %d rounds, %d stores accepted between the abort note and the WB_FULL, %d before the "
          "note\n",
          round, met, early);
@@ -191,23 +206,10 @@ STV_TEST(meet_a_flush_store) {
 // and no WB_FULL follows. A snoop that comes after the flush has left the
 // line is served by the home node without the L1.
 STV_TEST(meet_a_snoop_marked) {
-  bring_up(env);
-  Injector inj(env);
-  if (!inj.probe()) return;
-  env.ref.provoked.parity = true;
-  env.ref.provoked.poison = true;
-  env.home.config().latency_min = 20;
-  env.home.config().latency_max = 40;
-
-  LineTrace trace;
-  PortWatch watch(env);
-  watch.each_cycle = [&](uint64_t cycle) { trace.watch(env, cycle); };
-  uint64_t note = 0;
-  auto chained = env.core.on_abort;
-  env.core.on_abort = [&](uint64_t cycle, const AbortNote& abort_note) {
-    chained(cycle, abort_note);
-    if (abort_note.thread == 0 && !note) note = cycle;
-  };
+  if (!start_upsets(env)) return;
+  UpsetWatch upsets(env);
+  LineTrace& trace = upsets.trace;
+  uint64_t& note = upsets.note;
 
   int round = 0;
   int from_buffer = 0, invalidated = 0, unmarked = 0, not_held = 0;
@@ -267,7 +269,7 @@ STV_TEST(meet_a_snoop_marked) {
       env.wait_idle();
     }
   }
-  env.core.on_abort = chained;
+  env.core.on_abort = upsets.chained;
 
   printf("meet_a_snoop_marked: %d rounds, %d answered poisoned with the flush under way, %d answered poisoned and "
          "invalidated with no flush, %d answered unpoisoned before the mark, %d not sent because the flush had "
