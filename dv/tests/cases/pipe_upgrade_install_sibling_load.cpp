@@ -11,6 +11,15 @@ namespace {
 constexpr uint64_t kBase = 0x800f0000ull;
 constexpr uint64_t kWindowBase = 0x800f8000ull;
 constexpr uint64_t kDroppedBase = 0x800fc000ull;
+
+// Holds the grant of every original UPGRADE and records its id
+void hold_upgrades(Env& env, int& upgrade_id) {
+  env.home.answer_rule = [&upgrade_id](int id, int op, bool repeat) {
+    if (op != REQ_UPGRADE || repeat) return int(ANSWER_SEND);
+    upgrade_id = id;
+    return int(ANSWER_HOLD);
+  };
+}
 }
 
 // Every read is granted shared, so thread 0's tracked store to X, a line it
@@ -89,11 +98,7 @@ STV_TEST(pipe_upgrade_install_window) {
   watch_token(env);
   FabricLog log(env);
   int upgrade_id = -1;
-  env.home.answer_rule = [&](int id, int op, bool repeat) {
-    if (op != REQ_UPGRADE || repeat) return int(ANSWER_SEND);
-    upgrade_id = id;
-    return int(ANSWER_HOLD);
-  };
+  hold_upgrades(env, upgrade_id);
 
   for (int round = 0; round < 4 && !Log::get().stopped(); ++round) {
     const uint64_t x = kWindowBase + kLineBytes * uint64_t(2 * round);
@@ -173,11 +178,7 @@ STV_TEST(pipe_upgrade_install_after_abort) {
   env.home.config().grant_e_alone = false;
   FabricLog log(env);
   int upgrade_id = -1;
-  env.home.answer_rule = [&](int id, int op, bool repeat) {
-    if (op != REQ_UPGRADE || repeat) return int(ANSWER_SEND);
-    upgrade_id = id;
-    return int(ANSWER_HOLD);
-  };
+  hold_upgrades(env, upgrade_id);
 
   for (int round = 0; round < 4 && !Log::get().stopped(); ++round) {
     const uint64_t x = kDroppedBase + kLineBytes * uint64_t(2 * round);
