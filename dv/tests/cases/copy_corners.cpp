@@ -57,6 +57,17 @@ void check_memory_line(Env& env, uint64_t line, uint8_t poison, const char* labe
   }
 }
 
+// Thread 0 loads the first two words of the line and finds them committed
+void check_committed_words(Env& env, uint64_t line, int round, const char* label, int delay) {
+  for (int w = 0; w < 2; ++w) {
+    OpP load = env.do_load(0, line + 8 * uint64_t(w));
+    const uint64_t want = env.serial.committed(line + 8 * uint64_t(w));
+    EXPECT(env, load->ld_rsp.status == LD_OK && load->ld_rsp.data == want,
+           "round %d (%s, delay %d): load of word %d of Y returned %s 0x%llx, 0x%llx expected", round, label, delay,
+           w, status_name(load->ld_rsp.status), (unsigned long long)load->ld_rsp.data, (unsigned long long)want);
+  }
+}
+
 // A transaction of the thread that stores to the line commits
 void check_next_transaction(Env& env, int thread, uint64_t line, uint64_t value, int round) {
   env.do_tx(thread, OP_TXBEGIN);
@@ -164,14 +175,7 @@ STV_TEST(copy_abort_started) {
       if (copy) check_sent(env, *copy, y, 0, "the copy");
 
       // Y reads as committed, and the thread runs again
-      for (int w = 0; w < 2; ++w) {
-        OpP load = env.do_load(0, y + 8 * uint64_t(w));
-        const uint64_t want = env.serial.committed(y + 8 * uint64_t(w));
-        EXPECT(env, load->ld_rsp.status == LD_OK && load->ld_rsp.data == want,
-               "round %d (%s, delay %d): load of word %d of Y returned %s 0x%llx, 0x%llx expected", round,
-               kPass[pass], delay, w, status_name(load->ld_rsp.status), (unsigned long long)load->ld_rsp.data,
-               (unsigned long long)want);
-      }
+      check_committed_words(env, y, round, kPass[pass], delay);
       check_next_transaction(env, 1, y, 0x6600000000000000ull | tag, round);
       check_memory_line(env, y, 0, kPass[pass], round);
       ++round;
@@ -473,16 +477,7 @@ STV_TEST(copy_wait_abort) {
 
       // Y left clean and exclusive by the copy of an aborted store
       const bool kept = how != kTxabort && aborted && waiting;
-      if (kept) {
-        for (int w = 0; w < 2; ++w) {
-          OpP load = env.do_load(0, y + 8 * uint64_t(w));
-          const uint64_t want = env.serial.committed(y + 8 * uint64_t(w));
-          EXPECT(env, load->ld_rsp.status == LD_OK && load->ld_rsp.data == want,
-                 "round %d (%s, delay %d): load of word %d of Y returned %s 0x%llx, 0x%llx expected", round,
-                 kHow[how], delay, w, status_name(load->ld_rsp.status), (unsigned long long)load->ld_rsp.data,
-                 (unsigned long long)want);
-        }
-      }
+      if (kept) check_committed_words(env, y, round, kHow[how], delay);
       const uint64_t next = env.cycle();
       check_next_transaction(env, 1, y, 0x6600000000000000ull | tag, round);
       if (kept) {
