@@ -218,16 +218,7 @@ module tb_mshr_copy;
     expect_cancel = mark != MARK_NONE && (answered < 0 || mark_cycle <= answered);
     if (answered < 0 && !expect_cancel) begin
       fail($sformatf("offset %0d: the copy never read its line", offset));
-    end else if (expect_cancel && (allocs != 0 || cleans != 0)) begin
-      fail($sformatf(
-           "mark %s at offset %0d, read answered at offset %0d: %0d writeback offers, %0d CLEAN updates",
-           mark.name(),
-           offset,
-           answered - taken,
-           allocs,
-           cleans
-           ));
-    end else if (!expect_cancel && (allocs != 1 || cleans != 1)) begin
+    end else if (expect_cancel ? (allocs != 0 || cleans != 0) : (allocs != 1 || cleans != 1)) begin
       fail($sformatf(
            "mark %s at offset %0d, read answered at offset %0d: %0d writeback offers, %0d CLEAN updates",
            mark.name(),
