@@ -161,7 +161,10 @@ named beside it, which run under `make test`.
 | Counters, interrupt and injection registers behind APB | `regs_reset_values`, `regs_access_rules`, `regs_commit_counters`, `regs_pready_idle`, `irq_corrected_error` |
 | Read-set bits of a line invalidated for an uncorrectable error moved into the signatures | `txs_invalidate`, `review_scrub_invalidate_signature` |
 | Stores parked on misses, all performed while every MSHR is busy | `store_parked_many_misses` |
-| Bounded store data buffer drains and writes under loads on their banks | `store_drain_busy_banks` |
+| Bounded store data buffer drains and writes, installs, corrected-word write-backs and scrub reads under loads on their banks | `store_drain_busy_banks`, `install_load_starve`, `correction_load_starve`, `meet_a_scrub_read_bound` |
+| Parked stores woken by the end of their own line's install or lost UPGRADE | `store_wake_lineless`, `store_parked_many_misses` |
+| A victim choice that passes over the lines held by clean copies | `copy_blocks_install` |
+| An answer to a resent request taken only by its own request, within the bound the specification sets for the home node | `fabric_late_repeat_read`, `fabric_late_repeat_writeback`, `fabric_late_repeat_token` |
 | Clean-copy requests dropped when a snoop locks their line or a state-word error flushes it | `copy_wait_snoop`, `copy_wait_flush` |
 
 ## Measured results
