@@ -409,19 +409,50 @@ The columns and their sources are given in the following table.
        least 0
 
 The current table is given below. It was printed by ``make pnr-table`` over
-the runs of ``make pnr-abt`` and ``make pnr-ras`` at ``NUM_CORES`` 2, on a
-machine shared with other builds. ``stv_abt`` has not changed since its run,
-and ``stv_ras`` was laid out on its current RTL, with the counter step
-registered ahead of the saturating add. The ``pnr-abt`` row was compared
+the runs of ``make pnr-abt``, ``make pnr-ras``, ``make pnr-snp`` and
+``make pnr-tag`` at ``NUM_CORES`` 2, on a machine shared with up to four other
+layouts and simulation builds. ``stv_abt``, ``stv_ras`` and ``stv_snp`` have
+not changed since their runs. ``stv_tag`` was laid out on the RTL before the
+ways held by clean copies joined its blocked ways and before the RAM
+wrappers' control flops received their reset, so its row is of that RTL. Its
+run was stopped once during detailed routing and resumed from global
+routing, so its wall time is that of the resumed part. The sum of the flow's
+stage times of that run is 183 min. The ``pnr-abt`` row was compared
 with the flow's own logs. The last detailed routing iteration reports 0
 violations and ``check_antennas`` 0 net violations. The 6,464 cells equal the
 components read by detailed routing, and the 6,565 routed signal nets and 26
 clock nets make up its 6,591 nets. The flow's final timing report
 (``6_finish.rpt``) gives +306.3 ps setup slack at WC and +54.2 ps and
 +26.4 ps hold slack at WC and BC. It has no setup path at BC, so the BC setup
-slack comes from ``pnr_timing.tcl`` alone. The worst setup path of
-``stv_ras`` at WC runs from ``apb_req_i`` to ``apb_rsp_o`` within one cycle.
-The other units have not been laid out on the current RTL.
+slack comes from ``pnr_timing.tcl`` alone. The worst setup paths at WC are
+listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Unit
+     - From
+     - To
+   * - ``stv_ras``
+     - ``apb_req_i``
+     - ``apb_rsp_o``, within one cycle
+   * - ``stv_snp``
+     - ``head_q[0]``
+     - ``wb_lookup_valid_o``
+   * - ``stv_tag``
+     - read flop of a tag copy RAM wrapper
+     - ``inject_done_o``
+
+The layouts of ``stv_wb`` and ``stv_txs`` were started on the RTL before
+the RAM wrappers' control flops received their reset and stopped in their
+first detailed routing iteration, so they have no row. After global routing ``stv_wb`` had
+−28.2 ps WC setup slack, on the path from the read of its buffer RAM
+through the SECDED decode to ``err_valid_o`` and ``err_o``. Its error event
+now leaves from flops. ``stv_txs`` had +160.2 ps after global routing. The
+layout of ``stv_fab`` on its current RTL had not finished detailed routing
+when this was written. ``stv_mshr`` and ``stv_sig`` and the submodules of
+``stv_data`` and ``stv_req`` have not been laid out.
 
 .. list-table::
    :header-rows: 1
@@ -462,6 +493,30 @@ The other units have not been laid out on the current RTL.
      - +441.6
      - +31.1
      - 69 min
+     - pass
+   * - ``pnr-snp``
+     - 12,170
+     - 13,343
+     - 0
+     - 0
+     - 0
+     - +49.2
+     - +48.9
+     - +666.2
+     - +30.3
+     - 174 min
+     - pass
+   * - ``pnr-tag``
+     - 20,830
+     - 20,657
+     - 0
+     - 0
+     - 0
+     - +14.9
+     - +50.4
+     - +485.7
+     - +28.3
+     - 131 min
      - pass
 
 4.2 Earlier runs
