@@ -1242,17 +1242,20 @@ ending at ``fab_req_o[12]`` with −168.1 ps.
 7 Not run
 =========
 
-The following were not run, so no figure is given for them:
+The following were not run to the end, so no figure is given for them:
 
 * Layout of ``stv_wb``, ``stv_fab``, ``stv_mshr``, ``stv_sig`` and
-  ``stv_txs`` (``make pnr-NAME``), for lack of time.
-* Layout of ``stv_data`` (73,719 cells) and ``stv_req`` (40,423 cells), which
-  are above 40,000 cells at the layout configuration and need their
-  submodules laid out one by one.
+  ``stv_txs`` on their current RTL (``make pnr-NAME``), for lack of time.
+  Section 4.1 gives the global-routing figures of ``stv_wb`` and ``stv_txs``.
+* Layout of ``stv_tag`` on its current RTL. Section 4.1 gives its run on
+  the RTL before the copy-held ways and the RAM wrapper resets.
+* Layout of the submodules of ``stv_data`` and ``stv_req`` (``make
+  pnr-subunits``), which are above 40,000 cells at the layout configuration.
+  Section 4.3 gives their synthesis figures.
 * The figures of section 3 from the current RTL. ``make synth-layout`` was
   run again for the netlist of section 5, but section 3 still gives the
   earlier run.
+* ``make synth-layout``, ``make gate`` and ``make gate-harness`` on the
+  current RTL. Section 5 names the RTL of their runs.
 * Harness tests on the netlist with the ASAP7 Verilog cell models, which
   Verilator could not build. ``make gate`` is the only run that uses them.
-* Layout of ``stv_tag``, ``stv_snp`` and ``stv_ras`` on the current RTL.
-  Section 4.2 gives their earlier runs.
