@@ -36,34 +36,35 @@ where each entry carries its reason. The file has no entries.
 -----------
 
 The figures below were measured by ``make coverage SEED=11 COV_JOBS=4`` on
-the 151 tests of the test list, in one run of ``.ci/run`` on a clean clone.
-Two runs (``perf_hit_throughput`` and ``perf_miss_bandwidth``, both listed
-known failures) printed FAIL and contributed their data. The target counts a
-run as clean when it ends on its own and leaves its data file, and the tests'
-own verdicts are counted by ``make test``.
+the 183 tests of the test list, in one run of ``.ci/run`` on a clean clone.
+Three runs (``perf_hit_throughput``, ``perf_miss_bandwidth`` and
+``copy_marked_line``, all listed known failures) printed FAIL and contributed
+their data. The target counts a run as clean when it ends on its own and
+leaves its data file, and the tests' own verdicts are counted by
+``make test``.
 
 ========  ================  =======  ================  =======
 Unit      Lines             %        Branches          %
 ========  ================  =======  ================  =======
 abt       122 / 130         93.8     86 / 88           97.7
-common    27 / 27           100.0    16 / 16           100.0
-data      279 / 279         100.0    153 / 168         91.1
-fab       108 / 111         97.3     112 / 114         98.2
-mshr      630 / 657         95.9     353 / 374         94.4
+common    25 / 25           100.0    18 / 18           100.0
+data      312 / 312         100.0    165 / 174         94.8
+fab       108 / 111         97.3     117 / 118         99.2
+mshr      651 / 672         96.9     368 / 388         94.8
 ras       107 / 107         100.0    49 / 52           94.2
-req       428 / 438         97.7     220 / 228         96.5
+req       459 / 465         98.7     228 / 236         96.6
 sig       164 / 164         100.0    95 / 98           96.9
 snp       106 / 114         93.0     111 / 120         92.5
 tag       182 / 183         99.5     89 / 92           96.7
 top       3 / 3             100.0    0 / 0             n/a
-txs       236 / 238         99.2     72 / 74           97.3
-wb        88 / 91           96.7     63 / 68           92.6
-total     2480 / 2542       97.6     1419 / 1492       95.1
+txs       209 / 211         99.1     68 / 70           97.1
+wb        89 / 92           96.7     67 / 72           93.1
+total     2537 / 2589       98.0     1461 / 1526       95.7
 ========  ================  =======  ================  =======
 
 Line and branch coverage both meet the target, and all 13 cover properties of
-the test plan in the testbench top were hit. The 151 runs took 183 s with four
-jobs.
+the test plan in the testbench top were hit. The 183 runs took 285 s with four
+jobs, on a machine shared with three unit layouts.
 
 2 Mutants
 =========
