@@ -212,15 +212,30 @@ module stv_fab_track
   // cycle after it arrives, so the timeout is stretched by BoundaryCycles.
   // An answer that arrived in the last cycle of the timeout then waits in its
   // input flop when the timer runs out, and cancels the expiry of its id.
-  assign answer_limit = timer_t'(timeout_i) + timer_t'(BoundaryCycles);
-  assign rest_limit   = timer_t'(timeout_i);
+  //
+  // The limits come from flops, because the timeout register reaches this
+  // unit through a port and the adder and 64 compares behind it do not fit
+  // in the cycle. A new timeout value takes effect one cycle later.
+  logic                  timeout_on_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      answer_limit <= '0;
+      rest_limit   <= '0;
+      timeout_on_q <= 1'b0;
+    end else begin
+      answer_limit <= timer_t'(timeout_i) + timer_t'(BoundaryCycles);
+      rest_limit   <= timer_t'(timeout_i);
+      timeout_on_q <= timeout_i != '0;
+    end
+  end
 
   always_comb begin
     for (int unsigned i = 0; i < Ids; i++) begin
-      expire[i] = out_q[i] && timed_q[i] && !resend_pend_q[i] && timeout_i != '0 &&
+      expire[i] = out_q[i] && timed_q[i] && !resend_pend_q[i] && timeout_on_q &&
                   timer_q[i] + 1'b1 >= answer_limit &&
                   !(rsp_first && rsp_id == i) && !(rdat_first && rdat_id == i);
-      quar_expire[i] = quar_q[i] && !resend_pend_q[i] && timeout_i != '0 &&
+      quar_expire[i] = quar_q[i] && !resend_pend_q[i] && timeout_on_q &&
                        timer_q[i] + 1'b1 >= rest_limit;
     end
   end
