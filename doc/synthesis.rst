@@ -450,8 +450,11 @@ first detailed routing iteration, so they have no row. After global routing ``st
 −28.2 ps WC setup slack, on the path from the read of its buffer RAM
 through the SECDED decode to ``err_valid_o`` and ``err_o``. Its error event
 now leaves from flops. ``stv_txs`` had +160.2 ps after global routing. The
-layout of ``stv_fab`` on its current RTL had not finished detailed routing
-when this was written. ``stv_mshr`` and ``stv_sig`` and the submodules of
+layout of ``stv_fab`` was stopped in its first detailed routing iteration.
+After global routing it had −552.8 ps WC setup slack, from
+``ras_ctrl_i`` (the timeout register) through the timeout adder, the compares
+of the 64 ids and the expiry pick to ``err_o``. The timeout limits now come
+from flops, and the unit has not been laid out since. ``stv_mshr`` and ``stv_sig`` and the submodules of
 ``stv_data`` and ``stv_req`` have not been laid out.
 
 .. list-table::
@@ -1246,7 +1249,8 @@ The following were not run to the end, so no figure is given for them:
 
 * Layout of ``stv_wb``, ``stv_fab``, ``stv_mshr``, ``stv_sig`` and
   ``stv_txs`` on their current RTL (``make pnr-NAME``), for lack of time.
-  Section 4.1 gives the global-routing figures of ``stv_wb`` and ``stv_txs``.
+  Section 4.1 gives the global-routing figures of ``stv_wb``, ``stv_txs``
+  and ``stv_fab``.
 * Layout of ``stv_tag`` on its current RTL. Section 4.1 gives its run on
   the RTL before the copy-held ways and the RAM wrapper resets.
 * Layout of the submodules of ``stv_data`` and ``stv_req`` (``make

@@ -198,7 +198,7 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 1. `perf_hit_throughput` misses both halves of its target with a load offered on both load ports and a store on the store port in every cycle: 1.891 loads and 0.981 stores per cycle against 1.9 and 1. Port-1 bank-conflict replays, which the specification requires, cost 1,306 load slots, and in 386 cycles neither thread has a store ready because both store queues wait behind clean copies. Letting a store wait in the store data buffer while its clean copy runs would remove the second loss. It needs a copy-pending mark in the line state, the thread in the copy request and snoop holds on the waiting line, and was not built. This target has had three rounds of work.
 2. `perf_miss_bandwidth` misses: 7.672 B per cycle against 8 at a 128-cycle fabric latency. 8 B per cycle needs every MSHR turned over in 128 cycles, which leaves nothing for the second beat or the L1 itself. A use takes 133.5 cycles, 129.35 from the REQ to the last RDAT beat and 4.17 in the L1 (allocation, the send from the MSHR flops, and the registered REQ and RDAT ports). The install path is not the limit (`perf_install_rate`).
 3. Full-size synthesis misses the clock. `make synth` finishes at 693,012 cells and 106 macros with setup slack, after pre-placement buffering, of -1,606.3 ps at WC and +388.2 ps at BC (-2,929.3 ps and -355.0 ps for the RTL before the last round of timing work, with the same script). The worst path runs from a load pipe's hold flop to the corrected-word writeback code in `u_data`. The worst WC slack per unit is -1,592 ps in `u_ras`, -1,486 ps in `u_sig`, -1,448 ps in `u_txs`, -1,312 ps in `u_mshr`, -1,074 ps in the store data buffer, -823 ps in `u_tag` and -615 ps in `u_abt`. The victim and scrub state reads are still combinational. The run was made before the `stv_txs` lookup read moved into its own module, which changed no logic. This target has had two rounds of work.
-4. Layout, unit by unit at the layout configuration (section 4 of `doc/synthesis.rst`): `stv_abt`, `stv_ras` and `stv_snp` pass on their current RTL (`stv_snp` +49.2 ps WC setup). `stv_tag` passes (+14.9 ps WC setup) on the RTL before the ways held by clean copies joined its blocked ways and before the RAM wrapper resets, and has not been laid out again since. `stv_wb` and `stv_txs` were stopped in detailed routing on earlier RTL (after global routing -28.2 ps and +160.2 ps at WC; the `stv_wb` path now leaves from flops). `stv_fab` had not finished routing on its current RTL, and `stv_mshr` and `stv_sig` have not been laid out. `stv_data` and `stv_req` are above 40,000 cells each, so they are laid out by submodule (`PNR_SUBUNITS`, `make pnr-subunits`), and the logic of the two unit tops is not laid out on its own. In their last synthesis runs (`make synth-unit-NAME`, section 4.3 of `doc/synthesis.rst`), some of them on RTL that has changed since, every submodule had positive setup slack at both corners, but none has been laid out.
+4. Layout, unit by unit at the layout configuration (section 4 of `doc/synthesis.rst`): `stv_abt`, `stv_ras` and `stv_snp` pass on their current RTL (`stv_snp` +49.2 ps WC setup). `stv_tag` passes (+14.9 ps WC setup) on the RTL before the ways held by clean copies joined its blocked ways and before the RAM wrapper resets, and has not been laid out again since. `stv_wb` and `stv_txs` were stopped in detailed routing on earlier RTL (after global routing -28.2 ps and +160.2 ps at WC; the `stv_wb` path now leaves from flops). `stv_fab` was stopped in detailed routing with -552.8 ps WC setup after global routing, from the timeout register's port through the timeout compares to `err_o`; the timeout limits now come from flops, and it has not been laid out since. `stv_mshr` and `stv_sig` have not been laid out. `stv_data` and `stv_req` are above 40,000 cells each, so they are laid out by submodule (`PNR_SUBUNITS`, `make pnr-subunits`), and the logic of the two unit tops is not laid out on its own. In their last synthesis runs (`make synth-unit-NAME`, section 4.3 of `doc/synthesis.rst`), some of them on RTL that has changed since, every submodule had positive setup slack at both corners, but none has been laid out.
 5. The harness runs on the synthesized layout netlist only with its cells replaced by their Liberty functions (`make gate-harness`), because Verilator did not finish building the netlist with the ASAP7 Verilog cell models in 35 minutes. That run is two-state, so unknown values at the outputs are checked only by `make gate` in Icarus. The harness has the default geometry built in, so only tests valid at the layout configuration run on the netlist.
 6. The escalation and RETRY model with every part enabled does not fit the 300 s limit at three caches by two lines (21,555,720 states, explored in about 2,875 s in one run outside `make model`, liveness not finished). `make model` checks that size without the token holder's clean copies and dirty evictions (`retry_without_writebacks`, 383,590 states). Those writebacks are checked at three caches by one line (`retry_one_line`), and lost and repeated RETRY answers at two caches by one line (`retry_lost`). The `pipeline` run took 237 s on a loaded machine, close to the limit.
 7. A poisoned word with one more flipped bit decodes as corrected on 16 of its 72 bit positions, a limit of the code (see the SECDED section of `doc/ras_codes.rst`).
