@@ -1604,7 +1604,8 @@ Offsets 0x100, 0x200 and 0x240 are not mapped, because class and cause value
 reset value above is that of the default configuration. ERR_STATUS.FATAL is
 high when CLASS is TAG_FATAL or FAB_FATAL, and SYNDROME holds the SECDED
 syndrome of a data error and zero otherwise. SET and WAY name the state word
-of a STATE_PARITY event (section 9.5) and are zero otherwise.
+of a STATE_PARITY event (section 9.5) and are zero otherwise. A new
+FAB_TIMEOUT value is used by the timers from the second cycle after its write.
 
 10.3 Interrupts
 ---------------
