@@ -145,13 +145,13 @@ row it replaced.
 ==  ====  =======  ===========================  ===============  ================================================  ==========
 ID  Unit  Kind     Line                         Operator         Tests                                             Result
 ==  ====  =======  ===========================  ===============  ================================================  ==========
-1   req   control  stv_req_sdb.sv:360           true-to-false    ecc_partial_store_uncorrectable                   killed
-2   req   control  stv_req_sdb.sv:123           and-to-or        unit-core hit_store hit_sizes                     killed
-3   req   data     stv_req_store_pipe.sv:291    drop-not         unit-core                                         killed
+1   req   control  stv_req_sdb.sv:381           true-to-false    ecc_partial_store_uncorrectable                   killed
+2   req   control  stv_req_sdb.sv:125           and-to-or        unit-core hit_store hit_sizes                     killed
+3   req   data     stv_req_store_pipe.sv:293    drop-not         unit-core                                         killed
 4   req   data     stv_req_miss_table.sv:47     eq-to-ne         unit-core hit_both_ports_same_cycle miss_fill     killed
-5   data  control  stv_data_sched.sv:125        zeros-to-ones    unit-core hit_store bank_conflict                 killed
-6   data  control  stv_data_line_rd.sv:244      bitor-to-bitand  ecc_line_read_single_bit                          killed
-7   data  data     stv_data.sv:521              zeros-to-ones    unit-core hit_load_port0 inject_single_bit        killed
+5   data  control  stv_data_sched.sv:131        zeros-to-ones    unit-core hit_store bank_conflict                 killed
+6   data  control  stv_data_line_rd.sv:246      bitor-to-bitand  ecc_line_read_single_bit                          killed
+7   data  data     stv_data.sv:522              zeros-to-ones    unit-core hit_load_port0 inject_single_bit        killed
 8   tag   control  stv_tag.sv:254               and-to-or        unit-txs-abt                                      killed
 9   tag   data     stv_tag.sv:268               zeros-to-ones    unit-txs-abt                                      killed
 12  abt   control  stv_abt_thread.sv:142        true-to-false    unit-txs-abt                                      killed
@@ -161,12 +161,12 @@ ID  Unit  Kind     Line                         Operator         Tests          
 16  sig   data     stv_sig_victim.sv:330        eq-to-ne         unit-snp                                          killed
 17  mshr  control  stv_mshr_file.sv:741         eq-to-ne         unit-mshr                                         killed
 18  mshr  control  stv_mshr_file.sv:642         true-to-false    unit-mshr                                         killed
-19  mshr  data     stv_mshr_install.sv:519      false-to-true    unit-mshr                                         killed
-21  wb    control  stv_wb.sv:215                false-to-true    unit-mshr                                         killed
+19  mshr  data     stv_mshr_install.sv:544      false-to-true    unit-mshr                                         killed
+21  wb    control  stv_wb.sv:216                false-to-true    unit-mshr                                         killed
 22  wb    data     stv_wb.sv:143                drop-not         unit-mshr                                         killed
 23  fab   control  stv_fab.sv:301               and-to-or        unit-mshr                                         killed
-24  fab   control  stv_fab_track.sv:383         eq-to-ne         unit-mshr                                         killed
-25  fab   data     stv_fab_track.sv:362         zeros-to-ones    unit-mshr                                         killed
+24  fab   control  stv_fab_track.sv:412         eq-to-ne         unit-mshr                                         killed
+25  fab   data     stv_fab_track.sv:390         zeros-to-ones    unit-mshr                                         killed
 27  snp   data     stv_snp.sv:737               zeros-to-ones    unit-snp                                          equivalent
 28  snp   data     stv_snp.sv:713               true-to-false    unit-snp                                          killed
 29  ras   control  stv_ras.sv:129               true-to-false    unit-snp                                          killed
@@ -177,18 +177,24 @@ ID  Unit  Kind     Line                         Operator         Tests          
 34  mshr  data     stv_mshr_file.sv:287         plus-to-minus    unit-mshr                                         killed
 ==  ====  =======  ===========================  ===============  ================================================  ==========
 
-The run ended with 30 passed and 0 failed in 1,828 s on a machine shared
-with a synthesis and two layouts. Rows 13 and 27 were proved equivalent by
-eqy and the other 28 rows were killed, row 34 by the unit-mshr check
-``wb_poll``. The rows whose text had moved since they were drawn were pointed
-at the new line of the same text before the run. None of the rows is waived.
+The run ended with 30 passed and 0 failed in 1,976 s on a machine shared
+with three unit layouts. Rows 13 and 27 were proved equivalent by eqy and the
+other 28 rows were killed. The rows whose text had moved since they were
+drawn were pointed at the new line of the same text before the run. Rows 24
+and 25 moved again afterwards, when the timeout limits of
+``stv_fab_track.sv`` were registered, and the table gives their new lines.
+None of the rows is waived.
 
 3 Run times
 ===========
 
-One run of ``.ci/run`` on a clean clone took 49 minutes on an 8-core machine
-shared with a full-size synthesis and two layouts, with lint and elab,
-``make test`` (156 tests and unit runs), ``make coverage`` with four jobs
-(151 runs in 183 s after its build), ``make formal``, and ``make mutants``
-with four rows at a time (1,828 s for 30 rows, baselines included). It ended
-192 passed, 0 failed.
+One run of ``.ci/run`` on a clean clone took 63 minutes on an 8-core machine
+shared with three unit layouts, with lint and elab, ``make test`` (183 tests
+and 7 unit runs), ``make coverage`` with four jobs (183 runs in 285 s after
+its build), ``make formal``, and ``make mutants`` with four rows at a time
+(1,976 s for 30 rows, baselines included). It ended 220 passed, 3 failed.
+The three failures were ``unit-core``, ``unit-txs-abt`` and ``unit-snp``,
+which reached the 420 s wall-clock limit of a test while the layouts held
+most of the machine. Each builds its testbenches one after another before it
+runs, and ``unit-snp`` alone took 123 s. Unit targets now have a wall-clock
+limit of 900 s, and that run was made before the change.
