@@ -10,7 +10,7 @@ MSHR_VERILATOR ?= verilator
 MSHR_VFLAGS    := --binary --timing --timescale 1ns/1ps --assert -Wall -Wno-fatal \
                   -Wno-UNUSEDPARAM -j 2 \
                   --x-assign unique --x-initial unique --output-split 5000 --output-split-cfuncs 500 \
-                  -CFLAGS -O1
+                  -Idv/unit/mshr -CFLAGS -O1
 MSHR_RUNFLAGS  := +verilator+rand+reset+2
 MSHR_TESTS     := coalesce full store_join upgrade_data wb_wait tracked retry resend timeout reset \
                   wb_fair id_rest rest_new_miss reset_start upgrade_lost upgrade_meets_invalidate \
@@ -40,8 +40,9 @@ MSHR_SRC := rtl/common/stv_pkg.sv \
             rtl/fab/stv_fab_track.sv \
             rtl/fab/stv_fab.sv \
             dv/unit/mshr/tb_mshr.sv
+MSHR_INC := dv/unit/mshr/tb_mshr_base.svh
 
-$(MSHR_BUILD)/test_mshr: $(MSHR_SRC) dv/unit/mshr/mshr.mk
+$(MSHR_BUILD)/test_mshr: $(MSHR_SRC) $(MSHR_INC) dv/unit/mshr/mshr.mk
 	@mkdir -p $(@D)
 	$(MSHR_VERILATOR) $(MSHR_VFLAGS) --top-module tb_mshr --Mdir $(@D) -o $(@F) $(MSHR_SRC)
 
@@ -51,7 +52,7 @@ MSHR_COPY_SRC   := rtl/common/stv_pkg.sv \
                    rtl/mshr/stv_mshr_copy.sv \
                    dv/unit/mshr/tb_mshr_copy.sv
 
-$(MSHR_COPY_BUILD)/test_mshr_copy: $(MSHR_COPY_SRC) dv/unit/mshr/mshr.mk
+$(MSHR_COPY_BUILD)/test_mshr_copy: $(MSHR_COPY_SRC) $(MSHR_INC) dv/unit/mshr/mshr.mk
 	@mkdir -p $(@D)
 	$(MSHR_VERILATOR) $(MSHR_VFLAGS) --top-module tb_mshr_copy --Mdir $(@D) -o $(@F) $(MSHR_COPY_SRC)
 

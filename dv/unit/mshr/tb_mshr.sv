@@ -28,19 +28,11 @@ module tb_mshr;
   // Clock, reset and knobs
   // ===========================================================================
 
-  logic clk;
-  logic rst_n;
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
+  `include "tb_mshr_base.svh"
 
   string test_name;
   int    seed;
   int    cycles;
-  int    errors;
-  int    cycle;
 
   // Per-mille probabilities of the random stimulus
   int    p_load;
@@ -57,13 +49,6 @@ module tb_mshr;
 
   function automatic bit chance(int per_mille);
     return int'($urandom_range(999)) < per_mille;
-  endfunction
-
-  function automatic void fail(string message);
-    if (errors < 20) begin
-      $display("ERROR cycle %0d: %s", cycle, message);
-    end
-    errors++;
   endfunction
 
   // ===========================================================================
@@ -1606,17 +1591,9 @@ module tb_mshr;
           pipe_update(UpdateSt, UPD_SET_WRITE, line, way, thread, tracked);
         end
       end else begin
-        plan_next[2].valid             = 1'b1;
-        plan_next[2].req.port          = PORT_ST;
-        plan_next[2].req.thread        = thread;
-        plan_next[2].req.addr          = {line, 6'b0};
-        plan_next[2].req.size          = SIZE_8;
-        plan_next[2].req.store         = 1'b1;
-        plan_next[2].req.upgrade       = way >= 0;
+        plan_store(thread, line);
         plan_next[2].req.victim_buffer = in_vb;
         plan_next[2].req.tracked       = tracked;
-        plan_next[2].req.seq           = ts[thread].seq;
-        plan_next[2].way               = way;
       end
     end
   endfunction
@@ -1957,42 +1934,13 @@ module tb_mshr;
     #1;
     errors = 0;
     cycle = 0;
-    ts = '0;
-    copy_pending = 1'b0;
-    copy_busy = 1'b0;
-    vb_read_pending = 1'b0;
-    vb.delete();
-    swap.delete();
+    clear_models();
     flash = '0;
     flash_request = '0;
     ras_ctrl = '0;
     ras_ctrl.fab_timeout = 16'(timeout);
-    req_credits = 0;
-    wdat_credits = 0;
-    victim_rsp_due = -1;
-    line_rd_pending = 1'b0;
-    line_wr_pending = 1'b0;
-    foreach (plan_next[p]) begin
-      plan_next[p].valid  = 1'b0;
-      plan_stage[p].valid = 1'b0;
-      plan[p].valid       = 1'b0;
-    end
-    for (int unsigned set = 0; set < PoolSets; set++) begin
-      for (int unsigned way = 0; way < Ways; way++) begin
-        cache[set][way] = '{default: '0};
-      end
-    end
     credit_hold = 0;
     snoop_credits = 0;
-    sdat_beat = 0;
-    sdat_taken = 0;
-    snoop_lookup_pending = 1'b0;
-    snoop_read_pending = 1'b0;
-    token_step = TOKEN_IDLE;
-    srsp_pending = 0;
-    srsp_taken = 0;
-    srsp_credits = 0;
-    snoop_set_hold = 0;
     hold_answers = 1'b0;
     prefer_victim = 1'b0;
     updates_seen = 0;

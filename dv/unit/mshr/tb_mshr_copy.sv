@@ -27,25 +27,10 @@ module tb_mshr_copy;
   // Clock and checks
   // ===========================================================================
 
-  logic clk;
-  logic rst_n;
+  `include "tb_mshr_base.svh"
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
-
-  int cycle;
-  int errors;
   int cases;
   int cancelled;
-
-  function automatic void fail(string message);
-    if (errors < 20) begin
-      $display("ERROR cycle %0d: %s", cycle, message);
-    end
-    errors++;
-  endfunction
 
   // ===========================================================================
   // Unit under test
