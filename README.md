@@ -136,20 +136,20 @@ named beside it, which run under `make test`.
 | Port-1 bank-conflict replay, and LD_REPLAY for a tag parity error, a load over a parked store, an uncorrectable error in a clean line, a sibling abort, a scrub action and a bank taken for a line read | `bank_conflict`, `inject_tag_parity`, `load_after_parked_store`, `review_upgrade_after_ue_invalidate`, `sibling_load_hits_write_set`, `scrub_invalidate_load_replay`, `line_read_bank_steal` |
 | One store port with a store queue per thread, and partial stores merged in the store data buffer | `hit_store`, `meet_full_store_queue`, `ecc_partial_store_uncorrectable` |
 | Flat nesting to depth 15, suspend and resume, doomed transactions, explicit abort with a code | `nest_depth_15`, `nest_overflow`, `nest_overflow_suspended`, `suspend_resume`, `doomed_access`, `abort_explicit` |
-| TXSTAT with cause, code, conflict address, retry hint and depth | `txstat_fields`, `abort_explicit`, `inject_double_bit_dirty` |
+| TXSTAT with cause, code, conflict address, retry hint and depth | `txstat_fields`, `abort_explicit`, `requirement_example` |
 | Requester-wins conflicts on the R and W bits for sibling loads and stores, own untracked stores and snoops | `sibling_store_hits_read_set`, `sibling_load_hits_write_set`, `self_conflict`, `snoop_shared_read_set`, `snoop_shared_write_set`, `snoop_inv_write_set` |
-| Conflicts found in the signatures, the victim buffer and accesses in flight | `evict_read_set_snoop_evicted_line`, `review_two_installs_w_victim_snoop`, `sibling_same_cycle` |
-| Commit, and an abort note as fast at a write set of 400 lines as at 1 line | `commit_basic`, `perf_abort_latency_1`, `perf_abort_latency_400` |
+| Conflicts found in the signatures, the victim buffer and accesses in flight | `evict_read_set_snoop_evicted_line`, `review_two_installs_w_victim_snoop`, `review_swap_back_snoop`, `sibling_same_cycle` |
+| Commit, and an abort note within 12 cycles of snoop accept at write sets of 1 and 400 lines | `commit_basic`, `perf_abort_latency_1`, `perf_abort_latency_400` |
 | A clean copy of a dirty line before its first tracked store | `abort_restores_image`, `meet_store_during_copy` |
 | The 32-line limit of constrained transactions | `constrained_33rd_line`, `constrained_32_lines_commit` |
 | Escalation through the token, with a 2,048-cycle RETRY window | `escalation_token`, `escalation_retry_window`, `escalation_sibling_held`, `progress_one_line` |
-| 16 MSHRs, each request at the port in the earliest cycle that the specification allows | `perf_miss_bandwidth`, `mshr_miss_request_latency` |
+| 16 MSHRs, each request at the port in the earliest cycle that the specification allows | `perf_miss_bandwidth` (known issue 2), `mshr_miss_request_latency` |
 | Misses to one line joined in one MSHR | `meet_two_misses_one_line`, `mshr_join_before_send`, `mshr_join_at_hand_over` |
 | UPGRADE of a shared line, completed without a line change when the line was lost meanwhile | `meet_upgrade_invalidated`, `upgrade_lost_evicted`, `upgrade_lost_invalidated`, `mshr_upgrade_invalidate_sweep` |
 | RETRY backoff | `meet_home_retry` |
 | Fills through the install buffer | `perf_install_rate`, `mshr_interleaved_fills` |
 | Eviction by kind into the writeback buffer, the signatures or the victim buffer | `eviction_writeback`, `evict_read_set_signature`, `evict_write_set_victim_buffer` |
-| A snoop pipe that plans the next snoop while the previous one answers | `review_snoop_train_one_set` |
+| Snoops in consecutive cycles on one set, each answered with its own data and conflicts | `review_snoop_train_one_set` |
 | Misses that wait for committed victim-buffer entries and writebacks of their line | `vb_committed_miss`, `pipe_committed_victim_drain_load`, `mshr_miss_during_victim_drain` |
 | Fabric channels with credits and transaction ids, registered at the ports in both directions | `fabric_credit_from_flop`, `fabric_snoop_credit_in_flight`, `fabric_reset_boundary_flops` |
 | One resend of a timed-out request, and an id that rests after a resend | `fabric_timeout_resend`, `fabric_timeout_fatal`, `fabric_resend_id_quarantine`, `model_grant_id_rest_new_miss` |
