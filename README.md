@@ -85,6 +85,8 @@ and `stv_wb`. `stv_rst_sync` drives the reset of every unit.
 Abort requests reach `stv_abt` from `stv_req`, `stv_data`, `stv_sig`,
 `stv_mshr` and `stv_snp`, and error events reach `stv_ras` from `stv_data`,
 `stv_tag`, `stv_txs`, `stv_sig`, `stv_mshr`, `stv_wb` and `stv_fab`.
+Injection completions reach `stv_ras` from `stv_data`, `stv_tag`, `stv_txs`
+and `stv_sig`, whose victim buffer shares the signature unit's handshake.
 
 ## Layout
 
