@@ -134,7 +134,7 @@ case. The results of those runs are given in the Measured results section of the
      - Copies use writeback buffer entries, not MSHRs. The throughput run
        states its stores per copied line and reports copies per store. The
        copy itself is required.
-     - ``perf_hit_throughput``
+     - ``perf_hit_throughput`` (a listed known failure)
    * - 12
      - Bank select, full SECDED correction, alignment and forwarding in T+2
        do not fit the 2.35 ns cycle together with the SRAM access.
@@ -168,7 +168,7 @@ case. The results of those runs are given in the Measured results section of the
      - medium
      - The buffer gets one read and one write per cycle on free banks, its own
        decoder and encoder, and combines stores to the same word.
-     - ``perf_hit_throughput``
+     - ``perf_hit_throughput`` (a listed known failure)
 
 2 Second review
 ===============
@@ -197,9 +197,10 @@ rules. The cases found are listed in the following table with their fixes.
        the buffer drain check until its flops change. Stores to it park,
        loads return LD_REPLAY, and lookups already in flight finish first.
      - ``unit-core`` (drain), ``random_alone``, ``meet_store_during_copy``,
-       ``meet_victim_tracked_load``, pipeline model run ``pipeline`` (case
-       PP5). The directed test of PP5 still passes with the copy settle
-       cycle removed, because the drain check guards the same hazard.
+       ``meet_partial_store_during_copy``, ``meet_victim_tracked_load``,
+       pipeline model run ``pipeline`` (case PP5). The directed tests of PP5
+       still pass with the copy settle cycle removed, because the drain check
+       guards the same hazard.
    * - 2
      - An agent holding a read-set line answers SNP_SHARED with ACK, and the
        home node drops it from the sharers. A later RD_UNIQUE by another
@@ -316,7 +317,7 @@ failing case before it was fixed.
        COMP_ACK.
      - high
      - Ready lines move from a rotating start.
-     - ``perf_miss_bandwidth``, ``perf_install_rate``
+     - ``perf_miss_bandwidth`` (a listed known failure), ``perf_install_rate``
    * - 8
      - A store's UPGRADE is outstanding when its clean shared line is
        invalidated for an uncorrectable error, and a shared fill reuses the
@@ -761,7 +762,9 @@ failing case before it was fixed.
      - Corrected-word write-backs, scrub reads and scrub write-backs
        refused 8 cycles in a row take their bank from the loads, so each is
        granted within 9 cycles of its first refusal.
-     - ``correction_load_starve`` (the scrub-read bound has no test)
+     - ``correction_load_starve`` for a corrected word and
+       ``meet_a_scrub_read_bound`` for a scrub read. The bound of a scrub
+       write-back has no test.
    * - 44
      - A line is marked for a state-word parity error while its clean copy
        is being read. The copy still sends WB_KEEP_EXCL with unpoisoned data
@@ -772,7 +775,8 @@ failing case before it was fixed.
        seen after the read has answered still lets the copy go, with the
        ECC-checked data read before the mark, as section 6.3 of the interface
        specification states.
-     - ``unit-mshr`` (``marked_copy``), ``copy_marked_line``
+     - ``unit-mshr`` (``marked_copy``), ``copy_marked_line`` (a listed known
+       failure)
    * - 45
      - A double-bit error sits in a word of a dirty line, and a tracked store
        to another word of the line starts its clean copy. The copy leaves
