@@ -211,6 +211,6 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 12. A line marked for a state-word parity error after its clean copy's line read has answered still leaves as WB_KEEP_EXCL, with the ECC-checked data read before the mark, ahead of its poisoned WB_FULL (section 6.3 of the specification). A mark seen before the read answers cancels the copy (`unit-mshr`, `marked_copy`). Poisoning the late case needs the writeback buffer to poison a live WB_KEEP_EXCL entry when the flush offers the line's WB_FULL, which was not built. `copy_marked_line` fails on this case and is a known failure.
 13. A store parked for another cause than its own miss (a refused miss, a lock) is woken by every MSHR store wake, and its next pass may find the same cause again. Store pipe passes are not visible at the ports, so this cost was not measured.
 14. The L1 relies on the home node for late answers to resent requests. Rule 12 of section 7.5 of the specification requires every answer to a resent request to arrive within FAB_TIMEOUT cycles of the resend or never, and within that bound no answer is taken by a request it does not answer (`fabric_late_repeat_read`, `fabric_late_repeat_writeback`, `fabric_late_repeat_token`). Beyond the bound, a repeat is dropped unless the next request on its id has itself been resent, and an answer of the resend's generation that arrives before the resend has left is taken. Both were found by reasoning and have no test.
-15. An install waits, keeping its install entry, while every way of its set is held by store data buffer entries or by the clean copy under way and the one waiting (section 4.3 of the specification). This was found by reasoning and has no test.
+15. Two fills into a set whose every way is held, or whose freed ways need a writeback entry while the buffer is full, take both install entries, so fills into other sets wait too (section 4.3 of the specification). `install_held_ways` fails on this case and is a known failure. A store stream alone did not starve an install in 20,000 cycles.
 16. Model case PM4 (a resent TOKEN_REL acted on twice by the home node) cannot be reached at the ports, because the L1 has one token id that rests after a resend. Its test fails only with that rest also removed (section 10.1 of `doc/protocol_model.rst`). Every other model case has a test that fails on a copy without its rule, or, for PP2, PP5 and PP7, without the rule and the logic that also covers it.
 17. `inject_state_parity_abort` does not reach the parity check of a flash: the TXS_PARITY abort notes of both threads come four cycles after a TXSTAT, before the TXABORT whose flash the test aims at is accepted. The row of section 8 of the specification on an upset W bit during a flash is therefore covered only by the unit tests of `unit-txs-abt`.

@@ -63,3 +63,19 @@ current RTL. Their tests stay in the suite.
 | inject_state_parity | the test read the counters before the flush's poisoned writeback had left the L1 (a test fault, fixed in the test) |
 | evict_write_set_victim_buffer | a load of a line draining from the victim buffer was not answered within 20,000 cycles (seen once, not reproduced since) |
 | copy_data_error | a double-bit error found by a clean copy in a dirty line left poisoned on WDAT but stayed unpoisoned in the bank, so the next load of the word logged DATA_UE a second time (sections 9.2 and 9.3) |
+
+4. Two installs waiting in one held set stop fills into other sets
+   (install_held_ways).
+   Stimulus: every line of a set is dirty. 16 clean copies fill the
+   writeback buffer and their RSP_COMP is held. A copy of L6 is under way
+   and one of L7 waits, and stores hold L0 to L5. A miss into the set is
+   filled and waits. 200 cycles later a second miss goes into the same set,
+   then a miss into an empty set, which needs no victim and no writeback
+   entry.
+   Expected: the fill of the empty set is installed while the held set
+   waits (section 4.3, a held line delays only installs into its own set,
+   and section 8, a full writeback buffer delays only the work that needs
+   an entry).
+   Seen: it is answered 395 to 397 cycles after its fill, once the
+   writebacks are released. With the second miss sent to another set
+   instead, it is answered in 34 cycles.
