@@ -1,6 +1,8 @@
 // =============================================================================
 // tm.cpp : nesting, suspend, doom, conflicts, evictions and escalation
 // =============================================================================
+#include <vector>
+
 #include "env.h"
 #include "regs.h"
 
@@ -10,6 +12,7 @@ namespace {
 
 constexpr uint64_t kBase = 0x80001000ull;
 constexpr uint64_t kSetStride = uint64_t(kSets) * kLineBytes;  // next line of one set
+constexpr uint64_t kAbortLatency = 12;  // snoop accept to abort_valid_o, measured target
 
 void bring_up(Env& env) {
   env.reset(8);
@@ -420,9 +423,73 @@ STV_TEST(escalation_token) {
          (unsigned long long)env.home.stats().srsp[SRSP_RETRY]);
 }
 
+namespace {
+
+const char* srsp_name(int op) {
+  static const char* const names[] = {"SRSP_ACK", "SRSP_ACK_DATA", "SRSP_RETRY"};
+  return op >= 0 && op < 3 ? names[op] : "no answer";
+}
+
+// Snoop arrivals and answers at the fabric port, and abort notes of thread 0
+struct SnoopEdgeLog {
+  struct Snoop {
+    uint64_t arrived = 0;
+    uint64_t line = 0;
+    int id = -1;
+    int answer = -1;
+    uint64_t answered = 0;
+  };
+
+  void sample(const Env& env, uint64_t cycle) {
+    if (env.in_.snp_valid) {
+      Snoop s;
+      s.arrived = cycle;
+      s.line = env.in_.snp.line;
+      s.id = env.in_.snp.id;
+      snoops.push_back(s);
+    }
+    if (env.out_.srsp_valid)
+      for (auto it = snoops.rbegin(); it != snoops.rend(); ++it)
+        if (it->id == env.out_.srsp.id && it->answer < 0) {
+          it->answer = env.out_.srsp.op;
+          it->answered = cycle;
+          break;
+        }
+    if (env.out_.abort_valid[0]) notes.push_back(cycle);
+  }
+
+  // Index of the first snoop of the line from a cycle on, -1 if none
+  int first(uint64_t line, uint64_t from) const {
+    for (size_t i = 0; i < snoops.size(); ++i)
+      if (snoops[i].line == line && snoops[i].arrived >= from) return int(i);
+    return -1;
+  }
+
+  std::vector<Snoop> snoops;
+  std::vector<uint64_t> notes;
+};
+
+}  // namespace
+
+// The window opens at the conflict decision of the first snoop B and closes
+// 2,048 cycles later. Each round runs one escalated transaction that has read
+// lines B and C, sends B and then sends C to arrive k cycles after B, for k
+// from 2,042 to 2,053. Both snoops find an empty queue and a clean line with
+// R set, so their decisions follow their arrivals by the same number of
+// cycles, and the window closes between k = 2,047 (last arrival inside) and
+// k = 2,048 (first arrival outside).
+//
+// C inside is answered RETRY and changes nothing, although its answer leaves
+// after the close. Both requesters ask again after each RETRY, and the first
+// snoop after the close aborts the holder (CONFLICT_EXT with its address).
+// C outside is answered without RETRY and aborts the holder itself. No snoop
+// that arrives 2,048 cycles or more after B is answered RETRY. The directed
+// requester asks again 64 cycles after each RETRY, so a round whose C meets
+// another snoop within 8 cycles proves nothing and is not counted, and both
+// edge rounds must be counted.
 STV_TEST(escalation_retry_window) {
   bring_up(env);
-  uint64_t a = kBase + 0x7000;
+  const uint64_t a = kBase + 0x7000;
   for (int attempt = 0; attempt < kEscalateAborts && !Log::get().stopped(); ++attempt) {
     env.do_tx(0, OP_TXBEGIN, true);
     env.do_load(0, a);
@@ -430,18 +497,133 @@ STV_TEST(escalation_retry_window) {
     wait_doomed(env, 0);
     env.do_tx(0, OP_TXEND);
   }
-  env.do_tx(0, OP_TXBEGIN, true);
-  env.do_load(0, a);
-  // Keep asking for the line: RETRY for the window, then the abort
-  uint64_t first = env.cycle();
-  env.home.send_snoop_to_l1(SNP_INV, line_of(a), env.cycle());
-  env.run_until([&] { return env.ref.thread(0).doomed; }, uint64_t(kRetryWindow) + 4000, "the RETRY window to close");
-  uint64_t span = env.cycle() - first;
-  EXPECT(env, span >= uint64_t(kRetryWindow) - 16, "escalated transaction aborted %llu cycles after its first conflict",
-         (unsigned long long)span);
-  OpP e = env.do_tx(0, OP_TXEND);
-  EXPECT(env, e->tx_rsp.status == TX_ABORTED && e->tx_rsp.cause == CAUSE_CONFLICT_EXT,
-         "after the window: TXEND %d cause %s", e->tx_rsp.status, cause_name(e->tx_rsp.cause));
+
+  SnoopEdgeLog log;
+  env.per_cycle = [&](uint64_t c) { log.sample(env, c); };
+  constexpr int kFirst = kRetryWindow - 6;
+  constexpr int kLast = kRetryWindow + 5;
+  char seen[kLast - kFirst + 2] = {0};
+  int reached_inside = 0;
+  int reached_outside = 0;
+  int64_t retry_after_close = -1;
+
+  for (int k = kFirst; k <= kLast && !Log::get().stopped(); ++k) {
+    const int round = k - kFirst;
+    const uint64_t b = kBase + 0x20000 + 0x100 * uint64_t(round);
+    const uint64_t c = b + kLineBytes;
+    seen[round] = '-';
+
+    OpP begin = env.do_tx(0, OP_TXBEGIN, true);
+    EXPECT(env, begin->tx_rsp.status == TX_OK && env.ref.thread(0).escalated,
+           "k = %d: the constrained TXBEGIN returned %s and did not escalate", k, status_name(begin->tx_rsp.status));
+    env.do_load(0, b);
+    env.do_load(0, c);
+    env.wait_idle();
+    if (Log::get().stopped()) break;
+
+    // B opens the window
+    const size_t notes_before = log.notes.size();
+    const uint64_t from = env.cycle();
+    env.home.send_snoop_to_l1(SNP_INV, line_of(b), env.cycle());
+    env.run_until([&] { return log.first(line_of(b), from) >= 0; }, 200, "the snoop of B");
+    const int opened = log.first(line_of(b), from);
+    if (opened < 0) break;
+    const uint64_t open_arrival = log.snoops[size_t(opened)].arrived;
+
+    // C at k cycles after B
+    const uint64_t target = open_arrival + uint64_t(k);
+    if (env.cycle() < target) env.run(target - env.cycle());
+    env.home.send_snoop_to_l1(SNP_INV, line_of(c), env.cycle());
+    env.run_until([&] {
+      const int i = log.first(line_of(c), from);
+      return i >= 0 && log.snoops[size_t(i)].answer >= 0;
+    }, 400, "the answer to the snoop of C");
+    const int closing = log.first(line_of(c), from);
+    if (closing < 0 || log.snoops[size_t(closing)].answer < 0) break;
+    const SnoopEdgeLog::Snoop probe = log.snoops[size_t(closing)];
+
+    env.run_until([&] { return env.ref.thread(0).doomed; }, 1000, "the abort of the holder after the window");
+    OpP end = env.do_tx(0, OP_TXEND);
+    env.wait_idle();
+
+    // C counts only when it arrived on time with no other snoop near it and
+    // the holder still alive
+    uint64_t first_note = 0;
+    for (size_t i = notes_before; i < log.notes.size(); ++i)
+      if (!first_note) first_note = log.notes[i];
+    bool alone = probe.arrived == target && (first_note == 0 || first_note > target);
+    for (size_t i = size_t(opened) + 1; i < log.snoops.size(); ++i)
+      if (int(i) != closing && log.snoops[i].arrived + 8 >= target && log.snoops[i].arrived <= target + 8)
+        alone = false;
+
+    // The abort that C caused, if any, came before the next snoop of C, and
+    // the first snoop after the close comes from either requester
+    uint64_t next_c = ~uint64_t(0);
+    int after_close = -1;
+    for (size_t i = size_t(opened) + 1; i < log.snoops.size(); ++i) {
+      if (int(i) != closing && log.snoops[i].line == line_of(c) && next_c == ~uint64_t(0))
+        next_c = log.snoops[i].arrived;
+      if (int(i) != closing && after_close < 0 && log.snoops[i].arrived >= open_arrival + kRetryWindow)
+        after_close = int(i);
+    }
+    const bool retried = probe.answer == SRSP_RETRY;
+    const bool c_aborted = end->tx_rsp.conflict_valid && end->tx_rsp.conflict_addr == c && first_note &&
+                           first_note < next_c;
+    seen[round] = !alone ? '?' : (retried ? (c_aborted ? 'B' : 'R') : (c_aborted ? 'A' : '-'));
+
+    EXPECT(env, log.snoops[size_t(opened)].answer == SRSP_RETRY,
+           "k = %d: the snoop that opens the window was answered %s, RETRY expected", k,
+           srsp_name(log.snoops[size_t(opened)].answer));
+    EXPECT(env, end->tx_rsp.status == TX_ABORTED && end->tx_rsp.cause == CAUSE_CONFLICT_EXT,
+           "k = %d: after the window the TXEND returned %s cause %s, ABORTED with CONFLICT_EXT expected", k,
+           status_name(end->tx_rsp.status), cause_name(end->tx_rsp.cause));
+    for (size_t i = size_t(opened) + 1; i < log.snoops.size(); ++i)
+      EXPECT(env, int(i) == closing || log.snoops[i].arrived < open_arrival + kRetryWindow ||
+                      log.snoops[i].answer != SRSP_RETRY,
+             "k = %d: a snoop that arrived %llu cycles after B was answered RETRY", k,
+             (unsigned long long)(log.snoops[i].arrived - open_arrival));
+    if (!alone) continue;
+
+    EXPECT(env, !(retried && c_aborted),
+           "k = %d: C was answered RETRY %llu cycles after B arrived, and it also aborted the holder (note %llu "
+           "cycles after B, conflict address C)",
+           k, (unsigned long long)(probe.answered - open_arrival), (unsigned long long)(first_note - open_arrival));
+    if (k < kRetryWindow) {
+      ++reached_inside;
+      EXPECT(env, retried, "k = %d: C arrived inside the window and was answered %s, RETRY expected", k,
+             srsp_name(probe.answer));
+      if (k == kRetryWindow - 1 && retried)
+        retry_after_close = int64_t(probe.answered) - int64_t(open_arrival) - kRetryWindow;
+
+      // The requesters ask again after the close and win
+      const SnoopEdgeLog::Snoop* next = after_close >= 0 ? &log.snoops[size_t(after_close)] : nullptr;
+      EXPECT(env, next && end->tx_rsp.conflict_valid && end->tx_rsp.conflict_addr == next->line << kOffsetBits &&
+                      first_note > next->arrived && first_note <= next->arrived + kAbortLatency,
+             "k = %d: the holder was not aborted by the first snoop after the window (note %lld cycles after it, "
+             "conflict address 0x%llx)",
+             k, next ? (long long)first_note - (long long)next->arrived : -1LL,
+             (unsigned long long)end->tx_rsp.conflict_addr);
+    } else {
+      ++reached_outside;
+      EXPECT(env, !retried && c_aborted,
+             "k = %d: C arrived outside the window, was answered %s and %s the holder, an answer without RETRY "
+             "and an abort expected",
+             k, srsp_name(probe.answer), c_aborted ? "aborted" : "did not abort");
+    }
+  }
+  env.per_cycle = nullptr;
+
+  printf("escalation_retry_window: C from %d to %d cycles after B: %s (R RETRY, A aborted the holder, B both, - "
+         "neither, ? not alone)\n",
+         kFirst, kLast, seen);
+  printf("escalation_retry_window: C at %d was answered RETRY %lld cycles after the window closed\n",
+         kRetryWindow - 1, (long long)retry_after_close);
+  EXPECT(env, seen[kRetryWindow - 1 - kFirst] == 'R' || seen[kRetryWindow - 1 - kFirst] == 'A',
+         "the last arrival inside the window (k = %d) was not reached alone", kRetryWindow - 1);
+  EXPECT(env, seen[kRetryWindow - kFirst] == 'R' || seen[kRetryWindow - kFirst] == 'A',
+         "the first arrival outside the window (k = %d) was not reached alone", kRetryWindow);
+  EXPECT(env, reached_inside > 0 && reached_outside > 0, "%d rounds inside and %d outside were reached alone",
+         reached_inside, reached_outside);
 }
 
 STV_TEST(escalation_sibling_held) {
