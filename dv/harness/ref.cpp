@@ -583,9 +583,18 @@ void RefModel::snoop_sent(uint64_t cycle, const FabSnp& snp) {
 }
 
 void RefModel::snoop_answered(uint64_t cycle, const FabSnp& snp, int answer) {
-  (void)cycle;
-  if (answer == SRSP_RETRY) return;
   uint64_t sent = snoop_sent_cycle_.count(snp.id) ? snoop_sent_cycle_[snp.id] : cycle;
+
+  // A snoop answered RETRY changes nothing, so it can no longer be the cause
+  // or the conflict address of an abort
+  if (answer == SRSP_RETRY) {
+    const std::pair<uint64_t, uint64_t> entry(sent, snp.line);
+    for (int t = 0; t < 2; ++t) {
+      auto& lines = th_[t].snoop_lines;
+      lines.erase(std::remove(lines.begin(), lines.end(), entry), lines.end());
+    }
+    return;
+  }
   for (int t = 0; t < 2; ++t) {
     RefThread& th = th_[t];
     if (th.depth == 0 || th.doomed) continue;
