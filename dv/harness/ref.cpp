@@ -125,6 +125,12 @@ void RefModel::require_abort(int t, int cause, const std::string& why, uint64_t 
   }
 }
 
+void RefModel::require_state_upset(int t, uint64_t line, uint64_t cycle) {
+  const RefThread& th = th_[t];
+  if (th.depth == 0 || th.doomed) return;
+  require_abort(t, CAUSE_TXS_PARITY, "the state word of line 0x" + hexs(line) + " held a parity upset", cycle);
+}
+
 bool RefModel::cause_justified(int t, int cause, uint64_t cycle, std::string& why) const {
   const RefThread& th = th_[t];
   const RefThread& sib = th_[1 - t];

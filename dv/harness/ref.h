@@ -99,6 +99,9 @@ class RefModel {
   Provocations provoked;
   // Predicted fields for a TXSTAT in the current state
   TxRsp predict_stat(int t) const;
+  // A state word of the line holds a parity upset and a bit of thread t, so
+  // the flash of t's commit finds it and t's transaction cannot commit
+  void require_state_upset(int t, uint64_t line, uint64_t cycle);
 
  private:
   void apply_stores(int t, uint64_t cycle);
