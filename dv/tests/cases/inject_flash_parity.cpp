@@ -17,8 +17,9 @@ namespace {
 constexpr uint64_t kFlashBase = 0x80d00000ull;
 constexpr int kLastDelay = 8;
 
-// Line A takes the upset, line B is a second write-set line of thread 0 and
-// line C is read by thread 1. The three lines of a round are in three sets,
+// Line A takes the upset, line B is a second write-set line of thread 0,
+// line C is read by thread 1 and line Z, in B's set, is read by thread 0 for
+// a snoop to find. The three lines of a round are in three sets,
 // none of them set 0, which the TX operations look up with their zero address.
 uint64_t round_line(int region, int round) {
   const uint64_t set = uint64_t(1 + 42 * region + round % 42);
@@ -53,13 +54,25 @@ enum Upset {
   kLoadGainsW0,    // thread 0's load of a dirty line sets R0, W0 inverted on
   kSiblingParity,  // thread 1's load of a line thread 0 read sets R1, parity inverted
   kSiblingGainsW0, // as above on a dirty line, W0 inverted on
+  kSnoopParity,    // as kStoreParity, flashed by a snoop abort
+  kSnoopLosesW0,   // as kStoreLosesW0, flashed by a snoop abort
   kUpsets
 };
 
-const char* kUpsetName[] = {"store, parity", "store, W0 lost", "load, parity", "load, W0 gained",
-                            "sibling load, parity", "sibling load, W0 gained"};
+const char* kUpsetName[] = {"store, parity",        "store, W0 lost",          "load, parity",
+                            "load, W0 gained",      "sibling load, parity",    "sibling load, W0 gained",
+                            "snoop flash, parity", "snoop flash, W0 lost"};
 
 bool by_sibling(int upset) { return upset == kSiblingParity || upset == kSiblingGainsW0; }
+bool by_snoop(int upset) { return upset == kSnoopParity || upset == kSnoopLosesW0; }
+bool loses_w0(int upset) { return upset == kStoreLosesW0 || upset == kSnoopLosesW0; }
+
+// The upset whose rounds without a flash show how soon this one is found
+int writer_of(int upset) {
+  if (upset == kSnoopParity) return kStoreParity;
+  if (upset == kSnoopLosesW0) return kStoreLosesW0;
+  return upset;
+}
 
 const char* kKind[] = {"commit", "abort"};
 
@@ -73,6 +86,7 @@ struct Round {
 // What the ports showed of one round
 struct Seen {
   bool landed = false;
+  bool dropped = false;  // the snoop abort came first, so the store to A was dropped
   uint64_t access = 0;  // acceptance of the access that wrote the upset
   uint64_t write = 0;   // cycle of the flipped write, two before irq_o rose
   uint64_t flash = 0;   // cycle before the TXEND or TXABORT response
@@ -112,6 +126,7 @@ class FlashRounds {
  private:
   void check_aborts(const OpP& end, const OpP& close, const Counts& before, const Counts& after);
   void check_own_end(const Round& r, const OpP& end, const Counts& before, const Counts& after);
+  void check_dropped(const OpP& end, const OpP& reload, uint64_t a);
   void check_log(uint64_t a);
   void check_lines(uint64_t a, uint64_t b, uint64_t c, uint64_t from, const OpP& reload, bool committed);
 
@@ -129,6 +144,7 @@ Seen FlashRounds::run(const Round& r) {
   const uint64_t a = round_line(0, r.index);
   const uint64_t b = round_line(1, r.index);
   const uint64_t c = round_line(2, r.index);
+  const uint64_t z = b + 0x40000;
   const uint64_t tag = uint64_t(r.index) << 8;
   snprintf(label_, sizeof label_, "round %d (%s, %s, delay %d)", r.index, kUpsetName[r.upset], kKind[r.kind],
            r.delay);
@@ -141,7 +157,8 @@ Seen FlashRounds::run(const Round& r) {
   env.do_load(0, b);
   env.do_tx(0, OP_TXBEGIN);
   env.do_store(0, b, 0x4b00000000000000ull | tag);
-  if (r.upset == kStoreLosesW0 || by_sibling(r.upset)) env.do_load(0, a);
+  if (loses_w0(r.upset) || by_sibling(r.upset)) env.do_load(0, a);
+  if (by_snoop(r.upset)) env.do_load(0, z);
 
   // C read by thread 1 on both load ports, which moves them off A's set
   env.do_tx(1, OP_TXBEGIN);
@@ -155,19 +172,24 @@ Seen FlashRounds::run(const Round& r) {
   Counts before;
   before.take(env);
   const uint64_t from = env.cycle();
-  const int position = r.upset == kStoreLosesW0 || r.upset == kLoadGainsW0 || r.upset == kSiblingGainsW0 ? 0 : 8;
+  const int position = loses_w0(r.upset) || r.upset == kLoadGainsW0 || r.upset == kSiblingGainsW0 ? 0 : 8;
   if (!arm(env, reg::kInjState, 1, position, position)) return Seen();
   irq_rise_ = 0;
 
   // The access to A that writes the upset and the flash. A load behind a
   // load of A takes its port's lookup off A's set. Thread 0's own access
   // comes first and its flash is swept behind it, while the sibling's load
-  // is swept around a flash presented 4 cycles after the start.
+  // is swept around a flash presented 4 cycles after the start. The snoop of
+  // Z is made ready from 6 cycles before the store to 2 after it.
   seen_ = Seen();
   const uint64_t start = env.cycle() + 1;
   OpP access;
   OpP end;
-  if (by_sibling(r.upset)) {
+  if (by_snoop(r.upset)) {
+    access = env.core.store(0, a, 0x4a00000000000000ull | tag);
+    access->not_before = start + 6;
+    env.home.send_snoop_to_l1(SNP_INV, line_of(z), start + uint64_t(r.delay));
+  } else if (by_sibling(r.upset)) {
     access = env.core.load(1, a, SIZE_8, 1);
     access->not_before = start + uint64_t(r.delay);
     env.core.load(1, c + 16, SIZE_8, 1)->not_before = start + uint64_t(r.delay) + 1;
@@ -186,12 +208,19 @@ Seen FlashRounds::run(const Round& r) {
     env.ref.require_state_upset(0, line_of(a), start);
   }
 
-  // INJ_CTRL.ARM is polled until the flash has answered
+  // INJ_CTRL.ARM is polled until the flash has answered. The snoop abort's
+  // flash is the cycle before thread 0's note, and TXABORT then closes it.
   uint64_t armed_until = 0;
-  while (!end->done && !Log::get().stopped() && env.cycle() < start + 400)
+  auto flashed = [&] { return end ? end->done : seen_.notes[0] > 0; };
+  while (!flashed() && !Log::get().stopped() && env.cycle() < start + 400)
     if (read(env, reg::kInjCtrl) & reg::kInjArm) armed_until = env.cycle();
-  if (!env.wait(end, 100)) return Seen();
-  seen_.flash = end->done_cycle - 1;
+  if (!end) {
+    if (!env.run_until(flashed, 100, "thread 0's abort note")) return Seen();
+    seen_.flash = seen_.note[0] - 1;
+    end = env.core.txop(0, OP_TXABORT);
+  }
+  if (!env.wait(end, 400)) return Seen();
+  if (!seen_.flash) seen_.flash = end->done_cycle - 1;
   OpP reload = env.core.load(0, a);
   seen_.landed = !(read(env, reg::kInjCtrl) & reg::kInjArm);
   env.apb_write(reg::kInjCtrl, 0);
@@ -199,6 +228,11 @@ Seen FlashRounds::run(const Round& r) {
   seen_.access = access->accept_cycle;
   env.run_until([&] { return irq_rise_ != 0; }, 100, "irq_o for INJ_DONE");
   seen_.write = irq_rise_ - 2;
+  if (by_snoop(r.upset) && seen_.flash < seen_.write) {
+    seen_.dropped = true;
+    check_dropped(end, reload, a);
+    return seen_;
+  }
 
   // Thread 1 closes once its note has come
   env.run_until([&] { return seen_.notes[1] > 0; }, 400, "thread 1's abort note");
@@ -228,7 +262,8 @@ Seen FlashRounds::run(const Round& r) {
   if (seen_.in_flash()) {
     check_aborts(end, close, before, after);
   } else {
-    EXPECT(env, by_sibling(r.upset), "%s: the upset was written in cycle %llu, after the flash in cycle %llu", label_,
+    EXPECT(env, by_sibling(r.upset) || by_snoop(r.upset),
+           "%s: the upset was written in cycle %llu, after the flash in cycle %llu", label_,
            (unsigned long long)seen_.write, (unsigned long long)seen_.flash);
     check_own_end(r, end, before, after);
   }
@@ -237,10 +272,36 @@ Seen FlashRounds::run(const Round& r) {
   return seen_;
 }
 
-// Thread 0 ends by its own operation, and thread 1 alone aborts
+// The snoop aborted thread 0 before the flipped write, so the store to A is
+// dropped and the flip lands on a later write, such as the snoop's own
+// invalidate of Z. Thread 0's abort is judged, and A must not be the line
+// logged.
+void FlashRounds::check_dropped(const OpP& end, const OpP& reload, uint64_t a) {
+  Env& env = env_;
+  env.run(20);
+  env.do_tx(1, OP_TXEND);
+  env.wait(end, 400);
+  env.wait(reload, 2000);
+  env.wait_idle(10000);
+  const uint64_t logged = err_addr(env);
+  printf("inject_flash_parity: %-55s snoop abort in cycle %llu, store to A accepted in cycle %llu and dropped, "
+         "flip written in cycle %llu to 0x%llx\n",
+         label_, (unsigned long long)seen_.flash, (unsigned long long)seen_.access, (unsigned long long)seen_.write,
+         (unsigned long long)logged);
+  EXPECT(env, seen_.notes[0] == 1 && seen_.cause[0] == CAUSE_CONFLICT_EXT,
+         "%s: thread 0 had %d abort notes, the first with %s, one CONFLICT_EXT note expected", label_, seen_.notes[0],
+         cause_name(seen_.cause[0]));
+  EXPECT(env, logged != a,
+         "%s: the store to A accepted in cycle %llu wrote the flip into A's state word in cycle %llu, after the snoop "
+         "abort in cycle %llu",
+         label_, (unsigned long long)seen_.access, (unsigned long long)seen_.write, (unsigned long long)seen_.flash);
+}
+
+// Thread 0 ends by its own operation or the snoop, and thread 1 alone aborts
+// with TXS_PARITY
 void FlashRounds::check_own_end(const Round& r, const OpP& end, const Counts& before, const Counts& after) {
   Env& env = env_;
-  const int cause = r.kind == 0 ? CAUSE_NONE : CAUSE_EXPLICIT;
+  const int cause = by_snoop(r.upset) ? CAUSE_CONFLICT_EXT : r.kind == 0 ? CAUSE_NONE : CAUSE_EXPLICIT;
   const int status = r.kind == 0 ? TX_OK : TX_ABORTED;
   EXPECT(env, end->tx_rsp.status == status && seen_.notes[0] == (r.kind == 0 ? 0 : 1) && seen_.cause[0] == cause,
          "%s: %s returned %d with %d notes (%s) for an upset written after the flash, %d and %s expected", label_,
@@ -338,16 +399,19 @@ void FlashRounds::check_lines(uint64_t a, uint64_t b, uint64_t c, uint64_t from,
 // and the scrubber is off. Thread 0's TXEND or TXABORT is swept 1 to 9
 // cycles behind its own access (the core model holds it until the loads have
 // answered), and the sibling's load is swept from 4 cycles before to 4 after
-// a flash presented at a fixed cycle.
+// a flash presented at a fixed cycle. For an abort flash of a write-set line,
+// an SNP_INV of line Z, which thread 0 has read, is swept from 6 cycles
+// before thread 0's store to A to 2 cycles after it.
 //
 // The write is taken to be two cycles before irq_o rises for INJ_DONE, and
-// the flash to be the cycle before the TXEND or TXABORT response. A flash
-// after the write clears A while the flops hold the upset, so both threads
-// must abort with TXS_PARITY. The flash meets the upset when no TXS_PARITY
-// note has come by then, and both notes must then come in the next cycle. A
-// write in or after the cycle of the flash meets thread 1 alone. Every round
-// must log A, write it back once poisoned and read it again poisoned, and B
-// and C keep their data.
+// the flash to be the cycle before the TXEND or TXABORT response, or before
+// the snoop's abort note. A flash after the write clears A while the flops
+// hold the upset, so both threads must abort with TXS_PARITY. The flash
+// meets the upset when no TXS_PARITY note has come by then, and both notes
+// must then come in the next cycle. A write in or after the cycle of the
+// flash meets thread 1 alone, and a snoop abort before the write drops the
+// store, so the flip lands elsewhere. Every other round must log A, write it
+// back once poisoned and read it again poisoned, and B and C keep their data.
 //
 // Rounds whose notes came before their flash show how soon thread 1 aborts
 // without one. A flash that meets the upset earlier than that is counted as
@@ -365,7 +429,7 @@ STV_TEST(inject_flash_parity) {
   std::vector<std::pair<Round, Seen>> done;
   int index = 0;
   for (int upset = 0; upset < kUpsets; ++upset) {
-    for (int kind = 0; kind < 2; ++kind) {
+    for (int kind = by_snoop(upset) ? 1 : 0; kind < 2; ++kind) {
       for (int delay = 0; delay <= kLastDelay && !Log::get().stopped(); ++delay) {
         Round r;
         r.index = index++;
@@ -393,8 +457,10 @@ STV_TEST(inject_flash_parity) {
   int ahead[2] = {0, 0};
   int early[2] = {0, 0};
   int after[2] = {0, 0};
+  int dropped = 0;
   for (const auto& [r, seen] : done) {
-    if (!seen.landed) continue;
+    dropped += seen.dropped;
+    if (seen.dropped || !seen.landed) continue;
     if (!seen.in_flash()) {
       ++after[r.kind];
       continue;
@@ -403,7 +469,7 @@ STV_TEST(inject_flash_parity) {
       ++early[r.kind];
       continue;
     }
-    const auto it = unflashed.find(r.upset);
+    const auto it = unflashed.find(writer_of(r.upset));
     const bool first = it == unflashed.end() || seen.flash < seen.write + it->second;
     ++placed[r.kind];
     ahead[r.kind] += first;
@@ -423,8 +489,8 @@ STV_TEST(inject_flash_parity) {
            kUpsetName[upset], (unsigned long long)distance);
 
   printf("inject_flash_parity: %zu rounds; commit flash placed %d (ahead %d), found before %d, written after %d; "
-         "abort flash placed %d (ahead %d), found before %d, written after %d\n",
-         done.size(), placed[0], ahead[0], early[0], after[0], placed[1], ahead[1], early[1], after[1]);
+         "abort flash placed %d (ahead %d), found before %d, written after %d; store dropped by the snoop abort %d\n",
+         done.size(), placed[0], ahead[0], early[0], after[0], placed[1], ahead[1], early[1], after[1], dropped);
   EXPECT(env, placed[0] > 0, "no round placed the upset on a commit flash");
   EXPECT(env, placed[1] > 0, "no round placed the upset on an abort flash");
   EXPECT(env, ahead[0] > 0, "no commit flash came before every other reader of the upset");
