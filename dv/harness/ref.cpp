@@ -92,6 +92,8 @@ void RefModel::end_tx(int t, uint64_t cycle, bool committed) {
       STV_FAIL(cycle, "serializability: L1 thread %d: %s", t, why.c_str());
     ++stats_.commits[t];
     th.consecutive = 0;
+    th.commit_point = cycle;
+    th.commit_lines = th.touched;
   } else {
     ++stats_.aborts[t];
   }
@@ -125,10 +127,15 @@ void RefModel::require_abort(int t, int cause, const std::string& why, uint64_t 
   }
 }
 
-void RefModel::require_state_upset(int t, uint64_t line, uint64_t cycle) {
-  const RefThread& th = th_[t];
-  if (th.depth == 0 || th.doomed) return;
-  require_abort(t, CAUSE_TXS_PARITY, "the state word of line 0x" + hexs(line) + " held a parity upset", cycle);
+void RefModel::state_upset(int t, uint64_t line, uint64_t write) {
+  RefThread& th = th_[t];
+  const std::string why = "the state word of line 0x" + hexs(line << kOffsetBits) +
+                          " held a parity upset from cycle " + std::to_string(write + 1);
+  if (th.depth > 0 && !th.doomed && th.touched.count(line)) require_abort(t, CAUSE_TXS_PARITY, why, write);
+  // The commit point is the cycle after the flash
+  if (th.commit_point >= write + 2 && th.commit_lines.count(line))
+    STV_FAIL(th.commit_point, "ref: thread %d committed, but %s, and the transaction had touched the line", t,
+             why.c_str());
 }
 
 bool RefModel::cause_justified(int t, int cause, uint64_t cycle, std::string& why) const {

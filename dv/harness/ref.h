@@ -45,6 +45,8 @@ struct RefThread {
   std::map<uint64_t, uint64_t> read_lines;                 // line -> first OK response cycle
   std::set<uint64_t> touched;   // every line a tracked access was accepted for
   std::set<uint64_t> counted;   // lines with R or W surely set
+  uint64_t commit_point = 0;            // of the last committed transaction
+  std::set<uint64_t> commit_lines;      // lines that transaction touched
   std::vector<WordRef> reads;
   std::vector<std::pair<uint64_t, uint64_t>> snoop_lines;  // (cycle, line) seen during the TX
   std::vector<uint64_t> sibling_lines;
@@ -99,9 +101,10 @@ class RefModel {
   Provocations provoked;
   // Predicted fields for a TXSTAT in the current state
   TxRsp predict_stat(int t) const;
-  // A state word of the line holds a parity upset and a bit of thread t, so
-  // the flash of t's commit finds it and t's transaction cannot commit
-  void require_state_upset(int t, uint64_t line, uint64_t cycle);
+  // The state word of the line took a parity upset in cycle `write`. A flash
+  // of thread t that clears the line after that cycle must abort t with
+  // TXS_PARITY, so no such commit may stand, earlier or later.
+  void state_upset(int t, uint64_t line, uint64_t write);
 
  private:
   void apply_stores(int t, uint64_t cycle);

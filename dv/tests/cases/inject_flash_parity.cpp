@@ -205,7 +205,6 @@ Seen FlashRounds::run(const Round& r) {
     access->not_before = start;
     end = env.core.txop(0, r.kind == 0 ? OP_TXEND : OP_TXABORT, false, 7);
     end->not_before = start + 1 + uint64_t(r.delay);
-    env.ref.require_state_upset(0, line_of(a), start);
   }
 
   // INJ_CTRL.ARM is polled until the flash has answered. The snoop abort's
@@ -233,6 +232,8 @@ Seen FlashRounds::run(const Round& r) {
     check_dropped(end, reload, a);
     return seen_;
   }
+  env.ref.state_upset(0, line_of(a), seen_.write);
+  env.ref.state_upset(1, line_of(a), seen_.write);
 
   // Thread 1 closes once its note has come
   env.run_until([&] { return seen_.notes[1] > 0; }, 400, "thread 1's abort note");
