@@ -19,8 +19,8 @@ constexpr int kLastDelay = 8;
 
 // Line A takes the upset, line B is a second write-set line of thread 0,
 // line C is read by thread 1 and line Z, in B's set, is read by thread 0 for
-// a snoop to find. The three lines of a round are in three sets,
-// none of them set 0, which the TX operations look up with their zero address.
+// a snoop to find. A, B and C are in three sets, none of them set 0, which
+// the TX operations look up with their zero address.
 uint64_t round_line(int region, int round) {
   const uint64_t set = uint64_t(1 + 42 * region + round % 42);
   return kFlashBase + 0x100000 * uint64_t(region) + uint64_t(kSets) * kLineBytes * uint64_t(round) + kLineBytes * set;
@@ -59,9 +59,16 @@ enum Upset {
   kUpsets
 };
 
-const char* kUpsetName[] = {"store, parity",        "store, W0 lost",          "load, parity",
-                            "load, W0 gained",      "sibling load, parity",    "sibling load, W0 gained",
-                            "snoop flash, parity", "snoop flash, W0 lost"};
+const char* kUpsetName[] = {
+    "store, parity",
+    "store, W0 lost",
+    "load, parity",
+    "load, W0 gained",
+    "sibling load, parity",
+    "sibling load, W0 gained",
+    "snoop flash, parity",
+    "snoop flash, W0 lost",
+};
 
 bool by_sibling(int upset) { return upset == kSiblingParity || upset == kSiblingGainsW0; }
 bool by_snoop(int upset) { return upset == kSnoopParity || upset == kSnoopLosesW0; }
@@ -87,9 +94,9 @@ struct Round {
 struct Seen {
   bool landed = false;
   bool dropped = false;  // the snoop abort came first, so the store to A was dropped
-  uint64_t access = 0;  // acceptance of the access that wrote the upset
-  uint64_t write = 0;   // cycle of the flipped write, two before irq_o rose
-  uint64_t flash = 0;   // cycle before the TXEND or TXABORT response
+  uint64_t access = 0;   // acceptance of the access that wrote the upset
+  uint64_t write = 0;    // cycle of the flipped write, two before irq_o rose
+  uint64_t flash = 0;    // cycle before the TXEND or TXABORT response, or the snoop's note
   uint64_t note[2] = {0, 0};
   int cause[2] = {CAUSE_NONE, CAUSE_NONE};
   int notes[2] = {0, 0};
