@@ -414,15 +414,37 @@ module stv_fab_track
                                 (fatal && expire_id == FabIdToken &&
                                  op_q[FabIdToken] == REQ_TOKEN_REL);
 
+  // The event leaves from flops, because the expiry pick, the address mux
+  // and the port's output delay do not fit in one cycle
+  err_event_t err_event;
+  logic       err_valid_q;
+  err_event_t err_q;
+
   always_comb begin
-    err_valid_o      = expire_any;
-    err_o            = '0;
-    err_o.cls        = fatal ? ERR_FAB_FATAL : ERR_FAB_TIMEOUT;
-    err_o.unit       = UNIT_FAB;
-    err_o.addr_valid = expire_id != FabIdToken;
-    err_o.addr       = expire_id != FabIdToken ? {addr_q[expire_id], OffsetBits'(0)} : '0;
-    err_o.syndrome   = 8'(expire_id);
+    err_event            = '0;
+    err_event.cls        = fatal ? ERR_FAB_FATAL : ERR_FAB_TIMEOUT;
+    err_event.unit       = UNIT_FAB;
+    err_event.addr_valid = expire_id != FabIdToken;
+    err_event.addr       = expire_id != FabIdToken ? {addr_q[expire_id], OffsetBits'(0)} : '0;
+    err_event.syndrome   = 8'(expire_id);
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q <= 1'b0;
+    end else begin
+      err_valid_q <= expire_any;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (expire_any) begin
+      err_q <= err_event;
+    end
+  end
+
+  assign err_valid_o = err_valid_q;
+  assign err_o       = err_q;
 
   // ===========================================================================
   // Assertions
