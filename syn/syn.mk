@@ -59,6 +59,10 @@ PNR_PARAMS := Cfg stv_pkg::StvLayoutCfg
 # its die edge holds 2,208 pin positions for 2,891 pins, so it gets a larger die.
 PNR_UTILIZATION_snp := 20
 
+# stv_data_scrub carries whole lines on its ports: 2,089 pins need a die edge
+# of 200.5 um, against 161.4 um at the default utilization
+PNR_UTILIZATION_data_scrub := 25
+
 # Flow call of one unit: work folder, then unit name
 pnr_flow = $(SYN_FLOW) WORK_HOME=$(abspath $(1)) \
              DESIGN_NAME=$(or $(PNR_DESIGN_$(2)),stv_$(2)) \
