@@ -402,16 +402,34 @@ module stv_fab_track
   // Fatal timeouts and error events
   // ===========================================================================
 
-  logic fatal;
+  logic    fatal;
+  logic    fatal_valid_q;
+  fab_id_t fatal_id_q;
 
   assign fatal = expire_any && resent_q[expire_id];
-  assign fatal_valid_o = fatal;
-  assign fatal_id_o = fab_id_t'(expire_id);
+
+  // The fatal event leaves from flops for the same reason as the error
+  // event. Its id is free a cycle before its owner hears of it, which is
+  // safe because only that owner sends on the id.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fatal_valid_q <= 1'b0;
+      fatal_id_q    <= '0;
+    end else begin
+      fatal_valid_q <= fatal;
+      if (fatal) begin
+        fatal_id_q <= fab_id_t'(expire_id);
+      end
+    end
+  end
+
+  assign fatal_valid_o = fatal_valid_q;
+  assign fatal_id_o = fatal_id_q;
 
   // A TOKEN_REL that fails leaves the token released
   assign token_release_done_o = (rsp_first && rsp_id == FabIdToken && rsp_i.op == RSP_COMP &&
                                  op_q[FabIdToken] == REQ_TOKEN_REL) ||
-                                (fatal && expire_id == FabIdToken &&
+                                (fatal_valid_q && fatal_id_q == fab_id_t'(FabIdToken) &&
                                  op_q[FabIdToken] == REQ_TOKEN_REL);
 
   // The event leaves from flops, because the expiry pick, the address mux
@@ -468,7 +486,7 @@ module stv_fab_track
 
   a_fatal_after_resend :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fatal_valid_o |-> resent_q[fatal_id_o] && out_q[fatal_id_o]);
+      fatal_valid_o |-> resent_q[fatal_id_o] && !out_q[fatal_id_o]);
   // verilator lint_on SYNCASYNCNET
 `endif
 
