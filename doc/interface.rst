@@ -739,10 +739,43 @@ A copy under way is cancelled too if a mark is seen before its line read has
 answered. The copy engine sees the mark when the flush names the copy's line,
 or as a rollback of either thread while any marked line waits for its flush,
 because the flush names one marked line at a time. A cancelled copy sends
-nothing and leaves the line dirty, and its store looks the line up again. A
-mark seen after the read has answered does not stop the copy. Its
-WB_KEEP_EXCL is sent with the data read before the mark, and the poisoned
-WB_FULL follows after its RSP_COMP.
+nothing and leaves the line dirty, and its store looks the line up again.
+
+A mark seen after the read has answered and no later than the cycle of the
+copy's CLEAN update leaves the line dirty, or clean if the update goes out in
+that cycle. The copy engine then offers the line's poisoned WB_FULL to the
+writeback buffer, and its store looks the line up again. The copy engine also
+watches its line after the CLEAN update while the REQ of its entry is held
+for a rollback, as given below, and offers the poisoned WB_FULL if the line
+is marked in that time.
+
+The REQ of a WB_KEEP_EXCL entry is not offered to the fabric in the cycle of
+a rollback of either thread or in the 3 cycles after it. A rollback checks the
+state word of every line it clears, and an upset written in its own cycle is
+found one cycle later, so the hold lets such a mark reach the copy engine
+while the entry still waits.
+
+A poisoned WB_FULL offered for a line whose WB_KEEP_EXCL entry is still in
+the buffer is taken into that entry, by the copy engine's offer or by the
+flush's own. What the line then sends is given in the following table, by the
+state of the entry when the offer reaches it.
+
+=====================================  =======================================================================================================
+Entry                                  Sent for the line
+=====================================  =======================================================================================================
+REQ not yet offered                    the poisoned WB_FULL only, and no WB_KEEP_EXCL
+REQ offered, beats not all offered     the WB_KEEP_EXCL with every beat not yet offered poisoned, then the poisoned WB_FULL after its RSP_COMP
+every beat sent, RSP_COMP outstanding  the WB_KEEP_EXCL with the data read before the mark, then the poisoned WB_FULL after its RSP_COMP
+already the poisoned WB_FULL           nothing more, the offer is taken without a second writeback
+=====================================  =======================================================================================================
+
+A mark that reaches the buffer only with the flush's offer, after the copy
+engine has let the line go, leaves the beats offered before then unpoisoned.
+If the entry has completed before the flush's offer arrives, the flush's
+WB_FULL is a second writeback. A line therefore leaves with at most two
+writebacks, and never with two in flight. A copy whose entry has completed
+before its line is marked is a writeback of its own, and the poisoned WB_FULL
+follows it as section 9.2 gives.
 
 A copy that has started is not cancelled by an abort of its store's thread.
 The copy engine interlocks the line and reads it before it asks for a
@@ -1159,9 +1192,14 @@ it.
    * - A state-word flush and a clean copy of the line
      - A waiting copy is cancelled, and so is a copy under way whose line read
        has not yet answered (section 6.3). The line then leaves only as the
-       poisoned WB_FULL. A copy that has been read out is sent as
-       WB_KEEP_EXCL, and the flush waits for it.
-     - ``copy_wait_flush`` (waiting copy), ``unit-mshr`` (marked_copy)
+       poisoned WB_FULL. A copy marked later offers the poisoned WB_FULL when
+       the mark comes by its CLEAN update or while its REQ is held for a
+       rollback. The WB_FULL offered by the copy or the flush takes over the
+       copy's entry, and the copy is not sent if its REQ has not been
+       offered. Otherwise its beats still to be offered are poisoned and the
+       WB_FULL follows after its RSP_COMP, as the table of section 6.3 gives.
+     - ``copy_wait_flush`` (waiting copy), ``copy_marked_line``, ``unit-mshr``
+       (marked_copy, copy_marks)
    * - A store and a snoop of one line
      - A store performed before the snoop looks the line up is part of the
        snoop's answer, because the snoop's data read waits for the line's

@@ -45,6 +45,7 @@ module stv_mshr_copy
 );
 
   localparam int unsigned SettleCycles = 1;
+  localparam int unsigned MarkWait = 3;
 
   typedef enum logic [2:0] {
     C_IDLE   = 3'd0,
@@ -53,7 +54,8 @@ module stv_mshr_copy
     C_WAIT   = 3'd3,
     C_ALLOC  = 3'd4,
     C_CLEAN  = 3'd5,
-    C_SKIP   = 3'd6
+    C_SKIP   = 3'd6,
+    C_WATCH  = 3'd7
   } copy_state_e;
 
   copy_state_e       state_q;
@@ -64,6 +66,10 @@ module stv_mshr_copy
   logic              set_locked;
   logic              marked;
   logic              drop_q;
+  logic              notice_q;
+  logic              cleaned_q;
+  logic        [1:0] rollback_wait_q;
+  logic              mark_wait;
 
   always_comb begin
     set_locked = 1'b0;
@@ -79,8 +85,22 @@ module stv_mshr_copy
   assign marked = flush_valid_i && ((flush_set_i == copy_q.set && flush_way_i == copy_q.way) ||
                                     rollback_i != '0);
 
+  // The writeback buffer holds a copy's REQ over the same rollback window,
+  // so a mark seen then still reaches the copy before it leaves
+  assign mark_wait = |rollback_i || rollback_wait_q != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rollback_wait_q <= '0;
+    end else if (|rollback_i) begin
+      rollback_wait_q <= 2'(MarkWait);
+    end else if (rollback_wait_q != '0) begin
+      rollback_wait_q <= rollback_wait_q - 1'b1;
+    end
+  end
+
   assign copy_ready_o = state_q == C_IDLE && copy_allowed_i;
-  assign lock_o.valid = !(state_q inside {C_IDLE, C_SKIP});
+  assign lock_o.valid = !(state_q inside {C_IDLE, C_SKIP, C_WATCH}) && !cleaned_q;
   assign lock_o.addr = copy_q.addr;
   assign lock_way_o = copy_q.way;
 
@@ -95,19 +115,21 @@ module stv_mshr_copy
     line_rd_o.addr = copy_q.addr;
   end
 
-  // Writeback entry that keeps the line exclusive
+  // Writeback entry that keeps the line exclusive. A mark seen after the
+  // entry was taken sends the line's poisoned WB_FULL, which the buffer puts
+  // in place of the copy.
   assign wb_alloc_valid_o = state_q == C_ALLOC;
 
   always_comb begin
     wb_alloc_o        = '0;
-    wb_alloc_o.kind   = WB_KIND_KEEP_EXCL;
+    wb_alloc_o.kind   = notice_q ? WB_KIND_FULL : WB_KIND_KEEP_EXCL;
     wb_alloc_o.addr   = copy_q.addr;
     wb_alloc_o.data   = data_q;
-    wb_alloc_o.poison = poison_q;
+    wb_alloc_o.poison = notice_q ? '1 : poison_q;
   end
 
   // Line becomes clean
-  assign clean_valid_o = state_q == C_CLEAN && !set_locked;
+  assign clean_valid_o = state_q == C_CLEAN && !set_locked && !drop_q;
 
   always_comb begin
     clean_o      = '0;
@@ -121,17 +143,21 @@ module stv_mshr_copy
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q  <= C_IDLE;
-      copy_q   <= '0;
-      settle_q <= '0;
-      drop_q   <= 1'b0;
+      state_q   <= C_IDLE;
+      copy_q    <= '0;
+      settle_q  <= '0;
+      drop_q    <= 1'b0;
+      notice_q  <= 1'b0;
+      cleaned_q <= 1'b0;
     end else begin
       unique case (state_q)
         C_IDLE: begin
           if (copy_valid_i && copy_ready_o) begin
-            copy_q   <= copy_i;
-            settle_q <= 2'(SettleCycles);
-            drop_q   <= 1'b0;
+            copy_q    <= copy_i;
+            settle_q  <= 2'(SettleCycles);
+            drop_q    <= 1'b0;
+            notice_q  <= 1'b0;
+            cleaned_q <= 1'b0;
             // A line replaced while its copy waited is not copied, and its
             // store is woken to look it up again
             state_q  <= copy_stale_i ? C_SKIP : C_SETTLE;
@@ -165,13 +191,38 @@ module stv_mshr_copy
         end
 
         C_ALLOC: begin
+          drop_q <= drop_q || marked;
           if (wb_alloc_ready_i) begin
-            state_q <= C_CLEAN;
+            if (!notice_q) begin
+              state_q <= C_CLEAN;
+            end else begin
+              state_q <= cleaned_q ? C_IDLE : C_SKIP;
+            end
           end
         end
 
+        // A marked line stays dirty, and its flush writes it back
         C_CLEAN: begin
           if (clean_valid_o && clean_ready_i) begin
+            cleaned_q <= 1'b1;
+            if (marked) begin
+              notice_q <= 1'b1;
+              state_q  <= C_ALLOC;
+            end else begin
+              state_q <= mark_wait ? C_WATCH : C_IDLE;
+            end
+          end else if (drop_q || marked) begin
+            drop_q   <= 1'b1;
+            notice_q <= 1'b1;
+            state_q  <= C_ALLOC;
+          end
+        end
+
+        C_WATCH: begin
+          if (marked) begin
+            notice_q <= 1'b1;
+            state_q  <= C_ALLOC;
+          end else if (!mark_wait) begin
             state_q <= C_IDLE;
           end
         end
@@ -218,10 +269,13 @@ module stv_mshr_copy
 
   a_lock_until_clean :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(state_q inside {C_IDLE, C_SKIP}) && !(clean_valid_o && clean_ready_i) |=>
+      !(state_q inside {C_IDLE, C_SKIP}) && !cleaned_q && !(clean_valid_o && clean_ready_i) |=>
       lock_o.valid || state_q == C_SKIP);
 
-  // A copy of a marked line is never offered to the writeback buffer
+  a_marked_stays_dirty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drop_q |-> !clean_valid_o);
+
+  // A copy marked before its read answers is never offered
   a_marked_not_offered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == C_WAIT && line_rd_rsp_valid_i && (drop_q || marked) |=> state_q == C_SKIP);

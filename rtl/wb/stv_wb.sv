@@ -78,6 +78,8 @@ module stv_wb
   line_addr_t   [Entries-1:0]              addr_q;
   logic         [Entries-1:0]              comp_q;
   logic         [Entries-1:0]              superseded_q;
+  logic         [Entries-1:0]              marked_q;
+  logic         [Entries-1:0]              again_q;
   logic         [Entries-1:0][Threads-1:0] spec_writer_q;
   logic         [Entries-1:0]              snoopable;
   logic         [Entries-1:0]              valid;
@@ -108,6 +110,9 @@ module stv_wb
   logic         alloc;
   logic         free_any;
   index_t       free_index;
+  logic         absorb;
+  index_t       absorb_index;
+  index_t       write_index;
 
   always_comb begin
     free_any   = 1'b0;
@@ -129,11 +134,12 @@ module stv_wb
 
   // Ports take turns when both can go
   assign alloc_port = (alloc_candidate == 2'b11) ? alloc_turn_q : alloc_candidate[1];
-  assign alloc = |alloc_candidate && free_any;
+  assign alloc = |alloc_candidate && free_any && !absorb;
 
   always_comb begin
     alloc_ready_o = '0;
     alloc_ready_o[alloc_port] = alloc;
+    alloc_ready_o[0] = alloc_ready_o[0] || absorb;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -154,7 +160,8 @@ module stv_wb
   index_t                     ram_rd_index;
   logic      [StoredBits-1:0] ram_rdata;
 
-  assign alloc_sel = alloc_i[alloc_port];
+  assign alloc_sel   = absorb ? alloc_i[0] : alloc_i[alloc_port];
+  assign write_index = absorb ? absorb_index : free_index;
 
   for (genvar word = 0; word < LineWords; word++) begin : gen_encode
     stv_secded_enc u_enc (
@@ -173,8 +180,8 @@ module stv_wb
       .rd_en_i  (ram_rd),
       .rd_addr_i(ram_rd_index),
       .rd_data_o(ram_rdata),
-      .wr_en_i  (alloc),
-      .wr_addr_i(free_index),
+      .wr_en_i  (alloc || absorb),
+      .wr_addr_i(write_index),
       .wr_data_i(ram_wdata),
       .wr_mask_i('1)
   );
@@ -212,11 +219,32 @@ module stv_wb
   logic   req_any;
   index_t req_index;
 
+  // A rollback checks the state word of every line it clears, and an upset
+  // written in its cycle is found one cycle later. A clean copy's REQ waits
+  // until the flush of such a mark has reached the copy engine, so that a
+  // copy of a marked line can still be turned into its poisoned WB_FULL.
+  localparam int unsigned MarkWait = 3;
+
+  logic [1:0] rollback_wait_q;
+  logic       mark_wait;
+
+  assign mark_wait = |flash_i.rollback || rollback_wait_q != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rollback_wait_q <= '0;
+    end else if (|flash_i.rollback) begin
+      rollback_wait_q <= 2'(MarkWait);
+    end else if (rollback_wait_q != '0) begin
+      rollback_wait_q <= rollback_wait_q - 1'b1;
+    end
+  end
+
   always_comb begin
     req_any   = 1'b0;
     req_index = '0;
     for (int e = Entries - 1; e >= 0; e--) begin
-      if (state_q[e] == ENTRY_REQ) begin
+      if (state_q[e] == ENTRY_REQ && !(kind_q[e] == WB_KIND_KEEP_EXCL && mark_wait)) begin
         req_any   = 1'b1;
         req_index = index_t'(e);
       end
@@ -253,6 +281,35 @@ module stv_wb
       req_hold_index_q <= req_index;
     end
   end
+
+  // ===========================================================================
+  // Marked lines
+  // ===========================================================================
+
+  // The poisoned WB_FULL of a marked line takes over the line's live clean
+  // copy. A copy whose REQ has not been offered becomes that WB_FULL. One
+  // whose REQ has been offered has its beats still to come poisoned and is
+  // sent again as the WB_FULL after its RSP_COMP, so only one writeback of
+  // the line is ever in flight.
+  logic               mark_offer;
+  logic [Entries-1:0] mark_hit;
+  logic [Entries-1:0] absorbable;
+
+  assign mark_offer = alloc_valid_i[0] && alloc_i[0].kind == WB_KIND_FULL && &alloc_i[0].poison;
+  assign mark_hit   = match(alloc_i[0].addr, valid, addr_q);
+
+  always_comb begin
+    absorb_index = '0;
+    for (int e = Entries - 1; e >= 0; e--) begin
+      absorbable[e] = mark_hit[e] && (marked_q[e] || (kind_q[e] == WB_KIND_KEEP_EXCL &&
+                                                      !(req_any && req_index == index_t'(e))));
+      if (absorbable[e]) begin
+        absorb_index = index_t'(e);
+      end
+    end
+  end
+
+  assign absorb = mark_offer && |absorbable;
 
   // ===========================================================================
   // Data reads: snoop reads first, then outgoing lines
@@ -349,10 +406,22 @@ module stv_wb
     end
   end
 
+  // A beat not yet offered is poisoned once its line is marked
+  logic [Entries-1:0] mark_now;
+
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      mark_now[e] = marked_q[e] || (absorb && absorb_index == index_t'(e));
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (send_pending_q) begin
       buffer_data_q   <= read_data;
-      buffer_poison_q <= read_poison;
+      buffer_poison_q <= read_poison | {LineWords{mark_now[send_pending_index_q]}};
+    end else if (fab_wdat_valid_o && fab_wdat_ready_i && !buffer_beat_q &&
+                 mark_now[buffer_index_q]) begin
+      buffer_poison_q[LineWords-1:HalfWords] <= '1;
     end
   end
 
@@ -397,16 +466,26 @@ module stv_wb
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= '{default: ENTRY_FREE};
-      kind_q  <= '{default: WB_KIND_FULL};
-      addr_q  <= '0;
-      comp_q  <= '0;
+      state_q  <= '{default: ENTRY_FREE};
+      kind_q   <= '{default: WB_KIND_FULL};
+      addr_q   <= '0;
+      comp_q   <= '0;
+      marked_q <= '0;
+      again_q  <= '0;
     end else begin
       if (alloc) begin
-        state_q[free_index] <= ENTRY_REQ;
-        kind_q[free_index]  <= alloc_sel.kind;
-        addr_q[free_index]  <= alloc_sel.addr;
-        comp_q[free_index]  <= 1'b0;
+        state_q[free_index]  <= ENTRY_REQ;
+        kind_q[free_index]   <= alloc_sel.kind;
+        addr_q[free_index]   <= alloc_sel.addr;
+        comp_q[free_index]   <= 1'b0;
+        marked_q[free_index] <= 1'b0;
+        again_q[free_index]  <= 1'b0;
+      end
+
+      if (absorb && !marked_q[absorb_index]) begin
+        kind_q[absorb_index]   <= WB_KIND_FULL;
+        marked_q[absorb_index] <= 1'b1;
+        again_q[absorb_index]  <= state_q[absorb_index] != ENTRY_REQ;
       end
 
       if (fab_req_valid_o && fab_req_ready_i) begin
@@ -417,13 +496,21 @@ module stv_wb
         state_q[send_index] <= ENTRY_SEND;
       end
 
-      // A failed writeback completes like one that got its COMP
+      // A failed writeback completes like one that got its COMP. A copy
+      // taken over after its REQ starts again as the line's WB_FULL.
       for (int unsigned e = 0; e < Entries; e++) begin
         if (last_beat && buffer_index_q == index_t'(e)) begin
-          state_q[e] <= (comp_q[e] || done_now[e]) ? ENTRY_FREE : ENTRY_COMP;
+          if (comp_q[e] || done_now[e]) begin
+            state_q[e] <= again_q[e] ? ENTRY_REQ : ENTRY_FREE;
+            comp_q[e]  <= 1'b0;
+            again_q[e] <= 1'b0;
+          end else begin
+            state_q[e] <= ENTRY_COMP;
+          end
         end else if (done_now[e]) begin
           if (state_q[e] == ENTRY_COMP) begin
-            state_q[e] <= ENTRY_FREE;
+            state_q[e] <= again_q[e] ? ENTRY_REQ : ENTRY_FREE;
+            again_q[e] <= 1'b0;
           end else if (state_q[e] != ENTRY_FREE) begin
             comp_q[e] <= 1'b1;
           end
@@ -486,7 +573,7 @@ module stv_wb
             end
           end
         end
-        if (alloc && free_index == index_t'(e)) begin
+        if ((alloc || absorb) && write_index == index_t'(e)) begin
           superseded_q[e]  <= 1'b0;
           spec_writer_q[e] <= '0;
         end
