@@ -55,6 +55,22 @@ $(MSHR_COPY_BUILD)/test_mshr_copy: $(MSHR_COPY_SRC) dv/unit/mshr/mshr.mk
 	@mkdir -p $(@D)
 	$(MSHR_VERILATOR) $(MSHR_VFLAGS) --top-module tb_mshr_copy --Mdir $(@D) -o $(@F) $(MSHR_COPY_SRC)
 
+# The copy engine and the writeback buffer, with the mark at each stage of a
+# copy
+MSHR_WB_COPY_BUILD := $(MSHR_BUILD)/wb_copy
+MSHR_WB_COPY_SRC   := rtl/common/stv_pkg.sv \
+                      rtl/common/stv_secded_pkg.sv \
+                      rtl/common/stv_ram_1r1w.sv \
+                      rtl/common/stv_secded_enc.sv \
+                      rtl/common/stv_secded_dec.sv \
+                      rtl/mshr/stv_mshr_copy.sv \
+                      rtl/wb/stv_wb.sv \
+                      dv/unit/mshr/tb_wb_copy.sv
+
+$(MSHR_WB_COPY_BUILD)/test_wb_copy: $(MSHR_WB_COPY_SRC) dv/unit/mshr/mshr.mk
+	@mkdir -p $(@D)
+	$(MSHR_VERILATOR) $(MSHR_VFLAGS) --top-module tb_wb_copy --Mdir $(@D) -o $(@F) $(MSHR_WB_COPY_SRC)
+
 .PHONY: unit-mshr
 
 # Each run prints one PASS or FAIL line. An assertion message or a missing
@@ -67,6 +83,9 @@ unit-mshr:
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(MSHR_COPY_BUILD)/test_mshr_copy \
 	  > $(MSHR_BUILD)/build_copy.log 2>&1 \
 	  || { tail -30 $(MSHR_BUILD)/build_copy.log; echo "FAIL unit-mshr (copy build)"; exit 1; }
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(MSHR_WB_COPY_BUILD)/test_wb_copy \
+	  > $(MSHR_BUILD)/build_wb_copy.log 2>&1 \
+	  || { tail -30 $(MSHR_BUILD)/build_wb_copy.log; echo "FAIL unit-mshr (wb copy build)"; exit 1; }
 	@status=0; \
 	log=$(MSHR_BUILD)/marked_copy.log; \
 	timeout 300 $(MSHR_COPY_BUILD)/test_mshr_copy $(MSHR_RUNFLAGS) > $$log 2>&1; \
@@ -76,6 +95,16 @@ unit-mshr:
 	  grep "^PASS tb_mshr_copy" $$log; \
 	else \
 	  grep "^FAIL tb_mshr_copy" $$log || echo "FAIL unit-mshr marked_copy (no result, see $$log)"; \
+	  status=1; \
+	fi; \
+	log=$(MSHR_BUILD)/copy_marks.log; \
+	timeout 300 $(MSHR_WB_COPY_BUILD)/test_wb_copy $(MSHR_RUNFLAGS) > $$log 2>&1; \
+	if grep -q '%Error' $$log; then \
+	  echo "FAIL unit-mshr copy_marks (assertion, see $$log)"; status=1; \
+	elif grep -q "^PASS tb_wb_copy" $$log; then \
+	  grep "^PASS tb_wb_copy" $$log; \
+	else \
+	  grep "^FAIL tb_wb_copy" $$log || echo "FAIL unit-mshr copy_marks (no result, see $$log)"; \
 	  status=1; \
 	fi; \
 	for test in $(MSHR_TESTS); do \

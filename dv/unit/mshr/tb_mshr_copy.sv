@@ -145,16 +145,20 @@ module tb_mshr_copy;
   // ===========================================================================
 
   // Offset 1 is the cycle after the copy is taken. A mark seen up to the cycle
-  // of the line read answer cancels the copy, and a later one lets the copy
-  // be offered to the writeback buffer as WB_KEEP_EXCL.
+  // of the line read answer cancels the copy. A later one lets the copy be
+  // offered as WB_KEEP_EXCL, and one seen by the cycle of its CLEAN update
+  // is followed by the line's poisoned WB_FULL.
   task automatic run_case(mark_e mark, int offset);
     int taken;
     int answered;
     int mark_cycle;
+    int clean_cycle;
     int allocs;
+    int notices;
     int cleans;
     int wakes;
     bit expect_cancel;
+    bit expect_notice;
     bit lock_lost;
     line_data_t data;
 
@@ -178,7 +182,9 @@ module tb_mshr_copy;
 
     answered = -1;
     mark_cycle = taken + offset;
+    clean_cycle = -1;
     allocs = 0;
+    notices = 0;
     cleans = 0;
     wakes = 0;
     lock_lost = 1'b0;
@@ -196,7 +202,7 @@ module tb_mshr_copy;
       end
       #1;
       if (line_rd_rsp_valid) answered = cycle;
-      if (wb_alloc_valid && wb_alloc_ready) begin
+      if (wb_alloc_valid && wb_alloc_ready && allocs == 0) begin
         allocs++;
         if (wb_alloc.kind != WB_KIND_KEEP_EXCL || wb_alloc.addr != copy.addr || wb_alloc.data != data ||
             wb_alloc.poison != '0) begin
@@ -206,8 +212,17 @@ module tb_mshr_copy;
                copy.addr
                ));
         end
+      end else if (wb_alloc_valid && wb_alloc_ready) begin
+        notices++;
+        if (wb_alloc.kind != WB_KIND_FULL || wb_alloc.addr != copy.addr || wb_alloc.poison != '1) begin
+          fail($sformatf(
+               "offset %0d: second offer for %h is not a poisoned WB_FULL", offset, copy.addr));
+        end
       end
-      if (clean_valid) cleans++;
+      if (clean_valid) begin
+        cleans++;
+        clean_cycle = cycle;
+      end
       if (store_wake) wakes++;
       if (allocs == 0 && wakes == 0 && !lock.valid) lock_lost = 1'b1;
       @(negedge clk);
@@ -215,18 +230,26 @@ module tb_mshr_copy;
     flush_valid = 1'b0;
     rollback = '0;
 
+    // A rollback marks in its own cycle only, the flush of the line in every
+    // cycle from the mark on
     expect_cancel = mark != MARK_NONE && (answered < 0 || mark_cycle <= answered);
+    expect_notice = !expect_cancel && mark != MARK_NONE && (clean_cycle < 0 || mark_cycle <= clean_cycle);
     if (answered < 0 && !expect_cancel) begin
       fail($sformatf("offset %0d: the copy never read its line", offset));
-    end else if (expect_cancel ? (allocs != 0 || cleans != 0) : (allocs != 1 || cleans != 1)) begin
+    end else if (expect_cancel ? (allocs != 0 || cleans != 0 || notices != 0) :
+                 (allocs != 1 || notices != int'(expect_notice) || cleans > 1)) begin
       fail($sformatf(
-           "mark %s at offset %0d, read answered at offset %0d: %0d writeback offers, %0d CLEAN updates",
+           "mark %s at offset %0d, read answered at offset %0d: %0d copy offers, %0d WB_FULL offers, %0d CLEAN updates",
            mark.name(),
            offset,
            answered - taken,
            allocs,
+           notices,
            cleans
            ));
+    end
+    if (mark != MARK_NONE && clean_cycle > mark_cycle && mark == MARK_OWN) begin
+      fail($sformatf("mark %s at offset %0d: CLEAN update after the mark", mark.name(), offset));
     end
     if (wakes != 1) begin
       fail($sformatf("mark %s at offset %0d: %0d store wakes", mark.name(), offset, wakes));
