@@ -741,13 +741,16 @@ or as a rollback of either thread while any marked line waits for its flush,
 because the flush names one marked line at a time. A cancelled copy sends
 nothing and leaves the line dirty, and its store looks the line up again.
 
-A mark seen after the read has answered and no later than the cycle of the
-copy's CLEAN update leaves the line dirty, or clean if the update goes out in
-that cycle. The copy engine then offers the line's poisoned WB_FULL to the
+Once the read has answered, only the flush naming the copy's line counts as
+a mark, because the poisoned WB_FULL gives the line up at the home node. A
+rollback while another marked line waits for its flush does not stop such a
+copy. If the flush names the line no later than the cycle of the copy's CLEAN
+update, the line stays dirty, or becomes clean if the update goes out in that
+cycle. The copy engine then offers the line's poisoned WB_FULL to the
 writeback buffer, and its store looks the line up again. The copy engine also
 watches its line after the CLEAN update while the REQ of its entry is held
-for a rollback, as given below, and offers the poisoned WB_FULL if the line
-is marked in that time.
+for a rollback, as given below, and offers the poisoned WB_FULL if the flush
+names the line in that time.
 
 The REQ of a WB_KEEP_EXCL entry is not offered to the fabric in the cycle of
 a rollback of either thread or in the 3 cycles after it. A rollback checks the
@@ -1192,9 +1195,9 @@ it.
    * - A state-word flush and a clean copy of the line
      - A waiting copy is cancelled, and so is a copy under way whose line read
        has not yet answered (section 6.3). The line then leaves only as the
-       poisoned WB_FULL. A copy marked later offers the poisoned WB_FULL when
-       the mark comes by its CLEAN update or while its REQ is held for a
-       rollback. The WB_FULL offered by the copy or the flush takes over the
+       poisoned WB_FULL. A copy whose line the flush names later offers the
+       poisoned WB_FULL when this comes by its CLEAN update or while its REQ
+       is held for a rollback. The WB_FULL offered by the copy or the flush takes over the
        copy's entry, and the copy is not sent if its REQ has not been
        offered. Otherwise its beats still to be offered are poisoned and the
        WB_FULL follows after its RSP_COMP, as the table of section 6.3 gives.

@@ -65,6 +65,7 @@ module stv_mshr_copy
   line_mask_t        poison_q;
   logic              set_locked;
   logic              marked;
+  logic              marked_here;
   logic              drop_q;
   logic              notice_q;
   logic              cleaned_q;
@@ -81,9 +82,11 @@ module stv_mshr_copy
   // A marked line may leave only as the poisoned WB_FULL, so the copy is
   // dropped if a mark is seen before its line read answers. The flush names
   // only the lowest marked line, and every mark rolls back both threads, so a
-  // rollback while any line is marked drops the copy too.
-  assign marked = flush_valid_i && ((flush_set_i == copy_q.set && flush_way_i == copy_q.way) ||
-                                    rollback_i != '0);
+  // rollback while any line is marked drops the copy too. Once the line has
+  // been read, only the flush naming it counts, because the poisoned WB_FULL
+  // gives the line up at the home node.
+  assign marked_here = flush_valid_i && flush_set_i == copy_q.set && flush_way_i == copy_q.way;
+  assign marked = marked_here || (flush_valid_i && rollback_i != '0);
 
   // The writeback buffer holds a copy's REQ over the same rollback window,
   // so a mark seen then still reaches the copy before it leaves
@@ -191,7 +194,7 @@ module stv_mshr_copy
         end
 
         C_ALLOC: begin
-          drop_q <= drop_q || marked;
+          drop_q <= drop_q || marked_here;
           if (wb_alloc_ready_i) begin
             if (!notice_q) begin
               state_q <= C_CLEAN;
@@ -205,13 +208,13 @@ module stv_mshr_copy
         C_CLEAN: begin
           if (clean_valid_o && clean_ready_i) begin
             cleaned_q <= 1'b1;
-            if (marked) begin
+            if (marked_here) begin
               notice_q <= 1'b1;
               state_q  <= C_ALLOC;
             end else begin
               state_q <= mark_wait ? C_WATCH : C_IDLE;
             end
-          end else if (drop_q || marked) begin
+          end else if (drop_q || marked_here) begin
             drop_q   <= 1'b1;
             notice_q <= 1'b1;
             state_q  <= C_ALLOC;
@@ -219,7 +222,7 @@ module stv_mshr_copy
         end
 
         C_WATCH: begin
-          if (marked) begin
+          if (marked_here) begin
             notice_q <= 1'b1;
             state_q  <= C_ALLOC;
           end else if (!mark_wait) begin

@@ -230,10 +230,10 @@ module tb_mshr_copy;
     flush_valid = 1'b0;
     rollback = '0;
 
-    // A rollback marks in its own cycle only, the flush of the line in every
-    // cycle from the mark on
+    // A rollback while another line waits for its flush cancels a copy that
+    // has not read its line, and does nothing once the read has answered
     expect_cancel = mark != MARK_NONE && (answered < 0 || mark_cycle <= answered);
-    expect_notice = !expect_cancel && mark != MARK_NONE && (clean_cycle < 0 || mark_cycle <= clean_cycle);
+    expect_notice = !expect_cancel && mark == MARK_OWN && (clean_cycle < 0 || mark_cycle <= clean_cycle);
     if (answered < 0 && !expect_cancel) begin
       fail($sformatf("offset %0d: the copy never read its line", offset));
     end else if (expect_cancel ? (allocs != 0 || cleans != 0 || notices != 0) :
