@@ -762,21 +762,23 @@ failing case before it was fixed.
      - Corrected-word write-backs, scrub reads and scrub write-backs
        refused 8 cycles in a row take their bank from the loads, so each is
        granted within 9 cycles of its first refusal.
-     - ``correction_load_starve`` for a corrected word and
-       ``meet_a_scrub_read_bound`` for a scrub read. The bound of a scrub
-       write-back has no test.
+     - ``correction_load_starve`` for a corrected word,
+       ``meet_a_scrub_read_bound`` for a scrub read and
+       ``scrub_writeback_starve`` for a scrub write-back
    * - 44
      - A line is marked for a state-word parity error while its clean copy
        is being read. The copy still sends WB_KEEP_EXCL with unpoisoned data
        ahead of the line's poisoned WB_FULL.
      - high
      - The copy engine drops a copy whose line is marked before its line
-       read answers, and the line leaves only as the poisoned WB_FULL. A mark
-       seen after the read has answered still lets the copy go, with the
-       ECC-checked data read before the mark, as section 6.3 of the interface
-       specification states.
-     - ``unit-mshr`` (``marked_copy``), ``copy_marked_line`` (a listed known
-       failure)
+       read answers. When the flush names the line after the read, by the
+       copy's CLEAN update or while a rollback holds the copy's REQ for 3
+       cycles, the copy engine offers the line's poisoned WB_FULL. The
+       writeback buffer takes it into the copy's entry, or, once the copy's
+       REQ has been offered, poisons the beats not yet offered and sends the
+       WB_FULL after its RSP_COMP (section 6.3 of the interface
+       specification).
+     - ``unit-mshr`` (``marked_copy``, ``copy_marks``), ``copy_marked_line``
    * - 45
      - A double-bit error sits in a word of a dirty line, and a tracked store
        to another word of the line starts its clean copy. The copy leaves

@@ -208,7 +208,7 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 9. The line-state array decodes only the update kinds that each update port is specified to send. A kind outside that table is caught by an assertion in simulation and ignored in silicon.
 10. The registered lookup copies of the state words and their correction flops carry no parity, so an upset of the state planes during S1 is seen one cycle later, through the both-thread TXS_PARITY abort of the next flash.
 11. A state-word parity error waits for a read of the snoop tag copy before it is logged, so its log entry and counter can wait while snoop lookups keep that copy busy, and more than 7 such errors waiting at once saturate the queue (an assertion in simulation). The abort is not delayed. The error counters lag the error log by one cycle, as the specification states.
-12. A line marked for a state-word parity error after its clean copy's line read has answered still leaves as WB_KEEP_EXCL, with the ECC-checked data read before the mark, ahead of its poisoned WB_FULL (section 6.3 of the specification). A mark seen before the read answers cancels the copy (`unit-mshr`, `marked_copy`). Poisoning the late case needs the writeback buffer to poison a live WB_KEEP_EXCL entry when the flush offers the line's WB_FULL, which was not built. `copy_marked_line` fails on this case and is a known failure.
+12. A line marked for a state-word parity error after the copy engine has let go of its clean copy (after the copy's CLEAN update and outside the rollback hold of section 6.3 of the specification) is acted on only when the flush's poisoned WB_FULL reaches the writeback buffer. Until then the copy's REQ and beats leave unpoisoned, with the ECC-checked data read before the mark. A line that the flush does not yet name because another marked line comes first, and a mark made by a commit flash, are met the same way. These were found by reasoning and have no test.
 13. A store parked for another cause than its own miss (a refused miss, a lock) is woken by every MSHR store wake, and its next pass may find the same cause again. Store pipe passes are not visible at the ports, so this cost was not measured.
 14. The L1 relies on the home node for late answers to resent requests. Rule 12 of section 7.5 of the specification requires every answer to a resent request to arrive within FAB_TIMEOUT cycles of the resend or never, and within that bound no answer is taken by a request it does not answer (`fabric_late_repeat_read`, `fabric_late_repeat_writeback`, `fabric_late_repeat_token`). Beyond the bound, a repeat is dropped unless the next request on its id has itself been resent, and an answer of the resend's generation that arrives before the resend has left is taken. Both were found by reasoning and have no test.
 15. Two fills into a set whose every way is held, or whose freed ways need a writeback entry while the buffer is full, take both install entries, so fills into other sets wait too (section 4.3 of the specification). `install_held_ways` fails on this case and is a known failure. A store stream alone did not starve an install in 20,000 cycles.
