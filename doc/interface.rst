@@ -630,10 +630,12 @@ sends TOKEN_ACQ and is answered only when the home node grants the token
 the L1 is outstanding at a time, so a second escalating TXBEGIN waits until
 the token has been released and its release answered.
 
-The RETRY window of an escalated transaction opens in the cycle of its first
-conflict that would abort it, whether from a snoop or from the sibling, and
-closes 2,048 cycles later. The window opens once per escalated transaction.
-While it is open, conflicts with the holder are handled as follows:
+The RETRY window of an escalated transaction opens in the cycle in which its
+first conflict that would abort it is decided, whether from a snoop or from
+the sibling. It holds the conflicts decided in that cycle and in the 2,047
+cycles after it, 2,048 cycles in all, and it is closed from the next cycle on.
+The window opens once per escalated transaction. While it is open, conflicts
+with the holder are handled as follows:
 
 * A snoop that would abort the holder is answered SRSP_RETRY and changes
   nothing.
@@ -645,7 +647,9 @@ While it is open, conflicts with the holder are handled as follows:
 A snoop answered SRSP_RETRY changes nothing for either thread, even when it
 also conflicts with the sibling. Aborts for causes other than a snoop or
 sibling conflict are never held off. After the window closes, conflicts abort
-the escalated transaction as usual.
+the escalated transaction as usual. A conflict is judged by the window of the
+cycle in which it was decided, even when its abort request takes effect later,
+so a snoop answered SRSP_RETRY never aborts the holder.
 
 No SRSP_RETRY answers a snoop whose conflict is decided after the window has
 closed, and the snoop conflict decision is at most 6 cycles after the snoop is

@@ -46,6 +46,9 @@ module stv_abt
 
   localparam int unsigned Requests = AbortSources + Threads;
 
+  // The snoop unit registers its requests once after the decision
+  localparam logic [Requests-1:0] LateRequests = Requests'(1) << AbortSnp;
+
   logic       [ Threads-1:0] busy;
   logic       [ Threads-1:0] accept;
   logic       [Requests-1:0] request_valid;
@@ -82,7 +85,8 @@ module stv_abt
         .tx_rsp_t    (tx_rsp_t),
         .abort_note_t(abort_note_t),
         .Thread      (thread),
-        .Requests    (Requests)
+        .Requests    (Requests),
+        .LateRequests(LateRequests)
     ) u_thread (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),

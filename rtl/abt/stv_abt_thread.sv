@@ -5,11 +5,12 @@
 module stv_abt_thread
   import stv_pkg::*;
 #(
-    parameter stv_cfg_t    Cfg          = StvDefaultCfg,
-    parameter type         tx_rsp_t     = stv_pkg::tx_rsp_t,
-    parameter type         abort_note_t = stv_pkg::abort_note_t,
-    parameter int unsigned Thread       = 0,
-    parameter int unsigned Requests     = AbortSources + Threads
+    parameter stv_cfg_t                   Cfg          = StvDefaultCfg,
+    parameter type                        tx_rsp_t     = stv_pkg::tx_rsp_t,
+    parameter type                        abort_note_t = stv_pkg::abort_note_t,
+    parameter int unsigned                Thread       = 0,
+    parameter int unsigned                Requests     = AbortSources + Threads,
+    parameter logic        [Requests-1:0] LateRequests = '0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -45,11 +46,15 @@ module stv_abt_thread
   localparam int unsigned CountBits = $clog2(Cfg.EscalateAborts + 1);
   localparam int unsigned WindowBits = $clog2(Cfg.RetryWindow + 1);
   localparam logic [CountBits-1:0] CountFull = CountBits'(Cfg.EscalateAborts);
-  localparam logic [WindowBits-1:0] WindowEnd = WindowBits'(Cfg.RetryWindow);
+  localparam logic [WindowBits-1:0] WindowLast = WindowBits'(Cfg.RetryWindow - 1);
   localparam depth_t MaxDepth = depth_t'(Cfg.MaxDepth);
 
   typedef logic [CountBits-1:0] count_t;
   typedef logic [WindowBits-1:0] window_t;
+
+  if (Cfg.RetryWindow < 3) begin : gen_window_error
+    $error("stv_abt_thread: RetryWindow %0d below 3", Cfg.RetryWindow);
+  end
 
   function automatic logic is_conflict(abort_cause_e cause);
     return cause inside {CAUSE_CONFLICT_EXT, CAUSE_CONFLICT_SIB, CAUSE_CONFLICT_SELF};
@@ -72,6 +77,7 @@ module stv_abt_thread
   logic               escalated_q;
   logic               window_open_q;
   logic               window_closed_q;
+  logic               window_closed_late_q;
   window_t            window_count_q;
   seq_t               seq_q;
   count_t             aborts_q;
@@ -108,7 +114,10 @@ module stv_abt_thread
   // A request counts only for the current transaction while it is undoomed.
   // A snoop or sibling conflict against an escalated transaction inside its
   // window is held off by the requester and only opens the window here.
+  // A late request was decided in the previous cycle, so it is judged by the
+  // window of that cycle, as its requester judged it.
   logic         [Requests-1:0] live;
+  logic         [Requests-1:0] in_window;
   logic         [Requests-1:0] held;
   logic                        request_win;
   abort_cause_e                request_cause;
@@ -121,7 +130,8 @@ module stv_abt_thread
       live[source] = request_valid_i[source] && int'(request_i[source].thread) == Thread &&
           request_i[source].seq == seq_q && request_i[source].cause != CAUSE_NONE &&
           active && !doomed_q;
-      held[source] = live[source] && escalated_q && !window_closed_q &&
+      in_window[source] = LateRequests[source] ? !window_closed_late_q : !window_closed_q;
+      held[source] = live[source] && escalated_q && in_window[source] &&
           request_i[source].cause inside {CAUSE_CONFLICT_EXT, CAUSE_CONFLICT_SIB};
     end
   end
@@ -281,11 +291,16 @@ module stv_abt_thread
   // Thread flags, escalation count and RETRY window
   // ===========================================================================
 
-  logic window_end;
-  logic window_opens;
+  // The count gives the cycles since the opening decision, and the window
+  // closes at the edge after its last cycle, so window_closed_q reaches every
+  // requester from a flop in the first cycle outside.
+  logic    window_end;
+  logic    window_opens;
+  window_t window_start;
 
-  assign window_end   = window_open_q && window_count_q == WindowEnd;
+  assign window_end   = window_open_q && window_count_q == WindowLast;
   assign window_opens = escalated_q && !window_open_q && !window_closed_q && held != '0;
+  assign window_start = (held & LateRequests) != '0 ? window_t'(2) : window_t'(1);
 
   always_comb begin
     seq_d            = seq_q;
@@ -303,7 +318,7 @@ module stv_abt_thread
 
     if (window_opens) begin
       window_open_d  = 1'b1;
-      window_count_d = window_t'(1);
+      window_count_d = window_start;
     end else if (window_end) begin
       window_open_d   = 1'b0;
       window_closed_d = 1'b1;
@@ -357,40 +372,42 @@ module stv_abt_thread
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pending_q        <= 1'b0;
-      op_q             <= '0;
-      commit_wait_q    <= 1'b0;
-      depth_q          <= '0;
-      suspended_q      <= 1'b0;
-      doomed_q         <= 1'b0;
-      constrained_q    <= 1'b0;
-      escalated_q      <= 1'b0;
-      window_open_q    <= 1'b0;
-      window_closed_q  <= 1'b0;
-      window_count_q   <= '0;
-      seq_q            <= '0;
-      aborts_q         <= '0;
-      cause_q          <= CAUSE_NONE;
-      code_q           <= '0;
-      conflict_valid_q <= 1'b0;
-      conflict_addr_q  <= '0;
+      pending_q            <= 1'b0;
+      op_q                 <= '0;
+      commit_wait_q        <= 1'b0;
+      depth_q              <= '0;
+      suspended_q          <= 1'b0;
+      doomed_q             <= 1'b0;
+      constrained_q        <= 1'b0;
+      escalated_q          <= 1'b0;
+      window_open_q        <= 1'b0;
+      window_closed_q      <= 1'b0;
+      window_closed_late_q <= 1'b0;
+      window_count_q       <= '0;
+      seq_q                <= '0;
+      aborts_q             <= '0;
+      cause_q              <= CAUSE_NONE;
+      code_q               <= '0;
+      conflict_valid_q     <= 1'b0;
+      conflict_addr_q      <= '0;
     end else begin
-      pending_q        <= pending_d;
-      commit_wait_q    <= commit_wait_d;
-      depth_q          <= depth_d;
-      suspended_q      <= suspended_d;
-      doomed_q         <= doomed_d;
-      constrained_q    <= constrained_d;
-      escalated_q      <= escalated_d;
-      window_open_q    <= window_open_d;
-      window_closed_q  <= window_closed_d;
-      window_count_q   <= window_count_d;
-      seq_q            <= seq_d;
-      aborts_q         <= aborts_d;
-      cause_q          <= cause_d;
-      code_q           <= code_d;
-      conflict_valid_q <= conflict_valid_d;
-      conflict_addr_q  <= conflict_addr_d;
+      pending_q            <= pending_d;
+      commit_wait_q        <= commit_wait_d;
+      depth_q              <= depth_d;
+      suspended_q          <= suspended_d;
+      doomed_q             <= doomed_d;
+      constrained_q        <= constrained_d;
+      escalated_q          <= escalated_d;
+      window_open_q        <= window_open_d;
+      window_closed_q      <= window_closed_d;
+      window_closed_late_q <= window_closed_q;
+      window_count_q       <= window_count_d;
+      seq_q                <= seq_d;
+      aborts_q             <= aborts_d;
+      cause_q              <= cause_d;
+      code_q               <= code_d;
+      conflict_valid_q     <= conflict_valid_d;
+      conflict_addr_q      <= conflict_addr_d;
       if (op_accept_i) begin
         op_q <= op_i;
       end
@@ -523,7 +540,11 @@ module stv_abt_thread
   end
 
   a_window_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) window_count_q <= WindowEnd);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) window_count_q <= WindowLast);
+
+  a_window_close_at_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      window_end && !abort_now && !close |=> window_closed_q && !window_open_q);
 
   a_escalated_active :
   assert property (@(posedge clk_i) disable iff (!rst_ni) escalated_q |-> active && !doomed_q);

@@ -831,6 +831,15 @@ module stv_snp
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sdat_valid_o |-> entry_responded_q[head_q]);
 
+  // stv_abt judges a held request by the window of the cycle before it
+  // arrives, so it must leave in the cycle after its decision
+  for (genvar thread = 0; thread < Threads; thread++) begin : gen_hold_timing
+    a_hold_sent_next :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        pending_load[thread] && hold[thread] |=>
+        abort_valid_o && abort_o.thread == thread_t'(thread));
+  end
+
   a_abort_only_conflict :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       abort_valid_o |-> abort_o.cause == CAUSE_CONFLICT_EXT && abort_o.addr_valid);

@@ -225,6 +225,7 @@ module tb_txs_abt;
     line_addr_t conflict_addr;
     bit         window_opened;
     longint     window_at;
+    longint     window_seen;
     bit         pending;
     txop_req_t  op;
     longint     pending_since;
@@ -309,8 +310,15 @@ module tb_txs_abt;
     return RETRY_NONE;
   endfunction
 
+  // The window holds the decisions of exactly Window cycles from that of the
+  // opening conflict. A snoop request reaches stv_abt a cycle after its
+  // decision.
   function automatic bit window_closed(int t, longint at);
-    return threads[t].window_opened && at > threads[t].window_at + Window;
+    return threads[t].window_opened && at >= threads[t].window_at + Window;
+  endfunction
+
+  function automatic longint decided_at(int source, longint at);
+    return source == AbortSnp ? at - 1 : at;
   endfunction
 
   // Line updates, applied at the edge that ends their cycle
@@ -362,6 +370,7 @@ module tb_txs_abt;
     bit best_addr_valid = 0;
     line_addr_t best_addr = '0;
     bit any_held = 0;
+    longint held_at = 0;
     int own = 0;
     bit doomed_now;
     bit close = 0;
@@ -386,8 +395,9 @@ module tb_txs_abt;
       if (!v || int'(r.thread) != t || r.cause == CAUSE_NONE) continue;
       if (!active || th.doomed || r.seq != th.seq) continue;
       if (th.escalated && !window_closed(
-              t, cycle - 1
+              t, decided_at(s, cycle - 1)
           ) && (r.cause == CAUSE_CONFLICT_EXT || r.cause == CAUSE_CONFLICT_SIB)) begin
+        if (!any_held || decided_at(s, cycle - 1) < held_at) held_at = decided_at(s, cycle - 1);
         any_held = 1;
         continue;
       end
@@ -431,7 +441,8 @@ module tb_txs_abt;
     end else if (any_held && !th.window_opened) begin
       count_held++;
       th.window_opened = 1;
-      th.window_at = cycle - 1;
+      th.window_at = held_at;
+      th.window_seen = cycle - 1;
     end
 
     doomed_now = th.doomed;
@@ -580,7 +591,7 @@ module tb_txs_abt;
       expect_eq($sformatf("seq[%0d]", t), thread_state[t].seq, threads[t].seq);
       expect_eq($sformatf("window_open[%0d]", t), thread_state[t].window_open,
                 threads[t].window_opened && !window_closed(t, cycle
-                ) && cycle > threads[t].window_at);
+                ) && cycle > threads[t].window_seen);
       expect_eq($sformatf("window_closed[%0d]", t), thread_state[t].window_closed, window_closed(
                 t, cycle));
     end

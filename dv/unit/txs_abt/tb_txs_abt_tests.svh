@@ -349,7 +349,7 @@ task automatic test_escalation();
   expect_eq("held", threads[0].doomed, 0);
   request_abort(AbortLd1, 0, CAUSE_CONFLICT_SIB);
   step();
-  while (cycle < opened + Window) step();
+  while (cycle < opened + Window - 1) step();
   request_abort(AbortSnp, 0, CAUSE_CONFLICT_EXT);
   step();
   step();
