@@ -1323,6 +1323,12 @@ it.
        (section 5.7). A snoop that also conflicts with the sibling changes
        nothing for either thread.
      - ``escalation_retry_window``, ``unit-snp`` (test_escalated)
+   * - Conflicts with the token holder decided at the edge of its window
+     - A conflict decided in the last cycle of the window is held off (section
+       5.7), and one decided in the next cycle aborts the holder. This holds
+       for snoops, sibling loads and sibling stores, and for a window opened
+       by any of them.
+     - ``escalation_retry_window``, ``unit-txs-abt`` (test_window_edge)
    * - A sibling store to the other thread's R line during escalation
      - Inside the window the store is parked until the window closes or the
        holder's transaction ends, and the window opens with it if it was not

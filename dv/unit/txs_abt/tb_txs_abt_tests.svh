@@ -389,6 +389,47 @@ task automatic test_escalation();
   expect_eq("every release answered", release_due, 0);
 endtask
 
+// Thread 0 escalated, a conflict from opener opens the window, and two
+// conflicts from source follow in consecutive cycles. The first is decided in
+// the last cycle of the window and is held, the second is decided in the
+// first cycle after it and aborts the holder. A snoop request reaches stv_abt
+// one cycle after its decision.
+task automatic window_edge(int opener, int source);
+  abort_cause_e opener_cause;
+  abort_cause_e source_cause;
+  longint       opened;
+  int           offset;
+  opener_cause = opener == AbortSnp ? CAUSE_CONFLICT_EXT : CAUSE_CONFLICT_SIB;
+  source_cause = source == AbortSnp ? CAUSE_CONFLICT_EXT : CAUSE_CONFLICT_SIB;
+  offset = Window - 1 + (source == AbortSnp) - (opener == AbortSnp);
+
+  begin_tx(0, 1);
+  expect_eq("edge escalated", threads[0].escalated, 1);
+  opened = cycle;
+  request_abort(opener, 0, opener_cause, 0, addr_for(1, 11), 1);
+  step();
+  while (cycle < opened + offset) step();
+  request_abort(source, 0, source_cause, 0, addr_for(2, 12), 1);
+  step();
+  request_abort(source, 0, source_cause, 0, addr_for(3, 13), 1);
+  step();
+  step();
+  expect_eq("edge aborted", threads[0].doomed, 1);
+  expect_last(0, source_cause);
+  expect_eq("edge conflict address", threads[0].conflict_addr, addr_for(3, 13));
+  close_thread(0);
+  idle(8);
+endtask
+
+task automatic test_window_edge();
+  phase = "window edge";
+  for (int attempt = 0; attempt < Escalate; attempt++) fail_constrained(0);
+  window_edge(AbortSnp, AbortSnp);
+  window_edge(AbortSnp, AbortLd1);
+  window_edge(AbortSt, AbortSnp);
+  window_edge(AbortSt, AbortLd0);
+endtask
+
 // ===========================================================================
 // State word parity and injection
 // ===========================================================================
@@ -896,6 +937,8 @@ initial begin
   test_capacity();
   reset_dut();
   test_escalation();
+  reset_dut();
+  test_window_edge();
   reset_dut();
   test_state_parity();
   reset_dut();
