@@ -1650,9 +1650,11 @@ module tb_snp;
       clear_model();
       index = $urandom_range(3);
       op = fab_snp_op_e'($urandom_range(1));
+      held = '0;
       for (int thread = 0; thread < Threads; thread++) begin
         active[thread] = chance(70);
-        held[thread]   = active[thread] && chance(20);
+        // One token, so at most one escalated thread
+        held[thread]   = active[thread] && held == '0 && chance(20);
         if (active[thread]) begin
           begin_tx(thread, held[thread]);
           state_q[thread].window_closed = held[thread] ? 1'b0 : chance(50);
