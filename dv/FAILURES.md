@@ -79,14 +79,3 @@ current RTL. Their tests stay in the suite.
    Seen: it is answered 395 to 397 cycles after its fill, once the
    writebacks are released. With the second miss sent to another set
    instead, it is answered in 34 cycles.
-
-5. The RETRY window closes one cycle late, and one snoop both retries and
-   aborts (escalation_retry_window).
-   Stimulus: an escalated holder has read lines B and C. An SNP_INV to B
-   opens the window, and an SNP_INV to C arrives k cycles after B, both to
-   an empty snoop queue, for k from 2,042 to 2,053.
-   Expected: SRSP_RETRY for k up to 2,047, and an abort without RETRY from
-   k = 2,048. A snoop answered SRSP_RETRY changes nothing (section 5.7).
-   Seen: k = 2,048 is answered SRSP_RETRY. k = 2,049 is answered SRSP_RETRY
-   and the holder is also aborted with CONFLICT_EXT at C's address in the
-   same cycle. From k = 2,050 the holder is aborted without RETRY.
