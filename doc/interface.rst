@@ -342,9 +342,21 @@ second fabric timeout returns LD_ERROR (section 7.6).
 An install never chooses as its victim a way that has store data waiting in
 the store data buffer, or a way whose line is held by a clean copy that is
 under way or waiting to start (section 6.3). When no way of the set is free
-of both, the install asks for a victim again until one is released. A held
-line therefore delays only installs into its own set, and only while that set
-has no other way to give.
+of both, the install asks for a victim again until one is released.
+
+A filled line keeps its MSHR, which takes no other miss, until its install has
+been given a way. An install that is refused a way, or that waits behind
+another install of its set that has its victim, gives its install buffer
+entry back when every entry is taken and another filled line waits for one.
+Its line returns to its MSHR with its data, loads and stores, and is handed
+to the install buffer again in turn. A held line therefore delays only
+installs into its own set, and only while that set has no other way to give.
+
+An install whose victim is dirty waits for a writeback entry (section 8) and
+keeps its install buffer entry while it waits. The wait is bounded by the home
+node's answers to the writebacks in the buffer, because an entry is freed when
+its writeback is answered or when the resend of an unanswered writeback
+reaches FAB_TIMEOUT (section 7.6).
 
 For a load or store accepted in cycle T that misses, the REQ of the miss is
 presented in T+4 at the earliest, one cycle of which is the REQ output flop
@@ -1111,8 +1123,10 @@ it.
      - The two installs never work in one set at the same time, so the later
        one waits there until the earlier one has finished. They share the
        victim, line read, line write and state update ports, oldest first.
+       An install refused a way gives its entry back to a filled line that
+       waits for one (section 4.3).
      - ``meet_a_two_installs_one_set`` (the install order is not visible at the
-       ports)
+       ports), ``install_held_ways``, ``unit-mshr`` (held_set)
    * - An eviction and a clean copy of the victim line
      - An install does not evict a line whose clean copy is waiting or under
        way. The way of such a line is left out of the victim choice (section
@@ -1300,6 +1314,8 @@ it.
        every MSHR busy or a full target list returns LD_REPLAY, and a store
        in that case stays parked until an MSHR is free. A full writeback
        buffer delays the eviction, clean copy or install that needs an entry.
+       Two installs that both wait for a writeback entry also delay the fills
+       behind them until a writeback is answered (section 4.3).
        The snoop queue cannot overflow, because the fabric sends snoops only
        against credits.
      - ``meet_full_store_queue``, ``store_parked_many_misses``, ``unit-mshr``

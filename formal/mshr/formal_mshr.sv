@@ -23,6 +23,13 @@ module formal_mshr
     input  logic          [   Installs-1:0][Targets-1:0] inst_target_valid_i,
     input  logic                                         move_ready_i,
     input  slot_t                                        move_spare_slot_i,
+    input  logic                                         back_valid_i,
+    input  install_t                                     back_i,
+    input  logic          [    Targets-1:0]              back_target_valid_i,
+    input  target_t       [    Targets-1:0]              back_target_i,
+    input  logic                                         back_store_i,
+    input  logic          [   Installs-1:0]              release_i,
+    input  fab_id_t       [   Installs-1:0]              release_id_i,
     input  logic                                         keep_done_i,
     input  fab_id_t                                      keep_done_id_i,
     input  way_t                                         keep_done_way_i,
@@ -63,12 +70,34 @@ module formal_mshr
     end
   end
 
+  // MSHR states of the file
+  localparam logic [3:0] MshrKeep = 4'd10;
+  localparam logic [3:0] MshrMoved = 4'd11;
+
+  // A fill handed over keeps its MSHR while its open install entry holds the
+  // line, and only such a fill comes back, never in a cycle with a hand-over
+  always_comb begin
+    if (started && rst_ni) begin
+      for (int unsigned m = 0; m < Cfg.Mshrs; m++) begin
+        if (u_file.state_q[m] == MshrMoved) begin
+          assume (inst_valid_i[0] && inst_open_i[0] && inst_addr_i[0] == u_file.addr_q[m]);
+        end
+      end
+      if (back_valid_i) begin
+        assume (u_file.state_q[int'(back_i.id)%Cfg.Mshrs] inside {MshrKeep, MshrMoved});
+        assume (int'(back_i.id) < Cfg.Mshrs);
+        assume (!move_ready_i);
+      end
+    end
+  end
+
   // Outputs that the property does not need
   // verilator lint_off UNUSEDSIGNAL
   logic       [        2:0]                       inst_join;
   logic       [        2:0][InstallIndexBits-1:0] inst_join_index;
   target_t    [        2:0]                       join_target;
   logic                                           move_valid;
+  logic                                           move_wait;
   install_t                                       move;
   logic       [Targets-1:0]                       move_target_valid;
   target_t    [Targets-1:0]                       move_target;
@@ -110,6 +139,14 @@ module formal_mshr
       .move_o             (move),
       .move_target_valid_o(move_target_valid),
       .move_target_o      (move_target),
+      .move_wait_o        (move_wait),
+      .back_valid_i       (back_valid_i),
+      .back_i             (back_i),
+      .back_target_valid_i(back_target_valid_i),
+      .back_target_i      (back_target_i),
+      .back_store_i       (back_store_i),
+      .release_i          (release_i),
+      .release_id_i       (release_id_i),
       .keep_done_i        (keep_done_i),
       .keep_done_id_i     (keep_done_id_i),
       .keep_done_way_i    (keep_done_way_i),

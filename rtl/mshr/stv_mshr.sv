@@ -168,6 +168,14 @@ module stv_mshr
   install_t                                        move;
   logic       [ Targets-1:0]                       move_target_valid;
   target_t    [ Targets-1:0]                       move_target;
+  logic                                            move_wait;
+  logic                                            back_valid;
+  install_t                                        back;
+  logic       [ Targets-1:0]                       back_target_valid;
+  target_t    [ Targets-1:0]                       back_target;
+  logic                                            back_store;
+  logic       [Installs-1:0]                       fill_release;
+  fab_id_t    [Installs-1:0]                       fill_release_id;
   logic                                            keep_done;
   fab_id_t                                         keep_done_id;
   way_t                                            keep_done_way;
@@ -219,6 +227,14 @@ module stv_mshr
       .move_o             (move),
       .move_target_valid_o(move_target_valid),
       .move_target_o      (move_target),
+      .move_wait_o        (move_wait),
+      .back_valid_i       (back_valid),
+      .back_i             (back),
+      .back_target_valid_i(back_target_valid),
+      .back_target_i      (back_target),
+      .back_store_i       (back_store),
+      .release_i          (fill_release),
+      .release_id_i       (fill_release_id),
       .keep_done_i        (keep_done),
       .keep_done_id_i     (keep_done_id),
       .keep_done_way_i    (keep_done_way),
@@ -391,6 +407,14 @@ module stv_mshr
       .keep_done_way_o    (keep_done_way),
       .evict_o            (evict),
       .evict_addr_o       (evict_addr),
+      .move_wait_i        (move_wait),
+      .back_valid_o       (back_valid),
+      .back_o             (back),
+      .back_target_valid_o(back_target_valid),
+      .back_target_o      (back_target),
+      .back_store_o       (back_store),
+      .release_o          (fill_release),
+      .release_id_o       (fill_release_id),
       .vb_busy_o          (vb_install_busy),
       .vb_lock_o          (install_vb_lock),
       .victim_lock_o      (victim_lock),

@@ -38,6 +38,19 @@ module stv_mshr_file
     output install_t                       move_o,
     output logic         [    Targets-1:0] move_target_valid_o,
     output target_t      [    Targets-1:0] move_target_o,
+    output logic                           move_wait_o,
+    input  logic                           back_valid_i,
+    // Only the id, slot, generation and grant fields come back
+    // verilator lint_off UNUSEDSIGNAL
+    input  install_t                       back_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic         [    Targets-1:0] back_target_valid_i,
+    input  target_t      [    Targets-1:0] back_target_i,
+    input  logic                           back_store_i,
+    input  logic         [   Installs-1:0] release_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input  fab_id_t      [   Installs-1:0] release_id_i,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic                           keep_done_i,
     // MSHR ids fit the low bits of the fabric id
     // verilator lint_off UNUSEDSIGNAL
@@ -114,7 +127,8 @@ module stv_mshr_file
     M_VB_READ = 4'd7,
     M_VB_WAIT = 4'd8,
     M_VB_HOLD = 4'd9,
-    M_KEEP    = 4'd10
+    M_KEEP    = 4'd10,
+    M_MOVED   = 4'd11
   } mshr_state_e;
 
   // ===========================================================================
@@ -147,11 +161,12 @@ module stv_mshr_file
   logic          [Mshrs-1:0]                  vb_active;
 
   // An MSHR whose id still rests after a resend is not allocated, so that a
-  // new miss never waits behind the rest.
+  // new miss never waits behind the rest. A moved fill is found through its
+  // install entry, so its MSHR is neither matched nor allocated.
   always_comb begin
     for (int unsigned m = 0; m < Mshrs; m++) begin
-      valid[m] = state_q[m] != M_FREE;
-      free[m] = !valid[m] && !id_busy_i[m];
+      valid[m] = !(state_q[m] inside {M_FREE, M_MOVED});
+      free[m] = state_q[m] == M_FREE && !id_busy_i[m];
       vb_active[m] = state_q[m] inside {M_VB_READ, M_VB_WAIT, M_VB_HOLD} ||
                      (state_q[m] == M_READY && vb_q[m]);
     end
@@ -444,6 +459,7 @@ module stv_mshr_file
   assign move         = move_ready_i && (ready_any || move_bypass);
   assign move_index   = ready_any ? ready_index : rdat_index;
   assign move_valid_o = move;
+  assign move_wait_o  = ready_any;
 
   // Lines evicted or invalidated for a data error, unknown to the home node
   logic [Mshrs-1:0] dropped;
@@ -725,7 +741,8 @@ module stv_mshr_file
       end
 
       // Hand-over. A store that joined a shared fill keeps its MSHR for the
-      // upgrade that follows the install.
+      // upgrade that follows the install. A fill keeps it until the install
+      // has found a way, so that the install can give its entry back.
       if (move) begin
         slot_q[move_index]         <= move_spare_slot_i;
         target_valid_q[move_index] <= '0;
@@ -733,9 +750,27 @@ module stv_mshr_file
           state_q[move_index] <= M_KEEP;
           beats_q[move_index] <= '0;
         end else begin
-          state_q[move_index] <= M_FREE;
+          state_q[move_index] <= (move_o.kind == INSTALL_FILL) ? M_MOVED : M_FREE;
           store_q[move_index] <= 1'b0;
         end
+      end
+
+      // Way found
+      for (int unsigned e = 0; e < Installs; e++) begin
+        if (release_i[e] && state_q[index_t'(release_id_i[e])] == M_MOVED) begin
+          state_q[index_t'(release_id_i[e])] <= M_FREE;
+        end
+      end
+
+      // Fill given back by an install that found no way
+      if (back_valid_i) begin
+        state_q[index_t'(back_i.id)]        <= M_READY;
+        slot_q[index_t'(back_i.id)]         <= back_i.slot;
+        gen_q[index_t'(back_i.id)]          <= back_i.gen;
+        excl_q[index_t'(back_i.id)]         <= back_i.excl;
+        target_valid_q[index_t'(back_i.id)] <= back_target_valid_i;
+        target_q[index_t'(back_i.id)]       <= back_target_i;
+        store_q[index_t'(back_i.id)]        <= store_d[index_t'(back_i.id)] || back_store_i;
       end
 
       if (keep_done_i && state_q[index_t'(keep_done_id_i)] == M_KEEP) begin
@@ -756,7 +791,8 @@ module stv_mshr_file
   always_comb begin
     for (int unsigned a = 0; a < Mshrs; a++) begin
       for (int unsigned b = 0; b < Mshrs; b++) begin
-        formal_same_line[a][b] = a < b && valid[a] && valid[b] && addr_q[a] == addr_q[b];
+        formal_same_line[a][b] = a < b && state_q[a] != M_FREE && state_q[b] != M_FREE &&
+            addr_q[a] == addr_q[b];
       end
     end
   end
@@ -775,7 +811,8 @@ module stv_mshr_file
   always_comb begin
     for (int unsigned a = 0; a < Mshrs; a++) begin
       for (int unsigned b = 0; b < Mshrs; b++) begin
-        same_line[a][b] = a < b && valid[a] && valid[b] && addr_q[a] == addr_q[b];
+        same_line[a][b] = a < b && state_q[a] != M_FREE && state_q[b] != M_FREE &&
+            addr_q[a] == addr_q[b];
       end
     end
   end
@@ -807,6 +844,13 @@ module stv_mshr_file
 
   a_vb_one_at_a_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(vb_active));
+
+  a_back_for_moved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      back_valid_i |-> state_q[index_t'(back_i.id)] inside {M_MOVED, M_KEEP});
+
+  a_no_move_with_back :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) back_valid_i |-> !move);
 
   a_keep_done_for_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -37,6 +37,16 @@ module stv_mshr_install
     output logic                     evict_o,
     output line_addr_t               evict_addr_o,
 
+    // Fills given back to their MSHRs
+    input  logic                    move_wait_i,
+    output logic                    back_valid_o,
+    output install_t                back_o,
+    output logic     [ Targets-1:0] back_target_valid_o,
+    output target_t  [ Targets-1:0] back_target_o,
+    output logic                    back_store_o,
+    output logic     [Installs-1:0] release_o,
+    output fab_id_t  [Installs-1:0] release_id_o,
+
     // Interlocks
     output logic                       vb_busy_o,
     output line_lock_t                 vb_lock_o,
@@ -130,6 +140,7 @@ module stv_mshr_install
   slot_t    [Installs-1:0]               spare_slot_q;
   logic     [Installs-1:0][Installs-1:0] older_q;
   logic     [Installs-1:0]               rolled_q;
+  logic     [Installs-1:0]               pinned_q;
 
   assign inst_valid_o        = valid_q;
   assign inst_open_o         = valid_q & ~installed_q;
@@ -181,6 +192,10 @@ module stv_mshr_install
 
   logic       [Installs-1:0] install_done;
   way_t       [Installs-1:0] install_way;
+  logic       [Installs-1:0] yield_ok;
+  logic       [Installs-1:0] yield;
+  entry_t                    yield_entry;
+  logic       [Installs-1:0] way_found;
   logic                      ecc_abort;
   thread_t                   ecc_abort_thread;
   line_addr_t                ecc_abort_addr;
@@ -202,6 +217,10 @@ module stv_mshr_install
       .move_kind_i        (move_i.kind),
       .install_done_o     (install_done),
       .install_way_o      (install_way),
+      .yield_i            (yield_ok),
+      .yield_o            (yield),
+      .yield_entry_o      (yield_entry),
+      .way_found_o        (way_found),
       .evict_o            (evict_o),
       .evict_addr_o       (evict_addr_o),
       .victim_lock_o      (victim_lock_o),
@@ -251,6 +270,21 @@ module stv_mshr_install
       .err_valid_o        (err_valid_o),
       .err_o              (err_o)
   );
+
+  // ===========================================================================
+  // Give-back and release of fills
+  // ===========================================================================
+
+  // A fill keeps its MSHR until its install has a way. While it has none and
+  // another line waits for a full buffer, it may go back to that MSHR, so
+  // that a held set does not stop the fills of other sets.
+  always_comb begin
+    for (int unsigned e = 0; e < Installs; e++) begin
+      yield_ok[e]     = valid_q[e] && pinned_q[e] && !installed_q[e] && !free_any && move_wait_i;
+      release_o[e]    = valid_q[e] && pinned_q[e] && (way_found[e] || installed_q[e]);
+      release_id_o[e] = rec_q[e].id;
+    end
+  end
 
   // ===========================================================================
   // Wakes, completion acknowledgements and store wakes
@@ -451,9 +485,15 @@ module stv_mshr_install
     end
   end
 
-  assign vb_busy_o       = |vb_pending;
-  assign vb_lock_o.valid = vb_busy_o;
-  assign vb_lock_o.addr  = rec_q[first_of(vb_pending)].addr;
+  assign back_valid_o        = |yield;
+  assign back_o              = rec_q[yield_entry];
+  assign back_target_valid_o = target_valid_d[yield_entry];
+  assign back_target_o       = target_d[yield_entry];
+  assign back_store_o        = store_pend_d[yield_entry];
+
+  assign vb_busy_o           = |vb_pending;
+  assign vb_lock_o.valid     = vb_busy_o;
+  assign vb_lock_o.addr      = rec_q[first_of(vb_pending)].addr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -467,6 +507,7 @@ module stv_mshr_install
       abort_pend_q   <= '0;
       older_q        <= '0;
       rolled_q       <= '0;
+      pinned_q       <= '0;
       for (int unsigned e = 0; e < Installs; e++) begin
         spare_slot_q[e] <= slot_t'(Cfg.Mshrs + e);
       end
@@ -522,6 +563,24 @@ module stv_mshr_install
             older_q[e][other] <= 1'b0;
           end
         end
+        if (release_o[e]) begin
+          pinned_q[e] <= 1'b0;
+        end
+      end
+
+      // Given back. The MSHR takes its fill slot again, and the entry keeps
+      // the spare slot that the MSHR took at the hand-over.
+      for (int unsigned e = 0; e < Installs; e++) begin
+        if (yield[e]) begin
+          valid_q[e]        <= 1'b0;
+          pinned_q[e]       <= 1'b0;
+          target_valid_q[e] <= '0;
+          store_pend_q[e]   <= 1'b0;
+          for (int unsigned other = 0; other < Installs; other++) begin
+            older_q[other][e] <= 1'b0;
+            older_q[e][other] <= 1'b0;
+          end
+        end
       end
 
       // New entry
@@ -533,6 +592,7 @@ module stv_mshr_install
         installed_q[free_index]    <= move_i.kind == INSTALL_DROP ||
                                       (move_i.kind == INSTALL_UPGRADE && move_i.lost);
         store_pend_q[free_index] <= move_i.store;
+        pinned_q[free_index] <= move_i.kind == INSTALL_FILL;
         rolled_q[free_index]       <= move_i.kind == INSTALL_VB && move_i.owner_write &&
                                       flash_i.rollback[move_i.owner];
         ack_pend_q[free_index] <= move_i.kind inside {INSTALL_FILL, INSTALL_UPGRADE};
@@ -557,6 +617,15 @@ module stv_mshr_install
   // verilator lint_off SYNCASYNCNET
   a_move_into_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) move_valid_i |-> move_ready_o);
+
+  a_one_yield :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(yield));
+
+  a_yield_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) |yield |-> yield[yield_entry]);
+
+  a_yield_not_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (yield & done) == '0);
 
   a_join_live_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

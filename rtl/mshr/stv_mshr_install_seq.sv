@@ -33,6 +33,10 @@ module stv_mshr_install_seq
     input  install_kind_e                                      move_kind_i,
     output logic          [        Installs-1:0]               install_done_o,
     output way_t          [        Installs-1:0]               install_way_o,
+    input  logic          [        Installs-1:0]               yield_i,
+    output logic          [        Installs-1:0]               yield_o,
+    output logic          [InstallIndexBits-1:0]               yield_entry_o,
+    output logic          [        Installs-1:0]               way_found_o,
     output logic                                               evict_o,
     output line_addr_t                                         evict_addr_o,
 
@@ -223,6 +227,7 @@ module stv_mshr_install_seq
   // one is about to change.
   logic [Contexts-1:0] set_busy;
   logic [Contexts-1:0] set_used;
+  logic [Contexts-1:0] set_held;
   logic [Contexts-1:0] start;
   logic                flush_start;
   logic                entries_idle;
@@ -231,11 +236,15 @@ module stv_mshr_install_seq
     for (int unsigned c = 0; c < Contexts; c++) begin
       set_busy[c] = 1'b0;
       set_used[c] = 1'b0;
+      set_held[c] = 1'b0;
       for (int unsigned other = 0; other < Contexts; other++) begin
         if (other != c && active[other] && cur_set[other] == cur_set[c]) begin
           set_used[c] = 1'b1;
           if (state_q[other] != I_VREQ) begin
             set_busy[c] = 1'b1;
+          end
+          if (!(state_q[other] inside {I_VREQ, I_VRSP})) begin
+            set_held[c] = 1'b1;
           end
         end
       end
@@ -378,6 +387,44 @@ module stv_mshr_install_seq
       .err_o              (err_o)
   );
 
+  // Refused victim answers, and requests behind another install of the set
+  // that has its victim. Only one context has an answer in a cycle, and the
+  // install that holds the set never waits behind another, so at most one
+  // context yields. The yielding entry is picked from the flops alone, so
+  // that the late victim answer only enables the give-back.
+  logic [Contexts-1:0] refused;
+  logic [Contexts-1:0] yielding;
+  logic                answering;
+
+  always_comb begin
+    answering     = 1'b0;
+    yield_entry_o = '0;
+    for (int unsigned e = 0; e < Installs; e++) begin
+      if (state_q[e] == I_VREQ && set_held[e]) begin
+        yield_entry_o = entry_t'(e);
+      end
+    end
+    for (int unsigned e = 0; e < Installs; e++) begin
+      if (state_q[e] == I_VRSP) begin
+        answering     = 1'b1;
+        yield_entry_o = entry_t'(e);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned c = 0; c < Contexts; c++) begin
+      refused[c] = state_q[c] == I_VRSP && (!victim_rsp_valid_i || copy_conflict || fresh_victim);
+      if (is_flush[c]) begin
+        yielding[c] = 1'b0;
+      end else if (answering) begin
+        yielding[c] = refused[c] && yield_i[entry_t'(c)];
+      end else begin
+        yielding[c] = state_q[c] == I_VREQ && set_held[c] && yield_i[entry_t'(c)];
+      end
+    end
+  end
+
   // R bits of a thread outside a transaction can only come from an upset, so
   // they are not inserted into its signature
   always_comb begin
@@ -499,7 +546,9 @@ module stv_mshr_install_seq
           end
 
           I_VREQ: begin
-            if (victim_grant[c] && victim_ready_i) begin
+            if (yielding[c]) begin
+              state_q[c] <= I_IDLE;
+            end else if (victim_grant[c] && victim_ready_i) begin
               state_q[c] <= I_VRSP;
             end
           end
@@ -508,7 +557,9 @@ module stv_mshr_install_seq
             victim_q[c].way       <= victim_rsp_i.way;
             victim_q[c].addr      <= victim_rsp_i.addr;
             victim_q[c].tag_error <= victim_rsp_i.tag_error;
-            if (!victim_rsp_valid_i || copy_conflict || fresh_victim) begin
+            if (yielding[c]) begin
+              state_q[c] <= I_IDLE;
+            end else if (refused[c]) begin
               // No way, or the clean copy or a pending wake holds this line
               state_q[c] <= I_VREQ;
             end else if (is_flush[c] &&
@@ -645,6 +696,8 @@ module stv_mshr_install_seq
     for (int unsigned e = 0; e < Installs; e++) begin
       install_done_o[e] = install_done[e];
       install_way_o[e]  = victim_q[e].way;
+      yield_o[e]        = yielding[e];
+      way_found_o[e]    = !(state_q[e] inside {I_IDLE, I_VREQ, I_VRSP});
     end
   end
 
