@@ -46,6 +46,14 @@ $(MSHR_BUILD)/test_mshr: $(MSHR_SRC) $(MSHR_INC) dv/unit/mshr/mshr.mk
 	@mkdir -p $(@D)
 	$(MSHR_VERILATOR) $(MSHR_VFLAGS) --top-module tb_mshr --Mdir $(@D) -o $(@F) $(MSHR_SRC)
 
+# Fills of other sets past installs that wait in a held set
+MSHR_HELD_BUILD := $(MSHR_BUILD)/held
+MSHR_HELD_SRC   := $(filter-out dv/unit/mshr/tb_mshr.sv,$(MSHR_SRC)) dv/unit/mshr/tb_mshr_held.sv
+
+$(MSHR_HELD_BUILD)/test_mshr_held: $(MSHR_HELD_SRC) $(MSHR_INC) dv/unit/mshr/mshr.mk
+	@mkdir -p $(@D)
+	$(MSHR_VERILATOR) $(MSHR_VFLAGS) --top-module tb_mshr_held --Mdir $(@D) -o $(@F) $(MSHR_HELD_SRC)
+
 # The clean copy engine alone, with a line error mark at each offset
 MSHR_COPY_BUILD := $(MSHR_BUILD)/copy
 MSHR_COPY_SRC   := rtl/common/stv_pkg.sv \
@@ -68,7 +76,20 @@ unit-mshr:
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(MSHR_COPY_BUILD)/test_mshr_copy \
 	  > $(MSHR_BUILD)/build_copy.log 2>&1 \
 	  || { tail -30 $(MSHR_BUILD)/build_copy.log; echo "FAIL unit-mshr (copy build)"; exit 1; }
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(MSHR_HELD_BUILD)/test_mshr_held \
+	  > $(MSHR_BUILD)/build_held.log 2>&1 \
+	  || { tail -30 $(MSHR_BUILD)/build_held.log; echo "FAIL unit-mshr (held build)"; exit 1; }
 	@status=0; \
+	log=$(MSHR_BUILD)/held_set.log; \
+	timeout 300 $(MSHR_HELD_BUILD)/test_mshr_held $(MSHR_RUNFLAGS) > $$log 2>&1; \
+	if grep -q '%Error' $$log; then \
+	  echo "FAIL unit-mshr held_set (assertion, see $$log)"; status=1; \
+	elif grep -q "^PASS tb_mshr_held" $$log; then \
+	  grep "^PASS tb_mshr_held" $$log; \
+	else \
+	  grep "^FAIL tb_mshr_held" $$log || echo "FAIL unit-mshr held_set (no result, see $$log)"; \
+	  status=1; \
+	fi; \
 	log=$(MSHR_BUILD)/marked_copy.log; \
 	timeout 300 $(MSHR_COPY_BUILD)/test_mshr_copy $(MSHR_RUNFLAGS) > $$log 2>&1; \
 	if grep -q '%Error' $$log; then \
