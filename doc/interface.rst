@@ -353,10 +353,13 @@ to the install buffer again in turn. A held line therefore delays only
 installs into its own set, and only while that set has no other way to give.
 
 An install whose victim is dirty waits for a writeback entry (section 8) and
-keeps its install buffer entry while it waits. The wait is bounded by the home
-node's answers to the writebacks in the buffer, because an entry is freed when
-its writeback is answered or when the resend of an unanswered writeback
-reaches FAB_TIMEOUT (section 7.6).
+keeps its install buffer entry while it waits. Only one victim is read out at
+a time, so an install of another set whose dirty or written victim must be
+read out also waits, with its entry and its victim interlocked. While both
+entries wait in this way, the fills behind them wait as well. These waits are
+bounded by the home node's answers to the writebacks in the buffer, because
+an entry is freed when its writeback is answered or when the resend of an
+unanswered writeback reaches FAB_TIMEOUT (section 7.6).
 
 For a load or store accepted in cycle T that misses, the REQ of the miss is
 presented in T+4 at the earliest, one cycle of which is the REQ output flop
@@ -1314,8 +1317,9 @@ it.
        every MSHR busy or a full target list returns LD_REPLAY, and a store
        in that case stays parked until an MSHR is free. A full writeback
        buffer delays the eviction, clean copy or install that needs an entry.
-       Two installs that both wait for a writeback entry also delay the fills
-       behind them until a writeback is answered (section 4.3).
+       While one install waits for an entry and the other waits to read out
+       its own victim, the fills behind them wait until a writeback is
+       answered (section 4.3).
        The snoop queue cannot overflow, because the fabric sends snoops only
        against credits.
      - ``meet_full_store_queue``, ``store_parked_many_misses``, ``unit-mshr``
