@@ -137,9 +137,10 @@ of the first miss is searched in the writeback buffer and among the committed
 victim-buffer entries. An MSHR whose line was found there, or that was
 allocated for a miss other than the first of its cycle, waits. A waiting MSHR
 is searched again in a cycle without a miss or with every MSHR busy, in
-rotating order, and its request waits for the writeback's RSP_COMP. The MSHR
-is freed when the last data beat lands, and the line moves to the 2-line
-install buffer, so the MSHR can be allocated again in the next cycle. An MSHR
+rotating order, and its request waits for the writeback's RSP_COMP. The line
+moves to the 2-line install buffer when the last data beat lands. The MSHR of
+a fill stays busy until its install has a victim way, so an install refused a
+way can hand the line back to it while another line waits for the buffer. An MSHR
 whose fabric id still rests after a resend is not allocated, and a miss takes
 another free MSHR instead. Data beats and swap-back lines are written into the
 fill buffer one cycle after they arrive, from enable and slot flops that each

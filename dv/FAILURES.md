@@ -23,23 +23,7 @@ of every port event and every failure instead of the first.
    Seen: 7.672 B per cycle. Each MSHR use takes 133.5 cycles, 129.35 of them
    from the REQ to the last RDAT beat (section 7.1) and 4.17 in the L1.
 
-3. Two installs waiting in one held set stop fills into other sets
-   (install_held_ways).
-   Stimulus: every line of a set is dirty. 16 clean copies fill the
-   writeback buffer and their RSP_COMP is held. A copy of L6 is under way
-   and one of L7 waits, and stores hold L0 to L5. A miss into the set is
-   filled and waits. 200 cycles later a second miss goes into the same set,
-   then a miss into an empty set, which needs no victim and no writeback
-   entry.
-   Expected: the fill of the empty set is installed while the held set
-   waits (section 4.3, a held line delays only installs into its own set,
-   and section 8, a full writeback buffer delays only the work that needs
-   an entry).
-   Seen: it is answered 395 to 397 cycles after its fill, once the
-   writebacks are released. With the second miss sent to another set
-   instead, it is answered in 34 cycles.
-
-4. A flash in the cycle after a state-word upset does not see it
+3. A flash in the cycle after a state-word upset does not see it
    (inject_flash_parity).
    Stimulus: thread 0 reads line A. Thread 1's tracked load writes A's
    state word with a flipped bit (injection registers) in cycle t, and
