@@ -833,3 +833,32 @@ failing case before it was fixed.
      - The specification gives the notification cycle as the event cycle of
        an abort (section 9.5).
      - ``meet_b_cnt_clear``
+   * - 50
+     - Every way of a set is held by store data buffer entries and clean
+       copies waiting for writeback entries. Two fills of that set take both
+       install entries, so a fill of a set with free ways waited about 400
+       cycles, until the writebacks were answered.
+     - medium
+     - A filled line keeps its MSHR until its install has a victim way. When
+       every install entry is taken and another fill waits, an install that
+       is refused a way, or waits behind an install of its own set, hands its
+       line back to its MSHR (section 4.3 of the interface specification).
+     - ``install_held_ways``, ``unit-mshr`` (``held_set``)
+   * - 51
+     - The RETRY window held conflicts for 2,049 cycles, and the abort unit
+       judged a snoop's request by the window one cycle after the snoop unit
+       had. A snoop 2,049 cycles after the opening one was answered
+       SRSP_RETRY and also aborted the holder.
+     - high
+     - The window covers the opening decision cycle and the next 2,047, and
+       every conflict is judged by the window of its own decision cycle
+       (section 5.7 of the interface specification).
+     - ``escalation_retry_window``, ``unit-txs-abt`` (``test_window_edge``)
+   * - 52
+     - A state word written with an upset in cycle t is found in t + 2, so a
+       commit flash in t + 1 commits and a rollback in t + 1 keeps its own
+       cause, and only the sibling aborts with TXS_PARITY. The line is still
+       written back poisoned.
+     - high
+     - Open at the time of writing, listed in the README's known issues.
+     - ``inject_flash_parity`` (a listed known failure)
