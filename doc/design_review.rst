@@ -860,5 +860,6 @@ failing case before it was fixed.
        cause, and only the sibling aborts with TXS_PARITY. The line is still
        written back poisoned.
      - high
-     - Open at the time of writing, listed in the README's known issues.
+     - Not fixed. Listed in the README's known issues with the fix that was
+       tried and not taken.
      - ``inject_flash_parity`` (a listed known failure)

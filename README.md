@@ -213,4 +213,4 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 14. The L1 relies on the home node for late answers to resent requests. Rule 12 of section 7.5 of the specification requires every answer to a resent request to arrive within FAB_TIMEOUT cycles of the resend or never, and within that bound no answer is taken by a request it does not answer (`fabric_late_repeat_read`, `fabric_late_repeat_writeback`, `fabric_late_repeat_token`). Beyond the bound, a repeat is dropped unless the next request on its id has itself been resent, and an answer of the resend's generation that arrives before the resend has left is taken. Both were found by reasoning and have no test.
 15. An install that waits for a writeback entry while it holds the single victim read-out buffer, next to an install of another set that waits for that buffer, takes both install entries, so a fill of a third set waits until a writeback is answered. The wait is bounded by the home node's answers and FAB_TIMEOUT (section 4.3 of the specification). Victim-buffer swap-back installs never give their entry back. Both were found by reasoning and have no test.
 16. Model case PM4 (a resent TOKEN_REL acted on twice by the home node) cannot be reached at the ports, because the L1 has one token id that rests after a resend. Its test fails only with that rest also removed (section 10.1 of `doc/protocol_model.rst`). Every other model case has a test that fails on a copy without its rule, or, for PP2, PP5 and PP7, without the rule and the logic that also covers it.
-17. `inject_state_parity_abort` does not reach the parity check of a flash: the TXS_PARITY abort notes of both threads come four cycles after a TXSTAT, before the TXABORT whose flash the test aims at is accepted. The row of section 8 of the specification on an upset W bit during a flash is therefore covered only by the unit tests of `unit-txs-abt`.
+17. A state word written with an injected upset is checked 2 cycles after the write. A flash in the cycle after the write, which a sibling load or a snoop abort can reach (a thread's own TX operations wait for its earlier accesses), acts on the word as its writer sent it. A commit then completes, a rollback keeps its own cause, and only the sibling aborts with TXS_PARITY, one cycle later, where the section 8 row on an upset W bit during a flash requires both threads to abort. The line is still written back once with every word poisoned, so no unpoisoned data leaves. `inject_flash_parity` fails on this case and is a known failure. Holding flashes for two cycles after a write that carries injected flips was tried and not taken, because it adds a path from the update ports into the abort unit and covers only injected upsets.
