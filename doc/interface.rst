@@ -1140,7 +1140,7 @@ it.
        returns LD_REPLAY. With two loads per cycle on the bank and no other
        requester of it, each is granted within 9 cycles of its first refusal.
      - ``correction_load_starve`` (write-back), ``meet_a_scrub_read_bound``
-       (scrub read)
+       (scrub read), ``scrub_writeback_starve`` (scrub write-back)
    * - A corrected-word write-back racing a store
      - The write-back is cancelled if its word was written, or its way
        reallocated, since the read. The store's data stays.
@@ -1202,7 +1202,8 @@ it.
        that fails keeps its valid bit with a sticky error mark, both threads
        abort with TXS_PARITY, and the line is written back poisoned as
        WB_FULL and then invalidated. Loads of it meanwhile return LD_REPLAY.
-     - ``inject_state_parity_abort``, ``unit-txs-abt`` (test_state_parity)
+     - ``inject_flash_parity`` (a known failure), ``inject_state_parity_abort``,
+       ``unit-txs-abt`` (test_state_parity)
    * - A state-word flush and a store to the line
      - A store that finds the line marked is run again until the flush has
        invalidated the line, and then misses. Its request waits for the
