@@ -76,7 +76,7 @@ MSHR_WB_COPY_SRC   := rtl/common/stv_pkg.sv \
                       rtl/wb/stv_wb.sv \
                       dv/unit/mshr/tb_wb_copy.sv
 
-$(MSHR_WB_COPY_BUILD)/test_wb_copy: $(MSHR_WB_COPY_SRC) dv/unit/mshr/mshr.mk
+$(MSHR_WB_COPY_BUILD)/test_wb_copy: $(MSHR_WB_COPY_SRC) $(MSHR_INC) dv/unit/mshr/mshr.mk
 	@mkdir -p $(@D)
 	$(MSHR_VERILATOR) $(MSHR_VFLAGS) --top-module tb_wb_copy --Mdir $(@D) -o $(@F) $(MSHR_WB_COPY_SRC)
 
@@ -84,6 +84,20 @@ $(MSHR_WB_COPY_BUILD)/test_wb_copy: $(MSHR_WB_COPY_SRC) dv/unit/mshr/mshr.mk
 
 # Each run prints one PASS or FAIL line. An assertion message or a missing
 # PASS line fails the target.
+# One directed bench run: log name, binary, module name in its PASS line
+define mshr_run
+log=$(MSHR_BUILD)/$(1).log; \
+timeout 300 $(2) $(MSHR_RUNFLAGS) > $$log 2>&1; \
+if grep -q '%Error' $$log; then \
+  echo "FAIL unit-mshr $(1) (assertion, see $$log)"; status=1; \
+elif grep -q "^PASS $(3)" $$log; then \
+  grep "^PASS $(3)" $$log; \
+else \
+  grep "^FAIL $(3)" $$log || echo "FAIL unit-mshr $(1) (no result, see $$log)"; \
+  status=1; \
+fi;
+endef
+
 unit-mshr:
 	@mkdir -p $(MSHR_BUILD)
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(MSHR_BUILD)/test_mshr \
@@ -99,36 +113,9 @@ unit-mshr:
 	  > $(MSHR_BUILD)/build_held.log 2>&1 \
 	  || { tail -30 $(MSHR_BUILD)/build_held.log; echo "FAIL unit-mshr (held build)"; exit 1; }
 	@status=0; \
-	log=$(MSHR_BUILD)/held_set.log; \
-	timeout 300 $(MSHR_HELD_BUILD)/test_mshr_held $(MSHR_RUNFLAGS) > $$log 2>&1; \
-	if grep -q '%Error' $$log; then \
-	  echo "FAIL unit-mshr held_set (assertion, see $$log)"; status=1; \
-	elif grep -q "^PASS tb_mshr_held" $$log; then \
-	  grep "^PASS tb_mshr_held" $$log; \
-	else \
-	  grep "^FAIL tb_mshr_held" $$log || echo "FAIL unit-mshr held_set (no result, see $$log)"; \
-	  status=1; \
-	fi; \
-	log=$(MSHR_BUILD)/marked_copy.log; \
-	timeout 300 $(MSHR_COPY_BUILD)/test_mshr_copy $(MSHR_RUNFLAGS) > $$log 2>&1; \
-	if grep -q '%Error' $$log; then \
-	  echo "FAIL unit-mshr marked_copy (assertion, see $$log)"; status=1; \
-	elif grep -q "^PASS tb_mshr_copy" $$log; then \
-	  grep "^PASS tb_mshr_copy" $$log; \
-	else \
-	  grep "^FAIL tb_mshr_copy" $$log || echo "FAIL unit-mshr marked_copy (no result, see $$log)"; \
-	  status=1; \
-	fi; \
-	log=$(MSHR_BUILD)/copy_marks.log; \
-	timeout 300 $(MSHR_WB_COPY_BUILD)/test_wb_copy $(MSHR_RUNFLAGS) > $$log 2>&1; \
-	if grep -q '%Error' $$log; then \
-	  echo "FAIL unit-mshr copy_marks (assertion, see $$log)"; status=1; \
-	elif grep -q "^PASS tb_wb_copy" $$log; then \
-	  grep "^PASS tb_wb_copy" $$log; \
-	else \
-	  grep "^FAIL tb_wb_copy" $$log || echo "FAIL unit-mshr copy_marks (no result, see $$log)"; \
-	  status=1; \
-	fi; \
+	$(call mshr_run,held_set,$(MSHR_HELD_BUILD)/test_mshr_held,tb_mshr_held) \
+	$(call mshr_run,marked_copy,$(MSHR_COPY_BUILD)/test_mshr_copy,tb_mshr_copy) \
+	$(call mshr_run,copy_marks,$(MSHR_WB_COPY_BUILD)/test_wb_copy,tb_wb_copy) \
 	for test in $(MSHR_TESTS); do \
 	  seeds="$(MSHR_SEED)"; \
 	  case " $(MSHR_SEEDED_TESTS) " in *" $$test "*) seeds="$(MSHR_RANDOM_SEEDS)";; esac; \

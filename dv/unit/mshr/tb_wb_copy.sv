@@ -30,23 +30,7 @@ module tb_wb_copy;
   // Clock and checks
   // ===========================================================================
 
-  logic clk;
-  logic rst_n;
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
-
-  int cycle;
-  int errors;
-
-  function automatic void fail(string message);
-    if (errors < 30) begin
-      $display("ERROR cycle %0d: %s", cycle, message);
-    end
-    errors++;
-  endfunction
+  `include "tb_mshr_base.svh"
 
   // ===========================================================================
   // Units under test
