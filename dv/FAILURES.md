@@ -36,3 +36,27 @@ of every port event and every failure instead of the first.
    note, and thread 1's TXS_PARITY note comes in t + 3. A TXABORT flash in
    t + 1 keeps EXPLICIT, and a snoop abort flash keeps CONFLICT_EXT. The
    line is still written back once with every word poisoned.
+
+4. Loads that miss behind a poisoned WB_FULL are never answered
+   (stress_marked_copies, seeds 18 and 19).
+   Stimulus: line 0x81800a40 is marked for a state-word parity error by a
+   flash in cycle 14,005 (seed 19). Both load ports keep reading words 6
+   and 7 of it. Four loads that missed are accepted in 14,038 and 14,039.
+   The poisoned WB_FULL of the flush leaves in 14,053 and gets RSP_COMP in
+   14,084.
+   Expected: once RSP_COMP has arrived, the MSHR sends its request and the
+   loads are answered after the install (section 8, the rows on a miss to a
+   line with a writeback in flight and on the flush, and sections 4.3 and
+   9.2).
+   Seen: no request for the line leaves in the next 7,960 cycles, and every
+   later load of the line returns LD_REPLAY until the harness replay limit
+   stops the run.
+
+5. A WB_KEEP_EXCL leaves inside the rollback hold (stress_held_sets, seed
+   11).
+   Stimulus: thread 0's tracked store to dirty line 0x8140ca40 starts a
+   clean copy, and thread 0 aborts with CONFLICT_SIB, rollback in cycle
+   94,508 and note in 94,509. A COMP_ACK takes the REQ port in 94,509.
+   Expected: no WB_KEEP_EXCL REQ is offered in the rollback cycle and the 3
+   cycles after it (section 6.3).
+   Seen: the WB_KEEP_EXCL REQ leaves in 94,510.
