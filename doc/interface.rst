@@ -365,7 +365,10 @@ For a load or store accepted in cycle T that misses, the REQ of the miss is
 presented in T+4 at the earliest, one cycle of which is the REQ output flop
 of section 7.1. It is later while the L1 holds no REQ
 credit, while a COMP_ACK or the request of another miss goes first, and while
-the line has a writeback in flight (section 8).
+the line has a writeback in flight (section 8). While another MSHR waits for a
+writeback, a new miss can also wait for its turn to look up the writeback
+buffer, because the lookup alternates between new misses and the waiting
+MSHRs.
 
 4.4 Load status
 ---------------
@@ -1334,8 +1337,10 @@ it.
      - ``meet_two_misses_one_line``, ``formal-mshr``
    * - A miss to a line with a writeback in flight
      - The MSHR is allocated, and its REQ is sent only after the writeback's
-       RSP_COMP.
-     - ``mshr_miss_during_victim_drain``, ``unit-mshr`` (wb_wait)
+       RSP_COMP. Misses offered in every cycle, such as loads refused by the
+       full MSHR, do not hold the REQ back after the RSP_COMP.
+     - ``mshr_miss_during_victim_drain``, ``stress_marked_copies``,
+       ``unit-mshr`` (wb_wait, wb_poll_busy)
    * - A miss to a line in the victim buffer
      - The owner thread's access moves the line back without a fabric request.
        A sibling access is a conflict (section 5.5). For a committed entry the

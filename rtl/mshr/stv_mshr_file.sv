@@ -279,11 +279,14 @@ module stv_mshr_file
   index_t             poll_index;
   index_t             poll_ptr_q;
   logic   [Mshrs-1:0] waiting;
+  logic               poll_owed_q;
 
   // A miss can take an MSHR only while one is free, so with every MSHR busy
-  // the search polls a waiting MSHR instead
+  // the search polls a waiting MSHR instead. A miss refused by a full MSHR is
+  // offered again every cycle, so the poll gets the search back in the cycle
+  // after a miss took it. A miss in that cycle waits and is polled in turn.
   always_comb begin
-    search_for_miss = |miss_valid_i && |free;
+    search_for_miss = |miss_valid_i && |free && !(poll_owed_q && |waiting);
     search_port = miss_valid_i[0] ? 2'd0 : (miss_valid_i[1] ? 2'd1 : 2'd2);
   end
 
@@ -594,6 +597,7 @@ module stv_mshr_file
       target_valid_q <= '0;
       target_q       <= '0;
       poll_ptr_q     <= '0;
+      poll_owed_q    <= 1'b0;
       for (int unsigned m = 0; m < Mshrs; m++) begin
         slot_q[m] <= slot_t'(m);
       end
@@ -605,6 +609,7 @@ module stv_mshr_file
       if (poll) begin
         poll_ptr_q <= (int'(poll_index) == Mshrs - 1) ? '0 : poll_index + 1'b1;
       end
+      poll_owed_q <= search_for_miss && |waiting;
 
       // New MSHRs
       for (int unsigned p = 0; p < 3; p++) begin
@@ -628,7 +633,7 @@ module stv_mshr_file
           end
           if (swap_back[p]) begin
             state_q[new_index[p]] <= M_VB_READ;
-          end else if (p == int'(search_port) && search_clear) begin
+          end else if (search_for_miss && p == int'(search_port) && search_clear) begin
             state_q[new_index[p]] <= M_SEND;
           end else begin
             state_q[new_index[p]] <= M_WAIT_WB;

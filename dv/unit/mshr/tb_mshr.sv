@@ -2284,6 +2284,59 @@ module tb_mshr;
     if (evictions_dirty == 0) fail("no dirty eviction");
   endtask
 
+  // Both load ports offer misses to a full MSHR in every cycle while it waits
+  // on an open writeback. Once the writeback clears, the line must still be
+  // requested within the poll bound.
+  task automatic test_wb_poll_busy();
+    line_addr_t line = pool_line(52);
+    int cleared = -1;
+    int sent_at = -1;
+
+    wb_hold_line[0] = line;
+    wb_hold_valid   = 2'b01;
+    home_latency    = 100;
+    plan_load(0, 0, line, 1'b0);
+    plan_load(1, 1, line, 1'b0);
+    issue();
+    if (!(miss_accept[0] && miss_accept[1])) fail("wb_poll_busy: first loads refused");
+    plan_load(0, 0, line, 1'b0);
+    plan_load(1, 1, line, 1'b0);
+    issue();
+    if (!(miss_accept[0] && miss_accept[1])) fail("wb_poll_busy: third and fourth loads refused");
+    if (u_mshr.u_file.waiting == 0) fail("wb_poll_busy: MSHR not waiting");
+
+    // Refused loads in every cycle
+    for (int unsigned step = 0; step < ShortHold + LongHold && sent_at < 0; step++) begin
+      if (step == ShortHold) begin
+        wb_hold_valid[0] = 1'b0;
+        cleared          = cycle;
+      end
+      plan_load(0, 0, line, 1'b0);
+      plan_load(1, 1, line, 1'b0);
+      one_cycle();
+      if (miss_valid[0] && miss_accept[0] && miss[0].addr[PaddrBits-1:OffsetBits] == line) begin
+        fail("wb_poll_busy: fifth load to one line accepted");
+      end
+      if (mshr_req_valid && mshr_req_ready && mshr_req.addr == line) begin
+        if (cleared < 0) fail("wb_poll_busy: request for a line whose writeback is open");
+        sent_at = cycle;
+      end
+    end
+    if (sent_at < 0 || sent_at - cleared > int'(PollBound)) begin
+      fail($sformatf(
+           "wb_poll_busy: line %h not requested within %0d cycles of its writeback clearing",
+           line,
+           PollBound
+           ));
+    end else begin
+      $display("wb_poll_busy: line %h requested %0d cycles after its writeback cleared", line,
+               sent_at - cleared);
+    end
+
+    home_latency = 40;
+    wait_idle(5000);
+  endtask
+
   // The reset checks of reset_all, then one miss. The make file runs this case
   // at several simulator seeds, because the flops' start values are its stimulus.
   task automatic test_reset_start();
@@ -2964,6 +3017,7 @@ module tb_mshr;
       "store_join": test_store_join();
       "upgrade_data": test_upgrade_data();
       "wb_wait": test_wb_wait();
+      "wb_poll_busy": test_wb_poll_busy();
       "reset_start": test_reset_start();
       "upgrade_lost": test_upgrade_lost();
       "tracked": test_tracked();
