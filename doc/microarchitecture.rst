@@ -136,9 +136,10 @@ a later cycle, the next one at the earliest. In the allocation cycle the line
 of the first miss is searched in the writeback buffer and among the committed
 victim-buffer entries. An MSHR whose line was found there, or that was
 allocated for a miss other than the first of its cycle, waits. A waiting MSHR
-is searched again in a cycle without a miss or with every MSHR busy, in
-rotating order, and its request waits for the writeback's RSP_COMP. The line
-moves to the 2-line install buffer when the last data beat lands. The MSHR of
+is searched again in a cycle without a miss, with every MSHR busy or after
+a miss took the search from it, in rotating order, and its request waits for
+the writeback's RSP_COMP. The line moves to the 2-line install buffer when the
+last data beat lands. The MSHR of
 a fill stays busy until its install has a victim way, so an install refused a
 way can hand the line back to it while another line waits for the buffer. An MSHR
 whose fabric id still rests after a resend is not allocated, and a miss takes
