@@ -409,53 +409,17 @@ The columns and their sources are given in the following table.
        least 0
 
 The current table is given below. It was printed by ``make pnr-table`` over
-the runs of ``make pnr-abt``, ``make pnr-ras``, ``make pnr-snp`` and
-``make pnr-tag`` at ``NUM_CORES`` 2, on a machine shared with up to four other
-layouts and simulation builds. ``stv_abt``, ``stv_ras`` and ``stv_snp`` have
-not changed since their runs. ``stv_tag`` was laid out on the RTL before the
+the latest run of each unit at ``NUM_CORES`` 2, on a machine shared with up to
+five other layouts and simulation builds. The runs of ``make pnr-abt``,
+``make pnr-txs``, ``make pnr-data_bank``, ``make pnr-data_fix``,
+``make pnr-data_line_wr`` and ``make pnr-req_miss_table`` were made on the
+current RTL. ``stv_ras`` has not changed since its run, and ``stv_snp`` has
+changed only by an assertion. ``stv_tag`` was laid out on the RTL before the
 ways held by clean copies joined its blocked ways and before the RAM
 wrappers' control flops received their reset, so its row is of that RTL. Its
 run was stopped once during detailed routing and resumed from global
-routing, so its wall time is that of the resumed part. The sum of the flow's
-stage times of that run is 183 min. The ``pnr-abt`` row was compared
-with the flow's own logs. The last detailed routing iteration reports 0
-violations and ``check_antennas`` 0 net violations. The 6,464 cells equal the
-components read by detailed routing, and the 6,565 routed signal nets and 26
-clock nets make up its 6,591 nets. The flow's final timing report
-(``6_finish.rpt``) gives +306.3 ps setup slack at WC and +54.2 ps and
-+26.4 ps hold slack at WC and BC. It has no setup path at BC, so the BC setup
-slack comes from ``pnr_timing.tcl`` alone. The worst setup paths at WC are
-listed in the following table.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 42 42
-
-   * - Unit
-     - From
-     - To
-   * - ``stv_ras``
-     - ``apb_req_i``
-     - ``apb_rsp_o``, within one cycle
-   * - ``stv_snp``
-     - ``head_q[0]``
-     - ``wb_lookup_valid_o``
-   * - ``stv_tag``
-     - read flop of a tag copy RAM wrapper
-     - ``inject_done_o``
-
-The layouts of ``stv_wb`` and ``stv_txs`` were started on the RTL before
-the RAM wrappers' control flops received their reset and stopped in their
-first detailed routing iteration, so they have no row. After global routing ``stv_wb`` had
-−28.2 ps WC setup slack, on the path from the read of its buffer RAM
-through the SECDED decode to ``err_valid_o`` and ``err_o``. Its error event
-now leaves from flops. ``stv_txs`` had +160.2 ps after global routing. The
-layout of ``stv_fab`` was stopped in its first detailed routing iteration.
-After global routing it had −552.8 ps WC setup slack, from
-``ras_ctrl_i`` (the timeout register) through the timeout adder, the compares
-of the 64 ids and the expiry pick to ``err_o``. The timeout limits now come
-from flops, and the unit has not been laid out since. ``stv_mshr`` and ``stv_sig`` and the submodules of
-``stv_data`` and ``stv_req`` have not been laid out.
+routing, so its wall time is that of the resumed part, and the sum of its
+stage times is 183 min.
 
 .. list-table::
    :header-rows: 1
@@ -474,16 +438,52 @@ from flops, and the unit has not been laid out since. ``stv_mshr`` and ``stv_sig
      - Wall time
      - Result
    * - ``pnr-abt``
-     - 6,464
-     - 6,565
+     - 6,266
+     - 6,372
      - 0
      - 0
      - 0
-     - +306.3
-     - +54.2
-     - +837.3
-     - +26.4
+     - +352.0
+     - +41.0
+     - +837.4
+     - +24.4
+     - 33 min
+     - pass
+   * - ``pnr-data_bank``
+     - 645
+     - 619
+     - 0
+     - 0
+     - 0
+     - +946.9
+     - +60.3
+     - +1,290.3
+     - +40.7
+     - 9 min
+     - pass
+   * - ``pnr-data_fix``
+     - 6,811
+     - 7,729
+     - 0
+     - 0
+     - 0
+     - +235.7
+     - +52.6
+     - +584.9
+     - +37.5
      - 38 min
+     - pass
+   * - ``pnr-data_line_wr``
+     - 5,427
+     - 5,566
+     - 0
+     - 0
+     - 0
+     - +613.4
+     - +60.6
+     - +764.7
+     - +32.2
+     - 25 min
      - pass
    * - ``pnr-ras``
      - 16,505
@@ -496,6 +496,18 @@ from flops, and the unit has not been laid out since. ``stv_mshr`` and ``stv_sig
      - +441.6
      - +31.1
      - 69 min
+     - pass
+   * - ``pnr-req_miss_table``
+     - 6,001
+     - 5,686
+     - 0
+     - 0
+     - 0
+     - +91.4
+     - +60.2
+     - +531.8
+     - +35.2
+     - 53 min
      - pass
    * - ``pnr-snp``
      - 12,170
@@ -521,6 +533,73 @@ from flops, and the unit has not been laid out since. ``stv_mshr`` and ``stv_sig
      - +28.3
      - 131 min
      - pass
+   * - ``pnr-txs``
+     - 22,157
+     - 21,510
+     - 0
+     - 0
+     - 0
+     - +157.6
+     - +35.3
+     - +518.8
+     - +33.5
+     - 160 min
+     - pass
+
+The worst setup paths at WC are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Unit
+     - From
+     - To
+   * - ``stv_abt``
+     - ``abort_i``
+     - a thread's ``rsp_o`` flop
+   * - ``stv_ras``
+     - ``apb_req_i``
+     - ``apb_rsp_o``, within one cycle
+   * - ``stv_snp``
+     - ``head_q[0]``
+     - ``wb_lookup_valid_o``
+   * - ``stv_tag``
+     - read flop of a tag copy RAM wrapper
+     - ``inject_done_o``
+   * - ``stv_txs``
+     - ``scrub_set_i``
+     - ``scrub_state_o``, within one cycle
+   * - ``data_bank``
+     - read flop of the RAM wrapper
+     - ``rdata_o``
+   * - ``data_fix``
+     - ``bank_rdata_i``
+     - ``syndrome_nz_o``, within one cycle
+   * - ``data_line_wr``
+     - ``grant_i``
+     - ``done_o``, within one cycle
+   * - ``req_miss_table``
+     - ``line_i``
+     - ``released_o``, within one cycle
+
+The layouts of ``stv_fab`` and ``stv_wb`` on the current RTL were stopped in
+detailed routing when the time of this round ran out. After global routing
+``stv_fab`` had +18.0 ps WC setup slack, against −552.8 ps in its previous
+run, since its timeout limits, its error event and its fatal event leave from
+flops. ``stv_wb`` had −2.5 ps, on the path from the read flop of its buffer
+RAM through the SECDED decode to ``snp_read_rsp_o``. Its previous run had
+−28.2 ps to ``err_o``, which now leaves from flops. The ``stv_mshr`` layout was
+stopped during clock tree synthesis. It has 45,496 cells after placement, so
+it is above 40,000 and must be laid out by submodule like ``stv_data`` and
+``stv_req``, which its list in ``syn/syn.mk`` does not do yet. Its setup
+slack after placement was −52.8 ps at WC, to ``u_file/drop_addr_q``.
+``stv_sig`` and the submodules ``data_line_rd``, ``data_sched``,
+``data_scrub``, ``req_load_pipe0``, ``req_load_pipe1``, ``req_sdb`` and
+``req_store_pipe`` have not been laid out. ``data_scrub`` stopped in pin
+placement at the default utilization, because its 2,089 pins need a die edge
+of 200.5 µm against 161.4 µm, and now has a utilization of 25 in
+``syn/syn.mk``.
 
 4.2 Earlier runs
 ----------------
@@ -647,8 +726,8 @@ setup slack come from ``make synth-unit-NAME``, which runs the synthesis and
 timing steps of ``make pnr-NAME`` with the same settings in
 ``build/syn/unit/NAME``. The slack is that of ``syn/synth_timing.tcl`` after
 buffering, in ps. The cells in the block are those of one instance in the
-``make synth-layout`` run of section 5, including its SECDED codecs. No
-submodule has been laid out yet.
+``make synth-layout`` run of section 5, including its SECDED codecs. Section 4.1 gives
+the submodules laid out so far.
 
 .. list-table::
    :header-rows: 1
@@ -1247,15 +1326,15 @@ ending at ``fab_req_o[12]`` with −168.1 ps.
 
 The following were not run to the end, so no figure is given for them:
 
-* Layout of ``stv_wb``, ``stv_fab``, ``stv_mshr``, ``stv_sig`` and
-  ``stv_txs`` on their current RTL (``make pnr-NAME``), for lack of time.
-  Section 4.1 gives the global-routing figures of ``stv_wb``, ``stv_txs``
-  and ``stv_fab``.
+* Layout of ``stv_wb`` and ``stv_fab`` on their current RTL (``make
+  pnr-NAME``), stopped in detailed routing for lack of time. Section 4.1
+  gives their global-routing figures.
+* Layout of ``stv_mshr`` by submodule, and of ``stv_sig``.
 * Layout of ``stv_tag`` on its current RTL. Section 4.1 gives its run on
   the RTL before the copy-held ways and the RAM wrapper resets.
-* Layout of the submodules of ``stv_data`` and ``stv_req`` (``make
-  pnr-subunits``), which are above 40,000 cells at the layout configuration.
-  Section 4.3 gives their synthesis figures.
+* Layout of the submodules ``data_line_rd``, ``data_sched``, ``data_scrub``,
+  ``req_load_pipe0``, ``req_load_pipe1``, ``req_sdb`` and
+  ``req_store_pipe``. Section 4.3 gives their synthesis figures.
 * The figures of section 3 from the current RTL. ``make synth-layout`` was
   run again for the netlist of section 5, but section 3 still gives the
   earlier run.

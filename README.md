@@ -190,7 +190,7 @@ except where the row says otherwise.
 | No two MSHRs for one line, 2 sets and 2 ways | proved | proved unbounded (k-induction, depth 4) | `make formal` (`formal-mshr`) |
 | Protocol models | escalation and RETRY checked at three caches by two lines | every run of `make model` ends as expected; at three caches by two lines the escalation model runs without the token holder's clean copies and dirty evictions (`retry_without_writebacks`, 383,590 states), which `retry_one_line` checks at three caches by one line (known issue 6) | `make model` |
 | Synthesis at full size, ASAP7 at 425 MHz (2.353 ns) | synthesized and timed, no negative slack | finishes at 693,012 cells, 106 macros; setup slack after pre-placement buffering -1,606.3 ps at WC and +388.2 ps at BC, against -2,929.3 ps and -355.0 ps for the RTL before the last round of timing work (known issue 3) | `make synth` |
-| Layout, unit by unit at the layout configuration | every net routed, no DRC violation, no negative setup or hold slack at both corners | `stv_abt`, `stv_ras` and `stv_snp` pass on their current RTL, `stv_tag` passes on earlier RTL; the other units and the submodules of `stv_data` and `stv_req` have no finished layout (known issue 4) | `make pnr-abt`, `make pnr-ras`, `make pnr-snp`, `make pnr-tag` |
+| Layout, unit by unit at the layout configuration | every net routed, no DRC violation, no negative setup or hold slack at both corners | pass on the current RTL: `stv_abt` (+352.0 ps WC setup), `stv_txs` (+157.6 ps), `stv_ras` (+5.2 ps) and `stv_snp` (+49.2 ps, changed since only by an assertion), and the submodules `data_bank`, `data_fix`, `data_line_wr` and `req_miss_table`; `stv_tag` passes on earlier RTL (+14.9 ps); the other units and submodules have no finished layout (known issue 4) | `make pnr-NAME`, `make pnr-table` |
 | Gate-level check | the netlist leaves reset from X with every control output known, and passes one top-level test | the layout netlist leaves reset with every control output known and serves a miss and a hit (Icarus); `commit_basic`, `abort_restores_image` and `requirement_example` pass on the netlist flattened to Liberty cell functions (known issue 5). Measured on the RTL named in section 5.1 of `doc/synthesis.rst`, before the latest RTL changes | `make gate`, `make gate-harness` |
 
 ## Known issues
@@ -200,7 +200,7 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 1. `perf_hit_throughput` misses both halves of its target with a load offered on both load ports and a store on the store port in every cycle: 1.891 loads and 0.981 stores per cycle against 1.9 and 1. Port-1 bank-conflict replays, which the specification requires, cost 1,306 load slots, and in 386 cycles neither thread has a store ready because both store queues wait behind clean copies. Letting a store wait in the store data buffer while its clean copy runs would remove the second loss. It needs a copy-pending mark in the line state, the thread in the copy request and snoop holds on the waiting line, and was not built. This target has had three rounds of work.
 2. `perf_miss_bandwidth` misses: 7.501 B per cycle against 8 at a 128-cycle fabric latency. 8 B per cycle needs every MSHR turned over in 128 cycles, which leaves nothing for the second beat or the L1 itself. A use takes 136.46 cycles, 129.33 from the REQ to the last RDAT beat and 7.13 in the L1 (allocation, the send from the MSHR flops, the registered REQ and RDAT ports, and about 3 cycles in which the MSHR waits for its install's victim way). The MSHR is kept until then so that an install refused a way can hand its line back (known issue 15), which cost 0.17 B per cycle against the 7.672 measured before that change. Asking for the victim way while the data beats arrive would win most of it back and was not built. The install path is not the limit (`perf_install_rate`).
 3. Full-size synthesis misses the clock. `make synth` finishes at 693,012 cells and 106 macros with setup slack, after pre-placement buffering, of -1,606.3 ps at WC and +388.2 ps at BC (-2,929.3 ps and -355.0 ps for the RTL before the last round of timing work, with the same script). The worst path runs from a load pipe's hold flop to the corrected-word writeback code in `u_data`. The worst WC slack per unit is -1,592 ps in `u_ras`, -1,486 ps in `u_sig`, -1,448 ps in `u_txs`, -1,312 ps in `u_mshr`, -1,074 ps in the store data buffer, -823 ps in `u_tag` and -615 ps in `u_abt`. The victim and scrub state reads are still combinational. The run was made before the `stv_txs` lookup read moved into its own module, which changed no logic. This target has had two rounds of work.
-4. Layout, unit by unit at the layout configuration (section 4 of `doc/synthesis.rst`): `stv_abt`, `stv_ras` and `stv_snp` pass on their current RTL (`stv_snp` +49.2 ps WC setup). `stv_tag` passes (+14.9 ps WC setup) on the RTL before the ways held by clean copies joined its blocked ways and before the RAM wrapper resets, and has not been laid out again since. `stv_wb` and `stv_txs` were stopped in detailed routing on earlier RTL (after global routing -28.2 ps and +160.2 ps at WC; the `stv_wb` path now leaves from flops). `stv_fab` was stopped in detailed routing with -552.8 ps WC setup after global routing, from the timeout register's port through the timeout compares to `err_o`; the timeout limits now come from flops, and it has not been laid out since. `stv_mshr` and `stv_sig` have not been laid out. `stv_data` and `stv_req` are above 40,000 cells each, so they are laid out by submodule (`PNR_SUBUNITS`, `make pnr-subunits`), and the logic of the two unit tops is not laid out on its own. In their last synthesis runs (`make synth-unit-NAME`, section 4.3 of `doc/synthesis.rst`), some of them on RTL that has changed since, every submodule had positive setup slack at both corners, but none has been laid out.
+4. Layout, unit by unit at the layout configuration (section 4 of `doc/synthesis.rst`): `stv_abt`, `stv_txs`, `stv_ras` and `stv_snp` pass on their current RTL, with `stv_snp` changed since only by an assertion, and so do the submodules `data_bank`, `data_fix`, `data_line_wr` and `req_miss_table`. `stv_tag` passes (+14.9 ps WC setup) on the RTL before the ways held by clean copies joined its blocked ways and before the RAM wrapper resets. The layouts of `stv_fab` and `stv_wb` on their current RTL were stopped in detailed routing for lack of time, at +18.0 ps and -2.5 ps WC setup after global routing (the `stv_wb` path runs from its buffer RAM through the SECDED decode to `snp_read_rsp_o`). `stv_mshr` has 45,496 cells after placement, above 40,000, so it must be laid out by submodule, which `syn/syn.mk` does not do yet. `stv_sig` and the submodules `data_line_rd`, `data_sched`, `data_scrub`, `req_load_pipe0`, `req_load_pipe1`, `req_sdb` and `req_store_pipe` have not been laid out. `stv_data` and `stv_req` are above 40,000 cells each, so they are laid out by submodule (`PNR_SUBUNITS`, `make pnr-subunits`), and the logic of the two unit tops is not laid out on its own.
 5. The harness runs on the synthesized layout netlist only with its cells replaced by their Liberty functions (`make gate-harness`), because Verilator did not finish building the netlist with the ASAP7 Verilog cell models in 35 minutes. That run is two-state, so unknown values at the outputs are checked only by `make gate` in Icarus. The harness has the default geometry built in, so only tests valid at the layout configuration run on the netlist.
 6. The escalation and RETRY model with every part enabled does not fit the 300 s limit at three caches by two lines (21,555,720 states, explored in about 2,875 s in one run outside `make model`, liveness not finished). `make model` checks that size without the token holder's clean copies and dirty evictions (`retry_without_writebacks`, 383,590 states). Those writebacks are checked at three caches by one line (`retry_one_line`), and lost and repeated RETRY answers at two caches by one line (`retry_lost`). The `pipeline` run took 237 s on a loaded machine, close to the limit.
 7. A poisoned word with one more flipped bit decodes as corrected on 16 of its 72 bit positions, a limit of the code (see the SECDED section of `doc/ras_codes.rst`).
