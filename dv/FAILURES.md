@@ -37,26 +37,34 @@ of every port event and every failure instead of the first.
    t + 1 keeps EXPLICIT, and a snoop abort flash keeps CONFLICT_EXT. The
    line is still written back once with every word poisoned.
 
-4. Loads that miss behind a poisoned WB_FULL are never answered
-   (stress_marked_copies, seeds 18 and 19).
-   Stimulus: line 0x81800a40 is marked for a state-word parity error by a
-   flash in cycle 14,005 (seed 19). Both load ports keep reading words 6
-   and 7 of it. Four loads that missed are accepted in 14,038 and 14,039.
-   The poisoned WB_FULL of the flush leaves in 14,053 and gets RSP_COMP in
-   14,084.
-   Expected: once RSP_COMP has arrived, the MSHR sends its request and the
-   loads are answered after the install (section 8, the rows on a miss to a
-   line with a writeback in flight and on the flush, and sections 4.3 and
-   9.2).
-   Seen: no request for the line leaves in the next 7,960 cycles, and every
-   later load of the line returns LD_REPLAY until the harness replay limit
-   stops the run.
+4. A line logged with a state-word parity error never leaves poisoned
+   (stress_marked_copies, seed 14).
+   Stimulus: random traffic with state-word parity injections on lines that
+   are being copied. Line 0x81814a80 is snooped by SNP_INV in cycle
+   136,598 and is logged with STATE_PARITY by cycle 136,749, with no
+   TXS_PARITY abort near it.
+   Expected: the line leaves as a WB_FULL with every word poisoned or as
+   snoop data with every word poisoned (section 9.2).
+   Seen: neither happens.
 
-5. A WB_KEEP_EXCL leaves inside the rollback hold (stress_held_sets, seed
-   11).
-   Stimulus: thread 0's tracked store to dirty line 0x8140ca40 starts a
-   clean copy, and thread 0 aborts with CONFLICT_SIB, rollback in cycle
-   94,508 and note in 94,509. A COMP_ACK takes the REQ port in 94,509.
+5. An unmarked line is answered with poisoned snoop data
+   (stress_marked_copies, seed 18).
+   Stimulus: line 0x81800a80 is filled by RD_SHARED in cycle 90,756 into
+   set 0x2a, where line 0x8180ea80 is marked. An SNP_INV in 90,841 is
+   answered SRSP_ACK_DATA with every word poisoned in 90,855, and the
+   poisoned WB_FULL of 0x8180ea80 follows in 90,851.
+   Expected: a line with no state-word error is answered with its data, and
+   only a marked line is answered poisoned (section 8, the row on a snoop of
+   a marked line, and section 9.2).
+   Seen: the line ends poisoned in memory with no STATE_PARITY event for it.
+
+6. A WB_KEEP_EXCL leaves inside the rollback hold (stress_marked_copies,
+   seed 15, and stress_held_sets at seed 11 before the writeback search
+   fix).
+   Stimulus: a tracked store to a dirty line starts a clean copy, and its
+   thread aborts while the copy's WB_KEEP_EXCL REQ is offered and not yet
+   taken by the fabric port.
    Expected: no WB_KEEP_EXCL REQ is offered in the rollback cycle and the 3
    cycles after it (section 6.3).
-   Seen: the WB_KEEP_EXCL REQ leaves in 94,510.
+   Seen: the REQ leaves 1 cycle after the abort note, because the
+   writeback buffer keeps an offered request up until the port takes it.
