@@ -214,5 +214,5 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 15. An install that waits for a writeback entry while it holds the single victim read-out buffer, next to an install of another set that waits for that buffer, takes both install entries, so a fill of a third set waits until a writeback is answered. The wait is bounded by the home node's answers and FAB_TIMEOUT (section 4.3 of the specification). Victim-buffer swap-back installs never give their entry back. Both were found by reasoning and have no test.
 16. Model case PM4 (a resent TOKEN_REL acted on twice by the home node) cannot be reached at the ports, because the L1 has one token id that rests after a resend. Its test fails only with that rest also removed (section 10.1 of `doc/protocol_model.rst`). Every other model case has a test that fails on a copy without its rule, or, for PP2, PP5 and PP7, without the rule and the logic that also covers it.
 17. A state word written with an injected upset is checked 2 cycles after the write. A flash in the cycle after the write, which a sibling load or a snoop abort can reach (a thread's own TX operations wait for its earlier accesses), acts on the word as its writer sent it. A commit then completes, a rollback keeps its own cause, and only the sibling aborts with TXS_PARITY, one cycle later, where the section 8 row on an upset W bit during a flash requires both threads to abort. The line is still written back once with every word poisoned, so no unpoisoned data leaves. `inject_flash_parity` fails on this case and is a known failure. Holding flashes for two cycles after a write that carries injected flips was tried and not taken, because it adds a path from the update ports into the abort unit and covers only injected upsets.
-18. Loads that miss on a line while its poisoned WB_FULL from a state-word flush is in flight can wait for ever: in `stress_marked_copies` at seeds 18 and 19 no request for the line leaves after the WB_FULL's RSP_COMP, and every later load of the line returns LD_REPLAY. This is a hang, found by a random stress test at the end of the latest round of work, and is not fixed. `stress_marked_copies` is a known failure.
-19. A clean copy's WB_KEEP_EXCL can leave inside the 3-cycle hold after a rollback of section 6.3 of the specification when a COMP_ACK holds the REQ port in the cycle after the rollback (`stress_held_sets`, seed 11, a known failure).
+18. `stress_marked_copies`, a random stress test of state-word parity upsets on lines under clean copy, fails at seeds 14, 15 and 18 and is a known failure. At seed 14 a line logged with STATE_PARITY never leaves poisoned, and at seed 18 a line with no logged error is answered to a snoop with every word poisoned. Neither has been root-caused. Seed 15 is known issue 19. The test found a hang at seeds 18 and 19 (an MSHR waiting for a writeback was never given the writeback search back while misses kept coming), which is fixed.
+19. A clean copy's WB_KEEP_EXCL can leave inside the 3-cycle hold after a rollback of section 6.3 of the specification, because the writeback buffer keeps an offered request up until the fabric port takes it (`stress_marked_copies` at seed 15). Withdrawing the offer needs the request-stability assertions of `stv_fab` and `stv_wb` to exempt WB_KEEP_EXCL, and was not built.
