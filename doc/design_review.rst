@@ -863,3 +863,28 @@ failing case before it was fixed.
      - Not fixed. Listed in the README's known issues with the fix that was
        tried and not taken.
      - ``inject_flash_parity`` (a listed known failure)
+   * - 53
+     - An MSHR that waits for a writeback of its line is searched again only
+       in a cycle without a miss. A load that finds its line's MSHR full is
+       offered again nearly every cycle, so the waiting MSHR never got the
+       search back, never sent its request after the RSP_COMP, and its
+       loads waited for ever. The RTL before this round had the same hang.
+     - high
+     - The waiting MSHR takes the search in the cycle after a miss took it
+       (section 4.3 of the interface specification).
+     - ``stress_marked_copies`` (seeds 18 and 19), ``unit-mshr``
+       (``wb_poll_busy``)
+   * - 54
+     - In random stress with state-word upsets on lines under clean copy, a
+       line logged with STATE_PARITY never left poisoned, and a line with no
+       logged error was answered to a snoop with every word poisoned.
+     - high
+     - Not fixed and not root-caused. Listed in the README's known issues.
+     - ``stress_marked_copies`` (seeds 14 and 18, a listed known failure)
+   * - 55
+     - A WB_KEEP_EXCL offered before a rollback and not yet taken by the
+       fabric port stays offered through the 3-cycle hold of section 6.3 of
+       the interface specification.
+     - medium
+     - Not fixed. Listed in the README's known issues.
+     - ``stress_marked_copies`` (seed 15, a listed known failure)
