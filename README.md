@@ -181,7 +181,7 @@ except where the row says otherwise.
 | Error injection, one per 1,000 accesses over 200,000 accesses | no silent corruption, every single-bit error corrected | 200 injected, 200 handled as specified, none missed | `make test` (`inject_errors`) |
 | Progress, 8 agents on one line | every escalated constrained transaction commits within 5 attempts | worst 5 attempts (382 escalated L1 commits) | `make test` (`progress_one_line`) |
 | Random run with 8 agents, conflicts and injection, with token and RETRY checks | serializable, pre-transaction image after every abort, exclusive token, bounded RETRY | passes: 1,087 and 1,132 L1 commits and 439 and 476 aborts of the two threads, 23 errors injected and handled, longest RETRY window 2,031 cycles, 4 token answers lost and 5 TOKEN_REL resends | `make test` (`random_agents8_inject`) |
-| Miss bandwidth, 16 MSHRs at a 128-cycle fabric latency | 8 B per cycle | 7.501 B per cycle (136.46 cycles per MSHR use, 7.13 of them in the L1); misses (known issue 2) | `make test` (`perf_miss_bandwidth`) |
+| Miss bandwidth, 16 MSHRs at a 128-cycle fabric latency | 8 B per cycle | 7.504 B per cycle (136.46 cycles per MSHR use, 7.13 of them in the L1); misses (known issue 2) | `make test` (`perf_miss_bandwidth`) |
 | Install rate at a 32-cycle fabric latency | not stated | 11.704 B per cycle (5.47 cycles per line) | `make test` (`perf_install_rate`) |
 | Line and branch coverage of `rtl/` | 90% | 98.0% of 2,589 lines, 95.7% of 1,526 branch arms, no exclusions | `make coverage` |
 | Test-plan cover points | all hit | 13 of 13 | `make coverage` |
@@ -198,7 +198,7 @@ except where the row says otherwise.
 Each line is a failing test, a missed target or a feature not yet built, with its reason.
 
 1. `perf_hit_throughput` misses both halves of its target with a load offered on both load ports and a store on the store port in every cycle: 1.891 loads and 0.981 stores per cycle against 1.9 and 1. Port-1 bank-conflict replays, which the specification requires, cost 1,306 load slots, and in 386 cycles neither thread has a store ready because both store queues wait behind clean copies. Letting a store wait in the store data buffer while its clean copy runs would remove the second loss. It needs a copy-pending mark in the line state, the thread in the copy request and snoop holds on the waiting line, and was not built. This target has had three rounds of work.
-2. `perf_miss_bandwidth` misses: 7.501 B per cycle against 8 at a 128-cycle fabric latency. 8 B per cycle needs every MSHR turned over in 128 cycles, which leaves nothing for the second beat or the L1 itself. A use takes 136.46 cycles, 129.33 from the REQ to the last RDAT beat and 7.13 in the L1 (allocation, the send from the MSHR flops, the registered REQ and RDAT ports, and about 3 cycles in which the MSHR waits for its install's victim way). The MSHR is kept until then so that an install refused a way can hand its line back (known issue 15), which cost 0.17 B per cycle against the 7.672 measured before that change. Asking for the victim way while the data beats arrive would win most of it back and was not built. The install path is not the limit (`perf_install_rate`).
+2. `perf_miss_bandwidth` misses: 7.504 B per cycle against 8 at a 128-cycle fabric latency. 8 B per cycle needs every MSHR turned over in 128 cycles, which leaves nothing for the second beat or the L1 itself. A use takes 136.46 cycles, 129.33 from the REQ to the last RDAT beat and 7.13 in the L1 (allocation, the send from the MSHR flops, the registered REQ and RDAT ports, and about 3 cycles in which the MSHR waits for its install's victim way). The MSHR is kept until then so that an install refused a way can hand its line back (known issue 15), which cost 0.17 B per cycle against the 7.672 measured before that change. Asking for the victim way while the data beats arrive would win most of it back and was not built. The install path is not the limit (`perf_install_rate`).
 3. Full-size synthesis misses the clock. `make synth` finishes at 693,012 cells and 106 macros with setup slack, after pre-placement buffering, of -1,606.3 ps at WC and +388.2 ps at BC (-2,929.3 ps and -355.0 ps for the RTL before the last round of timing work, with the same script). The worst path runs from a load pipe's hold flop to the corrected-word writeback code in `u_data`. The worst WC slack per unit is -1,592 ps in `u_ras`, -1,486 ps in `u_sig`, -1,448 ps in `u_txs`, -1,312 ps in `u_mshr`, -1,074 ps in the store data buffer, -823 ps in `u_tag` and -615 ps in `u_abt`. The victim and scrub state reads are still combinational. The run was made before the `stv_txs` lookup read moved into its own module, which changed no logic. This target has had two rounds of work.
 4. Layout, unit by unit at the layout configuration (section 4 of `doc/synthesis.rst`): `stv_abt`, `stv_txs`, `stv_ras` and `stv_snp` pass on their current RTL, with `stv_snp` changed since only by an assertion, and so do the submodules `data_bank`, `data_fix`, `data_line_wr` and `req_miss_table`. `stv_tag` passes (+14.9 ps WC setup) on the RTL before the ways held by clean copies joined its blocked ways and before the RAM wrapper resets. The layouts of `stv_fab` and `stv_wb` on their current RTL were stopped in detailed routing for lack of time, at +18.0 ps and -2.5 ps WC setup after global routing (the `stv_wb` path runs from its buffer RAM through the SECDED decode to `snp_read_rsp_o`). `stv_mshr` has 45,496 cells after placement, above 40,000, so it must be laid out by submodule, which `syn/syn.mk` does not do yet. `stv_sig` and the submodules `data_line_rd`, `data_sched`, `data_scrub`, `req_load_pipe0`, `req_load_pipe1`, `req_sdb` and `req_store_pipe` have not been laid out. `stv_data` and `stv_req` are above 40,000 cells each, so they are laid out by submodule (`PNR_SUBUNITS`, `make pnr-subunits`), and the logic of the two unit tops is not laid out on its own.
 5. The harness runs on the synthesized layout netlist only with its cells replaced by their Liberty functions (`make gate-harness`), because Verilator did not finish building the netlist with the ASAP7 Verilog cell models in 35 minutes. That run is two-state, so unknown values at the outputs are checked only by `make gate` in Icarus. The harness has the default geometry built in, so only tests valid at the layout configuration run on the netlist.

@@ -20,7 +20,7 @@ of every port event and every failure instead of the first.
    Stimulus: a stream of load misses with 16 MSHRs busy at a 128-cycle
    fabric latency.
    Expected: 8 B per cycle.
-   Seen: 7.501 B per cycle. Each MSHR use takes 136.46 cycles, 129.33 of them
+   Seen: 7.504 B per cycle. Each MSHR use takes 136.46 cycles, 129.33 of them
    from the REQ to the last RDAT beat (section 7.1) and 7.13 in the L1,
    about 3 of which the MSHR waits for its install's victim way.
 
