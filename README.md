@@ -179,10 +179,10 @@ except where the row says otherwise.
 | Hit throughput, random hits in transactions, 20,000 cycles, a load on both ports and a store offered in every cycle | at least 1.9 loads and 1 store per cycle | 1.891 loads, 0.981 stores per cycle (0.008 clean copies per store); misses (known issue 1) | `make test` (`perf_hit_throughput`) |
 | Abort latency, snoop accept to abort note | 12 cycles or fewer at write sets of 1 and 400 lines | 5 and 5 cycles | `make test` (`perf_abort_latency_1`, `perf_abort_latency_400`) |
 | Error injection, one per 1,000 accesses over 200,000 accesses | no silent corruption, every single-bit error corrected | 200 injected, 200 handled as specified, none missed | `make test` (`inject_errors`) |
-| Progress, 8 agents on one line | every escalated constrained transaction commits within 5 attempts | worst 5 attempts (382 escalated L1 commits) | `make test` (`progress_one_line`) |
-| Random run with 8 agents, conflicts and injection, with token and RETRY checks | serializable, pre-transaction image after every abort, exclusive token, bounded RETRY | passes: 1,087 and 1,132 L1 commits and 439 and 476 aborts of the two threads, 23 errors injected and handled, longest RETRY window 2,031 cycles, 4 token answers lost and 5 TOKEN_REL resends | `make test` (`random_agents8_inject`) |
+| Progress, 8 agents on one line | every escalated constrained transaction commits within 5 attempts | worst 5 attempts (390 escalated L1 commits) | `make test` (`progress_one_line`) |
+| Random run with 8 agents, conflicts and injection, with token and RETRY checks | serializable, pre-transaction image after every abort, exclusive token, bounded RETRY | passes: 1,178 and 1,239 L1 commits and 524 and 498 aborts of the two threads, 25 errors injected and handled, longest RETRY window 2,034 cycles, no token answer lost and 2 TOKEN_REL resends | `make test` (`random_agents8_inject`) |
 | Miss bandwidth, 16 MSHRs at a 128-cycle fabric latency | 8 B per cycle | 7.504 B per cycle (136.46 cycles per MSHR use, 7.13 of them in the L1); misses (known issue 2) | `make test` (`perf_miss_bandwidth`) |
-| Install rate at a 32-cycle fabric latency | not stated | 11.704 B per cycle (5.47 cycles per line) | `make test` (`perf_install_rate`) |
+| Install rate at a 32-cycle fabric latency | not stated | 11.707 B per cycle (5.47 cycles per line) | `make test` (`perf_install_rate`) |
 | Line and branch coverage of `rtl/` | 90% | 98.0% of 2,589 lines, 95.7% of 1,526 branch arms, no exclusions | `make coverage` |
 | Test-plan cover points | all hit | 13 of 13 | `make coverage` |
 | Mutants, 30 one-line faults across the units | every one killed, proved equivalent or waived (at most two) | 28 killed, 2 proved equivalent by eqy (rows 13 and 27), none waived. The rows whose text moved were pointed at its new line | `make mutants` |
