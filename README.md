@@ -189,7 +189,7 @@ except where the row says otherwise.
 | Commit atomicity, 2 sets and 2 ways | proved | proved unbounded (abc pdr) | `make formal` (`formal-abt`) |
 | No two MSHRs for one line, 2 sets and 2 ways | proved | proved unbounded (k-induction, depth 4) | `make formal` (`formal-mshr`) |
 | Protocol models | escalation and RETRY checked at three caches by two lines | every run of `make model` ends as expected; at three caches by two lines the escalation model runs without the token holder's clean copies and dirty evictions (`retry_without_writebacks`, 383,590 states), which `retry_one_line` checks at three caches by one line (known issue 6) | `make model` |
-| Synthesis at full size, ASAP7 at 425 MHz (2.353 ns) | synthesized and timed, no negative slack | finishes at 693,012 cells, 106 macros; setup slack after pre-placement buffering -1,606.3 ps at WC and +388.2 ps at BC, against -2,929.3 ps and -355.0 ps for the RTL before the last round of timing work (known issue 3) | `make synth` |
+| Synthesis at full size, ASAP7 at 425 MHz (2.353 ns) | synthesized and timed, no negative slack | finishes at 693,012 cells, 106 macros; setup slack after pre-placement buffering -1,606.3 ps at WC and +388.2 ps at BC, against -2,929.3 ps and -355.0 ps for the RTL before the last round of timing work (known issue 3). Run on the RTL of an earlier round and not repeated since | `make synth` |
 | Layout, unit by unit at the layout configuration | every net routed, no DRC violation, no negative setup or hold slack at both corners | pass on the current RTL: `stv_abt` (+352.0 ps WC setup), `stv_txs` (+157.6 ps), `stv_ras` (+5.2 ps) and `stv_snp` (+49.2 ps, changed since only by an assertion), and the submodules `data_bank`, `data_fix`, `data_line_wr` and `req_miss_table`; `stv_tag` passes on earlier RTL (+14.9 ps); the other units and submodules have no finished layout (known issue 4) | `make pnr-NAME`, `make pnr-table` |
 | Gate-level check | the netlist leaves reset from X with every control output known, and passes one top-level test | the layout netlist leaves reset with every control output known and serves a miss and a hit (Icarus); `commit_basic`, `abort_restores_image` and `requirement_example` pass on the netlist flattened to Liberty cell functions (known issue 5). Measured on the RTL named in section 5.1 of `doc/synthesis.rst`, before the latest RTL changes | `make gate`, `make gate-harness` |
 
