@@ -584,7 +584,9 @@ The worst setup paths at WC are listed in the following table.
      - ``released_o``, within one cycle
 
 The layouts of ``stv_fab`` and ``stv_wb`` on the current RTL were stopped in
-detailed routing when the time of this round ran out. After global routing
+detailed routing when the time of this round ran out, ``stv_fab`` in its
+third iteration with 1,092 violations left by the second, and ``stv_wb`` in
+its second iteration with 4,310 left by the first. After global routing
 ``stv_fab`` had +18.0 ps WC setup slack, against −552.8 ps in its previous
 run, since its timeout limits, its error event and its fatal event leave from
 flops. ``stv_wb`` had −2.5 ps, on the path from the read flop of its buffer
