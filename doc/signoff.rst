@@ -36,35 +36,35 @@ where each entry carries its reason. The file has no entries.
 -----------
 
 The figures below were measured by ``make coverage SEED=11 COV_JOBS=4`` on
-the 183 tests of the test list, in one run of ``.ci/run`` on a clean clone.
+the 188 tests of the test list, in one run of ``.ci/run`` on a clean clone.
 Three runs (``perf_hit_throughput``, ``perf_miss_bandwidth`` and
-``copy_marked_line``, all listed known failures) printed FAIL and contributed
-their data. The target counts a run as clean when it ends on its own and
-leaves its data file, and the tests' own verdicts are counted by
+``inject_flash_parity``, all listed known failures) printed FAIL and
+contributed their data. The target counts a run as clean when it ends on its
+own and leaves its data file, and the tests' own verdicts are counted by
 ``make test``.
 
 ========  ================  =======  ================  =======
 Unit      Lines             %        Branches          %
 ========  ================  =======  ================  =======
-abt       122 / 130         93.8     86 / 88           97.7
+abt       123 / 131         93.9     91 / 92           98.9
 common    25 / 25           100.0    18 / 18           100.0
 data      312 / 312         100.0    165 / 174         94.8
-fab       108 / 111         97.3     117 / 118         99.2
-mshr      651 / 672         96.9     368 / 388         94.8
+fab       111 / 114         97.4     127 / 128         99.2
+mshr      698 / 715         97.6     400 / 420         95.2
 ras       107 / 107         100.0    49 / 52           94.2
-req       459 / 465         98.7     228 / 236         96.6
+req       460 / 465         98.9     231 / 236         97.9
 sig       164 / 164         100.0    95 / 98           96.9
 snp       106 / 114         93.0     111 / 120         92.5
-tag       182 / 183         99.5     89 / 92           96.7
+tag       182 / 183         99.5     90 / 92           97.8
 top       3 / 3             100.0    0 / 0             n/a
 txs       209 / 211         99.1     68 / 70           97.1
-wb        89 / 92           96.7     67 / 72           93.1
-total     2537 / 2589       98.0     1461 / 1526       95.7
+wb        105 / 108         97.2     79 / 86           91.9
+total     2605 / 2652       98.2     1524 / 1586       96.1
 ========  ================  =======  ================  =======
 
 Line and branch coverage both meet the target, and all 13 cover properties of
-the test plan in the testbench top were hit. The 183 runs took 285 s with four
-jobs, on a machine shared with three unit layouts.
+the test plan in the testbench top were hit. The 188 runs took 157 s with four
+jobs, on a machine shared with other work.
 
 2 Mutants
 =========

@@ -183,7 +183,7 @@ except where the row says otherwise.
 | Random run with 8 agents, conflicts and injection, with token and RETRY checks | serializable, pre-transaction image after every abort, exclusive token, bounded RETRY | passes: 1,178 and 1,239 L1 commits and 524 and 498 aborts of the two threads, 25 errors injected and handled, longest RETRY window 2,034 cycles, no token answer lost and 2 TOKEN_REL resends | `make test` (`random_agents8_inject`) |
 | Miss bandwidth, 16 MSHRs at a 128-cycle fabric latency | 8 B per cycle | 7.504 B per cycle (136.46 cycles per MSHR use, 7.13 of them in the L1); misses (known issue 2) | `make test` (`perf_miss_bandwidth`) |
 | Install rate at a 32-cycle fabric latency | not stated | 11.707 B per cycle (5.47 cycles per line) | `make test` (`perf_install_rate`) |
-| Line and branch coverage of `rtl/` | 90% | 98.0% of 2,589 lines, 95.7% of 1,526 branch arms, no exclusions | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% | 98.2% of 2,652 lines, 96.1% of 1,586 branch arms, no exclusions | `make coverage` |
 | Test-plan cover points | all hit | 13 of 13 | `make coverage` |
 | Mutants, 30 one-line faults across the units | every one killed, proved equivalent or waived (at most two) | 28 killed, 2 proved equivalent by eqy (rows 13 and 27), none waived. The rows whose text moved were pointed at its new line | `make mutants` |
 | Commit atomicity, 2 sets and 2 ways | proved | proved unbounded (abc pdr) | `make formal` (`formal-abt`) |
