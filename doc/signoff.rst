@@ -154,18 +154,18 @@ ID  Unit  Kind     Line                         Operator         Tests          
 7   data  data     stv_data.sv:522              zeros-to-ones    unit-core hit_load_port0 inject_single_bit        killed
 8   tag   control  stv_tag.sv:254               and-to-or        unit-txs-abt                                      killed
 9   tag   data     stv_tag.sv:268               zeros-to-ones    unit-txs-abt                                      killed
-12  abt   control  stv_abt_thread.sv:142        true-to-false    unit-txs-abt                                      killed
-13  abt   data     stv_abt_thread.sv:154        zeros-to-ones    unit-txs-abt                                      equivalent
+12  abt   control  stv_abt_thread.sv:152        true-to-false    unit-txs-abt                                      killed
+13  abt   data     stv_abt_thread.sv:164        zeros-to-ones    unit-txs-abt                                      equivalent
 14  sig   control  stv_sig.sv:189               true-to-false    unit-snp                                          killed
 15  sig   data     stv_sig_victim.sv:255        zeros-to-ones    unit-snp vb_two_entries_readback                  killed
 16  sig   data     stv_sig_victim.sv:330        eq-to-ne         unit-snp                                          killed
-17  mshr  control  stv_mshr_file.sv:741         eq-to-ne         unit-mshr                                         killed
-18  mshr  control  stv_mshr_file.sv:642         true-to-false    unit-mshr                                         killed
-19  mshr  data     stv_mshr_install.sv:544      false-to-true    unit-mshr                                         killed
-21  wb    control  stv_wb.sv:216                false-to-true    unit-mshr                                         killed
-22  wb    data     stv_wb.sv:143                drop-not         unit-mshr                                         killed
+17  mshr  control  stv_mshr_file.sv:781         eq-to-ne         unit-mshr                                         killed
+18  mshr  control  stv_mshr_file.sv:663         true-to-false    unit-mshr                                         killed
+19  mshr  data     stv_mshr_install.sv:604      false-to-true    unit-mshr                                         killed
+21  wb    control  stv_wb.sv:244                false-to-true    unit-mshr                                         killed
+22  wb    data     stv_wb.sv:149                drop-not         unit-mshr                                         killed
 23  fab   control  stv_fab.sv:301               and-to-or        unit-mshr                                         killed
-24  fab   control  stv_fab_track.sv:412         eq-to-ne         unit-mshr                                         killed
+24  fab   control  stv_fab_track.sv:430         eq-to-ne         unit-mshr                                         killed
 25  fab   data     stv_fab_track.sv:390         zeros-to-ones    unit-mshr                                         killed
 27  snp   data     stv_snp.sv:737               zeros-to-ones    unit-snp                                          equivalent
 28  snp   data     stv_snp.sv:713               true-to-false    unit-snp                                          killed
@@ -174,27 +174,21 @@ ID  Unit  Kind     Line                         Operator         Tests          
 31  txs   control  stv_txs.sv:316               bitand-to-bitor  unit-txs-abt                                      killed
 32  txs   data     stv_txs_capacity.sv:74       minus-to-plus    unit-txs-abt                                      killed
 33  snp   control  stv_snp.sv:580               eq-to-ne         unit-snp                                          killed
-34  mshr  data     stv_mshr_file.sv:287         plus-to-minus    unit-mshr                                         killed
+34  mshr  data     stv_mshr_file.sv:305         plus-to-minus    unit-mshr                                         killed
 ==  ====  =======  ===========================  ===============  ================================================  ==========
 
-The run ended with 30 passed and 0 failed in 1,976 s on a machine shared
-with three unit layouts. Rows 13 and 27 were proved equivalent by eqy and the
-other 28 rows were killed. The rows whose text had moved since they were
-drawn were pointed at the new line of the same text before the run. Rows 24
-and 25 moved again afterwards, when the timeout limits of
-``stv_fab_track.sv`` were registered, and the table gives their new lines.
-None of the rows is waived.
+The run ended with 30 passed and 0 failed in 1,581 s. Rows 13 and 27 were
+proved equivalent by eqy and the other 28 rows were killed. The rows whose
+text had moved since they were drawn were pointed at the new line of the same
+text before the run. None of the rows is waived.
 
 3 Run times
 ===========
 
-One run of ``.ci/run`` on a clean clone took 63 minutes on an 8-core machine
-shared with three unit layouts, with lint and elab, ``make test`` (183 tests
-and 7 unit runs), ``make coverage`` with four jobs (183 runs in 285 s after
-its build), ``make formal``, and ``make mutants`` with four rows at a time
-(1,976 s for 30 rows, baselines included). It ended 220 passed, 3 failed.
-The three failures were ``unit-core``, ``unit-txs-abt`` and ``unit-snp``,
-which reached the 420 s wall-clock limit of a test while the layouts held
-most of the machine. Each builds its testbenches one after another before it
-runs, and ``unit-snp`` alone took 123 s. Unit targets now have a wall-clock
-limit of 900 s, and that run was made before the change.
+One run of ``.ci/run`` on a clean clone took 45 minutes (2,684 s) on an
+8-core machine, shared for its first minutes with one unit layout, with lint
+and elab, ``make test`` (188 tests and 7 unit runs), ``make coverage`` with
+four jobs (188 runs in 157 s after its build), ``make formal``, and
+``make mutants`` with four rows at a time (1,581 s for 30 rows, baselines
+included). It ended 228 passed, 0 failed, with 3 known failures of
+``make test`` listed.

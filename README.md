@@ -185,7 +185,7 @@ except where the row says otherwise.
 | Install rate at a 32-cycle fabric latency | not stated | 11.707 B per cycle (5.47 cycles per line) | `make test` (`perf_install_rate`) |
 | Line and branch coverage of `rtl/` | 90% | 98.2% of 2,652 lines, 96.1% of 1,586 branch arms, no exclusions | `make coverage` |
 | Test-plan cover points | all hit | 13 of 13 | `make coverage` |
-| Mutants, 30 one-line faults across the units | every one killed, proved equivalent or waived (at most two) | 28 killed, 2 proved equivalent by eqy (rows 13 and 27), none waived. The rows whose text moved were pointed at its new line | `make mutants` |
+| Mutants, 30 one-line faults across the units | every one killed, proved equivalent or waived (at most two) | 28 killed, 2 proved equivalent by eqy (rows 13 and 27), none waived | `make mutants` |
 | Commit atomicity, 2 sets and 2 ways | proved | proved unbounded (abc pdr) | `make formal` (`formal-abt`) |
 | No two MSHRs for one line, 2 sets and 2 ways | proved | proved unbounded (k-induction, depth 4) | `make formal` (`formal-mshr`) |
 | Protocol models | escalation and RETRY checked at three caches by two lines | every run of `make model` ends as expected; at three caches by two lines the escalation model runs without the token holder's clean copies and dirty evictions (`retry_without_writebacks`, 383,590 states), which `retry_one_line` checks at three caches by one line (known issue 6) | `make model` |
