@@ -265,3 +265,38 @@ Escalated transaction commits in 5 attempts   token after 4 aborts, RETRY window
 The full-size block is estimated at about 25,000 flops and has 106 macros,
 well past 40,000 cells, so ``make synth`` times the full size and ``make pnr`` lays out the
 layout configuration from the same configuration struct and SDC.
+
+6.1 Timing budgets between units
+--------------------------------
+
+The timing budgets of the units compose. A signal that one unit sends to
+another leaves a flop or an SRAM macro through at most 30% of the period of
+logic, and the receiving unit's path from that input to a flop takes at most
+the remaining 70%. No path runs combinationally from an input of a unit to
+one of its outputs unless the table below names it with its budget. The
+ports of ``stv_top`` keep the 30% input and output delay of the fabric and
+the core.
+
+Each unit is synthesized and timed alone at the default configuration with
+these delays by ``make synth-budget-NAME``. The constraints give the unit's
+outputs to other units a 70% output delay and its inputs a 30% input delay,
+and ``syn/budgets.tcl`` holds the signals with another split. A unit passes
+when its setup slack after the pre-placement buffering is not negative at WC
+and BC. A submodule timed this way gets the inter-unit budget on every port,
+which is stricter than its unit's own rule for ports that stay inside the
+unit.
+
+A retimed signal keeps its meaning for every reader. A conflict check, a
+victim choice or a count that reads a value that is now registered one cycle
+later also checks the value in that register. A corrected-word write-back,
+from a load or from the scrubber, is cancelled when any other write reaches
+its bank row between its read and its own write.
+
+The signals with a split other than 30/70 are given in the following table,
+with the external delay that each side is timed with.
+
+============================  ============================  ==========  ==========  ==========================================
+Sender port                   Receiver port                 Sender      Receiver    Reason
+============================  ============================  ==========  ==========  ==========================================
+(none yet)
+============================  ============================  ==========  ==========  ==========================================

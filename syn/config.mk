@@ -19,6 +19,7 @@ export VERILOG_FILES = $(addprefix $(STV_ROOT)/,$(STV_FILES))
 export VERILOG_DEFINES = -DSTV_ASAP7 $(STV_DEFINES)
 export VERILOG_TOP_PARAMS ?= $(STV_TOP_PARAMS)
 export SDC_FILE        = $(STV_ROOT)/syn/constraint.sdc
+export STV_SYN_DIR     = $(STV_ROOT)/syn
 
 # -----------------------------------------------------------------------------
 # Synthesis

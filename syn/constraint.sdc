@@ -53,3 +53,19 @@ set reset_synchronizers [get_cells -quiet -hierarchical *u_rst_sync*]
 if {[llength [get_ports -quiet rst_ni]] > 0 && [llength $reset_synchronizers] > 0} {
   set_false_path -from [get_ports rst_ni]
 }
+
+# -----------------------------------------------------------------------------
+# Budgets of a unit timed alone
+# -----------------------------------------------------------------------------
+
+# A unit synthesized as its own top level sees the other units at its ports.
+# Every signal sent to another unit must leave a flop or a macro through at
+# most 30% of the period, so such an output gets a 70% output delay. Inputs
+# keep the 30% input delay, which leaves the receiver the other 70%. Ports
+# that stv_top connects straight to its own ports keep the 30% of the
+# requirements. A signal with another split is listed in budgets.tcl.
+if {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) ne "stv_top"} {
+  set syn_dir $::env(STV_SYN_DIR)
+  source [file join $syn_dir budgets.tcl]
+  stv_apply_budgets $::env(DESIGN_NAME) [file join $syn_dir .. rtl top stv_top.sv] $clk_period
+}

@@ -14,7 +14,7 @@ SYN_FLOW = env TMPDIR=/tmp $(MAKE) --no-print-directory -C $$FLOW_HOME \
 
 SYN_TIMING = run RUN_SCRIPT=$(abspath syn/synth_timing.tcl)
 
-.PHONY: synth synth-layout pnr pnr-subunits pnr-table synth-bank syn-flow-check
+.PHONY: synth synth-layout synth-budget pnr pnr-subunits pnr-table synth-bank syn-flow-check
 
 syn-flow-check:
 	@test -n "$$FLOW_HOME" && test -f "$$FLOW_HOME/Makefile" \
@@ -94,6 +94,29 @@ synth-unit-%: syn-flow-check
 	  > $(SYN_WORK)/unit/$*/flow.log 2>&1 \
 	  || { tail -30 $(SYN_WORK)/unit/$*/flow.log; echo "FAIL synth-unit-$*"; exit 1; }
 	@python3 syn/summary.py $(SYN_WORK)/unit/$* synth
+
+# -----------------------------------------------------------------------------
+# One unit alone at the default configuration, against its port budgets
+# -----------------------------------------------------------------------------
+
+# The SDC gives a unit's outputs to other units a 70% output delay and the
+# splits of syn/budgets.tcl, so that the budgets of all units compose. The
+# parameters are those of pnr-NAME with the default configuration.
+BUDGET_UNITS ?= req data tag txs abt sig mshr wb fab snp ras
+
+budget_params = $(subst StvLayoutCfg,StvDefaultCfg,$(or $(PNR_PARAMS_$(1)),$(PNR_PARAMS)))
+
+synth-budget-%: syn-flow-check
+	@mkdir -p $(SYN_WORK)/budget/$*
+	@echo "synth-budget-$*: log in $(SYN_WORK)/budget/$*/flow.log"
+	@$(SYN_FLOW) WORK_HOME=$(abspath $(SYN_WORK)/budget/$*) \
+	  DESIGN_NAME=$(or $(PNR_DESIGN_$*),stv_$*) STV_DEFINES= \
+	  STV_TOP_PARAMS="$(call budget_params,$*)" synth $(SYN_TIMING) \
+	  > $(SYN_WORK)/budget/$*/flow.log 2>&1 \
+	  || { tail -30 $(SYN_WORK)/budget/$*/flow.log; echo "FAIL synth-budget-$*"; exit 1; }
+	@python3 syn/summary.py $(SYN_WORK)/budget/$* synth
+
+synth-budget: $(addprefix synth-budget-,$(BUDGET_UNITS))
 
 # -----------------------------------------------------------------------------
 # Layout of stv_data and stv_req by submodule

@@ -105,6 +105,26 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Worst path from the input ports and to the output ports, which a unit
+# timed alone checks against its budgets. A path object lives only until the
+# next search, so each one is reported before the next search.
+foreach corner $::env(CORNERS) {
+  foreach label {inputs outputs} {
+    if {$label eq "inputs"} {
+      set path [lindex [find_timing_paths -path_delay max -corner $corner -from [all_inputs -no_clocks]] 0]
+    } else {
+      set path [lindex [find_timing_paths -path_delay max -corner $corner -to [all_outputs]] 0]
+    }
+    if {$path eq ""} {
+      continue
+    }
+    set slack [format %.1f [get_property $path slack]]
+    set start [get_full_name [get_property $path startpoint]]
+    set end [get_full_name [get_property $path endpoint]]
+    report_line "corner $corner $label slack $slack from $start to $end"
+  }
+}
+
 foreach corner $::env(CORNERS) {
   report_checks -path_delay max -corner $corner -group_path_count 3 >> $report_file
 }
