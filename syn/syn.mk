@@ -52,7 +52,7 @@ synth-layout: syn-flow-check
 # Each unit is laid out as its own top level, with the layout configuration
 # passed in as its Cfg parameter and the same config and constraints as the
 # whole block. pnr runs every unit of the list, pnr-NAME one unit.
-PNR_UNITS  ?= abt snp ras tag wb fab mshr sig txs
+PNR_UNITS  ?= abt snp ras tag wb fab sig txs
 PNR_PARAMS := Cfg stv_pkg::StvLayoutCfg
 
 # stv_snp carries whole lines on its ports, and at the default utilization
@@ -119,16 +119,18 @@ synth-budget-%: syn-flow-check
 synth-budget: $(addprefix synth-budget-,$(BUDGET_UNITS))
 
 # -----------------------------------------------------------------------------
-# Layout of stv_data and stv_req by submodule
+# Layout of stv_data, stv_req and stv_mshr by submodule
 # -----------------------------------------------------------------------------
 
-# Both units are above 40,000 cells at the layout configuration, so they are
-# laid out by submodule with pnr-NAME, from the same config and constraints.
-# The glue logic of the two unit tops is not covered. stv_req_store_queue is
-# left out of the list because it is laid out inside stv_req_store_pipe, but
+# The three units are above 40,000 cells at the layout configuration, so they
+# are laid out by submodule with pnr-NAME, from the same config and
+# constraints. The glue logic of the unit tops, and the fill buffer and
+# clean-copy engine of stv_mshr, are not covered. stv_req_store_queue is left
+# out of the list because it is laid out inside stv_req_store_pipe, but
 # pnr-req_store_queue works on its own.
 PNR_SUBUNITS ?= data_bank data_fix data_line_rd data_line_wr data_sched data_scrub \
-                req_load_pipe0 req_load_pipe1 req_miss_table req_sdb req_store_pipe
+                req_load_pipe0 req_load_pipe1 req_miss_table req_sdb req_store_pipe \
+                mshr_file mshr_install
 
 # Parameters other than Cfg take the expressions of the parent instance
 PNR_DESIGN_data_bank       := stv_ram_1rw
