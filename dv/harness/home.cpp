@@ -532,6 +532,7 @@ void HomeNode::credit_step(DutInputs& in, uint64_t cycle) {
     *pulse[ch] = false;
     if (l1_in_reset_ || !cleanup_done_) continue;
     if (cycle < stall_until_[ch]) continue;
+    if (ch == 0 && cfg_.hold_req_credits) continue;
     if (cfg_.credit_stall > 0 && rng_.chance(cfg_.credit_stall)) {
       stall_until_[ch] = cycle + uint64_t(rng_.range(1, cfg_.stall_max));
       continue;
@@ -908,7 +909,9 @@ void HomeNode::check_l1_request(const FabReq& q, uint64_t cycle) {
       cycle < retry_at_[q.id & 63] + 32)
     STV_FAIL(cycle, "fabric: id %d issued again %llu cycles after RSP_RETRY, 32 expected", q.id,
              (unsigned long long)(cycle - retry_at_[q.id & 63]));
-  if (s.active && !s.delivered && !s.mute && q.op != REQ_TOKEN_REL)
+  // A request whose resend has timed out has failed, so its id is free
+  const bool failed = s.resent && cfg_.fab_timeout && cycle >= s.resent + cfg_.fab_timeout;
+  if (s.active && !s.delivered && !s.mute && !failed && q.op != REQ_TOKEN_REL)
     STV_FAIL(cycle, "fabric: id %d reused while its %s is outstanding", q.id, req_name(s.req.op));
 
   // Rest after a resend

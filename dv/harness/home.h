@@ -51,6 +51,9 @@ struct HomeConfig {
   // once. No test sets it. A scratch copy sets it to take out rule H6 and
   // show that the crossed writeback test then fails.
   bool writeback_waits_busy = false;
+  // No REQ credit is returned to the L1 while set, so a timeout resend can be
+  // kept from leaving
+  bool hold_req_credits = false;
 };
 
 // What a directed test does with one answer to the L1
