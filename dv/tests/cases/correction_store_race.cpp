@@ -19,9 +19,9 @@ constexpr int kBusyLast = 24;
 constexpr uint64_t kSettle = 40;
 constexpr uint64_t kWait = 3000;
 
-enum Kind { kSameThread, kSibling, kPartial, kBusySame, kBusySibling };
-const char* const kKindName[] = {"same thread", "sibling", "partial", "busy bank, same thread",
-                                 "busy bank, sibling"};
+enum Kind { kSameThread, kSibling, kPartial, kBusySame, kBusySibling, kTrackedSame, kTrackedSibling };
+const char* const kKindName[] = {"same thread",        "sibling",         "partial",          "busy bank, same thread",
+                                 "busy bank, sibling", "tracked, same thread", "tracked, sibling"};
 
 void fence(Env& env) {
   for (int t = 0; t < 2; ++t) {
@@ -57,7 +57,9 @@ uint64_t memory_word(Env& env, uint64_t addr) {
 // cycles after the load, by thread 1 or by thread 0, full or partial. In the
 // busy variants thread 0 reads word 3 of another line of the same bank on
 // both load ports in every cycle, which holds the write-back back for up to 9
-// cycles. The write-back must never overwrite the store, so later loads and
+// cycles. In the tracked variants the storing thread is in a transaction,
+// which then commits, and in the first of them the load is its own tracked
+// load. The write-back must never overwrite the store, so later loads and
 // memory hold the store's value.
 STV_TEST(correction_store_race) {
   bring_up(env);
@@ -65,9 +67,10 @@ STV_TEST(correction_store_race) {
   int round = 0;
   int corrected = 0;
 
-  for (int kind : {kSameThread, kSibling, kPartial, kBusySame, kBusySibling}) {
+  for (int kind : {kSameThread, kSibling, kPartial, kBusySame, kBusySibling, kTrackedSame, kTrackedSibling}) {
     const bool busy = kind == kBusySame || kind == kBusySibling;
-    const int store_thread = kind == kSibling || kind == kBusySibling ? 0 : 1;
+    const bool tracked = kind == kTrackedSame || kind == kTrackedSibling;
+    const int store_thread = kind == kSibling || kind == kBusySibling || kind == kTrackedSibling ? 0 : 1;
     const uint8_t mask = kind == kPartial ? 0x0f : 0xff;
     const int last = busy ? kBusyLast : kQuietLast;
     for (int delay = 0; delay <= last && !Log::get().stopped(); ++delay, ++round) {
@@ -89,6 +92,7 @@ STV_TEST(correction_store_race) {
 
       // Load with the error, then the store
       const uint32_t ce0 = read(env, reg::cnt_err(reg::kDataCe));
+      if (tracked) env.do_tx(store_thread, OP_TXBEGIN);
       const uint64_t start = env.cycle() + 2;
       OpP load = env.core.load(1, addr, SIZE_8, 0);
       load->not_before = start;
@@ -98,6 +102,11 @@ STV_TEST(correction_store_race) {
       hammer = false;
       env.run_until([&] { return env.core.idle(0); }, kWait, "the loads on the bank");
       env.core.stream = nullptr;
+      if (tracked) {
+        OpP end = env.do_tx(store_thread, OP_TXEND);
+        EXPECT(env, end->tx_rsp.status == TX_OK, "%s, delay %d: the storing transaction ended with cause %s",
+               kKindName[kind], delay, cause_name(end->tx_rsp.cause));
+      }
       fence(env);
 
       const uint64_t want = merge_bytes(old_value, new_value, mask);
