@@ -18,7 +18,8 @@ constexpr uint64_t kHeld = 60;
 
 // Every word of the line dirty with committed data
 void make_dirty(Env& env, uint64_t line, uint64_t tag) {
-  for (int w = 0; w < kLineWords; ++w) env.do_store(0, line + 8 * uint64_t(w), 0x2200000000000000ull | tag | uint64_t(w));
+  for (int w = 0; w < kLineWords; ++w)
+    env.do_store(0, line + 8 * uint64_t(w), 0x2200000000000000ull | tag | uint64_t(w));
   env.do_tx(0, OP_TXSTAT);
   env.wait_idle();
 }

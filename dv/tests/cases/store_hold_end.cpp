@@ -14,10 +14,11 @@ namespace {
 
 constexpr uint64_t kBase = 0x80e80000ull;
 
-// A parked store that no wake runs again enters the pipe 65 cycles after it
-// was parked, so a store performed within this many cycles of the end of its
-// hold has not been stranded
-constexpr uint64_t kBound = 200;
+// A store held for the token holder is run again when the hold ends, which
+// must come well before the 65-cycle fallback of a parked store. A store that
+// meets a snoop may also need an UPGRADE or a miss at the fabric latency.
+constexpr uint64_t kHoldBound = 48;
+constexpr uint64_t kSnoopBound = 200;
 constexpr uint64_t kWait = 6000;
 
 struct Outcome {
@@ -26,12 +27,12 @@ struct Outcome {
 };
 
 // The store, then a TXSTAT of its thread, which waits until it is performed
-Outcome store_then_stat(Env& env, const OpP& store, uint64_t hold_end_guess, const char* what) {
+Outcome store_then_stat(Env& env, const OpP& store, uint64_t hold_end_guess, uint64_t bound, const char* what) {
   Outcome out;
   OpP stat = env.core.txop(store->thread, OP_TXSTAT);
   env.run_until([&] { return stat->done; }, kWait, what);
   out.performed = stat->done ? stat->done_cycle : 0;
-  out.stranded = !stat->done || out.performed > hold_end_guess + kBound;
+  out.stranded = !stat->done || out.performed > hold_end_guess + bound;
   return out;
 }
 
@@ -76,7 +77,8 @@ STV_TEST(store_hold_end_commit) {
       OpP store = env.core.store(1, a, value);
       store->not_before = uint64_t(int64_t(start) + delay);
       env.run_until([&] { return end->done && store->done; }, kWait, "the end and the sibling store");
-      const Outcome out = store_then_stat(env, store, end->done_cycle, "the TXSTAT behind the sibling store");
+      const Outcome out =
+          store_then_stat(env, store, end->done_cycle, kHoldBound, "the TXSTAT behind the sibling store");
       const int64_t offset = int64_t(store->accept_cycle) - int64_t(end->accept_cycle);
       if (out.performed > end->done_cycle) worst = std::max<uint64_t>(worst, out.performed - end->done_cycle);
 
@@ -87,10 +89,11 @@ STV_TEST(store_hold_end_commit) {
       EXPECT(env, !out.stranded,
              "%s, store %lld cycles from it: thread 1's store was not performed within %llu cycles of the %s "
              "answer (TXSTAT %s)",
-             op_name(ending), (long long)offset, (unsigned long long)kBound, op_name(ending),
+             op_name(ending), (long long)offset, (unsigned long long)kHoldBound, op_name(ending),
              out.performed ? ("answered in cycle " + std::to_string(out.performed)).c_str() : "never answered");
       if (Log::get().stopped()) break;
-      check_value(env, a, value, std::string(op_name(ending)) + ", store " + std::to_string(offset) + " cycles from it");
+      check_value(env, a, value,
+                  std::string(op_name(ending)) + ", store " + std::to_string(offset) + " cycles from it");
       env.wait_idle();
     }
   }
@@ -130,7 +133,8 @@ STV_TEST(store_hold_end_window) {
     OpP store = env.core.store(1, a, value);
     store->not_before = arrival + uint64_t(delay);
     env.run_until([&] { return store->done; }, kWait, "the store to A");
-    const Outcome out = store_then_stat(env, store, arrival + kRetryWindow, "the TXSTAT behind the store to A");
+    const Outcome out =
+        store_then_stat(env, store, arrival + kRetryWindow, kHoldBound, "the TXSTAT behind the store to A");
     env.run_until([&] { return env.ref.thread(0).doomed; }, kWait, "the abort of the holder");
     OpP end = env.do_tx(0, OP_TXEND);
     const int64_t offset = int64_t(store->accept_cycle) - int64_t(arrival);
@@ -139,7 +143,7 @@ STV_TEST(store_hold_end_window) {
            cause_name(end->tx_rsp.cause));
     EXPECT(env, !out.stranded,
            "store %lld cycles after the window's snoop: not performed within %llu cycles of the close (TXSTAT %s)",
-           (long long)offset, (unsigned long long)kBound,
+           (long long)offset, (unsigned long long)kHoldBound,
            out.performed ? ("answered in cycle " + std::to_string(out.performed)).c_str() : "never answered");
     EXPECT(env, end->tx_rsp.status == TX_ABORTED,
            "store %lld cycles after the window's snoop: the holder's TXEND returned OK", (long long)offset);
@@ -173,9 +177,9 @@ STV_TEST(store_hold_end_snoop) {
       OpP store = env.core.store(0, a, value);
       store->not_before = arrival + uint64_t(delay);
       env.run_until([&] { return store->done; }, kWait, "the store to A");
-      const Outcome out = store_then_stat(env, store, arrival, "the TXSTAT behind the store to A");
+      const Outcome out = store_then_stat(env, store, arrival, kSnoopBound, "the TXSTAT behind the store to A");
       EXPECT(env, !out.stranded, "%s, store %d cycles after it: not performed within %llu cycles (TXSTAT %s)",
-             snoop_op == SNP_INV ? "SNP_INV" : "SNP_SHARED", delay, (unsigned long long)kBound,
+             snoop_op == SNP_INV ? "SNP_INV" : "SNP_SHARED", delay, (unsigned long long)kSnoopBound,
              out.performed ? ("answered in cycle " + std::to_string(out.performed)).c_str() : "never answered");
       if (Log::get().stopped()) break;
       check_value(env, a, value, std::string(snoop_op == SNP_INV ? "SNP_INV" : "SNP_SHARED") + ", store " +
