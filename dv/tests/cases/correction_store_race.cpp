@@ -144,6 +144,63 @@ STV_TEST(correction_store_race) {
 }
 
 // =============================================================================
+// Stores to other words near the corrected word
+// =============================================================================
+// As above, but the store writes word 3 of another line of the same set,
+// which sits in the same bank in another row, or word 3 of the line of the
+// paired set, which has the same row index in the other bank of the word. A
+// bank row holds one word, so no store here reaches the write-back's row.
+// The store's word must hold its value, and the corrected word must still be
+// written back: a later load of it is answered in 3 cycles and DATA_CE rises
+// only for the first load.
+STV_TEST(correction_neighbour_store) {
+  constexpr uint64_t kNeighbourBase = 0x80ea0000ull;
+  constexpr uint64_t kOtherWay = uint64_t(kSets) * kLineBytes;
+  bring_up(env);
+  env.apb_write(reg::kCtrl, 0);
+  int round = 0;
+  for (int pair = 0; pair < 2; ++pair) {
+    for (int delay = 0; delay <= kQuietLast && !Log::get().stopped(); ++delay, ++round) {
+      const uint64_t line = kNeighbourBase + 4 * kLineBytes * uint64_t(round);
+      const uint64_t addr = line + 8 * kWord;
+      const uint64_t target = (pair ? line + kLineBytes : line + kOtherWay) + 8 * kWord;
+      const uint64_t old_value = 0x0d0d000000000000ull | uint64_t(round) << 8;
+      const uint64_t new_value = 0x6e6e000000000000ull | uint64_t(round) << 8 | 0x11;
+      const char* what = pair ? "paired set" : "same bank, other way";
+      env.do_store(1, target, 0x1234);
+      if (!plant_error(env, addr, old_value)) return;
+
+      const uint32_t ce0 = read(env, reg::cnt_err(reg::kDataCe));
+      const uint64_t start = env.cycle() + 2;
+      OpP load = env.core.load(1, addr, SIZE_8, 0);
+      load->not_before = start;
+      OpP store = env.core.store(delay & 1, target, new_value);
+      store->not_before = start + uint64_t(delay);
+      env.run_until([&] { return load->done && store->done; }, kWait, "the load and the store");
+      fence(env);
+
+      const int offset = int(store->accept_cycle) - int(load->accept_cycle);
+      OpP again = env.do_load(1, addr, SIZE_8, 0);
+      OpP other = env.do_load(0, target);
+      const uint32_t counted = read(env, reg::cnt_err(reg::kDataCe)) - ce0;
+      EXPECT(env, load->ld_rsp.status == LD_OK && load->done_cycle == load->accept_cycle + 4,
+             "%s, store %d cycles after the load: the load of the planted error returned %s after %llu cycles", what,
+             offset, status_name(load->ld_rsp.status), (unsigned long long)(load->done_cycle - load->accept_cycle));
+      EXPECT(env, other->ld_rsp.status == LD_OK && other->ld_rsp.data == new_value,
+             "%s, store %d cycles after the load: the stored word loaded %s 0x%llx, the store wrote 0x%llx", what,
+             offset, status_name(other->ld_rsp.status), (unsigned long long)other->ld_rsp.data,
+             (unsigned long long)new_value);
+      EXPECT(env, again->ld_rsp.status == LD_OK && again->ld_rsp.data == old_value &&
+                      again->done_cycle == again->accept_cycle + 3 && counted == 1,
+             "%s, store %d cycles after the load: the corrected word was not written back (next load %s 0x%llx "
+             "after %llu cycles, DATA_CE +%u)",
+             what, offset, status_name(again->ld_rsp.status), (unsigned long long)again->ld_rsp.data,
+             (unsigned long long)(again->done_cycle - again->accept_cycle), counted);
+    }
+  }
+}
+
+// =============================================================================
 // Scrubber write-back against a store
 // =============================================================================
 // R (set 0) and X (set 1) are dirty with a single-bit error in word 3, so the
