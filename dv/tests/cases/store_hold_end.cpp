@@ -153,9 +153,9 @@ STV_TEST(store_hold_end_window) {
   }
 }
 
-// Thread 0 stores to line A, held exclusive and clean, a swept number of
-// cycles after an SNP_SHARED of A arrives, so that the store meets the snoop's
-// line interlock and its end. The store must be performed, through an UPGRADE
+// Thread 0 or thread 1 stores to line A, held exclusive and clean, a swept
+// number of cycles after an SNP_SHARED or SNP_INV of A arrives, so that the
+// store meets the snoop's line interlock and its end. The store must be performed, through an UPGRADE
 // when the snoop has downgraded the line, and memory must then hold it.
 STV_TEST(store_hold_end_snoop) {
   bring_up(env);
@@ -174,7 +174,7 @@ STV_TEST(store_hold_end_snoop) {
       env.run_until([&] { return arrival != 0; }, 200, "the snoop of A");
       env.per_cycle = nullptr;
       if (!arrival) break;
-      OpP store = env.core.store(0, a, value);
+      OpP store = env.core.store(delay & 1, a, value);
       store->not_before = arrival + uint64_t(delay);
       env.run_until([&] { return store->done; }, kWait, "the store to A");
       const Outcome out = store_then_stat(env, store, arrival, kSnoopBound, "the TXSTAT behind the store to A");
