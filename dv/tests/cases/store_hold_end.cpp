@@ -110,7 +110,7 @@ STV_TEST(store_hold_end_commit) {
 STV_TEST(store_hold_end_window) {
   bring_up(env);
   int round = 0;
-  for (int delay = kRetryWindow - 6; delay <= kRetryWindow + 8 && !Log::get().stopped(); delay += 2, ++round) {
+  for (int delay = kRetryWindow - 6; delay <= kRetryWindow + 8 && !Log::get().stopped(); ++delay, ++round) {
     const uint64_t a = kBase + 0x10000 + 0x100 * uint64_t(round);
     const uint64_t b = a + 0x40;
     const uint64_t value = 0x3d1e000000000000ull | uint64_t(round);
