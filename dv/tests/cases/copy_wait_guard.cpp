@@ -345,10 +345,11 @@ STV_TEST(copy_guard_sibling_load) {
 // Thread 1's tracked stores to words 0 and 1 of dirty Y wait on its clean copy,
 // behind a held RSP_COMP, and thread 0's plain store to word 2 follows. The
 // block is reset a swept number of cycles after the first store, and a load
-// of Y and a TXSTAT are presented in the first cycle after reset. Both must
-// be accepted in that cycle, the TXSTAT must show an idle thread with no
-// abort recorded, the load must return what memory holds, and nothing of Y
-// may leave the L1 after the reset except through a new request.
+// of Y and either a TXSTAT or a store to Y are presented in the first cycle
+// after reset. Both must be accepted in that cycle, a TXSTAT must show an
+// idle thread with no abort recorded, the load must return what memory holds,
+// and nothing of Y may leave the L1 after the reset except through a new
+// request.
 STV_TEST(copy_guard_reset) {
   bring_up(env);
   PortWatch watch(env);
@@ -372,14 +373,24 @@ STV_TEST(copy_guard_reset) {
     env.run(4);
     env.home.answer_rule = nullptr;
     env.hold_reset(false);
+    const bool store_first = round & 1;
+    const uint64_t value = 0xa400000000000000ull | uint64_t(round);
     OpP load = env.core.load(0, y + 8);
-    OpP stat = env.core.txop(1, OP_TXSTAT);
+    OpP port = store_first ? env.core.store(1, y + 24, value) : env.core.txop(1, OP_TXSTAT);
     const uint64_t first = env.first_cycle_after_reset();
-    env.run_until([&] { return load->done && stat->done; }, 4000, "the accesses after reset");
-    EXPECT(env, load->first_accept == first && stat->first_accept == first,
-           "%s: the load was accepted in cycle %llu and the TXSTAT in %llu, the first cycle after reset is %llu",
-           what.c_str(), (unsigned long long)load->first_accept, (unsigned long long)stat->first_accept,
-           (unsigned long long)first);
+    env.run_until([&] { return load->done && port->done; }, 4000, "the accesses after reset");
+    EXPECT(env, load->first_accept == first && port->first_accept == first,
+           "%s: the load was accepted in cycle %llu and the %s in %llu, the first cycle after reset is %llu",
+           what.c_str(), (unsigned long long)load->first_accept, op_name(port->st.op),
+           (unsigned long long)port->first_accept, (unsigned long long)first);
+    OpP stat = store_first ? env.do_tx(1, OP_TXSTAT) : port;
+    if (store_first) {
+      OpP stored = env.do_load(0, y + 24);
+      EXPECT(env, stored->ld_rsp.status == LD_OK && stored->ld_rsp.data == value,
+             "%s: the store of the first cycle after reset was followed by a load of %s 0x%llx, 0x%llx stored",
+             what.c_str(), status_name(stored->ld_rsp.status), (unsigned long long)stored->ld_rsp.data,
+             (unsigned long long)value);
+    }
     EXPECT(env, stat->tx_rsp.status == TX_OK && stat->tx_rsp.depth == 0 && stat->tx_rsp.cause == CAUSE_NONE,
            "%s: TXSTAT after reset returned status %d depth %d cause %s", what.c_str(), stat->tx_rsp.status,
            stat->tx_rsp.depth, cause_name(stat->tx_rsp.cause));
