@@ -1,5 +1,5 @@
 // =============================================================================
-// copy_wait_guard.cpp : port-level guards for stores that wait on a clean copy
+// copy_wait_guard.cpp : guards for stores waiting on a clean copy
 // =============================================================================
 #include <cstdio>
 #include <string>

@@ -1,5 +1,5 @@
 // =============================================================================
-// store_hold_end.cpp : stores that meet the end of a hold in S1 and S2
+// store_hold_end.cpp : stores meeting the end of a hold
 // =============================================================================
 #include <algorithm>
 #include <cstdio>
