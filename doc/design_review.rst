@@ -888,3 +888,16 @@ failing case before it was fixed.
      - medium
      - Not fixed. Listed in the README's known issues.
      - ``stress_marked_copies`` (seed 15, a listed known failure)
+   * - 56
+     - The corrected word of a load is registered before it is encoded, so
+       its write-back reaches the slot one cycle later than before. A full
+       8-byte store written by the store data buffer to the same bank row in
+       that added cycle was not seen by the slot's cancel check, and the
+       write-back then put the old word back over the store.
+     - high
+     - The write-back is cancelled by any other write to its bank row from
+       the read to its own write, the added cycle included. The slot of a
+       line read or of the scrubber also checks the cycle of its push.
+       Section 9.2 of the interface specification gives what a cancelled
+       write-back means.
+     - ``ecc_writeback_store_race``

@@ -16,6 +16,7 @@ rtl/req/stv_req_sdb.sv
 rtl/req/stv_req_load_pipe.sv
 rtl/req/stv_req_miss_table.sv
 rtl/req/stv_req.sv
+rtl/data/stv_data_correct.sv
 rtl/data/stv_data_sched.sv
 rtl/data/stv_data_fix.sv
 rtl/data/stv_data_line_rd.sv

@@ -97,6 +97,8 @@ module stv_data_fix
   // T+3: correction
   // ===========================================================================
 
+  // The word is corrected from the syndrome registered in T+2, so that only
+  // the column match and the flip lie between the flops and the load pipe.
   logic                  b_valid_q;
   logic   [BankBits-1:0] b_bank_q;
   row_t                  b_row_q;
@@ -106,7 +108,6 @@ module stv_data_fix
   code_t                 b_code_q;
   logic   [         7:0] b_syndrome_q;
   word_t                 b_data;
-  logic                  b_nonzero;
   logic                  b_corrected;
   logic                  b_uncorrectable;
   logic                  b_poison;
@@ -131,13 +132,13 @@ module stv_data_fix
     end
   end
 
-  stv_secded_dec u_dec (
-      .code_i            (b_code_q),
-      .data_o            (b_data),
-      .syndrome_nonzero_o(b_nonzero),
-      .corrected_o       (b_corrected),
-      .uncorrectable_o   (b_uncorrectable),
-      .poison_o          (b_poison)
+  stv_data_correct u_correct (
+      .syndrome_i     (b_syndrome_q),
+      .data_i         (b_code_q[WordBits-1:0]),
+      .data_o         (b_data),
+      .corrected_o    (b_corrected),
+      .uncorrectable_o(b_uncorrectable),
+      .poison_o       (b_poison)
   );
 
   assign fix_valid_o = b_valid_q;
@@ -147,23 +148,53 @@ module stv_data_fix
   assign fix_poison_o = b_valid_q && b_poison;
 
   // ===========================================================================
-  // Write-back slot
+  // T+4: corrected word held for its write-back
   // ===========================================================================
 
   // A corrected word goes back re-encoded, and an uncorrectable word of a
-  // dirty line goes back poisoned. Either is cancelled when the word is
-  // written by anyone else between the read and the write-back.
-  logic  repair;
-  logic  cancel_now;
-  code_t repair_code;
-  logic  slot_valid_q;
+  // dirty line goes back poisoned. The word is registered here and encoded
+  // in the next cycle, so any write to its bank row from the read up to this
+  // stage cancels it, as does one that reaches the row while it waits in the
+  // slot.
+  logic                 repair;
+  logic                 c_valid_q;
+  logic  [BankBits-1:0] c_bank_q;
+  row_t                 c_row_q;
+  word_t                c_data_q;
+  logic                 c_poison_q;
+  logic                 c_cancel;
 
   assign repair = b_valid_q && (b_corrected || (b_uncorrectable && b_dirty_q));
-  assign cancel_now = b_cancel_q || written(bank_we_i, bank_row_i, b_bank_q, b_row_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c_valid_q <= 1'b0;
+    end else begin
+      c_valid_q <= repair && !b_cancel_q && !written(bank_we_i, bank_row_i, b_bank_q, b_row_q);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (repair) begin
+      c_bank_q   <= b_bank_q;
+      c_row_q    <= b_row_q;
+      c_data_q   <= b_data;
+      c_poison_q <= b_uncorrectable;
+    end
+  end
+
+  assign c_cancel = written(bank_we_i, bank_row_i, c_bank_q, c_row_q);
+
+  // ===========================================================================
+  // Write-back slot
+  // ===========================================================================
+
+  logic  slot_valid_q;
+  code_t repair_code;
 
   stv_secded_enc u_enc (
-      .data_i  (b_data),
-      .poison_i(b_uncorrectable),
+      .data_i  (c_data_q),
+      .poison_i(c_poison_q),
       .code_o  (repair_code)
   );
 
@@ -174,7 +205,7 @@ module stv_data_fix
       if (wb_grant_i || written(bank_we_i, bank_row_i, wb_bank_o, wb_row_o)) begin
         slot_valid_q <= 1'b0;
       end
-    end else if (repair && !cancel_now) begin
+    end else if (c_valid_q && !c_cancel) begin
       slot_valid_q <= 1'b1;
     end
   end
@@ -182,9 +213,9 @@ module stv_data_fix
   // The slot contents load without the cancel check, which comes late from
   // the bank ports. A cancelled word is never marked valid.
   always_ff @(posedge clk_i) begin
-    if (!slot_valid_q && repair) begin
-      wb_bank_o <= b_bank_q;
-      wb_row_o  <= b_row_q;
+    if (!slot_valid_q && c_valid_q) begin
+      wb_bank_o <= c_bank_q;
+      wb_row_o  <= c_row_q;
       wb_code_o <= repair_code;
     end
   end
@@ -212,8 +243,31 @@ module stv_data_fix
 `ifndef SYNTHESIS
   // The assertions sample rst_ni as a condition, which is not a synchronous reset.
   // verilator lint_off SYNCASYNCNET
-  a_fix_nonzero :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid_q |-> b_nonzero);
+  // The correction from the registered syndrome matches the full decoder
+  word_t ref_data;
+  logic  ref_nonzero;
+  logic  ref_corrected;
+  logic  ref_uncorrectable;
+  logic  ref_poison;
+
+  stv_secded_dec u_ref_dec (
+      .code_i            (b_code_q),
+      .data_o            (ref_data),
+      .syndrome_nonzero_o(ref_nonzero),
+      .corrected_o       (ref_corrected),
+      .uncorrectable_o   (ref_uncorrectable),
+      .poison_o          (ref_poison)
+  );
+
+  a_fix_decode :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      b_valid_q |-> ref_nonzero && b_data == ref_data && b_corrected == ref_corrected
+      && b_uncorrectable == ref_uncorrectable && b_poison == ref_poison);
+
+  // A write-back never reaches the slot past a write to its row
+  a_slot_not_stale :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !slot_valid_q && c_valid_q && c_cancel |=> !slot_valid_q);
 
   a_slot_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wb_valid_o |-> !$isunknown(wb_code_o));
