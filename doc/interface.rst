@@ -1505,7 +1505,14 @@ nothing. Note that a clean line read for a snoop is therefore not refetched
 for that word.
 
 A corrected or poisoned word is not written back if the word was written, or
-its way reallocated, since the read.
+its way reallocated, since the read. The write-back of a load or of the
+scrubber is cancelled when any other write (a store data buffer write, an
+install write or another write-back) reaches its bank row between its read and
+its own write, including the cycle in which the corrected word is held before
+it is encoded. A cancelled write-back changes nothing that a requester sees.
+The load response still carries the corrected word, the bank keeps the newer
+write, and a single-bit error that was not written back is corrected, counted
+and logged again on its next read.
 
 9.3 Poison
 ----------

@@ -410,13 +410,17 @@ module stv_data
   // Write-back slots of the line reads and the scrubber
   // ===========================================================================
 
-  // A slot is dropped when another writer reaches its word first
+  // A slot is dropped when another writer reaches its word first, in the
+  // cycle of its push as well as while it waits
   for (genvar s = 0; s < LineSlots; s++) begin : gen_slot
     localparam int unsigned Fix = 2 + s;
     logic slot_valid_q;
     logic overwritten;
+    logic push_overwritten;
 
     assign overwritten = bank_written[fix_bank[Fix]] && bank_row[fix_bank[Fix]] == fix_row[Fix];
+    assign push_overwritten = bank_written[slot_push_bank[s]]
+        && bank_row[slot_push_bank[s]] == slot_push_row[s];
     assign slot_ready[s] = !slot_valid_q;
     assign fix_valid[Fix] = slot_valid_q;
 
@@ -427,7 +431,7 @@ module stv_data
         if (fix_grant[Fix] || overwritten) begin
           slot_valid_q <= 1'b0;
         end
-      end else if (slot_push[s]) begin
+      end else if (slot_push[s] && !push_overwritten) begin
         slot_valid_q <= 1'b1;
       end
     end
