@@ -61,13 +61,18 @@ T      request accepted, set index registered into the tag SRAM of the port, sta
 T+1    tag compare, state words updated, victim buffer and store buffer search, cross-pipe compares, conflict rules, bank conflict with port 0, R set at the end, bank row launched
 T+2    bank read, alignment, forwarded bytes merged, syndrome non-zero flag, response registered
 T+3    response valid, or correction of the raw word while the pipe holds
-T+4    corrected response valid, corrected word queued for write-back
+T+4    corrected response valid, corrected word registered for write-back
+T+5    corrected word encoded and queued for write-back
 =====  ==============================================================================================
 
 The bank is address bits [6:3] and the row is set bits [6:1] with the way, so
 one bank row holds one word of every way of two sets. Only the non-zero flag
 of the syndrome sits on the T+2 path, which keeps the 2.35 ns cycle with the
-SRAM access in it. A load that misses is passed to stv_mshr in T+1 and
+SRAM access in it. The syndrome itself is registered in T+2, so the T+3
+correction is only the column match and the bit flip. The corrected word is
+registered before it is encoded, and its write-back is cancelled by any other
+write to its bank row from the read up to its own write, including the T+4
+cycle. A load that misses is passed to stv_mshr in T+1 and
 returns later through the same pipe, which then takes the port's T slot.
 
 3.2 Store pipe and store data buffer
