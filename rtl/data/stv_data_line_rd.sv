@@ -5,6 +5,7 @@
 module stv_data_line_rd
   import stv_pkg::*;
   import stv_secded_pkg::check_bits;
+  import stv_secded_pkg::syndrome_t;
 #(
     parameter stv_cfg_t Cfg             = StvDefaultCfg,
     parameter type      line_read_req_t = stv_pkg::line_read_req_t,
@@ -68,6 +69,7 @@ module stv_data_line_rd
   words_t         capture_q;
   words_t         cancel_q;
   code_t          codes_q     [LineWords];
+  syndrome_t      syndromes_q [LineWords];
   row_t           row;
   logic           half;
 
@@ -104,11 +106,19 @@ module stv_data_line_rd
   assign req_ready_o = rst_ni && state_q == IDLE;
 
   // Words come back the cycle after their grant. A later write to a word
-  // cancels its correction write-back.
+  // cancels its correction write-back. The syndrome is taken as the word
+  // arrives, so that only the correction lies in front of the response.
+  code_t [LineWords-1:0] arriving;
+
+  for (genvar w = 0; w < LineWords; w++) begin : gen_arriving
+    assign arriving[w] = bank_rdata_i[{half, WordIndexBits'(w)}];
+  end
+
   always_ff @(posedge clk_i) begin
     for (int unsigned w = 0; w < LineWords; w++) begin
       if (capture_q[w]) begin
-        codes_q[w] <= bank_rdata_i[{half, WordIndexBits'(w)}];
+        codes_q[w] <= arriving[w];
+        syndromes_q[w] <= check_bits(arriving[w][WordBits-1:0]) ^ arriving[w][CodeBits-1:WordBits];
       end
     end
   end
@@ -127,13 +137,15 @@ module stv_data_line_rd
   words_t                 error_ue_q;
 
   for (genvar w = 0; w < LineWords; w++) begin : gen_dec
-    stv_secded_dec u_dec (
-        .code_i            (codes_q[w]),
-        .data_o            (data[w]),
-        .syndrome_nonzero_o(nonzero[w]),
-        .corrected_o       (corrected[w]),
-        .uncorrectable_o   (uncorrectable[w]),
-        .poison_o          (poison[w])
+    assign nonzero[w] = |syndromes_q[w];
+
+    stv_data_correct u_correct (
+        .syndrome_i     (syndromes_q[w]),
+        .data_i         (codes_q[w][WordBits-1:0]),
+        .data_o         (data[w]),
+        .corrected_o    (corrected[w]),
+        .uncorrectable_o(uncorrectable[w]),
+        .poison_o       (poison[w])
     );
   end
 
@@ -188,8 +200,7 @@ module stv_data_line_rd
     event_o.unit = UNIT_DATA;
     event_o.addr_valid = 1'b1;
     event_o.addr = {req_q.addr, WordIndexBits'(report_word), 3'b000};
-    event_o.syndrome = check_bits(codes_q[report_word][WordBits-1:0]) ^
-        codes_q[report_word][CodeBits-1:WordBits];
+    event_o.syndrome = syndromes_q[report_word];
   end
 
   assign report_done = event_ready_i && (!wb_valid_o || wb_ready_i);
