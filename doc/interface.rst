@@ -1185,7 +1185,7 @@ it.
      - ``copy_wait_evict``, ``copy_blocks_install``
    * - A scrub action and accesses to the line
      - Before the scrubber rewrites a word, invalidates a line or asks for an
-       ECC abort, it reads the line's tag and interlocks the line for 3
+       ECC abort, it reads the line's tag and interlocks the line for 4
        cycles, so that lookups already in flight finish first. Stores to the
        line park, loads return LD_REPLAY and a snoop action waits. The word is
        left alone if another unit holds the line or the word was written

@@ -5,6 +5,7 @@
 module stv_data_scrub
   import stv_pkg::*;
   import stv_secded_pkg::check_bits;
+  import stv_secded_pkg::syndrome_t;
 #(
     parameter stv_cfg_t Cfg = StvDefaultCfg
 ) (
@@ -83,6 +84,7 @@ module stv_data_scrub
     TAG_WAIT,
     SETTLE,
     ACT,
+    ISSUE,
     RELEASE
   } state_e;
 
@@ -91,7 +93,8 @@ module stv_data_scrub
   logic       [      SetBits-1:0] set_q;
   logic       [      WayBits-1:0] way_q;
   logic       [WordIndexBits-1:0] word_q;
-  code_t                          code_q;
+  word_t                          read_q;
+  syndrome_t                      syndrome_q;
   logic                           cancel_q;
   logic                           gone_q;
   line_addr_t                     addr_q;
@@ -119,18 +122,34 @@ module stv_data_scrub
   code_t   repair_code;
   thread_t owner;
 
-  stv_secded_dec u_dec (
-      .code_i            (code_q),
-      .data_o            (data),
-      .syndrome_nonzero_o(nonzero),
-      .corrected_o       (corrected),
-      .uncorrectable_o   (uncorrectable),
-      .poison_o          (poison)
+  // The syndrome is taken as the word arrives, to keep the check bits off
+  // the action and event outputs
+  assign nonzero = |syndrome_q;
+
+  stv_data_correct u_correct (
+      .syndrome_i     (syndrome_q),
+      .data_i         (read_q),
+      .data_o         (data),
+      .corrected_o    (corrected),
+      .uncorrectable_o(uncorrectable),
+      .poison_o       (poison)
   );
 
+  // The word is registered as it is decided on and encoded from the
+  // register, to keep the decoder and encoder out of one cycle.
+  word_t fixed_q;
+  logic  fixed_poison_q;
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == DECIDE) begin
+      fixed_q <= data;
+      fixed_poison_q <= uncorrectable;
+    end
+  end
+
   stv_secded_enc u_enc (
-      .data_i  (data),
-      .poison_i(uncorrectable),
+      .data_i  (fixed_q),
+      .poison_i(fixed_poison_q),
       .code_o  (repair_code)
   );
 
@@ -154,7 +173,7 @@ module stv_data_scrub
     end
   end
 
-  assign lock_o.valid = state_q inside {SETTLE, ACT, RELEASE};
+  assign lock_o.valid = state_q inside {SETTLE, ACT, ISSUE, RELEASE};
   assign lock_o.addr  = addr_q;
 
   // ===========================================================================
@@ -172,10 +191,47 @@ module stv_data_scrub
 
   assign line_gone = gone_q || !state_i.valid;
   assign found = !cancel_q && !line_gone && (corrected || uncorrectable);
-  assign act_report = state_q == ACT && found && !held_elsewhere;
-  assign act_abort = act_report && uncorrectable && state_i.wr != '0;
-  assign act_fix = act_report && (corrected || (uncorrectable && state_i.dirty && !act_abort));
-  assign act_invalidate = act_report && uncorrectable && !state_i.dirty && !act_abort;
+
+  // The action is decided from the live line state, locks and thread state
+  // in ACT and ISSUE, and taken in ISSUE from the registered decision, so
+  // that no input reaches an output. Only a commit or an abort can change
+  // the locked line in between, and the abort carries the sampled sequence
+  // number, which the abort unit checks.
+  logic    plan_report_q;
+  logic    plan_fix_q;
+  logic    plan_abort_q;
+  logic    plan_invalidate_q;
+  thread_t plan_owner_q;
+  seq_t    plan_seq_q;
+  logic    plan_report;
+  logic    plan_abort;
+
+  assign plan_report = state_q inside {ACT, ISSUE} && found && !written_now && !held_elsewhere;
+  assign plan_abort  = plan_report && uncorrectable && state_i.wr != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plan_report_q <= 1'b0;
+      plan_fix_q <= 1'b0;
+      plan_abort_q <= 1'b0;
+      plan_invalidate_q <= 1'b0;
+    end else begin
+      plan_report_q <= plan_report;
+      plan_fix_q <= plan_report && (corrected || (uncorrectable && state_i.dirty && !plan_abort));
+      plan_abort_q <= plan_abort;
+      plan_invalidate_q <= plan_report && uncorrectable && !state_i.dirty && !plan_abort;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    plan_owner_q <= owner;
+    plan_seq_q   <= thread_state_i[owner].seq;
+  end
+
+  assign act_report = state_q == ISSUE && plan_report_q;
+  assign act_abort = act_report && plan_abort_q;
+  assign act_fix = act_report && plan_fix_q;
+  assign act_invalidate = act_report && plan_invalidate_q;
   assign act_done = !act_report || (event_ready_i && (!act_fix || wb_ready_i));
 
   assign rd_valid_o = state_q == READ;
@@ -196,7 +252,7 @@ module stv_data_scrub
     event_o.unit = UNIT_DATA;
     event_o.addr_valid = 1'b1;
     event_o.addr = {addr_q, word_q, 3'b000};
-    event_o.syndrome = check_bits(code_q[WordBits-1:0]) ^ code_q[CodeBits-1:WordBits];
+    event_o.syndrome = syndrome_q;
   end
 
   always_comb begin
@@ -211,8 +267,8 @@ module stv_data_scrub
   always_comb begin
     abort_valid_o = act_abort && act_done;
     abort_o = '0;
-    abort_o.thread = owner;
-    abort_o.seq = thread_state_i[owner].seq;
+    abort_o.thread = plan_owner_q;
+    abort_o.seq = plan_seq_q;
     abort_o.cause = CAUSE_ECC;
     abort_o.addr_valid = 1'b1;
     abort_o.addr = addr_q;
@@ -245,7 +301,7 @@ module stv_data_scrub
     unique case (state_q)
       DECIDE:   leave = !found;
       TAG_WAIT: leave = tag_rsp_valid_i && tag_error_i;
-      ACT:      leave = act_done && !act_report;
+      ISSUE:    leave = act_done && !act_report;
       RELEASE: begin
         leave = count_q == '0;
         leave_line = last_word || invalidated_q || !state_i.valid;
@@ -278,7 +334,7 @@ module stv_data_scrub
         timer_q <= tick ? '0 : timer_q + 1'b1;
         due_q   <= (due_q || tick) && !start;
       end
-      if (state_q inside {DECIDE, TAG, TAG_WAIT, SETTLE, ACT}) begin
+      if (state_q inside {DECIDE, TAG, TAG_WAIT, SETTLE, ACT, ISSUE}) begin
         cancel_q <= cancel_q || written_now;
         gone_q   <= gone_q || !state_i.valid;
       end
@@ -331,6 +387,9 @@ module stv_data_scrub
           end
         end
         ACT: begin
+          state_q <= ISSUE;
+        end
+        ISSUE: begin
           if (act_done && act_report) begin
             invalidated_q <= act_invalidate;
             count_q <= CountBits'(ReleaseCycles - 1);
@@ -357,9 +416,14 @@ module stv_data_scrub
     end
   end
 
+  code_t arriving;
+
+  assign arriving = bank_rdata_i[bank];
+
   always_ff @(posedge clk_i) begin
     if (state_q == CAPTURE) begin
-      code_q <= bank_rdata_i[bank];
+      read_q <= arriving[WordBits-1:0];
+      syndrome_q <= check_bits(arriving[WordBits-1:0]) ^ arriving[CodeBits-1:WordBits];
     end
   end
 
@@ -376,7 +440,7 @@ module stv_data_scrub
   ));
 
   a_poison_skipped :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == ACT && poison |-> !act_report);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == ISSUE && act_report |-> !poison);
 
   a_decode_flags :
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == ACT && corrected |-> nonzero);
