@@ -508,8 +508,11 @@ module stv_data
   // Injection
   // ===========================================================================
 
-  // The armed flip goes into the lowest bank written in the cycle
+  // The armed flip goes into the lowest bank written in the cycle, and is
+  // reported from a flop in the next cycle. The flop also keeps the request,
+  // still armed in that cycle, from flipping a second word.
   logic              inject_armed;
+  logic              inject_now;
   logic              inject_done_q;
   logic  [Banks-1:0] inject_bank;
   code_t             inject_flip;
@@ -541,15 +544,17 @@ module stv_data
     end
   end
 
-  assign inject_done_o = inject_armed && bank_written != '0;
+  assign inject_now = inject_armed && bank_written != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inject_done_q <= 1'b0;
     end else begin
-      inject_done_q <= inject_done_o;
+      inject_done_q <= inject_now;
     end
   end
+
+  assign inject_done_o = inject_done_q;
 
   // ===========================================================================
   // Assertions

@@ -35,6 +35,7 @@ module stv_data_line_wr
   typedef logic [LineWords-1:0] words_t;
 
   logic busy_q;
+  logic done_q;
   words_t pending_q;
   set_t set_q;
   way_t way_q;
@@ -56,6 +57,16 @@ module stv_data_line_wr
   logic [$clog2(LineWords)-1:0] poison_word;
 
   assign req_ready_o = rst_ni && !busy_q && poison_q == '0;
+
+  // The last grant is reported from a flop in the next cycle, when every
+  // word of the line is in its bank
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q <= 1'b0;
+    end else begin
+      done_q <= busy_q && (pending_q & ~grant_i) == '0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -87,7 +98,7 @@ module stv_data_line_wr
   assign half_o  = set_q[0];
   assign row_o   = row_t'(((32'(set_q) >> 1) << WayBits) | 32'(way_q));
   assign codes_o = codes_q;
-  assign done_o  = busy_q && (pending_q & ~grant_i) == '0;
+  assign done_o  = done_q;
 
   always_comb begin
     poison_word = '0;
