@@ -300,8 +300,10 @@ its bank row between its read and its own write.
 The signals with a split other than 30/70 are given in the following table,
 with the external delay that each side is timed with.
 
-============================  ============================  ==========  ==========  ==========================================
-Sender port                   Receiver port                 Sender      Receiver    Reason
-============================  ============================  ==========  ==========  ==========================================
-(none yet)
-============================  ============================  ==========  ==========  ==========================================
+=============================  ============================  ==========  ==========  ===============================================
+Sender port                    Receiver port                 Sender      Receiver    Reason
+=============================  ============================  ==========  ==========  ===============================================
+``stv_data.ld_syndrome_nz_o``  ``stv_req.ld_syndrome_nz_i``  60%         40%         SRAM read, word select and syndrome tree in T+2
+``stv_data.sdb_rd_grant_o``    ``stv_req.sdb_rd_grant_i``    40%         60%         granted in the request's cycle, after the loads
+``stv_data.sdb_wr_grant_o``    ``stv_req.sdb_wr_grant_i``    40%         60%         granted in the request's cycle, after the loads
+=============================  ============================  ==========  ==========  ===============================================

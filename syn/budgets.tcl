@@ -11,6 +11,12 @@
 # and the two fractions add up to at most one. Each split is given with its
 # reason in the timing budget section of the microarchitecture document.
 set stv_budget_splits {
+  {stv_data ld_syndrome_nz_o 0.60}
+  {stv_req  ld_syndrome_nz_i 0.40}
+  {stv_data sdb_rd_grant_o   0.40}
+  {stv_req  sdb_rd_grant_i   0.60}
+  {stv_data sdb_wr_grant_o   0.40}
+  {stv_req  sdb_wr_grant_i   0.60}
 }
 
 # -----------------------------------------------------------------------------
