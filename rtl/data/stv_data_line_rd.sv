@@ -103,7 +103,7 @@ module stv_data_line_rd
   assign words_o = state_q == READ ? ~requested_q : '0;
   assign half_o = half;
   assign row_o = row;
-  assign req_ready_o = rst_ni && state_q == IDLE;
+  assign req_ready_o = state_q == IDLE;
 
   // Words come back the cycle after their grant. A later write to a word
   // cancels its correction write-back. The syndrome is taken as the word

@@ -56,7 +56,7 @@ module stv_data_line_wr
   words_t poison_q;
   logic [$clog2(LineWords)-1:0] poison_word;
 
-  assign req_ready_o = rst_ni && !busy_q && poison_q == '0;
+  assign req_ready_o = !busy_q && poison_q == '0;
 
   // The last grant is reported from a flop in the next cycle, when every
   // word of the line is in its bank

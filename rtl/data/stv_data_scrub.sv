@@ -310,8 +310,10 @@ module stv_data_scrub
     endcase
   end
 
-  // Stores parked on the lock retry as it drops
-  assign store_wake_o = lock_o.valid && leave;
+  // Stores parked on the lock retry as it drops. Only the states that hold
+  // the lock are decoded, which keeps the line state input off this output.
+  assign store_wake_o = (state_q == ISSUE && act_done && !act_report)
+      || (state_q == RELEASE && count_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -434,6 +436,9 @@ module stv_data_scrub
 `ifndef SYNTHESIS
   // The assertions sample rst_ni as a condition, which is not a synchronous reset.
   // verilator lint_off SYNCASYNCNET
+  a_wake_on_release :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) store_wake_o == (lock_o.valid && leave));
+
   a_one_action :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {update_valid_o, abort_valid_o, wb_valid_o && wb_ready_i}
