@@ -153,9 +153,8 @@ module stv_data_fix
 
   // A corrected word goes back re-encoded, and an uncorrectable word of a
   // dirty line goes back poisoned. The word is registered here and encoded
-  // in the next cycle, so any write to its bank row from the read up to this
-  // stage cancels it, as does one that reaches the row while it waits in the
-  // slot.
+  // in the next cycle. Any other write to its bank row from the read to the
+  // slot's own write cancels it, this added cycle included.
   logic                 repair;
   logic                 c_valid_q;
   logic  [BankBits-1:0] c_bank_q;
