@@ -194,9 +194,9 @@ module stv_data_scrub
 
   // The action is decided from the live line state, locks and thread state
   // in ACT and ISSUE, and taken in ISSUE from the registered decision, so
-  // that no input reaches an output. Only a commit or an abort can change
-  // the locked line in between, and the abort carries the sampled sequence
-  // number, which the abort unit checks.
+  // that no input reaches an output. The decision is one cycle old, while
+  // stores stay parked and evictions and snoop actions wait on the lock. An
+  // abort carries the sampled sequence number, which the abort unit checks.
   logic    plan_report_q;
   logic    plan_fix_q;
   logic    plan_abort_q;
