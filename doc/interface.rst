@@ -1185,7 +1185,7 @@ it.
      - ``copy_wait_evict``, ``copy_blocks_install``
    * - A scrub action and accesses to the line
      - Before the scrubber rewrites a word, invalidates a line or asks for an
-       ECC abort, it reads the line's tag and interlocks the line for 3
+       ECC abort, it reads the line's tag and interlocks the line for 4
        cycles, so that lookups already in flight finish first. Stores to the
        line park, loads return LD_REPLAY and a snoop action waits. The word is
        left alone if another unit holds the line or the word was written
@@ -1505,7 +1505,14 @@ nothing. Note that a clean line read for a snoop is therefore not refetched
 for that word.
 
 A corrected or poisoned word is not written back if the word was written, or
-its way reallocated, since the read.
+its way reallocated, since the read. The write-back of a load or of the
+scrubber is cancelled when any other write (a store data buffer write, an
+install write or another write-back) reaches its bank row between its read and
+its own write, including the cycle in which the corrected word is held before
+it is encoded. A cancelled write-back changes nothing that a requester sees.
+The load response still carries the corrected word, the bank keeps the newer
+write, and a single-bit error that was not written back is corrected, counted
+and logged again on its next read.
 
 9.3 Poison
 ----------

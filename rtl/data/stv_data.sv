@@ -410,13 +410,17 @@ module stv_data
   // Write-back slots of the line reads and the scrubber
   // ===========================================================================
 
-  // A slot is dropped when another writer reaches its word first
+  // A slot is dropped when another writer reaches its word first, in the
+  // cycle of its push as well as while it waits
   for (genvar s = 0; s < LineSlots; s++) begin : gen_slot
     localparam int unsigned Fix = 2 + s;
     logic slot_valid_q;
     logic overwritten;
+    logic push_overwritten;
 
     assign overwritten = bank_written[fix_bank[Fix]] && bank_row[fix_bank[Fix]] == fix_row[Fix];
+    assign push_overwritten = bank_written[slot_push_bank[s]]
+        && bank_row[slot_push_bank[s]] == slot_push_row[s];
     assign slot_ready[s] = !slot_valid_q;
     assign fix_valid[Fix] = slot_valid_q;
 
@@ -427,7 +431,7 @@ module stv_data
         if (fix_grant[Fix] || overwritten) begin
           slot_valid_q <= 1'b0;
         end
-      end else if (slot_push[s]) begin
+      end else if (slot_push[s] && !push_overwritten) begin
         slot_valid_q <= 1'b1;
       end
     end
@@ -504,8 +508,11 @@ module stv_data
   // Injection
   // ===========================================================================
 
-  // The armed flip goes into the lowest bank written in the cycle
+  // The armed flip goes into the lowest bank written in the cycle, and is
+  // reported from a flop in the next cycle. The flop also keeps the request,
+  // still armed in that cycle, from flipping a second word.
   logic              inject_armed;
+  logic              inject_now;
   logic              inject_done_q;
   logic  [Banks-1:0] inject_bank;
   code_t             inject_flip;
@@ -537,15 +544,17 @@ module stv_data
     end
   end
 
-  assign inject_done_o = inject_armed && bank_written != '0;
+  assign inject_now = inject_armed && bank_written != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inject_done_q <= 1'b0;
     end else begin
-      inject_done_q <= inject_done_o;
+      inject_done_q <= inject_now;
     end
   end
+
+  assign inject_done_o = inject_done_q;
 
   // ===========================================================================
   // Assertions
