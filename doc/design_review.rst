@@ -901,3 +901,17 @@ failing case before it was fixed.
        Section 9.2 of the interface specification gives what a cancelled
        write-back means.
      - ``ecc_writeback_store_race``
+   * - 57
+     - A repeated answer of a resent request, delivered by the home node past
+       its bound while the next request on the same id had expired but its
+       resend still waited for a REQ credit, was taken by that request,
+       which then completed with the earlier line's data.
+     - medium
+     - A request takes answers of either generation only once its resend has
+       left the L1, and before that only the generation it was first sent
+       with (section 7.2 of the interface specification). The case of a
+       repeat that arrives after the next request's resend has left cannot be
+       told apart from that request's own answer and is an obligation of the
+       home node (rule 12 of section 7.5).
+     - ``fabric_beyond_bound_before_resend``, and
+       ``fabric_beyond_bound_resent_next`` (a listed known failure)

@@ -880,7 +880,10 @@ the request with gen flipped and resend high, and the id keeps the flipped
 generation. When a resent request takes an answer, its id changes to the
 generation of that answer once the resend has left, so a late answer of the
 other generation does not match the next request on the id. A request that
-has not been resent takes only answers of its own generation.
+has not been resent takes only answers of its own generation. This holds
+until its resend has left the L1, so a request whose timer has expired but
+whose resend still waits for a REQ credit takes only answers of the
+generation it was first sent with.
 
 7.3 Requests and answers
 ------------------------
@@ -998,6 +1001,11 @@ The home node obeys the following rules, and the L1 relies on them:
     FAB_TIMEOUT cycles after the cycle in which the resend left the L1, or
     never. The home node discards an answer that it cannot deliver by then.
     Until the resend has left, the answer to the original is not bounded.
+    This bound is an obligation of the home node. An answer delivered later
+    carries a generation that the next request on the id may take once that
+    request has itself been resent, and the L1 then completes the next
+    request with the earlier request's data (test
+    ``fabric_beyond_bound_resent_next``).
 
 7.6 Timeouts and the resend
 ---------------------------

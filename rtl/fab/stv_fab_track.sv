@@ -103,6 +103,16 @@ module stv_fab_track
   logic rsp_first;
   logic rsp_quar;
   logic rsp_fits;
+  logic rdat_gen_ok;
+  logic rsp_gen_ok;
+
+  // Generations a request takes. Once its resend has left it takes either,
+  // before that only the generation it was sent with, which the id held
+  // before the expiry flipped it.
+  assign rdat_gen_ok = (resent_q[rdat_id] && !resend_pend_q[rdat_id]) ||
+                       rdat_i.gen == (gen_q[rdat_id] ^ resend_pend_q[rdat_id]);
+  assign rsp_gen_ok  = (resent_q[rsp_id] && !resend_pend_q[rsp_id]) ||
+                       rsp_i.gen == (gen_q[rsp_id] ^ resend_pend_q[rsp_id]);
 
   // Dataless answers that a request can receive. Any other one is dropped,
   // so the request times out instead of taking it.
@@ -167,8 +177,7 @@ module stv_fab_track
     rsp_quar    = 1'b0;
 
     if (rdat_known) begin
-      if (out_q[rdat_id] && !rdat_recent &&
-          (resent_q[rdat_id] || rdat_i.gen == gen_q[rdat_id])) begin
+      if (out_q[rdat_id] && !rdat_recent && rdat_gen_ok) begin
         rdat_first = 1'b1;
       end else if (data_q[rdat_id] && rdat_i.gen == take_gen_q[rdat_id] &&
                    rdat_i.beat != take_beat_q[rdat_id]) begin
@@ -180,8 +189,7 @@ module stv_fab_track
     end
 
     if (rsp_known) begin
-      if (out_q[rsp_id] && !rsp_recent && (resent_q[rsp_id] || rsp_i.gen == gen_q[rsp_id]) &&
-          rsp_fits &&
+      if (out_q[rsp_id] && !rsp_recent && rsp_gen_ok && rsp_fits &&
           !(rdat_first && rdat_id == rsp_id)) begin
         rsp_first = 1'b1;
       end else if (quar_q[rsp_id] && !resend_pend_q[rsp_id] &&

@@ -76,9 +76,11 @@ bool stale_repeat_setup(Env& env, FabricLog& log, uint64_t base, int& id, SentRe
   return true;
 }
 
-void finish(Env& env, const std::vector<OpP>& loads, int id, const char* kind) {
+// The held answers of the id are released `hold` cycles after the REQ
+// credits return
+void finish(Env& env, const std::vector<OpP>& loads, int id, const char* kind, uint64_t hold) {
   env.home.config().hold_req_credits = false;
-  env.run(2 * kTimeout);
+  env.run(hold);
   env.home.answer_rule = nullptr;
   env.home.release_answers(id);
   for (const OpP& op : loads) env.wait(op, 4000);
@@ -126,7 +128,7 @@ STV_TEST(fabric_beyond_bound_resent_next) {
          "Q's resend carries generation %d and P's repeat %d, so the case is not reached", q_resend->req.gen,
          resend.req.gen);
   env.run(40);
-  finish(env, loads, id, "repeat after Q's resend");
+  finish(env, loads, id, "repeat after Q's resend", 2 * kTimeout);
 }
 
 // As above, but Q's resend is kept from leaving, because the home node
@@ -157,5 +159,7 @@ STV_TEST(fabric_beyond_bound_before_resend) {
          id, (unsigned long long)resend.cycle, resend.req.gen, (unsigned long long)next.cycle, next.req.gen,
          (unsigned long long)env.cycle());
   env.run(40);
-  finish(env, loads, id, "repeat before Q's resend");
+
+  // Q's own answers follow its resend before its second timeout
+  finish(env, loads, id, "repeat before Q's resend", 16);
 }

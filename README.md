@@ -210,7 +210,7 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 11. A state-word parity error waits for a read of the snoop tag copy before it is logged, so its log entry and counter can wait while snoop lookups keep that copy busy, and more than 7 such errors waiting at once saturate the queue (an assertion in simulation). The abort is not delayed. The error counters lag the error log by one cycle, as the specification states.
 12. A line marked for a state-word parity error after the copy engine has let go of its clean copy (after the copy's CLEAN update and outside the rollback hold of section 6.3 of the specification) is acted on only when the flush's poisoned WB_FULL reaches the writeback buffer. Until then the copy's REQ and beats leave unpoisoned, with the ECC-checked data read before the mark. A line that the flush does not yet name because another marked line comes first, and a mark made by a commit flash, are met the same way. These were found by reasoning and have no test.
 13. A store parked for another cause than its own miss (a refused miss, a lock) is woken by every MSHR store wake, and its next pass may find the same cause again. Store pipe passes are not visible at the ports, so this cost was not measured.
-14. The L1 relies on the home node for late answers to resent requests. Rule 12 of section 7.5 of the specification requires every answer to a resent request to arrive within FAB_TIMEOUT cycles of the resend or never, and within that bound no answer is taken by a request it does not answer (`fabric_late_repeat_read`, `fabric_late_repeat_writeback`, `fabric_late_repeat_token`). Beyond the bound, a repeat is dropped unless the next request on its id has itself been resent, and an answer of the resend's generation that arrives before the resend has left is taken. `fabric_beyond_bound_resent_next` and `fabric_beyond_bound_before_resend` reach both cases with a home node that delivers a held repeat past the bound, and the load of the next request's line then returns the earlier line's data. Both are known failures, because section 7.6 leaves these answers to the home node.
+14. The L1 relies on the home node for late answers to resent requests. Rule 12 of section 7.5 of the specification makes it an obligation of the home node that every answer to a resent request arrives within FAB_TIMEOUT cycles of the resend or never, and within that bound no answer is taken by a request it does not answer (`fabric_late_repeat_read`, `fabric_late_repeat_writeback`, `fabric_late_repeat_token`). A repeat delivered past the bound is taken by the next request on its id once that request has itself been resent, because both carry the same id and generation, and the load of the next request's line then returns the earlier line's data. `fabric_beyond_bound_resent_next` reaches this case with a home node that breaks the rule, and is a known failure. A repeat that arrives while the next request's resend still waits for a credit is dropped (`fabric_beyond_bound_before_resend`).
 15. An install that waits for a writeback entry while it holds the single victim read-out buffer, next to an install of another set that waits for that buffer, takes both install entries, so a fill of a third set waits until a writeback is answered. The wait is bounded by the home node's answers and FAB_TIMEOUT (section 4.3 of the specification). Victim-buffer swap-back installs never give their entry back. Both were found by reasoning and have no test.
 16. Model case PM4 (a resent TOKEN_REL acted on twice by the home node) cannot be reached at the ports, because the L1 has one token id that rests after a resend. Its test fails only with that rest also removed (section 10.1 of `doc/protocol_model.rst`). Every other model case has a test that fails on a copy without its rule, or, for PP2, PP5 and PP7, without the rule and the logic that also covers it.
 17. A state word written with an injected upset is checked 2 cycles after the write. A flash in the cycle after the write, which a sibling load or a snoop abort can reach (a thread's own TX operations wait for its earlier accesses), acts on the word as its writer sent it. A commit then completes, a rollback keeps its own cause, and only the sibling aborts with TXS_PARITY, one cycle later, where the section 8 row on an upset W bit during a flash requires both threads to abort. The line is still written back once with every word poisoned, so no unpoisoned data leaves. `inject_flash_parity` fails on this case and is a known failure. Holding flashes for two cycles after a write that carries injected flips was tried and not taken, because it adds a path from the update ports into the abort unit and covers only injected upsets.

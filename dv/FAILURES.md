@@ -86,21 +86,3 @@ of every port event and every failure instead of the first.
    says the L1 relies on the home node once the new request has been
    resent, so this is the behaviour the specification allows. It could be
    stated as an obligation of the home node in section 7.5.
-
-8. A repeated answer past the home node's bound is taken by the next
-   request on its id while that request's resend waits for a REQ credit
-   (fabric_beyond_bound_before_resend).
-   Stimulus: as in entry 7, with line Q (0x80fc5040) sent on id 0 with
-   generation 0 in cycle 262. The home node then returns no REQ credit and
-   other misses take the credits the L1 holds, so Q's resend, due from
-   cycle 365, cannot leave. P's repeated grant of generation 1 is
-   delivered in cycle 371, before Q's resend has left.
-   Expected: section 7.2 says that a request that has not been resent takes
-   only answers of its own generation, so Q (generation 0) drops the
-   generation 1 answer and the load of Q returns Q's data.
-   Seen: the L1 takes P's repeat as Q's answer, Q's resend leaves in cycle
-   413 once credits return, COMP_ACK with generation 1 follows in cycle 424
-   and the load of Q returns P's data in cycle 427. Whether a request whose
-   timer has expired counts as resent is not stated, and rule 12 of section
-   7.5 forbids the home node to deliver that repeat, so this too could be
-   stated as an obligation of the home node.
