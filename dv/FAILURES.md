@@ -84,5 +84,5 @@ of every port event and every failure instead of the first.
    cycle 380, and the load of Q returns P's data in cycle 383. Rule 12 of
    section 7.5 forbids the home node to deliver that repeat, and section 7.6
    says the L1 relies on the home node once the new request has been
-   resent, so this is the behaviour the specification allows. It could be
-   stated as an obligation of the home node in section 7.5.
+   resent, so this is the behaviour the specification allows. Rule 12 of
+   section 7.5 states the bound as an obligation of the home node.
