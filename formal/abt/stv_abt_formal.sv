@@ -109,6 +109,7 @@ module stv_abt_formal
       .scrub_way_i       ('0),
       .scrub_state_o     (scrub_state),
       .flash_i           (flash),
+      .copy_keep_i       ('0),
       .thread_state_i    (thread_state),
       .abort_valid_o     (txs_abort_valid),
       .abort_o           (txs_abort),

@@ -442,7 +442,11 @@ package stv_pkg;
   // Interlocked lines published by one unit. The MSHR unit drives slots 0
   // to 3, and the top level puts the scrubber's lock into the last slot.
   localparam int unsigned LockSlots     = 5;
+  localparam int unsigned LockSlotCopy  = 1;
   localparam int unsigned LockSlotScrub = 4;
+
+  // Copy-pending lines: two waiting copy requests and the copy under way
+  localparam int unsigned CopyKeepSlots = 3;
 
   // Line data read ports of the data array
   localparam int unsigned LineReadMshr  = 0;
@@ -610,11 +614,20 @@ package stv_pkg;
     logic       store;
   } inflight_t;
 
+  // waiting marks an entry that stays out of the banks until its line's
+  // clean copy has read the line
+  typedef struct packed {
+    logic valid;
+    logic waiting;
+    set_t set;
+    way_t way;
+  } sdb_slot_t;
+
   typedef struct packed {
     logic valid;
     set_t set;
     way_t way;
-  } sdb_slot_t;
+  } copy_keep_t;
 
   // ===========================================================================
   // Internal: writeback buffer and victim buffer

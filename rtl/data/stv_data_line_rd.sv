@@ -83,7 +83,7 @@ module stv_data_line_rd
   always_comb begin
     pending_store = 1'b0;
     for (int unsigned i = 0; i < Cfg.StoreBufferEntries; i++) begin
-      if (sdb_slot_i[i].valid && sdb_slot_i[i].set == req_q.set
+      if (sdb_slot_i[i].valid && !sdb_slot_i[i].waiting && sdb_slot_i[i].set == req_q.set
           && sdb_slot_i[i].way == req_q.way) begin
         pending_store = 1'b1;
       end
@@ -91,6 +91,7 @@ module stv_data_line_rd
   end
 
   assign drain_o.valid = state_q == DRAIN;
+  assign drain_o.waiting = 1'b0;
   assign drain_o.set = req_q.set;
   assign drain_o.way = req_q.way;
 

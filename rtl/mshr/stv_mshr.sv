@@ -35,6 +35,8 @@ module stv_mshr
     input  logic      copy_valid_i,
     input  copy_req_t copy_i,
     output logic      copy_ready_o,
+    input  logic      copy_live_i,
+    output logic      copy_done_o,
 
     // Interlocks
     output line_lock_t [LockSlots-1:0] lock_o,
@@ -531,6 +533,8 @@ module stv_mshr
       .copy_allowed_i     (copy_allowed),
       .copy_stale_i       (copy_stale_q || copy_replaced),
       .copy_ready_o       (copy_ready_o),
+      .copy_live_i        (copy_live_i),
+      .copy_done_o        (copy_done_o),
       .lock_o             (copy_lock),
       .lock_way_o         (copy_lock_way),
       .snp_set_lock_i     (snp_set_lock_i),
@@ -636,7 +640,7 @@ module stv_mshr
   always_comb begin
     lock_o    = '0;
     lock_o[0] = victim_lock[0];
-    lock_o[1] = copy_lock;
+    lock_o[LockSlotCopy] = copy_lock;
     lock_o[2] = file_vb_lock.valid ? file_vb_lock : install_vb_lock;
     if (Installs > 1) begin
       lock_o[3] = victim_lock[Installs-1];

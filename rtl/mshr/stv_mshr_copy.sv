@@ -14,6 +14,8 @@ module stv_mshr_copy
     input  logic                       copy_allowed_i,
     input  logic                       copy_stale_i,
     output logic                       copy_ready_o,
+    input  logic                       copy_live_i,
+    output logic                       copy_done_o,
     output line_lock_t                 lock_o,
     output way_t                       lock_way_o,
     input  set_lock_t  [LockSlots-1:0] snp_set_lock_i,
@@ -69,6 +71,9 @@ module stv_mshr_copy
   logic              drop_q;
   logic              notice_q;
   logic              cleaned_q;
+  logic              keep_q;
+  logic              done_q;
+  logic              clean_done;
   logic        [1:0] rollback_wait_q;
   logic              mark_wait;
 
@@ -131,8 +136,12 @@ module stv_mshr_copy
     wb_alloc_o.poison = notice_q ? '1 : poison_q;
   end
 
-  // Line becomes clean
-  assign clean_valid_o = state_q == C_CLEAN && !set_locked && !drop_q;
+  // Line becomes clean. A copy whose stores wait in the store data buffer
+  // leaves the line dirty instead and releases them, because they are written
+  // after the copy and memory does not have them. Whether they still wait is
+  // sampled as the writeback entry is taken.
+  assign clean_valid_o = state_q == C_CLEAN && !set_locked && !drop_q && !keep_q;
+  assign clean_done = state_q == C_CLEAN && !drop_q && (keep_q || (clean_valid_o && clean_ready_i));
 
   always_comb begin
     clean_o      = '0;
@@ -142,7 +151,17 @@ module stv_mshr_copy
     clean_o.addr = copy_q.addr;
   end
 
-  assign store_wake_o = (clean_valid_o && clean_ready_i) || state_q == C_SKIP;
+  assign store_wake_o = clean_done || state_q == C_SKIP;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q <= 1'b0;
+    end else begin
+      done_q <= clean_done && keep_q;
+    end
+  end
+
+  assign copy_done_o = done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -152,6 +171,7 @@ module stv_mshr_copy
       drop_q    <= 1'b0;
       notice_q  <= 1'b0;
       cleaned_q <= 1'b0;
+      keep_q    <= 1'b0;
     end else begin
       unique case (state_q)
         C_IDLE: begin
@@ -161,6 +181,7 @@ module stv_mshr_copy
             drop_q    <= 1'b0;
             notice_q  <= 1'b0;
             cleaned_q <= 1'b0;
+            keep_q    <= 1'b0;
             // A line replaced while its copy waited is not copied, and its
             // store is woken to look it up again
             state_q  <= copy_stale_i ? C_SKIP : C_SETTLE;
@@ -198,6 +219,7 @@ module stv_mshr_copy
           if (wb_alloc_ready_i) begin
             if (!notice_q) begin
               state_q <= C_CLEAN;
+              keep_q  <= copy_live_i;
             end else begin
               state_q <= cleaned_q ? C_IDLE : C_SKIP;
             end
@@ -206,7 +228,7 @@ module stv_mshr_copy
 
         // A marked line stays dirty, and its flush writes it back
         C_CLEAN: begin
-          if (clean_valid_o && clean_ready_i) begin
+          if (clean_done) begin
             cleaned_q <= 1'b1;
             if (marked_here) begin
               notice_q <= 1'b1;
@@ -272,7 +294,7 @@ module stv_mshr_copy
 
   a_lock_until_clean :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(state_q inside {C_IDLE, C_SKIP}) && !cleaned_q && !(clean_valid_o && clean_ready_i) |=>
+      !(state_q inside {C_IDLE, C_SKIP}) && !cleaned_q && !clean_done |=>
       lock_o.valid || state_q == C_SKIP);
 
   a_marked_stays_dirty :

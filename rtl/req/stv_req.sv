@@ -63,9 +63,12 @@ module stv_req
     input  line_addr_t       line_wake_addr_i,
 
     // Clean copy before speculation
-    output logic      copy_valid_o,
-    output copy_req_t copy_o,
-    input  logic      copy_ready_i,
+    output logic                           copy_valid_o,
+    output copy_req_t                      copy_o,
+    input  logic                           copy_ready_i,
+    input  logic                           copy_done_i,
+    output logic                           copy_live_o,
+    output copy_keep_t [CopyKeepSlots-1:0] copy_keep_o,
 
     // Interlocks
     input  line_lock_t [             LockSlots-1:0] mshr_lock_i,
@@ -127,6 +130,7 @@ module stv_req
   logic                                                sdb_push_valid;
   sdb_push_t                                           sdb_push;
   logic                                                sdb_ready;
+  copy_keep_t                                          sdb_release;
   wake_set_t                                           store_wake;
   logic         [        1:0]                          early_bank_valid;
   logic         [        1:0][           BankBits-1:0] early_bank;
@@ -288,6 +292,9 @@ module stv_req
       .copy_valid_o      (copy_valid_o),
       .copy_o            (copy_o),
       .copy_ready_i      (copy_ready_i),
+      .copy_done_i       (copy_done_i),
+      .copy_live_o       (copy_live_o),
+      .copy_keep_o       (copy_keep_o),
       .mshr_lock_i       (mshr_lock_i),
       .snp_lock_i        (snp_lock_i),
       .load_t1_i         (probe_t1),
@@ -300,7 +307,8 @@ module stv_req
       .inflight_s2_o     (inflight_o[InflightStS2]),
       .sdb_push_valid_o  (sdb_push_valid),
       .sdb_push_o        (sdb_push),
-      .sdb_ready_i       (sdb_ready)
+      .sdb_ready_i       (sdb_ready),
+      .sdb_release_o     (sdb_release)
   );
 
   // ===========================================================================
@@ -358,6 +366,7 @@ module stv_req
       .push_valid_i      (sdb_push_valid),
       .push_i            (sdb_push),
       .ready_o           (sdb_ready),
+      .release_i         (sdb_release),
       .flash_i           (flash_i),
       .thread_pending_o  (sdb_pending),
       .query_i           (sdb_query),

@@ -78,6 +78,7 @@ package stv_req_pkg;
     byte_mask_t  mask;
     thread_t     thread;
     logic        tracked;
+    logic        waiting;
   } sdb_push_t;
 
   typedef struct packed {

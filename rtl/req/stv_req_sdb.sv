@@ -12,9 +12,10 @@ module stv_req_sdb
     input logic rst_ni,
 
     // Performed stores from S2
-    input  logic      push_valid_i,
-    input  sdb_push_t push_i,
-    output logic      ready_o,
+    input  logic       push_valid_i,
+    input  sdb_push_t  push_i,
+    output logic       ready_o,
+    input  copy_keep_t release_i,
 
     // Commit flashes need no action here
     // verilator lint_off UNUSEDSIGNAL
@@ -48,7 +49,10 @@ module stv_req_sdb
 
     // Whole-line readers
     output sdb_slot_t [Cfg.StoreBufferEntries-1:0] slot_o,
+    // The drain names no waiting entry
+    // verilator lint_off UNUSEDSIGNAL
     input  sdb_slot_t                              line_drain_i
+    // verilator lint_on UNUSEDSIGNAL
 );
 
   localparam int unsigned Entries = Cfg.StoreBufferEntries;
@@ -80,8 +84,10 @@ module stv_req_sdb
 
   // merged: the whole word is known and can be written. reading: a bank read
   // of the word is in flight. older: entries of the same word that must
-  // reach the bank first.
+  // reach the bank first. waiting: the entry is not written until the clean
+  // copy of its line has read the line.
   entry_mask_t valid_q;
+  entry_mask_t waiting_q;
   entry_mask_t merged_q;
   entry_mask_t reading_q;
   entry_mask_t older_q   [Entries];
@@ -109,6 +115,9 @@ module stv_req_sdb
 
   entry_mask_t push_match;
   entry_mask_t push_combine;
+  entry_mask_t released;
+  entry_mask_t waiting;
+  logic        push_waiting;
   entry_mask_t free;
   entry_mask_t alloc;
   entry_mask_t dropped;
@@ -120,14 +129,29 @@ module stv_req_sdb
     end
   end
 
+  // A release takes effect in its own cycle, also for a store pushed then
+  always_comb begin
+    for (int unsigned i = 0; i < Entries; i++) begin
+      released[i] = release_i.valid && entries_q[i].set == release_i.set
+                    && entries_q[i].way == release_i.way;
+    end
+  end
+
+  assign waiting = waiting_q & ~released;
+  assign push_waiting = push_i.waiting
+                        && !(release_i.valid && push_i.set == release_i.set
+                             && push_i.way == release_i.way);
+
   always_comb begin
     for (int unsigned i = 0; i < Entries; i++) begin
       push_match[i] = valid_q[i] && same_word(entries_q[i], push_i.set, push_i.way, push_i.word);
     end
     push_combine = '0;
     for (int unsigned i = 0; i < Entries; i++) begin
-      // The youngest entry of the word is the one no other match waits behind
+      // The youngest entry of the word is the one no other match waits behind.
+      // A waiting store never combines into an entry that may be written.
       if (push_match[i] && !dropped[i] && entries_q[i].tracked == push_i.tracked
+          && waiting[i] == push_waiting
           && (!push_i.tracked || entries_q[i].thread == push_i.thread)) begin
         push_combine[i] = 1'b1;
         for (int unsigned j = 0; j < Entries; j++) begin
@@ -174,7 +198,7 @@ module stv_req_sdb
   end
 
   assign read_eligible  = valid_q & ~merged_q & ~reading_q & ~blocked & ~dropped;
-  assign write_eligible = valid_q & merged_q & ~blocked & ~dropped;
+  assign write_eligible = valid_q & merged_q & ~waiting_q & ~blocked & ~dropped;
 
   // Preference: entries a whole-line reader waits for, then entries whose
   // bank the loads leave free, each round-robin from the last pick.
@@ -435,6 +459,7 @@ module stv_req_sdb
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q   <= '0;
+      waiting_q <= '0;
       merged_q  <= '0;
       reading_q <= '0;
       for (int unsigned i = 0; i < Entries; i++) begin
@@ -444,13 +469,16 @@ module stv_req_sdb
       for (int unsigned i = 0; i < Entries; i++) begin
         if (release_mask[i]) begin
           valid_q[i]   <= 1'b0;
+          waiting_q[i] <= 1'b0;
           reading_q[i] <= 1'b0;
         end else if (alloc[i]) begin
           valid_q[i]   <= 1'b1;
+          waiting_q[i] <= push_waiting;
           merged_q[i]  <= push_i.mask == 8'hFF;
           reading_q[i] <= 1'b0;
           older_q[i]   <= push_match & ~release_mask;
         end else begin
+          waiting_q[i] <= waiting[i];
           if (rd_valid_o && rd_grant_i && read_index == index_t'(i)) begin
             reading_q[i] <= 1'b1;
           end
@@ -562,8 +590,9 @@ module stv_req_sdb
 
   for (genvar i = 0; i < Entries; i++) begin : gen_slot
     assign slot_o[i].valid = valid_q[i];
-    assign slot_o[i].set   = entries_q[i].set;
-    assign slot_o[i].way   = entries_q[i].way;
+    assign slot_o[i].waiting = waiting_q[i];
+    assign slot_o[i].set = entries_q[i].set;
+    assign slot_o[i].way = entries_q[i].way;
   end
 
   always_comb begin
@@ -595,6 +624,14 @@ module stv_req_sdb
   a_read_write_banks_differ :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rd_valid_o && rd_grant_i && wr_valid_o && wr_grant_i |-> rd_bank_o != wr_bank_o);
+
+  a_write_not_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_valid_o |-> !waiting_q[write_index]);
+
+  // Waiting entries are tracked stores of one thread
+  a_waiting_tracked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      push_valid_i && push_i.waiting |-> push_i.tracked);
 
   a_write_merged :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

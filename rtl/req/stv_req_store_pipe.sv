@@ -51,6 +51,11 @@ module stv_req_store_pipe
     output logic       copy_valid_o,
     output copy_req_t  copy_o,
     input  logic       copy_ready_i,
+    input  logic       copy_done_i,
+    output logic       copy_live_o,
+
+    // Copy-pending lines, kept valid by a rollback
+    output copy_keep_t [CopyKeepSlots-1:0] copy_keep_o,
 
     // Line of S2 against loads waiting for a wake
     output thread_t    pending_thread_o,
@@ -76,7 +81,8 @@ module stv_req_store_pipe
     output logic       ecc_abort_taken_o,
     output logic       sdb_push_valid_o,
     output sdb_push_t  sdb_push_o,
-    input  logic       sdb_ready_i
+    input  logic       sdb_ready_i,
+    output copy_keep_t sdb_release_o
 );
 
   localparam int unsigned SetBits = set_bits(Cfg);
@@ -98,6 +104,7 @@ module stv_req_store_pipe
     logic [Threads-1:0] sig;
     logic               locked;
     logic               stop;
+    logic               copy;
     logic               installed;
   } stage2_t;
 
@@ -126,6 +133,8 @@ module stv_req_store_pipe
   logic                       copy_drop;
   logic                       park_woken;
   logic                       park_line;
+  logic                       park_level;
+  logic         [Threads-1:0] level_clear;
   logic                       refused_q;
   thread_t                    refused_thread_q;
   logic         [Threads-1:0] flush;
@@ -186,6 +195,8 @@ module stv_req_store_pipe
         .wake_i           (queue_wake),
         .flush_i          (flush[t]),
         .park_line_i      (park_line),
+        .park_level_i     (park_level),
+        .level_clear_i    (level_clear[t]),
         .refused_i        (refused_q && refused_thread_q == thread_t'(t)),
         .line_wake_valid_i(mshr_line_valid_i),
         .line_wake_addr_i (mshr_line_addr_i),
@@ -266,6 +277,35 @@ module stv_req_store_pipe
   end
 
   // ===========================================================================
+  // Copy-pending lines
+  // ===========================================================================
+
+  localparam int unsigned CopyRequests = CopyKeepSlots - 1;
+
+  logic      [CopyRequests-1:0] copy_valid_q;
+  copy_req_t [CopyRequests-1:0] copy_q;
+  thread_t   [CopyRequests-1:0] copy_thread_q;
+  logic                         engine_valid_q;
+  logic                         engine_done_q;
+  copy_req_t                    engine_q;
+  thread_t                      engine_thread_q;
+  logic                         engine_locked;
+
+  function automatic logic copy_requested(line_addr_t addr, thread_t owner);
+    logic found;
+    found = 1'b0;
+    for (int unsigned r = 0; r < CopyRequests; r++) begin
+      found |= copy_valid_q[r] && copy_q[r].addr == addr && copy_thread_q[r] == owner;
+    end
+    return found;
+  endfunction
+
+  // The owner's tracked stores to the line of the copy engine pass its lock
+  function automatic logic copy_held(line_addr_t addr, thread_t owner, logic tracked);
+    return tracked && engine_valid_q && engine_q.addr == addr && engine_thread_q == owner;
+  endfunction
+
+  // ===========================================================================
   // S0: thread choice and tag lookup
   // ===========================================================================
 
@@ -340,26 +380,32 @@ module stv_req_store_pipe
   // the lookup of S0 does not show, so the store parks in S2 as well.
   line_addr_t s1_line;
   logic       s1_locked;
+  logic       s1_copy_held;
+  logic       s1_clear;
   logic       s1_stop;
+  logic       s1_copy;
 
   assign s1_line = line_of(s1_q.entry.addr);
+  assign s1_copy_held = copy_held(s1_line, s1_q.thread, s1_q.entry.tracked);
 
   always_comb begin
     s1_locked = 1'b0;
     for (int unsigned i = 0; i < LockSlots; i++) begin
-      if ((mshr_lock_i[i].valid && mshr_lock_i[i].addr == s1_line)
+      if ((mshr_lock_i[i].valid && mshr_lock_i[i].addr == s1_line
+           && !(i == LockSlotCopy && s1_copy_held))
           || (snp_lock_i[i].valid && snp_lock_i[i].addr == s1_line)) begin
         s1_locked = 1'b1;
       end
     end
   end
 
-  // Lookup results that make S2 park the store when no conflict comes first
-  assign s1_stop = !lookup_rsp_i.tag_error && !lookup_rsp_i.state_error
-                   && !(lookup_rsp_i.hit && lookup_rsp_i.state.error)
-                   && (s1_locked || !lookup_rsp_i.hit || !lookup_rsp_i.state.excl
-                       || (s1_q.entry.tracked && lookup_rsp_i.state.dirty
-                           && !lookup_rsp_i.state.wr[s1_q.thread]));
+  // Lookup results that make S2 park the store when no conflict comes first.
+  // A store that needs a copy parks only while the copy request is busy.
+  assign s1_clear = !lookup_rsp_i.tag_error && !lookup_rsp_i.state_error
+                    && !(lookup_rsp_i.hit && lookup_rsp_i.state.error);
+  assign s1_stop = s1_clear && (s1_locked || !lookup_rsp_i.hit || !lookup_rsp_i.state.excl);
+  assign s1_copy = s1_clear && s1_q.entry.tracked && lookup_rsp_i.state.dirty
+                   && !lookup_rsp_i.state.wr[s1_q.thread];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -381,6 +427,7 @@ module stv_req_store_pipe
       s2_q.sig <= sig_hit_i;
       s2_q.locked <= s1_locked;
       s2_q.stop <= s1_stop;
+      s2_q.copy <= s1_copy;
       s2_q.installed <= line_wake_valid_i && line_wake_addr_i == s1_line;
     end
   end
@@ -418,6 +465,8 @@ module stv_req_store_pipe
   logic       held;
   logic       yield;
   logic       copy_needed;
+  logic       copy_pending;
+  logic       s2_copy_held;
   logic       last_line;
   logic       copy_free;
   outcome_e   outcome;
@@ -431,11 +480,13 @@ module stv_req_store_pipe
   assign line = line_of(s2_q.entry.addr);
   assign set = set_t'(line[SetBits-1:0]);
   assign live = seq_live(thread_state_i[thread], s2_q.entry.seq);
+  assign s2_copy_held = copy_held(line, thread, s2_q.entry.tracked);
 
   always_comb begin
     locked = 1'b0;
     for (int unsigned i = 0; i < LockSlots; i++) begin
-      if ((mshr_lock_i[i].valid && mshr_lock_i[i].addr == line)
+      if ((mshr_lock_i[i].valid && mshr_lock_i[i].addr == line
+           && !(i == LockSlotCopy && s2_copy_held))
           || (snp_lock_i[i].valid && snp_lock_i[i].addr == line)) begin
         locked = 1'b1;
       end
@@ -492,6 +543,13 @@ module stv_req_store_pipe
   assign copy_needed = s2_q.entry.tracked && s2_q.hit && (s2_q.state.dirty || last_line)
                        && !(s2_q.state.wr[thread] || own_store);
 
+  // A later store of the owner to a copy-pending line waits for the same
+  // copy, whatever its lookup showed. The mark is taken from the request and
+  // engine registers, so the store one cycle behind also sees it.
+  assign copy_pending = s2_q.entry.tracked && (copy_requested(
+      line, thread
+  ) || (engine_valid_q && !engine_done_q && engine_q.addr == line && engine_thread_q == thread));
+
   always_comb begin
     if (s2_q.entry.tracked && flash_i.rollback[thread]) begin
       outcome = OUT_FLUSHED;
@@ -505,7 +563,7 @@ module stv_req_store_pipe
       outcome = OUT_PARK;
     end else if (yield) begin
       outcome = OUT_REWIND;
-    end else if (!s2_q.hit || !s2_q.state.excl || copy_needed) begin
+    end else if (!s2_q.hit || !s2_q.state.excl || (copy_needed && !copy_free)) begin
       outcome = OUT_PARK;
     end else if (pending_load_i) begin
       // The store waits until the older loads woken on the line have read it
@@ -520,8 +578,9 @@ module stv_req_store_pipe
   for (genvar t = 0; t < Threads; t++) begin : gen_outcome
     logic mine;
     assign mine = s2_valid_q && thread == thread_t'(t);
-    assign hold[t] = mine && s2_q.stop && (!s2_q.entry.tracked || live) && !sibling_conflict
-                     && !self_conflict && !yield && !last_line;
+    assign hold[t] = mine && (s2_q.stop || (s2_q.copy && !copy_free))
+                     && (!s2_q.entry.tracked || live) && !sibling_conflict && !self_conflict
+                     && !yield && !last_line;
     assign pop[t] = mine && (outcome == OUT_DROP || outcome == OUT_PERFORM);
     assign rewind[t] = mine && outcome == OUT_REWIND;
     assign park[t] = mine && outcome == OUT_PARK;
@@ -583,71 +642,168 @@ module stv_req_store_pipe
     miss_o.seq = s2_q.entry.seq;
   end
 
-  // The copy request is held in its own register until accepted, while the
-  // store waits parked for the wake that follows the copy.
-  logic      copy_valid_q;
-  copy_req_t copy_q;
-  thread_t   copy_thread_q;
-  logic      copy_start;
-  logic      copy_snooped;
-  logic      copy_aborted;
+  // Copy requests wait in order in two registers until the engine takes
+  // them. Their stores are already performed as waiting entries of the store
+  // data buffer.
+  logic                    copy_start;
+  logic                    copy_snooped;
+  logic [CopyRequests-1:0] copy_aborted;
+  logic                    copy_taken;
 
-  assign copy_start = s2_valid_q && outcome == OUT_PARK && copy_needed && !locked && !s2_q.locked
-                      && !sibling_conflict && s2_q.state.excl && copy_free
-                      && !flash_i.rollback[thread];
-  assign copy_free = !copy_valid_q;
+  assign copy_start = sdb_push_valid_o && copy_needed;
+  assign copy_free  = !copy_valid_q[CopyRequests-1];
 
-  // A snoop that locks the line of a waiting request can downgrade or
-  // invalidate it before the copy engine is free, and the set and way would
-  // then be copied stale. The request is dropped instead and its store woken,
-  // so that it looks the line up again behind the snoop.
+  // A snoop that locks the line of the oldest request holds it back. The line
+  // has W, so the snoop either aborts the owner, which drops the request, or
+  // is answered RETRY and changes nothing.
   always_comb begin
     copy_snooped = 1'b0;
     for (int unsigned i = 0; i < LockSlots; i++) begin
-      if (snp_lock_i[i].valid && snp_lock_i[i].addr == copy_q.addr) begin
+      if (snp_lock_i[i].valid && snp_lock_i[i].addr == copy_q[0].addr) begin
         copy_snooped = 1'b1;
       end
     end
   end
 
-  // A rollback of the store's thread also drops the request. The rollback
-  // comes with every state-word error mark, and the copy would otherwise send
-  // the marked line's data unpoisoned ahead of its flush.
-  assign copy_aborted = flash_i.rollback[copy_thread_q];
-  assign copy_drop = copy_valid_q && (copy_snooped || copy_aborted);
-  assign copy_valid_o = copy_valid_q && !copy_snooped && !copy_aborted;
-  assign copy_o = copy_q;
+  // A rollback of the store's thread drops the request with its waiting
+  // entries. The rollback comes with every state-word error mark, and the copy
+  // would otherwise send the marked line's data unpoisoned ahead of its flush.
+  for (genvar r = 0; r < CopyRequests; r++) begin : gen_copy_abort
+    assign copy_aborted[r] = copy_valid_q[r] && flash_i.rollback[copy_thread_q[r]];
+  end
+
+  assign copy_drop = |copy_aborted;
+  assign copy_valid_o = copy_valid_q[0] && !copy_snooped && !copy_aborted[0];
+  assign copy_o = copy_q[0];
+  assign copy_taken = copy_valid_o && copy_ready_i;
 
   always_comb begin
     queue_wake = store_wake_i;
     queue_wake[WakeMshr] = store_wake_i[WakeMshr] || copy_drop;
   end
 
+  // The requests that stay move to the front, and a new one joins behind them
+  logic      [CopyRequests-1:0] copy_stay;
+  logic      [CopyRequests-1:0] copy_valid_d;
+  copy_req_t [CopyRequests-1:0] copy_d;
+  thread_t   [CopyRequests-1:0] copy_thread_d;
+
+  assign copy_stay = copy_valid_q & ~copy_aborted & ~(CopyRequests'(copy_taken));
+
+  always_comb begin
+    int unsigned fill;
+    copy_valid_d  = '0;
+    copy_d        = copy_q;
+    copy_thread_d = copy_thread_q;
+    fill          = 0;
+    for (int unsigned r = 0; r < CopyRequests; r++) begin
+      if (copy_stay[r]) begin
+        copy_valid_d[fill]  = 1'b1;
+        copy_d[fill]        = copy_q[r];
+        copy_thread_d[fill] = copy_thread_q[r];
+        fill++;
+      end
+    end
+    if (copy_start && fill < CopyRequests) begin
+      copy_valid_d[fill]  = 1'b1;
+      copy_d[fill].set    = set;
+      copy_d[fill].way    = s2_q.way;
+      copy_d[fill].addr   = line;
+      copy_thread_d[fill] = thread;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      copy_valid_q <= 1'b0;
-    end else if (copy_drop || (copy_valid_o && copy_ready_i)) begin
-      copy_valid_q <= 1'b0;
-    end else if (copy_start) begin
-      copy_valid_q <= 1'b1;
+      copy_valid_q <= '0;
+    end else begin
+      copy_valid_q <= copy_valid_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (copy_start) begin
-      copy_q.set <= set;
-      copy_q.way <= s2_q.way;
-      copy_q.addr <= line;
-      copy_thread_q <= thread;
+    copy_q        <= copy_d;
+    copy_thread_q <= copy_thread_d;
+  end
+
+  // Copy under way
+  //
+  // The engine's copy stays copy-pending until the engine has read the line
+  // and taken its writeback entry, and then releases the waiting entries. The
+  // owner's stores pass the engine's interlock meanwhile, because the engine
+  // never changes the line state of a copy with waiting stores.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      engine_valid_q <= 1'b0;
+      engine_done_q  <= 1'b0;
+    end else if (copy_taken) begin
+      engine_valid_q <= 1'b1;
+      engine_done_q  <= 1'b0;
+    end else if (engine_valid_q) begin
+      if (flash_i.rollback[engine_thread_q] || (engine_done_q && !engine_locked)) begin
+        engine_valid_q <= 1'b0;
+      end
+      if (copy_done_i) begin
+        engine_done_q <= 1'b1;
+      end
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (copy_taken) begin
+      engine_q <= copy_q[0];
+      engine_thread_q <= copy_thread_q[0];
+    end
+  end
+
+  assign engine_locked = mshr_lock_i[LockSlotCopy].valid
+                         && mshr_lock_i[LockSlotCopy].addr == engine_q.addr;
+  assign copy_live_o = engine_valid_q && !engine_done_q;
+
+  assign sdb_release_o.valid = engine_valid_q && !engine_done_q && copy_done_i;
+  assign sdb_release_o.set = engine_q.set;
+  assign sdb_release_o.way = engine_q.way;
+
+  for (genvar r = 0; r < CopyRequests; r++) begin : gen_copy_keep
+    assign copy_keep_o[r].valid = copy_valid_q[r];
+    assign copy_keep_o[r].set   = copy_q[r].set;
+    assign copy_keep_o[r].way   = copy_q[r].way;
+  end
+
+  assign copy_keep_o[CopyRequests].valid = copy_live_o;
+  assign copy_keep_o[CopyRequests].set   = engine_q.set;
+  assign copy_keep_o[CopyRequests].way   = engine_q.way;
 
   // Park causes and the wakes that end them
   logic copy_wait;
   logic line_installed;
 
+  // A store parked on an interlock or on the sibling's escalation hold is
+  // judged again in every cycle from the current locks and token state, so a
+  // cause that ends in its own S1 or S2 cycle cannot strand it.
+  for (genvar t = 0; t < Threads; t++) begin : gen_level
+    line_addr_t head_line;
+    logic       head_locked;
+    logic       sibling_held;
+
+    assign head_line = queue_view_o[t][0].addr[WordAddrBits-1:OffsetBits-3];
+    assign sibling_held = thread_state_i[!t].escalated && !thread_state_i[!t].window_closed;
+
+    always_comb begin
+      head_locked = 1'b0;
+      for (int unsigned i = 0; i < LockSlots; i++) begin
+        if ((mshr_lock_i[i].valid && mshr_lock_i[i].addr == head_line)
+            || (snp_lock_i[i].valid && snp_lock_i[i].addr == head_line)) begin
+          head_locked = 1'b1;
+        end
+      end
+    end
+
+    assign level_clear[t] = !head_locked && !sibling_held;
+  end
+
   assign copy_wait = !sibling_conflict && !self_conflict && !locked && !s2_q.locked
-                     && copy_needed && s2_q.state.excl;
+                     && copy_needed && s2_q.state.excl && !copy_free;
   assign line_installed = s2_q.installed || (line_wake_valid_i && line_wake_addr_i == line);
 
   // A store parked for a clean copy is run again only by an MSHR wake, which
@@ -664,7 +820,12 @@ module stv_req_store_pipe
     park_wake  = '1;
     park_woken = store_wake_i != '0;
     park_line  = 1'b0;
-    if (copy_wait) begin
+    park_level = 1'b0;
+    if (held || locked || s2_q.locked) begin
+      park_wake  = '0;
+      park_woken = 1'b0;
+      park_level = 1'b1;
+    end else if (copy_wait) begin
       park_wake = '0;
       park_wake[WakeMshr] = 1'b1;
       park_woken = (store_wake_i[WakeMshr] || copy_drop) && !copy_start;
@@ -695,6 +856,7 @@ module stv_req_store_pipe
   assign sdb_push_o.mask = s2_q.entry.mask;
   assign sdb_push_o.thread = thread;
   assign sdb_push_o.tracked = s2_q.entry.tracked;
+  assign sdb_push_o.waiting = copy_needed || copy_pending;
 
   always_comb begin
     update_valid_o = sdb_push_valid_o;
@@ -756,12 +918,13 @@ module stv_req_store_pipe
 
   a_copy_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      copy_valid_o && !copy_ready_i |=> copy_valid_q && $stable(
+      copy_valid_o && !copy_ready_i |=> copy_valid_q[0] && $stable(
       copy_o
   ));
 
-  a_copy_dropped :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) copy_drop |=> !copy_valid_q);
+  a_copy_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      copy_start |-> !copy_valid_q[CopyRequests-1] || copy_taken || copy_drop);
 
   a_txop_after_stores :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -775,6 +938,13 @@ module stv_req_store_pipe
           && queue_view_o[thread][0].addr == word_of(
       s2_q.entry.addr
   ));
+
+  // The engine ends every copy it keeps with its release, unless the owner
+  // rolls back first and drops the waiting entries
+  a_copy_done_before_unlock :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      engine_valid_q && !engine_done_q && !copy_done_i && !engine_locked
+      && !flash_i.rollback[engine_thread_q] |=> !engine_valid_q || engine_locked || engine_done_q);
 
   a_one_update :
   assert property (@(posedge clk_i) disable iff (!rst_ni) update_valid_o |-> sdb_push_valid_o);

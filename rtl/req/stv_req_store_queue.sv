@@ -34,6 +34,11 @@ module stv_req_store_queue
     input wake_set_t wake_i,
     input logic      flush_i,
 
+    // A store parked on an interlock or an escalation hold is replayed in
+    // any cycle in which neither holds for its line
+    input logic park_level_i,
+    input logic level_clear_i,
+
     // A store parked on its own miss listens only for MSHR wakes of its
     // line, unless the miss turns out to have been refused
     input logic       park_line_i,
@@ -60,6 +65,7 @@ module stv_req_store_queue
   logic         [5:0] park_timer_q;
   wake_set_t          wake_mask_q;
   logic               line_mask_q;
+  logic               level_mask_q;
   logic               line_woken;
   logic               wake;
 
@@ -124,7 +130,8 @@ module stv_req_store_queue
   assign head_line = line_of(entries_q[head_q].addr);
   assign line_woken = line_mask_q && !refused_i && line_wake_valid_i
                       && line_wake_addr_i == head_line;
-  assign wake = parked_q && ((wake_i & wake_mask) != '0 || line_woken);
+  assign wake = parked_q && ((wake_i & wake_mask) != '0 || line_woken
+                             || (level_mask_q && level_clear_i));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -132,6 +139,7 @@ module stv_req_store_queue
       park_timer_q <= '0;
       wake_mask_q <= '0;
       line_mask_q <= 1'b0;
+      level_mask_q <= 1'b0;
     end else if (flush_i || wake) begin
       parked_q <= 1'b0;
       park_timer_q <= '0;
@@ -140,6 +148,7 @@ module stv_req_store_queue
       park_timer_q <= '0;
       wake_mask_q <= park_wake_i;
       line_mask_q <= park_line_i;
+      level_mask_q <= park_level_i;
     end else if (parked_q) begin
       if (refused_i) begin
         wake_mask_q <= wake_set_t'(1 << WakeMshr);

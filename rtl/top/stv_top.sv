@@ -124,6 +124,9 @@ module stv_top
   logic                                            copy_valid;
   copy_req_t                                       copy;
   logic                                            copy_ready;
+  logic                                            copy_done;
+  logic                                            copy_live;
+  copy_keep_t       [CopyKeepSlots-1:0]            copy_keep;
 
   line_lock_t       [LockSlots-1:0]                mshr_lock;
   line_lock_t       [LockSlots-1:0]                mshr_unit_lock;
@@ -346,6 +349,9 @@ module stv_top
       .copy_valid_o          (copy_valid),
       .copy_o                (copy),
       .copy_ready_i          (copy_ready),
+      .copy_done_i           (copy_done),
+      .copy_live_o           (copy_live),
+      .copy_keep_o           (copy_keep),
       .mshr_lock_i           (mshr_lock),
       .snp_lock_i            (snp_lock),
       .inflight_o            (inflight),
@@ -510,6 +516,7 @@ module stv_top
       .sig_insert_valid_o(txs_insert_valid),
       .sig_insert_o      (txs_insert),
       .flash_i           (flash),
+      .copy_keep_i       (copy_keep),
       .thread_state_i    (thread_state),
       .abort_valid_o     (txs_abort_valid),
       .abort_o           (txs_abort),
@@ -621,6 +628,8 @@ module stv_top
       .copy_valid_i       (copy_valid),
       .copy_i             (copy),
       .copy_ready_o       (copy_ready),
+      .copy_live_i        (copy_live),
+      .copy_done_o        (copy_done),
       .lock_o             (mshr_unit_lock),
       .snp_set_lock_i     (snp_set_lock),
       .victim_valid_o     (victim_valid),

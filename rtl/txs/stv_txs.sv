@@ -35,10 +35,11 @@ module stv_txs
     output sig_insert_t [UpdatePorts-1:0] sig_insert_o,
 
     // Flash operations and thread state
-    input  flash_t                      flash_i,
-    input  thread_state_t [Threads-1:0] thread_state_i,
-    output logic          [Threads-1:0] abort_valid_o,
-    output abort_req_t    [Threads-1:0] abort_o,
+    input  flash_t                            flash_i,
+    input  copy_keep_t    [CopyKeepSlots-1:0] copy_keep_i,
+    input  thread_state_t [      Threads-1:0] thread_state_i,
+    output logic          [      Threads-1:0] abort_valid_o,
+    output abort_req_t    [      Threads-1:0] abort_o,
 
     // Flush of an error-marked line
     output logic flush_valid_o,
@@ -298,6 +299,7 @@ module stv_txs
   plane_t               invalidate;
   plane_t               wipe;
   plane_t               parity_sum;
+  plane_t               keep;
 
   // Each line's requests, as an AND-OR over the ports that hit it
   always_comb begin
@@ -334,11 +336,17 @@ module stv_txs
     error_d = (error_q | bad) & ~(fresh | kill_hit);
 
     // A rollback invalidates its W lines, but a line that failed parity keeps
-    // valid with the error mark so that its data leaves poisoned
+    // valid with the error mark so that its data leaves poisoned. A
+    // copy-pending line keeps valid and dirty, because its bank data is the
+    // committed line that memory does not have yet.
+    keep = '0;
+    for (int slot = 0; slot < CopyKeepSlots; slot++) begin
+      keep = keep | decode(copy_keep_i[slot].valid, copy_keep_i[slot].set, copy_keep_i[slot].way);
+    end
     invalidate = '0;
     for (int thread = 0; thread < Threads; thread++) begin
       if (flash_i.rollback[thread]) begin
-        invalidate = invalidate | (wr_written[thread] & ~error_d);
+        invalidate = invalidate | (wr_written[thread] & ~error_d & ~keep);
       end
     end
 
@@ -440,6 +448,7 @@ module stv_txs
       .kill_set_i      (kill_set_i),
       .kill_way_i      (kill_way_i),
       .flash_i         (flash_i),
+      .copy_keep_i     (copy_keep_i),
       .inject_valid_i  (inject_here),
       .inject_set_i    (inject_set),
       .inject_way_i    (inject_way),

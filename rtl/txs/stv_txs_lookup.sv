@@ -31,15 +31,16 @@ module stv_txs_lookup
     // verilator lint_on UNUSEDSIGNAL
 
     // Tag kill, flashes and injected flip of this cycle
-    input logic        kill_valid_i,
-    input set_t        kill_set_i,
-    input way_t        kill_way_i,
-    input flash_t      flash_i,
-    input logic        inject_valid_i,
-    input set_t        inject_set_i,
-    input way_t        inject_way_i,
-    input line_state_t inject_mask_i,
-    input logic        inject_odd_i,
+    input logic                            kill_valid_i,
+    input set_t                            kill_set_i,
+    input way_t                            kill_way_i,
+    input flash_t                          flash_i,
+    input copy_keep_t  [CopyKeepSlots-1:0] copy_keep_i,
+    input logic                            inject_valid_i,
+    input set_t                            inject_set_i,
+    input way_t                            inject_way_i,
+    input line_state_t                     inject_mask_i,
+    input logic                            inject_odd_i,
 
     // State word reads
     input  set_t        [LookupPorts-1:0]               state_set_i,
@@ -86,6 +87,7 @@ module stv_txs_lookup
     logic [Threads-1:0] wr;
     logic               kill;
     logic               inject;
+    logic               keep;
   } line_edit_t;
 
   function automatic line_state_t replay(line_state_t old, logic old_bad, line_edit_t edit,
@@ -101,7 +103,7 @@ module stv_txs_lookup
     line_invalidate = 1'b0;
     for (int thread = 0; thread < Threads; thread++) begin
       if (flash.rollback[thread]) begin
-        line_invalidate = line_invalidate | (line_written[thread] & ~word.error);
+        line_invalidate = line_invalidate | (line_written[thread] & ~word.error & ~edit.keep);
       end
     end
 
@@ -193,6 +195,15 @@ module stv_txs_lookup
         end
         read_edit[way].kill   = kill_here && way_of(kill_way_i) == WayIndex;
         read_edit[way].inject = inject_set_here && way_of(inject_way_i) == WayIndex;
+        for (int slot = 0; slot < CopyKeepSlots; slot++) begin
+          if (copy_keep_i[slot].valid && set_of(
+                  copy_keep_i[slot].set
+              ) == set && way_of(
+                  copy_keep_i[slot].way
+              ) == WayIndex) begin
+            read_edit[way].keep = 1'b1;
+          end
+        end
       end
     end
 

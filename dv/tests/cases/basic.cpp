@@ -218,9 +218,12 @@ STV_TEST(abort_restores_image) {
   env.do_tx(0, OP_TXBEGIN);
   for (int i = 0; i < lines; ++i) env.do_store(0, kBase + 0x5000 + 0x40 * uint64_t(i), 0x9900 + uint64_t(i));
   env.do_tx(0, OP_TXABORT, false, 1);
+  // The copy requests of the last stores, at most two, can still wait when the
+  // abort cancels them, and their lines then stay dirty with the committed data
+  env.wait_idle();
   uint64_t copies = env.home.stats().l1_reqs[REQ_WB_KEEP_EXCL] - copies0;
-  EXPECT(env, copies == uint64_t(lines), "%llu clean copies for %d dirty lines written in a transaction",
-         (unsigned long long)copies, lines);
+  EXPECT(env, copies + 2 >= uint64_t(lines) && copies <= uint64_t(lines),
+         "%llu clean copies for %d dirty lines written in a transaction", (unsigned long long)copies, lines);
   for (int i = 0; i < lines; ++i) env.do_load(1, kBase + 0x5000 + 0x40 * uint64_t(i));
   // Pull half of the lines out through snoops: their data must be the old image
   for (int i = 0; i < lines; i += 2) env.home.send_snoop_to_l1(SNP_INV, line_of(kBase + 0x5000 + 0x40 * uint64_t(i)), env.cycle());

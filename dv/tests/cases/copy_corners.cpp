@@ -400,11 +400,12 @@ STV_TEST(copy_marked_line) {
 // held, so the copy for thread 1's tracked store to dirty Y has read its line
 // and waits for an entry. A swept number of cycles later thread 1 presents
 // TXABORT, or is aborted by a snoop of line Z that it has read, or by a plain
-// store of thread 0 to Z. TXABORT waits behind the parked store, so it must
-// not be answered while the copy waits. After the other two aborts the copy is
-// still sent, once, with the committed data, and Y stays valid, clean and
-// exclusive: its words load as committed and the thread's next tracked store
-// to it sends no request of Y. Memory ends with the committed image.
+// store of thread 0 to Z. The store waits for the copy in the store data
+// buffer, so TXABORT is answered while the copy waits, as the other two aborts
+// are. After each of them the copy is still sent, once, with the committed
+// data, and Y stays valid, clean and exclusive: its words load as committed
+// and the thread's next tracked store to it sends no request of Y. Memory
+// ends with the committed image.
 STV_TEST(copy_wait_abort) {
   bring_up(env);
   PortWatch watch(env);
@@ -463,10 +464,7 @@ STV_TEST(copy_wait_abort) {
       printf("copy_wait_abort: round %2d %-7s delay %3d: %s while the copy waited, WB_KEEP_EXCL of Y %llu\n", round,
              kHow[how], delay, aborted && waiting ? "aborted" : "not aborted",
              copy ? (unsigned long long)copy->sent : 0ull);
-      if (how == kTxabort) {
-        EXPECT(env, !(aborted && waiting), "round %d (delay %d): TXABORT answered while the store before it was parked",
-               round, delay);
-      } else if (aborted && waiting) {
+      if (aborted && waiting) {
         EXPECT(env, copy != nullptr && log.of(line_of(y), from).size() == 1,
                "round %d (%s, delay %d): %zu writebacks of Y, the one WB_KEEP_EXCL of the copy that had read Y "
                "expected",
@@ -476,7 +474,7 @@ STV_TEST(copy_wait_abort) {
       if (copy) check_sent(env, *copy, y, 0, "the copy");
 
       // Y left clean and exclusive by the copy of an aborted store
-      const bool kept = how != kTxabort && aborted && waiting;
+      const bool kept = aborted && waiting;
       if (kept) check_committed_words(env, y, round, kHow[how], delay);
       const uint64_t next = env.cycle();
       check_next_transaction(env, 1, y, 0x6600000000000000ull | tag, round);
@@ -491,8 +489,9 @@ STV_TEST(copy_wait_abort) {
     }
   }
 
-  printf("copy_wait_abort: aborted while the copy waited in %d snoop and %d sibling rounds\n", reached[kSnoop],
-         reached[kSibling]);
+  printf("copy_wait_abort: aborted while the copy waited in %d TXABORT, %d snoop and %d sibling rounds\n",
+         reached[kTxabort], reached[kSnoop], reached[kSibling]);
+  EXPECT(env, reached[kTxabort] > 0, "no TXABORT took effect while the copy of Y waited for a writeback entry");
   EXPECT(env, reached[kSnoop] > 0, "no snoop abort took effect while the copy of Y waited for a writeback entry");
   EXPECT(env, reached[kSibling] > 0, "no sibling abort took effect while the copy of Y waited for a writeback entry");
 }

@@ -33,8 +33,8 @@ int writebacks(const PortWatch& watch, uint64_t line, uint64_t from) {
 // waits, sixteen fills into Y's set try to push Y out, thread 1 aborts, or
 // a state word upset on Y is found by the abort flash of thread 0, which
 // aborts thread 1 with TXS_PARITY and flushes Y poisoned. Y must leave once
-// in each round, never as WB_KEEP_EXCL after the flush began, and memory must
-// end with the committed image.
+// in each round, never as WB_KEEP_EXCL after the flush began or after an
+// abort of thread 1, and memory must end with the committed image.
 STV_TEST(copy_wait_flush) {
   bring_up(env);
   PortWatch watch(env);
@@ -60,6 +60,7 @@ STV_TEST(copy_wait_flush) {
   };
 
   int copied_late[3] = {0, 0, 0};
+  int cancelled = 0;
   int engine_busy = 0;
   for (int event : {kEvict, kAbort, kParity}) {
     for (int delay : kDelays) {
@@ -121,6 +122,7 @@ STV_TEST(copy_wait_flush) {
       const uint64_t x_copied = watch.first(REQ_WB_KEEP_EXCL, line_of(x), second_from);
       evicted_first += spilled != 0 && (copied == 0 || spilled < copied);
       copied_late[event] += copied > event_at;
+      cancelled += event == kAbort && copied == 0;
       engine_busy += event == kParity && x_copied > event_at;
       printf("copy_wait_flush: round %2d %-12s delay %3d: event %llu to %llu, Y copied %llu, Y written back %llu\n",
              round, event_name(event), delay, (unsigned long long)event_at, (unsigned long long)event_end,
@@ -188,8 +190,10 @@ STV_TEST(copy_wait_flush) {
   // to have waited when X's second copy still held the engine at the upset
   printf("copy_wait_flush: X's second copy held the copy engine at the upset in %d state parity rounds\n",
          engine_busy);
-  for (int event : {kEvict, kAbort}) {
-    EXPECT(env, copied_late[event] > 0, "no %s round started while the copy of Y waited", event_name(event));
-  }
+  // An abort cancels the copy request that waits, and Y then keeps its
+  // committed data without a copy
+  EXPECT(env, copied_late[kEvict] > 0, "no eviction round started while the copy of Y waited");
+  EXPECT(env, copied_late[kAbort] == 0, "a copy of Y left after an abort in %d rounds", copied_late[kAbort]);
+  EXPECT(env, cancelled > 0, "no abort round cancelled the copy of Y while it waited");
   EXPECT(env, engine_busy > 0, "no state parity round started while the copy of Y waited");
 }

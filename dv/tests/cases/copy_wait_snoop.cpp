@@ -52,10 +52,14 @@ STV_TEST(copy_wait_snoop) {
       const uint64_t second_copy = watch.first(REQ_WB_KEEP_EXCL, line_of(setup.x), setup.second_from);
       waited += second_copy == 0 || second_copy > answered;
 
-      // Y was dirty and every transaction that had it is aborted first
+      // Y was dirty and every transaction that had it is aborted first. A
+      // copy of Y that left before the snoop gave memory the committed data,
+      // and the abort then invalidated Y, which answers without data.
+      const uint64_t y_copy = watch.first(REQ_WB_KEEP_EXCL, line_of(y), setup.from);
+      const bool copied_first = y_copy != 0 && y_copy < asked;
       for (int w = 0; w < 2; ++w) {
         const uint64_t want = 0x2200000000000000ull | tag | uint64_t(w);
-        EXPECT(env, s.answer == SRSP_ACK_DATA && s.data.word[w] == want,
+        EXPECT(env, (copied_first && s.answer == SRSP_ACK) || (s.answer == SRSP_ACK_DATA && s.data.word[w] == want),
                "round %d (%s, delay %d): answer %d with word %d = 0x%llx, ACK_DATA with 0x%llx expected", round,
                snoop_name(op), delay, s.answer, w, (unsigned long long)s.data.word[w], (unsigned long long)want);
       }

@@ -75,6 +75,9 @@ module tb_core
   logic            [                       1:0]                    wake_ready;
   logic                                                            copy_valid;
   copy_req_t                                                       copy;
+  logic                                                            copy_done;
+  logic                                                            copy_live;
+  copy_keep_t      [         CopyKeepSlots-1:0]                    copy_keep;
   line_lock_t      [             LockSlots-1:0]                    no_lock;
   inflight_t       [         InflightSlots-1:0]                    inflight;
   sdb_slot_t       [Cfg.StoreBufferEntries-1:0]                    sdb_slot;
@@ -187,6 +190,9 @@ module tb_core
       .copy_valid_o          (copy_valid),
       .copy_o                (copy),
       .copy_ready_i          (copy_ready),
+      .copy_done_i           (copy_done),
+      .copy_live_o           (copy_live),
+      .copy_keep_o           (copy_keep),
       .mshr_lock_i           (core_lock),
       .snp_lock_i            (no_lock),
       .inflight_o            (inflight),
@@ -329,7 +335,8 @@ module tb_core
                 errors++;
               end
               if (update[p].wr != '0 && states[update[p].set][update[p].way].dirty
-                  && (states[update[p].set][update[p].way].wr & update[p].wr) == '0) begin
+                  && (states[update[p].set][update[p].way].wr & update[p].wr) == '0
+                  && !u_req.u_store.sdb_push_o.waiting) begin
                 $display("FAIL unit-core: tracked store performed on dirty line %h without a copy",
                          update[p].addr);
                 errors++;
@@ -352,7 +359,16 @@ module tb_core
         if (flash.rollback[t]) begin
           for (int unsigned s = 0; s < Sets; s++) begin
             for (int unsigned w = 0; w < Ways; w++) begin
-              if (states[s][w].wr[t]) begin
+              logic keep;
+              keep = 1'b0;
+              for (int unsigned k = 0; k < CopyKeepSlots; k++) begin
+                keep |= copy_keep[k].valid && copy_keep[k].set == set_t'(s)
+                        && copy_keep[k].way == way_t'(w);
+              end
+              if (states[s][w].wr[t] && keep) begin
+                states[s][w].wr[t] = 1'b0;
+                states[s][w].rd[t] = 1'b0;
+              end else if (states[s][w].wr[t]) begin
                 states[s][w] = '0;
               end else begin
                 states[s][w].rd[t] = 1'b0;
@@ -541,8 +557,8 @@ module tb_core
     end
   end
 
-  // A clean copy locks its line, leaves it clean and exclusive, then wakes
-  // the store
+  // A clean copy locks its line and reads it, which releases the stores that
+  // wait for it. It leaves the line clean only when no store waits.
   line_lock_t [LockSlots-1:0] copy_lock;
   line_lock_t [LockSlots-1:0] hold_lock;
   line_lock_t [LockSlots-1:0] store_lock;
@@ -550,23 +566,36 @@ module tb_core
   // The sharing phase holds its locks in slots that the copy model leaves free
   assign store_lock = copy_lock | hold_lock;
 
+  line_addr_t                 copy_line;
+  logic                       copy_kept;
+
   initial begin
     copy_ready = 1'b1;
+    copy_done  = 1'b0;
     copy_lock  = '0;
     forever begin
       @(posedge clk);
+      copy_done <= 1'b0;
       if (copy_valid && copy_ready) begin
+        copy_line = copy.addr;
         copy_ready <= 1'b0;
-        copy_lock[0].valid <= 1'b1;
-        copy_lock[0].addr <= copy.addr;
+        copy_lock[LockSlotCopy].valid <= 1'b1;
+        copy_lock[LockSlotCopy].addr <= copy.addr;
         copy_count++;
-        repeat (6) @(posedge clk);
-        if (states[copy_lock[0].addr[SetBits-1:0]][way_of(copy_lock[0].addr)].wr != '0) begin
-          $display("FAIL unit-core: clean copy of a write-set line");
-          errors++;
+        repeat ($urandom_range(8, 3)) @(posedge clk);
+        copy_kept = copy_live;
+        copy_done <= 1'b1;
+        @(posedge clk);
+        copy_done <= 1'b0;
+        repeat (2) @(posedge clk);
+        if (!copy_kept) begin
+          if (states[copy_line[SetBits-1:0]][way_of(copy_line)].wr != '0) begin
+            $display("FAIL unit-core: clean copy of a write-set line");
+            errors++;
+          end
+          states[copy_line[SetBits-1:0]][way_of(copy_line)].dirty = 1'b0;
         end
-        states[copy_lock[0].addr[SetBits-1:0]][way_of(copy_lock[0].addr)].dirty = 1'b0;
-        copy_lock[0].valid <= 1'b0;
+        copy_lock[LockSlotCopy].valid <= 1'b0;
         mshr_store_wake <= 1'b1;
         copy_ready <= 1'b1;
       end
@@ -712,8 +741,6 @@ module tb_core
 
   // Copy parking
   logic               copy_valid_q;
-  logic               copy_lookup_valid_q;
-  thread_t            copy_lookup_thread_q;
   int unsigned        copy_checks;
   logic               snoop_wakes_on;
   logic               snoop_wake;
@@ -990,35 +1017,49 @@ module tb_core
   // Copy parking monitor
   // ===========================================================================
 
-  // A copy request rises the cycle after its store parks in S2. The store
-  // pipe must not look up a store of the same thread in that cycle, because
-  // the store would only be thrown out again. The conflict phase is left out,
-  // where thread 1 also stores to way 0.
+  // A copy request rises the cycle after its store entered the store data
+  // buffer as a waiting entry, so the thread's next store is looked up at
+  // once. The conflict phase is left out, where thread 1 also stores to way 0.
+  logic copy_push_waiting_q;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       copy_valid_q <= 1'b0;
-      copy_lookup_valid_q <= 1'b0;
+      copy_push_waiting_q <= 1'b0;
     end else begin
       copy_valid_q <= copy_valid;
-      copy_lookup_valid_q <= lookup_valid[LookupSt];
-      copy_lookup_thread_q <= thread_t'(way_of(lookup_req[LookupSt].addr));
+      copy_push_waiting_q <= u_req.sdb_push_valid && u_req.sdb_push.waiting;
       if (copy_valid && !copy_valid_q && !conflict_mode) begin
         copy_checks++;
-        if (copy_lookup_valid_q && copy_lookup_thread_q == thread_t'(way_of(copy.addr))) begin
-          $display("FAIL unit-core: a store of thread %0d was looked up as its older store parked",
-                   way_of(copy.addr));
+        if (!copy_push_waiting_q) begin
+          $display("FAIL unit-core: the store of the copy request of line %h did not enter waiting",
+                   copy.addr);
           errors++;
         end
       end
     end
   end
 
-  // Snoop wakes arrive at random while a store waits for its clean copy. The
-  // store must stay parked until an MSHR wake, which the copy model sends
-  // when the line is clean.
+  // Snoop wakes arrive at random while a copy is requested or under way. No
+  // bank write may reach the copied line before the copy has read it.
   always @(posedge clk) begin
     snoop_wake <= rst_n && snoop_wakes_on && $urandom_range(3) == 0;
   end
+
+  function automatic logic row_of_line(line_addr_t line, logic [BankBits-1:0] bank,
+                                       logic [row_bits(Cfg)-1:0] row);
+    set_t set;
+    set = set_of(line);
+    return bank[BankBits-1] == set[0]
+        && row == (row_bits(Cfg))'(((32'(set) >> 1) << way_bits(Cfg)) | 32'(way_of(line)));
+  endfunction
+
+  line_addr_t monitor_line;
+  logic    write_tracked;
+  thread_t write_thread;
+
+  assign write_tracked = u_req.u_sdb.entries_q[u_req.u_sdb.write_index].tracked;
+  assign write_thread  = u_req.u_sdb.entries_q[u_req.u_sdb.write_index].thread;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1026,23 +1067,32 @@ module tb_core
     end else begin
       logic [1:0] waiting;
       waiting = copy_waiting;
-      if (copy_valid && !copy_valid_q && !conflict_mode) begin
-        waiting[way_of(copy.addr)] = 1'b1;
+      if (copy_valid && !copy_valid_q) begin
+        waiting[0] = 1'b1;
       end
-      if (lookup_valid[LookupSt] && way_of(
-              lookup_req[LookupSt].addr
-          ) < 2 && waiting[way_of(
-              lookup_req[LookupSt].addr
-          )]) begin
-        $display("FAIL unit-core: thread %0d ran a store again before its clean copy ended",
-                 way_of(lookup_req[LookupSt].addr));
+      if (copy_valid && copy_ready) begin
+        waiting[1] = 1'b1;
+        monitor_line = copy.addr;
+      end
+      // Older entries of the line drain ahead of the copy, so only a tracked
+      // entry of the copy's owner, which needed the copy, is out of place
+      if (sdb_wr_valid && sdb_wr_grant && write_tracked
+          && ((copy_valid && row_of_line(copy.addr, sdb_wr_bank, sdb_wr_row)
+               && write_thread == u_req.u_store.copy_thread_q[0])
+              || (waiting[1]
+                  && row_of_line(monitor_line, sdb_wr_bank, sdb_wr_row)
+                  && write_thread == u_req.u_store.engine_thread_q))) begin
+        $display("FAIL unit-core: a store buffer write reached a line before its copy read it");
         errors++;
       end
       if (waiting != '0 && snoop_wake) begin
         copy_wait_checks++;
       end
-      if (mshr_store_wake || mshr_line_wake) begin
-        waiting = '0;
+      if (!copy_valid) begin
+        waiting[0] = 1'b0;
+      end
+      if (copy_done) begin
+        waiting[1] = 1'b0;
       end
       copy_waiting <= waiting;
     end
@@ -1382,10 +1432,10 @@ module tb_core
     // Store slot sharing: a store of each thread parks on a locked line, both
     // queues fill behind it, and one wake frees them while both threads keep
     // storing every cycle. From then on the store lookups must alternate.
-    hold_lock[1].valid = 1'b1;
-    hold_lock[1].addr  = line_addr(ShareSet, 0);
     hold_lock[2].valid = 1'b1;
-    hold_lock[2].addr  = line_addr(ShareSet, 1);
+    hold_lock[2].addr  = line_addr(ShareSet, 0);
+    hold_lock[3].valid = 1'b1;
+    hold_lock[3].addr  = line_addr(ShareSet, 1);
     store_word(0, ShareSet, 0, 1, {$urandom, $urandom});
     store_word(1, ShareSet, 1, 1, {$urandom, $urandom});
     share_on = 1'b1;
@@ -1621,6 +1671,54 @@ module tb_core
         errors++;
       end
       tx_op(0, OP_TXEND);
+      wait_quiet();
+    end
+
+    // A plain store of thread 0 meets thread 1's escalation hold on a line in
+    // thread 1's read set, and the hold ends by the holder's commit at the
+    // edge after the store's S1 or S2 cycle. No wake event is sent, so the
+    // store must run again from the state it sees, well before the park
+    // time-out.
+    for (int unsigned variant = 0; variant < 2; variant++) begin
+      logic        in_s2;
+      int unsigned changed;
+      int unsigned performed;
+      in_s2 = variant[0];
+      wait_quiet();
+      if (!states[14][1].valid) install(14, 1);
+      tx_op(1, OP_TXBEGIN);
+      states[14][1].rd[1] = 1'b1;
+      thread_state[1].escalated <= 1'b1;
+      thread_state[1].window_closed <= 1'b0;
+      @(posedge clk);
+      fork
+        store_word(0, 14, 1, 2, {$urandom, $urandom});
+      join_none
+      while (!(in_s2 ? (u_req.u_store.s2_valid_q && u_req.u_store.s2_q.thread == 0)
+                     : (u_req.u_store.s1_valid_q && u_req.u_store.s1_q.thread == 0))) begin
+        @(posedge clk);
+      end
+      @(posedge clk);
+      changed = cycle;
+      thread_state[1].escalated <= 1'b0;
+      thread_state[1].active <= 1'b0;
+      thread_state[1].depth <= '0;
+      states[14][1].rd[1] = 1'b0;
+      performed = 0;
+      while (performed == 0 && cycle < changed + 40) begin
+        @(posedge clk);
+        if (u_req.u_store.sdb_push_valid_o && u_req.u_store.thread == 0
+            && u_req.u_store.line == line_addr(14, 1)) begin
+          performed = cycle;
+        end
+      end
+      $display("unit-core: hold end in %s: store performed %0d cycles after the commit",
+               in_s2 ? "S2" : "S1", performed - changed);
+      if (performed == 0 || performed > changed + 16) begin
+        $display("FAIL unit-core: a store held by the sibling's escalation was not run again after the hold ended in its %s cycle",
+                 in_s2 ? "S2" : "S1");
+        errors++;
+      end
       wait_quiet();
     end
 

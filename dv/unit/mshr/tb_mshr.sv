@@ -191,6 +191,8 @@ module tb_mshr;
       .copy_valid_i       (copy_valid),
       .copy_i             (copy),
       .copy_ready_o       (copy_ready),
+      .copy_live_i        (1'b0),
+      .copy_done_o        (),
       .lock_o             (mshr_lock),
       .snp_set_lock_i     (snp_set_lock),
       .victim_valid_o     (victim_valid),

@@ -92,6 +92,8 @@ module tb_mshr_held;
       .copy_valid_i       (1'b0),
       .copy_i             ('0),
       .copy_ready_o       (copy_ready),
+      .copy_live_i        (1'b0),
+      .copy_done_o        (),
       .lock_o             (lock),
       .snp_set_lock_i     ('0),
       .victim_valid_o     (victim_valid),

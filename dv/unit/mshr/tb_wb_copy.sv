@@ -85,6 +85,8 @@ module tb_wb_copy;
       .copy_allowed_i     (1'b1),
       .copy_stale_i       (1'b0),
       .copy_ready_o       (copy_ready),
+      .copy_live_i        (1'b0),
+      .copy_done_o        (),
       .lock_o             (lock),
       .lock_way_o         (),
       .snp_set_lock_i     (snp_set_lock),

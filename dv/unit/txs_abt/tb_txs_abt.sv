@@ -147,6 +147,7 @@ module tb_txs_abt;
       .sig_insert_valid_o(sig_insert_valid),
       .sig_insert_o      (sig_insert),
       .flash_i           (flash),
+      .copy_keep_i       ('0),
       .thread_state_i    (thread_state),
       .abort_valid_o     (txs_abort_valid),
       .abort_o           (txs_abort),
