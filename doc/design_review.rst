@@ -888,3 +888,38 @@ failing case before it was fixed.
      - medium
      - Not fixed. Listed in the README's known issues.
      - ``stress_marked_copies`` (seed 15, a listed known failure)
+   * - 56
+     - With copy-waiting stores, the registered lookup copy of the state
+       words replayed a rollback as invalidating every W line, while the
+       flops kept a copy-pending line valid, so a lookup in the cycle after
+       the rollback saw the line as invalid.
+     - high
+     - The copy-pending lines go to the lookup replay as well, registered with
+       the flash they meet.
+     - ``copy_wait_snoop``, ``copy_pending_abort``
+   * - 57
+     - The copy-pending mark first cleared when the copy had read the line.
+       An abort after the read then invalidated the line as any W line, so a
+       copy that waited for a writeback entry no longer left the line clean
+       and exclusive, as section 6.3 of the interface specification requires.
+     - medium
+     - The mark clears once the copy has read the line and taken its
+       writeback entry, and the waiting entries are released then.
+     - ``copy_wait_abort``
+   * - 58
+     - The copy engine's interlock parked the owner's later stores to the
+       copied line, so a thread still waited for a copy in its queue.
+     - medium
+     - Tracked stores of the owner to the line of the copy under way pass the
+       engine's interlock and enter as copy-waiting entries.
+     - ``perf_hit_throughput``, ``unit-core``
+   * - 59
+     - A store parked on an escalation hold or an interlock was run again only
+       by wake events. When the hold or interlock ended in the store's own S1
+       or S2 cycle, the only event that could wake it had already passed.
+     - high
+     - A store parked on a hold or an interlock is judged again in every cycle
+       from the locks and the thread state (section 4.5 of the interface
+       specification).
+     - ``unit-core`` (escalation hold phase, the holder's commit only),
+       ``escalation_sibling_held``, ``progress_one_line``

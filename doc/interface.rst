@@ -420,9 +420,10 @@ with the invalidated line.
 A store writes the bytes of ``data`` selected by ``mask`` into the aligned
 8-byte word at ``addr``. It is performed when it enters the store data buffer,
 which requires its line to be valid and exclusive in the cache. A store that
-cannot be performed at once (miss, upgrade, clean copy, interlock, escalation
-hold) is parked in the store queue of its thread and performed when the cause
-ends. A store is tracked when its thread is in a transaction and not
+cannot be performed at once (miss, upgrade, interlock, escalation hold, or a
+clean copy while two other copy requests wait) is parked in the store queue of
+its thread and performed when the cause ends. A tracked store whose line needs
+a clean copy is performed at once as a copy-waiting entry (section 6.3). A store is tracked when its thread is in a transaction and not
 suspended. A tracked store sets W for its thread when it is performed. A store
 gets no response.
 
@@ -462,11 +463,18 @@ A clean copy ends or is skipped    stores waiting for a clean copy
 A scrub action releases its line   stores parked on the scrubber's interlock
 =================================  ============================================
 
-A store parked for any cause other than its own accepted miss is run again by
-each of these wakes and by the end of every install entry that had a store
-miss. A parked store that no wake has run again enters the pipe 65 cycles after
-the cycle in which it was parked, or one cycle later when the sibling thread's
-store takes the pipe in that cycle.
+A store parked on an interlock of its line or on an escalation hold (section
+5.7) is run again when that cause ends, and by nothing else. It enters the
+pipe in the cycle after the first cycle after its park in which no interlock
+covers its line and the sibling thread is not escalated with its RETRY window
+open, or one cycle later when the sibling thread's store takes the pipe in
+that cycle. A cause that ends in the store's own S1 or S2 cycle is therefore
+seen. A store parked for another cause than these and its own accepted miss
+(a refused miss, a clean copy request that waits, or a woken load of the line
+ahead of it) is run again by each of the wakes of the table and by the end of
+every install entry that had a store miss. A parked store that no wake has run
+again enters the pipe 65 cycles after the cycle in which it was parked, or one
+cycle later when the sibling thread's store takes the pipe in that cycle.
 
 4.6 TX operations
 -----------------
@@ -738,24 +746,59 @@ abort only invalidates such lines.
 6.3 Clean copy before speculation
 ---------------------------------
 
-A tracked store to a line that is dirty and lacks W for its thread first
-copies the line into a writeback buffer entry. The entry sends WB_KEEP_EXCL
-and its data and keeps the line, snoopable, until RSP_COMP. The L1 line
-becomes clean and exclusive, and the store is performed once the copy has
-been read out. A line filled for a store arrives clean and needs no copy. At
-most one writeback per line is in flight, so a second writeback of a line
-waits for the first one's RSP_COMP.
+A tracked store to a line that is dirty and lacks W for its thread needs a
+copy of the line in a writeback buffer entry. The entry sends WB_KEEP_EXCL
+and its data and keeps the line, snoopable, until RSP_COMP. A line filled for
+a store arrives clean and needs no copy. At most one writeback per line is in
+flight, so a second writeback of a line waits for the first one's RSP_COMP.
 
-A copy that has not started, because an earlier copy is still being made,
-is cancelled when a snoop of its line is looked up first. The store then
-acts on the state the snoop leaves, and misses or sends UPGRADE if the line
-was invalidated or downgraded. WB_KEEP_EXCL is sent only for a line that the
-L1 holds modified when the copy is read out.
+The store does not wait for the copy in its queue. It is performed in S2 as a
+copy-waiting entry of the store data buffer: W is set for its thread, the
+line is marked copy-pending and the copy is requested, and the store pipe
+takes the next store in the following cycle. A copy-waiting entry is written
+to its bank only after the copy has read the line and taken its writeback
+entry. The copy-pending mark then clears and the entries of the line become
+ordinary entries. The line stays dirty, because those entries make it newer
+than the copy. A copy whose waiting entries have all been dropped leaves the
+line clean and exclusive instead.
 
-Such a copy is also cancelled when the thread of its store aborts, or when
-its line is marked for a state-word parity error. The aborted store is dropped
-as section 6.2 gives, and the marked line is written back as the poisoned
-WB_FULL of section 9.2.
+While a line is copy-pending, every later tracked store of its thread to the
+line is also performed as a copy-waiting entry, whatever its lookup showed,
+and no second copy is requested. A store in S1 takes W and the mark from a
+store of the same line in S2. The store data buffer keeps these rules for a
+copy-waiting entry:
+
+* It never combines with an older entry of its word that is not
+  copy-waiting, such as an untracked store made before TXBEGIN.
+* Like every entry, it reads its word for a partial merge only after every
+  older entry of that word has been written.
+* The drain before a whole-line read waits only for the entries of the line
+  that are not copy-waiting. Copy-waiting entries are not drained and do not
+  count toward the drain bound of section 8, so the copy never waits for the
+  store that waits for it.
+
+Loads of the owning thread forward from a copy-waiting entry as from any
+entry of their thread. A sibling access and a snoop see the W bit as on any
+W line (section 5.3), and a snoop that reads the line's data reads the
+committed line in the banks, never a copy-waiting entry. A copy-pending line
+is never chosen as a victim, because its store data buffer entries hold its
+way.
+
+Copy requests wait in order in two registers while the copy engine makes
+another copy. A tracked store that needs a copy while both are full parks and
+is run again when a copy ends (section 4.5). The oldest request is not offered
+to the copy engine while a snoop interlocks its line. The snoop
+either aborts the owner, which cancels the request, or is answered
+SRSP_RETRY during the owner's RETRY window and changes nothing.
+
+A copy that has not started is cancelled when the thread of its store aborts,
+or when its line is marked for a state-word parity error, because every mark
+rolls both threads back. The abort drops the copy-waiting entries of the
+thread, clears W and the copy-pending mark, and leaves the line valid and
+dirty with its committed data, because memory does not have that data. The
+marked line is written back as the poisoned WB_FULL of section 9.2.
+WB_KEEP_EXCL is sent only for a line that the L1 holds modified when the copy
+is read out.
 
 A copy under way is cancelled too if a mark is seen before its line read has
 answered. The copy engine sees the mark when the flush names the copy's line,
@@ -805,12 +848,21 @@ follows it as section 9.2 gives.
 A copy that has started is not cancelled by an abort of its store's thread.
 The copy engine interlocks the line and reads it before it asks for a
 writeback entry, so a copy that waits for an entry has already read the line.
-Its data is the line's committed data, because the line has no W bit while
-its copy is being made. The copy therefore sends WB_KEEP_EXCL and its data
-even when the abort comes first. Unless a snoop acts on the line meanwhile,
-the line is then left valid, clean and exclusive in the L1 with that data.
-The aborted store is dropped, and the next tracked store to the line needs
-neither a copy nor a fabric request.
+Its data is the line's committed data, because the copy-waiting entries are
+not in the banks while the copy is being made. The copy therefore sends
+WB_KEEP_EXCL and its data even when the abort comes first. The abort drops
+the copy-waiting entries and keeps the line valid, as above, and unless a
+snoop acts on the line meanwhile the copy then leaves it clean and exclusive
+in the L1 with that data. The next tracked store to the line needs neither a
+copy nor a fabric request. An abort after the mark has cleared invalidates the
+line as any W line, and the copy still sends the committed data.
+
+The copy-pending mark is kept with the copy request, not in the line state
+word, so a state-word parity error never hides it. Reset clears the mark, the
+request and every store data buffer entry. When the store data buffer is full
+of copy-waiting entries, a store that needs an entry is run again until a copy
+releases its line's entries, and the copies still run because they never wait
+for those entries.
 
 6.4 Meeting of commit and abort
 -------------------------------
@@ -1152,7 +1204,9 @@ it.
      - The line is interlocked from before the store data buffer drain check
        until its flops change. Stores to it park, loads return LD_REPLAY, and
        lookups already in flight finish first. The store is then performed
-       against the new state. An R or W bit set in the cycle in which the
+       against the new state. Tracked stores of the copy's own thread are the
+       exception: they pass the copy's interlock and are performed as
+       copy-waiting entries while the line is copy-pending (section 6.3). An R or W bit set in the cycle in which the
        line is chosen as the victim goes with the line.
      - ``meet_store_during_copy``, ``pipe_install_victim_load``,
        ``meet_victim_tracked_load``, ``unit-txs-abt`` (test_victim_meet)
@@ -1177,8 +1231,9 @@ it.
      - An install does not evict a line whose clean copy is waiting or under
        way. The way of such a line is left out of the victim choice (section
        4.3), so the install takes another way of the set even while the copy
-       waits for a writeback entry. At most two lines are held (the copy being
-       made and one waiting request). A copy asked for after the install's
+       waits for a writeback entry. At most three lines are held (the copy
+       being made and two waiting requests, whose copy-waiting entries hold
+       their ways). A copy asked for after the install's
        victim request was taken, and naming the line chosen, makes the
        install ask again. A waiting copy whose way has been filled with
        another line is not made, and its store looks the line up again.
@@ -1268,8 +1323,12 @@ it.
      - ``meet_snoop_writeback_in_flight``, ``pipe_superseded_copy_snoop``,
        ``model_copy_superseded_snoop``
    * - A snoop and a waiting clean copy of the line
-     - The copy is cancelled when the snoop is looked up first, and the store
-       acts on the state the snoop leaves (section 6.3).
+     - The line is copy-pending and has the owner's W, so the snoop conflicts
+       (section 5.3). It aborts the owner, which cancels the request and drops
+       the copy-waiting entries, and then acts on the line, which stays valid
+       and dirty with its committed data. During the owner's RETRY window it
+       is answered SRSP_RETRY. The request is not offered to the copy engine
+       while the snoop interlocks the line (section 6.3).
      - ``copy_wait_snoop``
    * - A snoop of a line marked for a state-word error
      - If the flush of the line has started, the snoop waits for it and is
@@ -1325,12 +1384,57 @@ it.
      - ``pipe_commit_victim_install``, ``unit-snp`` (test_vb_search, commit
        only)
    * - An abort and a clean copy for a store of its thread
-     - A copy that has not started is cancelled. A copy that has started,
+     - The copy-waiting entries of the thread are dropped, W and the
+       copy-pending mark are cleared, and the line stays valid and dirty. A
+       copy that has not started is cancelled. A copy that has started,
        including one that has read its line and waits for a writeback entry,
        sends WB_KEEP_EXCL with the committed data and leaves the line
        clean and exclusive (section 6.3).
-     - ``copy_wait_flush`` (copy not started), ``copy_wait_abort``,
-       ``copy_abort_started``
+     - ``copy_wait_flush`` (copy not started), ``copy_pending_abort``,
+       ``copy_wait_abort``, ``copy_abort_started``
+   * - A store to a copy-pending line
+     - A tracked store of the owner is performed as a copy-waiting entry and
+       requests no copy, also one cycle behind the store that made the line
+       copy-pending. It does not combine with an older entry of its word that
+       is not copy-waiting. A store of the sibling or an untracked store of
+       the owner conflicts with W as on any W line (section 5.3).
+     - ``copy_pending_commit``, ``copy_pending_merge_older``, ``unit-core``
+       (transactions phase)
+   * - A sibling load of a copy-pending line
+     - The load sees the owner's W and aborts it (CONFLICT_SIB), as on any W
+       line, and then returns the committed word.
+     - ``copy_pending_sibling_load``
+   * - A scrub action and a copy-pending line
+     - The scrubber meets the committed line in the banks, because the
+       copy-waiting entries are not written yet. A corrected word is written
+       back as for any line. An uncorrectable word aborts the owner with ECC
+       as for any W line, and the abort then keeps the line valid and dirty as
+       in the abort row above.
+     - No test
+   * - A state-word error mark and a copy-pending line
+     - The mark rolls both threads back, which drops the copy-waiting entries
+       and the waiting request. The mark is not held in the state word, so an
+       upset never hides it. The line then leaves only as the poisoned WB_FULL
+       (section 9.2).
+     - ``copy_wait_flush`` (state parity rounds), ``copy_marked_line``
+   * - Reset and a copy-pending line
+     - Reset clears the copy requests, the copy-waiting entries and the
+       mark with every line of the cache. No copy of the line leaves after
+       reset.
+     - ``copy_pending_reset``
+   * - A full store data buffer of copy-waiting entries
+     - A store that needs an entry is run again until a copy has released
+       its line's entries. The copies still run, because their drain never
+       waits for copy-waiting entries, and TX operations of other threads wait
+       behind their stores as usual.
+     - ``copy_pending_full_buffer``
+   * - An escalation hold or an interlock that ends in the S1 or S2 cycle of a store it stops
+     - A store that parks on the hold or the interlock in that cycle is run
+       again in the second cycle after it, judged from the thread state and
+       the locks that follow the end (section 4.5). A store whose S2 cycle
+       already sees the end is not parked.
+     - ``unit-core`` (escalation hold phase, ended by the holder's commit),
+       ``escalation_sibling_held``
    * - Two misses to one line in one cycle
      - They share one MSHR and send one request, RD_UNIQUE if either is a
        store.

@@ -84,8 +84,9 @@ entry, so no encoder lies between the write choice and the bank. The write
 choice is formed for every possible read choice of the same cycle, and the
 read then selects one of them.
 Any whole-line read (clean copy, eviction, snoop data, move to the victim
-buffer) first waits until no buffer entry matches the line, and matching
-entries drain ahead of others. A way with a pending entry is never a victim,
+buffer) first waits until no buffer entry matches the line, except the
+copy-waiting entries described below, and matching entries drain ahead of
+others. A way with a pending entry is never a victim,
 and neither is a way whose line the copy engine holds (section 3.4).
 A bank read or write that the scheduler refuses is requested again until it
 is granted, and after 8 refusals in a row the scheduler takes the bank from
@@ -94,9 +95,37 @@ bounded the same way. The scheduler arbitrates the other requesters as if the
 loads were absent, in an order that depends only on flops, and then removes
 the banks that the loads hold, so a load request only selects the row at a
 bank port.
-A store that needs a clean copy parks, and its request waits in a one-entry
-register until the copy engine of the MSHR unit takes it. A snoop that locks
-the line meanwhile cancels the request, and the store looks the line up again.
+A store that needs a clean copy is performed in S2 as a copy-waiting entry.
+Its SET_WRITE sets W as for any tracked store, and its request waits in a
+two-entry queue until the copy engine of the MSHR unit takes it. The
+copy-pending mark is that queue and the store pipe's record of the copy under
+way, each entry with its set, way and thread, so the line state word gains no
+bit. S2 compares its line with all three, which also covers the store one
+cycle behind, and a later tracked store of the owner to the line enters as
+copy-waiting too. The owner's tracked stores pass the copy engine's interlock
+on the line, because the engine changes no line state of a copy that keeps
+waiting stores. A store that needs a copy while the queue is full parks until
+a copy ends.
+
+The buffer keeps a waiting flag per entry. A waiting entry is not eligible for
+a write and combines only with waiting entries, and the slot it publishes
+carries the flag, so the whole-line drain skips it while the victim choice
+still counts its way as held. The copy engine samples whether the copy still
+has waiting stores as it takes its writeback entry. If so, it sends no CLEAN
+update, the line stays dirty, and one cycle after the engine's last step the
+store pipe names the set and way to the buffer, which clears the flag of
+every entry of the line, including one pushed in that cycle. Otherwise the
+engine sends CLEAN as before. The store pipe gives ``stv_txs`` the three
+records while they are live, and a rollback leaves the valid and dirty bits of those
+lines, in the flops and in the registered lookup replay of ``stv_txs_lookup``
+alike. A rollback of the owner cancels a waiting request and drops the
+waiting entries with the other tracked entries of the thread. A snoop
+interlock on the line holds the request back without cancelling it.
+
+A store parked on an interlock or an escalation hold is judged again in every
+cycle from the locks and the thread state, and it is woken by the first cycle
+in which neither covers the head of its queue. It no longer listens to MSHR
+wakes.
 
 3.3 Snoop pipe
 --------------
@@ -161,7 +190,7 @@ win.
 
 Victims are chosen in this order: an invalid way, a way without R or W (by
 PLRU), a way with R only, and last a W way. A way with store data waiting and
-a way held by the copy engine (the copy under way and the one waiting
+a way held by the copy engine (the copy under way and the oldest waiting
 request) are never chosen. stv_mshr_install_seq marks the copy engine's ways in
 its victim request, and stv_tag registers them with the store data buffer
 ways when the request is taken, so the answer path does not grow. When every
