@@ -143,6 +143,8 @@ named beside it, which run under `make test`.
 | Conflicts found in the signatures, the victim buffer and accesses in flight | `evict_read_set_snoop_evicted_line`, `review_two_installs_w_victim_snoop`, `review_swap_back_snoop`, `sibling_same_cycle` |
 | Commit, and an abort note within 12 cycles of snoop accept at write sets of 1 and 400 lines | `commit_basic`, `perf_abort_latency_1`, `perf_abort_latency_400` |
 | A clean copy of a dirty line before its first tracked store | `abort_restores_image`, `meet_store_during_copy` |
+| Stores that wait for their line's clean copy in the store data buffer, with W set and the line marked copy-pending | `copy_pending_abort`, `copy_pending_commit`, `copy_pending_merge_older`, `copy_pending_sibling_load`, `copy_pending_full_buffer`, `copy_pending_reset` |
+| Stores parked on an interlock or an escalation hold run again when the cause ends, also in their own S1 or S2 cycle | `escalation_sibling_held`, `unit-core` |
 | The 32-line limit of constrained transactions | `constrained_33rd_line`, `constrained_32_lines_commit` |
 | Escalation through the token, with a 2,048-cycle RETRY window | `escalation_token`, `escalation_retry_window`, `escalation_sibling_held`, `progress_one_line` |
 | 16 MSHRs, each request at the port in the earliest cycle that the specification allows | `perf_miss_bandwidth` (known issue 2), `mshr_miss_request_latency` |
@@ -176,7 +178,7 @@ except where the row says otherwise.
 
 | Target | Requirement | Measured | Make target (test) |
 |---|---|---|---|
-| Hit throughput, random hits in transactions, 20,000 cycles, a load on both ports and a store offered in every cycle | at least 1.9 loads and 1 store per cycle | 1.891 loads, 0.981 stores per cycle (0.008 clean copies per store); misses (known issue 1) | `make test` (`perf_hit_throughput`) |
+| Hit throughput, random hits in transactions, 20,000 cycles, a load on both ports and a store offered in every cycle | at least 1.9 loads and 1 store per cycle | 1.890 loads, 1.000 stores per cycle with no idle store slot (160 clean copies, 0.008 per store); 2,200 load replays, 1,331 of them port-1 bank conflicts; loads miss (known issue 1). Measured on this branch with `./vstv --test perf_hit_throughput --seed 11` | `make test` (`perf_hit_throughput`) |
 | Abort latency, snoop accept to abort note | 12 cycles or fewer at write sets of 1 and 400 lines | 5 and 5 cycles | `make test` (`perf_abort_latency_1`, `perf_abort_latency_400`) |
 | Error injection, one per 1,000 accesses over 200,000 accesses | no silent corruption, every single-bit error corrected | 200 injected, 200 handled as specified, none missed | `make test` (`inject_errors`) |
 | Progress, 8 agents on one line | every escalated constrained transaction commits within 5 attempts | worst 5 attempts (390 escalated L1 commits) | `make test` (`progress_one_line`) |
@@ -197,7 +199,7 @@ except where the row says otherwise.
 
 Each line is a failing test, a missed target or a feature not yet built, with its reason.
 
-1. `perf_hit_throughput` misses both halves of its target with a load offered on both load ports and a store on the store port in every cycle: 1.891 loads and 0.981 stores per cycle against 1.9 and 1. Port-1 bank-conflict replays, which the specification requires, cost 1,306 load slots, and in 386 cycles neither thread has a store ready because both store queues wait behind clean copies. Letting a store wait in the store data buffer while its clean copy runs would remove the second loss. It needs a copy-pending mark in the line state, the thread in the copy request and snoop holds on the waiting line, and was not built. This target has had three rounds of work.
+1. `perf_hit_throughput` misses the load half of its target with a load offered on both load ports and a store on the store port in every cycle: 1.890 loads per cycle against 1.9. The store half is met (1.000 stores per cycle, no idle store slot), because a store that needs a clean copy now waits for it in the store data buffer. Of the 2,200 load replays, 1,331 are port-1 bank conflicts, which the specification requires (a bank row holds one word, so two ports on one bank and one row always read the same word), and most of the others are loads over a store of their own thread that is still in its store queue. The stream keeps both queues nearly full, so about one load in 50 meets such a store. Forwarding a queued full-word store to a later load of its thread would remove most of them. It reaches the load pipes and was not built. This target has had four rounds of work.
 2. `perf_miss_bandwidth` misses: 7.504 B per cycle against 8 at a 128-cycle fabric latency. 8 B per cycle needs every MSHR turned over in 128 cycles, which leaves nothing for the second beat or the L1 itself. A use takes 136.46 cycles, 129.33 from the REQ to the last RDAT beat and 7.13 in the L1 (allocation, the send from the MSHR flops, the registered REQ and RDAT ports, and about 3 cycles in which the MSHR waits for its install's victim way). The MSHR is kept until then so that an install refused a way can hand its line back (known issue 15), which cost 0.17 B per cycle against the 7.672 measured before that change. Asking for the victim way while the data beats arrive would win most of it back and was not built. The install path is not the limit (`perf_install_rate`).
 3. Full-size synthesis misses the clock. `make synth` finishes at 693,012 cells and 106 macros with setup slack, after pre-placement buffering, of -1,606.3 ps at WC and +388.2 ps at BC (-2,929.3 ps and -355.0 ps for the RTL before the last round of timing work, with the same script). The worst path runs from a load pipe's hold flop to the corrected-word writeback code in `u_data`. The worst WC slack per unit is -1,592 ps in `u_ras`, -1,486 ps in `u_sig`, -1,448 ps in `u_txs`, -1,312 ps in `u_mshr`, -1,074 ps in the store data buffer, -823 ps in `u_tag` and -615 ps in `u_abt`. The victim and scrub state reads are still combinational. The run was made before the `stv_txs` lookup read moved into its own module, which changed no logic. This target has had two rounds of work.
 4. Layout, unit by unit at the layout configuration (section 4 of `doc/synthesis.rst`): `stv_abt`, `stv_txs`, `stv_ras` and `stv_snp` pass on their current RTL, with `stv_snp` changed since only by an assertion, and so do the submodules `data_bank`, `data_fix`, `data_line_wr` and `req_miss_table`. `stv_tag` passes (+14.9 ps WC setup) on the RTL before the ways held by clean copies joined its blocked ways and before the RAM wrapper resets. The layouts of `stv_fab` and `stv_wb` on their current RTL were stopped in detailed routing for lack of time, at +18.0 ps and -2.5 ps WC setup after global routing (the `stv_wb` path runs from its buffer RAM through the SECDED decode to `snp_read_rsp_o`). `stv_mshr` has 45,496 cells after placement, above 40,000, so it must be laid out by submodule, which `syn/syn.mk` does not do yet. `stv_sig` and the submodules `data_line_rd`, `data_sched`, `data_scrub`, `req_load_pipe0`, `req_load_pipe1`, `req_sdb` and `req_store_pipe` have not been laid out. `stv_data` and `stv_req` are above 40,000 cells each, so they are laid out by submodule (`PNR_SUBUNITS`, `make pnr-subunits`), and the logic of the two unit tops is not laid out on its own.
@@ -209,7 +211,7 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 10. The registered lookup copies of the state words and their correction flops carry no parity, so an upset of the state planes during S1 is seen one cycle later, through the both-thread TXS_PARITY abort of the next flash.
 11. A state-word parity error waits for a read of the snoop tag copy before it is logged, so its log entry and counter can wait while snoop lookups keep that copy busy, and more than 7 such errors waiting at once saturate the queue (an assertion in simulation). The abort is not delayed. The error counters lag the error log by one cycle, as the specification states.
 12. A line marked for a state-word parity error after the copy engine has let go of its clean copy (after the copy's CLEAN update and outside the rollback hold of section 6.3 of the specification) is acted on only when the flush's poisoned WB_FULL reaches the writeback buffer. Until then the copy's REQ and beats leave unpoisoned, with the ECC-checked data read before the mark. A line that the flush does not yet name because another marked line comes first, and a mark made by a commit flash, are met the same way. These were found by reasoning and have no test.
-13. A store parked for another cause than its own miss (a refused miss, a lock) is woken by every MSHR store wake, and its next pass may find the same cause again. Store pipe passes are not visible at the ports, so this cost was not measured.
+13. A store parked on an interlock or an escalation hold is now run again only when that cause ends. A store whose miss was refused is still run again by every MSHR store wake, which is the event that can free an MSHR for it, and its next pass may find every MSHR busy again. `store_parked_many_misses` does not count store pipe passes, which are not visible at the ports, so this cost was not measured.
 14. The L1 relies on the home node for late answers to resent requests. Rule 12 of section 7.5 of the specification requires every answer to a resent request to arrive within FAB_TIMEOUT cycles of the resend or never, and within that bound no answer is taken by a request it does not answer (`fabric_late_repeat_read`, `fabric_late_repeat_writeback`, `fabric_late_repeat_token`). Beyond the bound, a repeat is dropped unless the next request on its id has itself been resent, and an answer of the resend's generation that arrives before the resend has left is taken. Both were found by reasoning and have no test.
 15. An install that waits for a writeback entry while it holds the single victim read-out buffer, next to an install of another set that waits for that buffer, takes both install entries, so a fill of a third set waits until a writeback is answered. The wait is bounded by the home node's answers and FAB_TIMEOUT (section 4.3 of the specification). Victim-buffer swap-back installs never give their entry back. Both were found by reasoning and have no test.
 16. Model case PM4 (a resent TOKEN_REL acted on twice by the home node) cannot be reached at the ports, because the L1 has one token id that rests after a resend. Its test fails only with that rest also removed (section 10.1 of `doc/protocol_model.rst`). Every other model case has a test that fails on a copy without its rule, or, for PP2, PP5 and PP7, without the rule and the logic that also covers it.

@@ -11,10 +11,10 @@ of every port event and every failure instead of the first.
    over a 20,000-cycle window.
    Expected: at least 1.9 loads and 1 store per cycle (the targets of the
    requirements).
-   Seen: 1.891 loads and 0.981 stores per cycle, with 1,306 port-1
-   bank-conflict replays (section 4.4, case 1) and 386 cycles in which
-   neither thread had a store ready because both store queues waited behind
-   clean copies (section 6.3).
+   Seen: 1.890 loads and 1.000 stores per cycle, with no idle store slot.
+   Of 2,200 load replays, 1,331 are port-1 bank conflicts (section 4.4, case
+   1) and nearly all others are loads over a store of their own thread still
+   in its store queue (section 4.4, case 4), so the load target is missed.
 
 2. The miss bandwidth is below 8 B per cycle (perf_miss_bandwidth).
    Stimulus: a stream of load misses with 16 MSHRs busy at a 128-cycle
@@ -68,3 +68,15 @@ of every port event and every failure instead of the first.
    cycles after it (section 6.3).
    Seen: the REQ leaves 1 cycle after the abort note, because the
    writeback buffer keeps an offered request up until the port takes it.
+
+7. No round of copy_marked_line meets a mark between the copy's line read
+   and the sending of its data (copy_marked_line).
+   Stimulus: thread 1 reads dirty Y, a state-word upset is armed on Y's next
+   update, thread 1 stores to Y, and TXABORT or a snoop of Z aborts it.
+   Expected: at least one round in which the abort flash marks Y while the
+   copy's data is still to leave.
+   Seen: every round's mark falls before the copy reads the line, because
+   the store is now performed at once as a copy-waiting entry (section 6.3),
+   so the update after the read is the store's own SET_WRITE and the upset is
+   found before the copy starts. Every mark is still handled as the
+   specification requires, and only the coverage condition fails.
