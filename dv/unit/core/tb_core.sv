@@ -1674,6 +1674,45 @@ module tb_core
       wait_quiet();
     end
 
+    // A store parked on an interlocked line is passed over by MSHR store wakes,
+    // which end other causes, and runs again once the interlock is released
+    begin
+      int unsigned passes;
+      int unsigned wakes;
+      wait_quiet();
+      if (!states[ShareSet][0].valid) install(ShareSet, 0);
+      hold_lock[2].valid = 1'b1;
+      hold_lock[2].addr  = line_addr(ShareSet, 0);
+      passes = 0;
+      wakes = 0;
+      fork
+        store_word(0, ShareSet, 0, 3, {$urandom, $urandom});
+      join_none
+      repeat (40) begin
+        @(posedge clk);
+        passes += lookup_valid[LookupSt] && lookup_req[LookupSt].addr == line_addr(ShareSet, 0);
+        if (cycle % 4 == 0) begin
+          share_wake = 1'b1;
+          wakes++;
+        end else begin
+          share_wake = 1'b0;
+        end
+      end
+      share_wake = 1'b0;
+      hold_lock = '0;
+      repeat (8) begin
+        @(posedge clk);
+        passes += lookup_valid[LookupSt] && lookup_req[LookupSt].addr == line_addr(ShareSet, 0);
+      end
+      wait_quiet();
+      $display("unit-core: interlocked store: %0d store pipe passes under %0d MSHR wakes", passes, wakes);
+      if (passes != 2) begin
+        $display("FAIL unit-core: a store parked on an interlock ran %0d times, once before and once after the release expected",
+                 passes);
+        errors++;
+      end
+    end
+
     // A plain store of thread 0 meets thread 1's escalation hold on a line in
     // thread 1's read set, and the hold ends by the holder's commit at the
     // edge after the store's S1 or S2 cycle. No wake event is sent, so the

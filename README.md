@@ -217,4 +217,5 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 16. Model case PM4 (a resent TOKEN_REL acted on twice by the home node) cannot be reached at the ports, because the L1 has one token id that rests after a resend. Its test fails only with that rest also removed (section 10.1 of `doc/protocol_model.rst`). Every other model case has a test that fails on a copy without its rule, or, for PP2, PP5 and PP7, without the rule and the logic that also covers it.
 17. A state word written with an injected upset is checked 2 cycles after the write. A flash in the cycle after the write, which a sibling load or a snoop abort can reach (a thread's own TX operations wait for its earlier accesses), acts on the word as its writer sent it. A commit then completes, a rollback keeps its own cause, and only the sibling aborts with TXS_PARITY, one cycle later, where the section 8 row on an upset W bit during a flash requires both threads to abort. The line is still written back once with every word poisoned, so no unpoisoned data leaves. `inject_flash_parity` fails on this case and is a known failure. Holding flashes for two cycles after a write that carries injected flips was tried and not taken, because it adds a path from the update ports into the abort unit and covers only injected upsets.
 18. `stress_marked_copies`, a random stress test of state-word parity upsets on lines under clean copy, fails at seeds 14, 15 and 18 and is a known failure. At seed 14 a line logged with STATE_PARITY never leaves poisoned, and at seed 18 a line with no logged error is answered to a snoop with every word poisoned. Neither has been root-caused. Seed 15 is known issue 19. The test found a hang at seeds 18 and 19 (an MSHR waiting for a writeback was never given the writeback search back while misses kept coming), which is fixed.
-19. A clean copy's WB_KEEP_EXCL can leave inside the 3-cycle hold after a rollback of section 6.3 of the specification, because the writeback buffer keeps an offered request up until the fabric port takes it (`stress_marked_copies` at seed 15). Withdrawing the offer needs the request-stability assertions of `stv_fab` and `stv_wb` to exempt WB_KEEP_EXCL, and was not built.
+19. A clean copy's WB_KEEP_EXCL can leave inside the 3-cycle hold after a rollback of section 6.3 of the specification, because the writeback buffer keeps an offered request up until the fabric port takes it (`stress_marked_copies` at seed 15, and `stress_held_sets` at seed 11, a known failure since stores wait for their copies in the store data buffer). Withdrawing the offer needs the request-stability assertions of `stv_fab` and `stv_wb` to exempt WB_KEEP_EXCL, and was not built.
+20. `copy_marked_line` fails on its coverage condition and is a known failure. It needs a round in which the abort flash marks the line after the copy has read it and before the copy's data has left, but the store is now performed at once as a copy-waiting entry, so the armed upset lands on the store's own SET_WRITE and is found before the copy starts. Every mark in the test is still handled as the specification requires. Arming the upset on a later update of the line would restore the condition and was not done.

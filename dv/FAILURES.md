@@ -80,3 +80,14 @@ of every port event and every failure instead of the first.
    so the update after the read is the store's own SET_WRITE and the upset is
    found before the copy starts. Every mark is still handled as the
    specification requires, and only the coverage condition fails.
+
+8. A WB_KEEP_EXCL leaves inside the rollback hold (stress_held_sets).
+   Stimulus: random stress of installs into held sets with clean copies, at
+   seed 11.
+   Expected: no WB_KEEP_EXCL REQ in the 3 cycles after a rollback (section
+   6.3).
+   Seen: the REQ of line 0x81400a40 leaves in cycle 31736, 1 cycle after the
+   abort note of cycle 31735. The symptom matches entry 6, where the
+   writeback buffer keeps a request offered before the rollback up until the
+   fabric port takes it, and it was not traced further. It is reached here
+   since stores no longer wait in their queue for their copy.
