@@ -464,7 +464,7 @@ A scrub action releases its line   stores parked on the scrubber's interlock
 =================================  ============================================
 
 A store parked on an interlock of its line or on an escalation hold (section
-5.7) is run again when that cause ends, and by nothing else. It enters the
+5.7) is run again when that cause ends, and no wake event runs it. It enters the
 pipe in the cycle after the first cycle after its park in which no interlock
 covers its line and the sibling thread is not escalated with its RETRY window
 open, or one cycle later when the sibling thread's store takes the pipe in
