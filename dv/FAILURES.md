@@ -11,10 +11,10 @@ of every port event and every failure instead of the first.
    over a 20,000-cycle window.
    Expected: at least 1.9 loads and 1 store per cycle (the targets of the
    requirements).
-   Seen: 1.891 loads and 0.981 stores per cycle, with 1,306 port-1
-   bank-conflict replays (section 4.4, case 1) and 386 cycles in which
-   neither thread had a store ready because both store queues waited behind
-   clean copies (section 6.3).
+   Seen: 1.890 loads and 1.000 stores per cycle, with no idle store slot.
+   Of 2,200 load replays, 1,331 are port-1 bank conflicts (section 4.4, case
+   1) and nearly all others are loads over a store of their own thread still
+   in its store queue (section 4.4, case 4), so the load target is missed.
 
 2. The miss bandwidth is below 8 B per cycle (perf_miss_bandwidth).
    Stimulus: a stream of load misses with 16 MSHRs busy at a 128-cycle
@@ -86,3 +86,25 @@ of every port event and every failure instead of the first.
    says the L1 relies on the home node once the new request has been
    resent, so this is the behaviour the specification allows. Rule 12 of
    section 7.5 states the bound as an obligation of the home node.
+7. No round of copy_marked_line meets a mark between the copy's line read
+   and the sending of its data (copy_marked_line).
+   Stimulus: thread 1 reads dirty Y, a state-word upset is armed on Y's next
+   update, thread 1 stores to Y, and TXABORT or a snoop of Z aborts it.
+   Expected: at least one round in which the abort flash marks Y while the
+   copy's data is still to leave.
+   Seen: every round's mark falls before the copy reads the line, because
+   the store is now performed at once as a copy-waiting entry (section 6.3),
+   so the update after the read is the store's own SET_WRITE and the upset is
+   found before the copy starts. Every mark is still handled as the
+   specification requires, and only the coverage condition fails.
+
+8. A WB_KEEP_EXCL leaves inside the rollback hold (stress_held_sets).
+   Stimulus: random stress of installs into held sets with clean copies, at
+   seed 11.
+   Expected: no WB_KEEP_EXCL REQ in the 3 cycles after a rollback (section
+   6.3).
+   Seen: the REQ of line 0x81400a40 leaves in cycle 31736, 1 cycle after the
+   abort note of cycle 31735. The symptom matches entry 6, where the
+   writeback buffer keeps a request offered before the rollback up until the
+   fabric port takes it, and it was not traced further. It is reached here
+   since stores no longer wait in their queue for their copy.
