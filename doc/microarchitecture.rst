@@ -298,5 +298,7 @@ with the external delay that each side is timed with.
 ============================  ============================  ==========  ==========  ==========================================
 Sender port                   Receiver port                 Sender      Receiver    Reason
 ============================  ============================  ==========  ==========  ==========================================
-(none yet)
+``stv_wb.snp_read_rsp_o``     ``stv_snp.wb_read_rsp_i``     45%         55%         The line is read from the buffer macro and
+                                                                                    SECDED-decoded in the cycle it is sent,
+                                                                                    and the snoop unit only registers it.
 ============================  ============================  ==========  ==========  ==========================================

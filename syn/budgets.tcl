@@ -11,6 +11,8 @@
 # and the two fractions add up to at most one. Each split is given with its
 # reason in the timing budget section of the microarchitecture document.
 set stv_budget_splits {
+  {stv_wb  snp_read_rsp_o 0.45}
+  {stv_snp wb_read_rsp_i  0.55}
 }
 
 # -----------------------------------------------------------------------------

@@ -382,6 +382,8 @@ module stv_mshr
   line_update_t   install_update;
   logic           install_store_wake;
   line_addr_t     install_store_line;
+  logic           install_err_valid;
+  err_event_t     install_err;
 
   stv_mshr_install #(
       .Cfg(Cfg)
@@ -468,8 +470,8 @@ module stv_mshr
       .flash_i            (flash_i),
       .abort_valid_o      (abort_valid_o),
       .abort_o            (abort_o),
-      .err_valid_o        (err_valid_o),
-      .err_o              (err_o)
+      .err_valid_o        (install_err_valid),
+      .err_o              (install_err)
   );
 
   // ===========================================================================
@@ -631,6 +633,25 @@ module stv_mshr
   assign store_wake_o      = store_wake_q;
   assign line_wake_valid_o = install_store_wake;
   assign line_wake_addr_o  = install_store_line;
+
+  // Error events leave from flops
+  logic       err_valid_q;
+  err_event_t err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q <= 1'b0;
+      err_q       <= '0;
+    end else begin
+      err_valid_q <= install_err_valid;
+      if (install_err_valid) begin
+        err_q <= install_err;
+      end
+    end
+  end
+
+  assign err_valid_o = err_valid_q;
+  assign err_o       = err_q;
 
   // Interlocks. The second install takes slot 3.
   always_comb begin

@@ -707,7 +707,19 @@ module stv_snp
 
   assign srsp_o.op = entry_retry_q[head_q] ? SRSP_RETRY : (answer_data ? SRSP_ACK_DATA : SRSP_ACK);
   assign srsp_o.id = entry_id_q[head_q];
-  assign retry_sent_o = respond && entry_retry_q[head_q];
+
+  // RETRY event to RAS
+  logic retry_sent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retry_sent_q <= 1'b0;
+    end else begin
+      retry_sent_q <= respond && entry_retry_q[head_q];
+    end
+  end
+
+  assign retry_sent_o = retry_sent_q;
 
   assign sdat_valid_o = answer_state_q == ANS_BEAT0 || answer_state_q == ANS_BEAT1;
   assign sdat_o.snoop = 1'b1;
