@@ -658,7 +658,8 @@ module stv_mshr
     lock_o    = '0;
     lock_o[0] = victim_lock[0];
     lock_o[1] = copy_lock;
-    lock_o[2] = file_vb_lock.valid ? file_vb_lock : install_vb_lock;
+    lock_o[2].valid = file_vb_lock.valid || install_vb_lock.valid;
+    lock_o[2].addr = file_vb_lock.addr;
     if (Installs > 1) begin
       lock_o[3] = victim_lock[Installs-1];
     end
@@ -699,6 +700,10 @@ module stv_mshr
   a_one_swap_back :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(file_vb_lock.valid && install_vb_lock.valid));
+
+  a_swap_back_lock_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      install_vb_lock.valid |-> install_vb_lock.addr == file_vb_lock.addr);
 
   a_copy_not_victim :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -558,9 +558,26 @@ module stv_mshr_file
     end
   end
 
+  // Only one swap-back is under way at a time, and a new one is allocated only
+  // after the install of the last one has ended. Its line is therefore kept in
+  // a flop of its own, which the read and both swap-back locks leave from.
+  line_addr_t vb_addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vb_addr_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < 3; p++) begin
+        if (new_alloc[p] && swap_back[p]) begin
+          vb_addr_q <= line[p];
+        end
+      end
+    end
+  end
+
   assign vb_read_valid_o  = vb_any && state_q[vb_index] == M_VB_READ &&
                             !flash_i.rollback[owner_q[vb_index]];
-  assign vb_read_addr_o = addr_q[vb_index];
+  assign vb_read_addr_o = vb_addr_q;
   assign vb_hold_load_o = vb_read_rsp_valid_i;
   assign vb_hold_write_o  = vb_any && state_q[vb_index] == M_VB_HOLD && !cancel_q[vb_index] &&
                             !flash_i.rollback[owner_q[vb_index]] && !rdat_hit;
@@ -569,7 +586,7 @@ module stv_mshr_file
   // because the install entry's own lock rises only after the move and a
   // snoop planned in between would find the line nowhere
   assign vb_lock_o.valid = vb_lock_any;
-  assign vb_lock_o.addr = addr_q[vb_lock_index];
+  assign vb_lock_o.addr = vb_addr_q;
 
   // ===========================================================================
   // State
@@ -856,6 +873,11 @@ module stv_mshr_file
 
   a_no_move_with_back :
   assert property (@(posedge clk_i) disable iff (!rst_ni) back_valid_i |-> !move);
+
+  a_vb_addr_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      vb_lock_any |-> addr_q[vb_lock_index] == vb_addr_q &&
+      (!vb_any || addr_q[vb_index] == vb_addr_q));
 
   a_keep_done_for_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -332,6 +332,8 @@ module stv_mshr_install_seq
   logic                                    fresh_victim;
 
   logic                                    hold_claim;
+  logic                                    owner_wb_alloc_valid;
+  wb_alloc_t                               owner_wb_alloc;
   context_t                                hold_claim_index;
   logic                                    ecc_abort;
   line_data_t                              hold_data;
@@ -376,8 +378,8 @@ module stv_mshr_install_seq
       .line_rd_o          (line_rd_o),
       .line_rd_rsp_valid_i(line_rd_rsp_valid_i),
       .line_rd_rsp_i      (line_rd_rsp_i),
-      .wb_alloc_valid_o   (wb_alloc_valid_o),
-      .wb_alloc_o         (wb_alloc_o),
+      .wb_alloc_valid_o   (owner_wb_alloc_valid),
+      .wb_alloc_o         (owner_wb_alloc),
       .hold_claim_o       (hold_claim),
       .hold_claim_index_o (hold_claim_index),
       .ecc_abort_o        (ecc_abort),
@@ -496,6 +498,27 @@ module stv_mshr_install_seq
   );
 
   // ===========================================================================
+  // Writeback allocation
+  // ===========================================================================
+
+  // The owner's request is copied into flops as it enters I_WB_ALLOC, so that
+  // it leaves without the owner mux
+  logic       wb_alloc_q;
+  wb_kind_e   wb_alloc_kind_q;
+  logic       wb_alloc_all_q;
+  line_addr_t wb_alloc_addr_q;
+
+  assign wb_alloc_valid_o = wb_alloc_q;
+
+  always_comb begin
+    wb_alloc_o        = '0;
+    wb_alloc_o.kind   = wb_alloc_kind_q;
+    wb_alloc_o.addr   = wb_alloc_addr_q;
+    wb_alloc_o.data   = hold_data;
+    wb_alloc_o.poison = wb_alloc_all_q ? '1 : hold_poison;
+  end
+
+  // ===========================================================================
   // Sequencer state
   // ===========================================================================
 
@@ -514,6 +537,10 @@ module stv_mshr_install_seq
       flush_way_q     <= '0;
       hold_busy_q     <= 1'b0;
       hold_owner_q    <= '0;
+      wb_alloc_q      <= 1'b0;
+      wb_alloc_kind_q <= WB_KIND_FULL;
+      wb_alloc_all_q  <= 1'b0;
+      wb_alloc_addr_q <= '0;
     end else begin
       if (hold_claim) begin
         hold_busy_q  <= 1'b1;
@@ -620,6 +647,11 @@ module stv_mshr_install_seq
                 state_q[c]      <= I_VREQ;
               end else if (victim_flush[c]) begin
                 state_q[c] <= I_WB_ALLOC;
+                wb_alloc_q <= 1'b1;
+                wb_alloc_kind_q <= (|victim_q[c].state.rd && !victim_marked[c]) ?
+                    WB_KIND_KEEP_SHARED : WB_KIND_FULL;
+                wb_alloc_all_q <= victim_marked[c];
+                wb_alloc_addr_q <= victim_q[c].addr;
               end else begin
                 state_q[c] <= is_flush[c] ? I_COMMIT : I_FILL;
               end
@@ -628,6 +660,7 @@ module stv_mshr_install_seq
 
           I_WB_ALLOC: begin
             if (wb_alloc_ready_i) begin
+              wb_alloc_q   <= 1'b0;
               wb_done_q[c] <= 1'b1;
               state_q[c]   <= (written_q[c] || is_flush[c]) ? I_COMMIT : I_FILL;
             end
@@ -658,6 +691,11 @@ module stv_mshr_install_seq
                                                                              WB_KIND_FULL;
               wb_poison_all_q[c] <= victim_marked[c];
               state_q[c] <= I_WB_ALLOC;
+              wb_alloc_q <= 1'b1;
+              wb_alloc_kind_q <= (|victim_q[c].state.rd && !victim_marked[c]) ?
+                  WB_KIND_KEEP_SHARED : WB_KIND_FULL;
+              wb_alloc_all_q <= victim_marked[c];
+              wb_alloc_addr_q <= victim_q[c].addr;
             end else if (fire[c]) begin
               lock_valid_q[c] <= 1'b0;
               if (hold_busy_q && hold_owner_q == context_t'(c)) begin
@@ -747,6 +785,11 @@ module stv_mshr_install_seq
       line_rd_valid_o && !line_rd_ready_i |=> line_rd_valid_o && $stable(
       line_rd_o
   ));
+
+  a_wb_alloc_from_flops :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wb_alloc_valid_o == owner_wb_alloc_valid &&
+      (!wb_alloc_valid_o || wb_alloc_o == owner_wb_alloc));
 
   a_wb_alloc_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
