@@ -98,37 +98,38 @@ module stv_mshr_wake
   target_index_t [1:0] wake_target;
   load_wake_t    [1:0] wake_new;
 
+  // Each entry picks its own target while the oldest entry is chosen, so
+  // that the two choices do not follow each other on the way to the port
   always_comb begin
     for (int unsigned port = 0; port < 2; port++) begin
-      logic [Installs-1:0] has_target;
-      entry_t entry;
+      logic          [Installs-1:0] has_target;
+      target_index_t [Installs-1:0] entry_target;
+      load_wake_t    [Installs-1:0] entry_wake;
+      entry_t                       entry;
       for (int unsigned e = 0; e < Installs; e++) begin
-        has_target[e] = 1'b0;
-        for (int unsigned t = 0; t < Targets; t++) begin
-          if (valid_i[e] && installed_i[e] && target_valid_i[e][t] &&
-              target_i[e][t].port == 1'(port)) begin
-            has_target[e] = 1'b1;
+        has_target[e]   = 1'b0;
+        entry_target[e] = '0;
+        for (int t = Targets - 1; t >= 0; t--) begin
+          if (target_valid_i[e][t] && target_i[e][t].port == 1'(port)) begin
+            has_target[e]   = valid_i[e] && installed_i[e];
+            entry_target[e] = target_index_t'(t);
           end
         end
+        entry_wake[e].thread  = target_i[e][entry_target[e]].thread;
+        entry_wake[e].id      = target_i[e][entry_target[e]].id;
+        entry_wake[e].addr    = {rec_i[e].addr, target_i[e][entry_target[e]].offset};
+        entry_wake[e].size    = target_i[e][entry_target[e]].size;
+        entry_wake[e].tracked = target_i[e][entry_target[e]].tracked;
+        entry_wake[e].seq     = target_i[e][entry_target[e]].seq;
+        entry_wake[e].error   = rec_i[e].error;
       end
-      entry = first_of(oldest(has_target, older_i));
-      wake_pick[port] = |has_target;
-      wake_entry[port] = entry;
-      wake_target[port] = '0;
-      for (int t = Targets - 1; t >= 0; t--) begin
-        if (target_valid_i[entry][t] && target_i[entry][t].port == 1'(port)) begin
-          wake_target[port] = target_index_t'(t);
-        end
-      end
-      wake_new[port].thread  = target_i[entry][wake_target[port]].thread;
-      wake_new[port].id      = target_i[entry][wake_target[port]].id;
-      wake_new[port].addr    = {rec_i[entry].addr, target_i[entry][wake_target[port]].offset};
-      wake_new[port].size    = target_i[entry][wake_target[port]].size;
-      wake_new[port].tracked = target_i[entry][wake_target[port]].tracked;
-      wake_new[port].seq     = target_i[entry][wake_target[port]].seq;
-      wake_new[port].error   = rec_i[entry].error;
-      wake_valid_o[port]     = wake_hold_q[port] || wake_pick[port];
-      wake_o[port]           = wake_hold_q[port] ? wake_hold_data_q[port] : wake_new[port];
+      entry              = first_of(oldest(has_target, older_i));
+      wake_pick[port]    = |has_target;
+      wake_entry[port]   = entry;
+      wake_target[port]  = entry_target[entry];
+      wake_new[port]     = entry_wake[entry];
+      wake_valid_o[port] = wake_hold_q[port] || wake_pick[port];
+      wake_o[port]       = wake_hold_q[port] ? wake_hold_data_q[port] : wake_new[port];
     end
   end
 
