@@ -335,4 +335,6 @@ Sender port                    Receiver port                 Sender      Receive
 ``stv_data.ld_syndrome_nz_o``  ``stv_req.ld_syndrome_nz_i``  60%         40%         SRAM read, word select and syndrome tree in T+2
 ``stv_data.sdb_rd_grant_o``    ``stv_req.sdb_rd_grant_i``    40%         60%         granted in the request's cycle, after the loads
 ``stv_data.sdb_wr_grant_o``    ``stv_req.sdb_wr_grant_i``    40%         60%         granted in the request's cycle, after the loads
+``stv_wb.snp_read_rsp_o``      ``stv_snp.wb_read_rsp_i``     45%         55%         buffer macro read and SECDED decode in the cycle
+                                                                                     it is sent, and the snoop unit only registers it
 =============================  ============================  ==========  ==========  ===============================================

@@ -384,6 +384,8 @@ module stv_mshr
   line_update_t   install_update;
   logic           install_store_wake;
   line_addr_t     install_store_line;
+  logic           install_err_valid;
+  err_event_t     install_err;
 
   stv_mshr_install #(
       .Cfg(Cfg)
@@ -470,8 +472,8 @@ module stv_mshr
       .flash_i            (flash_i),
       .abort_valid_o      (abort_valid_o),
       .abort_o            (abort_o),
-      .err_valid_o        (err_valid_o),
-      .err_o              (err_o)
+      .err_valid_o        (install_err_valid),
+      .err_o              (install_err)
   );
 
   // ===========================================================================
@@ -636,12 +638,32 @@ module stv_mshr
   assign line_wake_valid_o = install_store_wake;
   assign line_wake_addr_o  = install_store_line;
 
+  // Error events leave from flops
+  logic       err_valid_q;
+  err_event_t err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q <= 1'b0;
+      err_q       <= '0;
+    end else begin
+      err_valid_q <= install_err_valid;
+      if (install_err_valid) begin
+        err_q <= install_err;
+      end
+    end
+  end
+
+  assign err_valid_o = err_valid_q;
+  assign err_o       = err_q;
+
   // Interlocks. The second install takes slot 3.
   always_comb begin
     lock_o    = '0;
     lock_o[0] = victim_lock[0];
     lock_o[LockSlotCopy] = copy_lock;
-    lock_o[2] = file_vb_lock.valid ? file_vb_lock : install_vb_lock;
+    lock_o[2].valid = file_vb_lock.valid || install_vb_lock.valid;
+    lock_o[2].addr = file_vb_lock.addr;
     if (Installs > 1) begin
       lock_o[3] = victim_lock[Installs-1];
     end
@@ -682,6 +704,10 @@ module stv_mshr
   a_one_swap_back :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(file_vb_lock.valid && install_vb_lock.valid));
+
+  a_swap_back_lock_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      install_vb_lock.valid |-> install_vb_lock.addr == file_vb_lock.addr);
 
   a_copy_not_victim :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
