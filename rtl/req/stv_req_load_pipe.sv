@@ -124,6 +124,7 @@ module stv_req_load_pipe
     logic         wake;
     logic         queue_overlap;
     logic         dead;
+    logic         live;
   } stage1_t;
 
   // T+2 stage, also kept with a response that waits for its corrected word
@@ -191,7 +192,9 @@ module stv_req_load_pipe
   assign ld_req_ready_o = rst_ni && !hold_q && !wake_q_valid;
   assign take_wake = advance && wake_q_valid;
   assign accept = take_wake || (ld_req_valid_i && ld_req_ready_o);
-  assign wake_ready_o = rst_ni && (!wake_q_valid || take_wake);
+  // The wake valid of stv_mshr is low in reset, so the reset input is kept
+  // off this output
+  assign wake_ready_o = !wake_q_valid || take_wake;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -261,6 +264,7 @@ module stv_req_load_pipe
       s1_d.seq     = wake_q.seq;
       s1_d.error   = wake_q.error;
       s1_d.wake    = 1'b1;
+      s1_d.live    = seq_live(thread_state_i[wake_q.thread], wake_q.seq);
     end else begin
       s1_d.thread = core_req.thread;
       s1_d.id = core_req.id;
@@ -270,6 +274,7 @@ module stv_req_load_pipe
                      && !thread_state_i[core_req.thread].suspended;
       s1_d.seq = thread_state_i[core_req.thread].seq;
       s1_d.dead = s1_d.tracked && thread_state_i[core_req.thread].doomed;
+      s1_d.live = seq_live(thread_state_i[core_req.thread], thread_state_i[core_req.thread].seq);
     end
     s1_d.queue_overlap = queue_overlap != '0;
   end
@@ -323,7 +328,11 @@ module stv_req_load_pipe
   assign s1_line = line_of(s1_q.addr);
   assign s1_set = set_t'(s1_line[SetBits-1:0]);
   assign sibling = !s1_q.thread;
-  assign s1_live = seq_live(thread_state_i[s1_q.thread], s1_q.seq);
+  // Liveness is taken at acceptance. A new transaction starts only after the
+  // thread has been inactive, so while the thread stays active and not doomed
+  // its sequence number is still that of the load.
+  assign s1_live = s1_q.live && thread_state_i[s1_q.thread].active
+                   && !thread_state_i[s1_q.thread].doomed;
   assign s1_doomed = s1_q.tracked && !s1_live;
   assign hit = lookup_rsp_i.hit;
   assign s1_bank = {s1_set[0], s1_q.addr[5:3]};
@@ -459,7 +468,10 @@ module stv_req_load_pipe
   assign inflight_t1_o.valid = s1_valid_q && !s1_q.error;
   assign inflight_t1_o.addr = s1_line;
   assign inflight_t1_o.thread = s1_q.thread;
-  assign inflight_t1_o.tracked = s1_q.tracked && s1_live;
+  // Liveness at acceptance keeps thread state off this output. The snoop
+  // checks the thread again when it decides, and no new transaction of the
+  // thread can start by then.
+  assign inflight_t1_o.tracked = s1_q.tracked && s1_q.live;
   assign inflight_t1_o.store = 1'b0;
 
   always_comb begin
@@ -752,6 +764,11 @@ module stv_req_load_pipe
       wake_valid_i && !wake_ready_o |=> wake_valid_i && $stable(
       wake_i
   ));
+
+  a_live_seq_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s1_valid_q && s1_q.live && thread_state_i[s1_q.thread].active
+      |-> thread_state_i[s1_q.thread].seq == s1_q.seq);
 
   a_miss_only_on_complete :
   assert property (@(posedge clk_i) disable iff (!rst_ni) miss_valid_o |-> advance);
