@@ -21,7 +21,7 @@ module stv_req_miss_table
     input  line_addr_t query_line_i,
     output logic       query_hit_o,
 
-    // An entry was freed in this cycle
+    // An entry was freed in the previous cycle
     output logic released_o
 );
 
@@ -43,8 +43,30 @@ module stv_req_miss_table
   entry_mask_t [        1:0] alloc;
   logic        [        1:0] need_alloc;
   logic                      same_line;
+  entry_mask_t               first_free;
+  entry_mask_t               second_free;
 
   assign same_line = thread_i[0] == thread_i[1] && line_i[0] == line_i[1];
+
+  // The two lowest free entries come from the flops alone, and the late miss
+  // flags only choose between them
+  always_comb begin
+    entry_mask_t rest;
+    first_free = '0;
+    second_free = '0;
+    rest = ~valid_q;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (rest[e] && first_free == '0) begin
+        first_free[e] = 1'b1;
+      end
+    end
+    rest = rest & ~first_free;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (rest[e] && second_free == '0) begin
+        second_free[e] = 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     for (int unsigned p = 0; p < 2; p++) begin
@@ -55,21 +77,8 @@ module stv_req_miss_table
     // A second new line in the cycle takes the next free entry
     need_alloc[0] = miss_i[0] && match[0] == '0;
     need_alloc[1] = miss_i[1] && match[1] == '0 && !(need_alloc[0] && same_line);
-    alloc = '0;
-    begin
-      entry_mask_t taken;
-      taken = valid_q;
-      for (int unsigned p = 0; p < 2; p++) begin
-        if (need_alloc[p]) begin
-          for (int e = Entries - 1; e >= 0; e--) begin
-            if (!taken[e]) begin
-              alloc[p] = entry_mask_t'(1) << e;
-            end
-          end
-          taken = taken | alloc[p];
-        end
-      end
-    end
+    alloc[0] = need_alloc[0] ? first_free : '0;
+    alloc[1] = !need_alloc[1] ? '0 : need_alloc[0] ? second_free : first_free;
   end
 
   // ===========================================================================
@@ -113,9 +122,10 @@ module stv_req_miss_table
   // Counts
   // ===========================================================================
 
-  entry_mask_t release_mask;
-
-  count_t [Entries-1:0] count_next;
+  entry_mask_t               release_mask;
+  entry_mask_t               clear;
+  count_t      [Entries-1:0] count_next;
+  logic                      released_q;
 
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) begin
@@ -131,19 +141,44 @@ module stv_req_miss_table
     end
   end
 
+  // An entry empties when its count equals its dones less its new misses.
+  // The count is compared with every possible difference, and the late miss
+  // and done flags only select the result.
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      logic [1:0] added;
+      logic [1:0] done;
+      logic [3:0] step;
+      added = 2'(miss_i[0] && match[0][e]) + 2'(miss_i[1] && match[1][e]);
+      done  = 2'(done_i[0] && match[0][e]) + 2'(done_i[1] && match[1][e]);
+      step  = {added, done};
+      unique case (step)
+        4'b00_00, 4'b01_01, 4'b10_10: clear[e] = count_q[e] == count_t'(0);
+        4'b00_01, 4'b01_10:           clear[e] = count_q[e] == count_t'(1);
+        4'b00_10:                     clear[e] = count_q[e] == count_t'(2);
+        4'b01_00, 4'b10_01:           clear[e] = count_q[e] == '1;
+        4'b10_00:                     clear[e] = count_q[e] == count_t'(-2);
+        default:                      clear[e] = 1'b0;
+      endcase
+      release_mask[e] = valid_q[e] && done != '0 && count_q[e] == count_t'(done);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
       count_q <= '0;
+      released_q <= 1'b0;
     end else begin
       for (int unsigned e = 0; e < Entries; e++) begin
         if (alloc[0][e] || alloc[1][e]) begin
           valid_q[e] <= 1'b1;
-        end else if (valid_q[e] && count_next[e] == '0) begin
+        end else if (valid_q[e] && clear[e]) begin
           valid_q[e] <= 1'b0;
         end
       end
       count_q <= count_next;
+      released_q <= release_mask != '0 || overflow_done != '0;
     end
   end
 
@@ -158,16 +193,9 @@ module stv_req_miss_table
     end
   end
 
-  always_comb begin
-    for (int unsigned e = 0; e < Entries; e++) begin
-      release_mask[e] = valid_q[e] && !(alloc[0][e] || alloc[1][e])
-                        && (done_i[0] && match[0][e] || done_i[1] && match[1][e])
-                        && count_q[e] == CountBits'(32'(done_i[0] && match[0][e])
-                                                    + 32'(done_i[1] && match[1][e]));
-    end
-  end
-
-  assign released_o = release_mask != '0 || overflow_done != '0;
+  // The release is registered to keep the MSHR's accept off the store wake
+  // path. A store that parks in the release cycle is woken one cycle later.
+  assign released_o = released_q;
 
   always_comb begin
     query_hit_o = overflow_q[query_thread_i] != '0;
@@ -191,6 +219,13 @@ module stv_req_miss_table
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         done_i[p] |-> match[p] != '0 || overflow_q[thread_i[p]] != '0);
   end
+
+  // New entries are taken only from free ones
+  a_alloc_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ((alloc[0] | alloc[1]) & valid_q) == '0);
+
+  a_alloc_distinct :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (alloc[0] & alloc[1]) == '0);
 
   for (genvar t = 0; t < Threads; t++) begin : gen_assert_overflow
     a_overflow_bound :
