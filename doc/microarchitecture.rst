@@ -293,10 +293,47 @@ from a load or from the scrubber, is cancelled when any other write reaches
 its bank row between its read and its own write.
 
 The signals with a split other than 30/70 are given in the following table,
-with the external delay that each side is timed with.
+with the external delay that each side is timed with. They are the steps of
+the 3-cycle load hit, which crosses units in every cycle. The load pipe
+submodule ``stv_req_load_pipe`` is timed with the same splits on its matching
+ports.
 
-============================  ============================  ==========  ==========  ==========================================
-Sender port                   Receiver port                 Sender      Receiver    Reason
-============================  ============================  ==========  ==========  ==========================================
-(none yet)
-============================  ============================  ==========  ==========  ==========================================
+.. list-table::
+   :header-rows: 1
+   :widths: 24 26 8 8 34
+
+   * - Sender port
+     - Receiver port
+     - Sender
+     - Receiver
+     - Reason
+   * - ``stv_req`` ``lookup_valid_o``, ``lookup_req_o``
+     - ``stv_tag`` and ``stv_sig`` ``lookup_valid_i``, ``lookup_req_i``
+     - 50%
+     - 50%
+     - A load accepted in T reads the tag copy in T, so the core request
+       reaches the macro address through the T-stage select without a flop.
+   * - ``stv_tag`` ``lookup_rsp_o``
+     - ``stv_req``, ``stv_mshr`` and ``stv_snp`` ``lookup_rsp_i``
+     - 60%
+     - 40%
+     - The hit and way come from the tag macro read and compare in T+1 and
+       select the bank row in the same cycle.
+   * - ``stv_req`` ``ld_bank_valid_o``, ``ld_row_o``, ``ld_dirty_o``
+     - ``stv_data`` ``ld_bank_valid_i``, ``ld_row_i``, ``ld_dirty_i``
+     - 50%
+     - 50%
+     - The row holds the hit way and is registered by the data macros at the
+       end of T+1.
+   * - ``stv_data`` ``ld_code_o``
+     - ``stv_req`` ``ld_code_i``
+     - 50%
+     - 50%
+     - The raw word leaves the bank macro in T+2 through the bank select and
+       is aligned into the response flop.
+   * - ``stv_data`` ``ld_syndrome_nz_o``
+     - ``stv_req`` ``ld_syndrome_nz_i``
+     - 35%
+     - 65%
+     - The syndrome flag of the T+2 word needs the check-bit tree after the
+       macro, and it only sets the hold that cancels the T+3 response.

@@ -11,6 +11,37 @@
 # and the two fractions add up to at most one. Each split is given with its
 # reason in the timing budget section of the microarchitecture document.
 set stv_budget_splits {
+  {stv_req           lookup_valid_o   0.50}
+  {stv_req           lookup_req_o     0.50}
+  {stv_req_load_pipe lookup_valid_o   0.50}
+  {stv_req_load_pipe lookup_req_o     0.50}
+  {stv_tag           lookup_valid_i   0.50}
+  {stv_tag           lookup_req_i     0.50}
+  {stv_sig           lookup_valid_i   0.50}
+  {stv_sig           lookup_req_i     0.50}
+
+  {stv_tag           lookup_rsp_o     0.60}
+  {stv_req           lookup_rsp_i     0.40}
+  {stv_req_load_pipe lookup_rsp_i     0.40}
+  {stv_mshr          lookup_rsp_i     0.40}
+  {stv_snp           lookup_rsp_i     0.40}
+
+  {stv_req           ld_bank_valid_o  0.50}
+  {stv_req           ld_row_o         0.50}
+  {stv_req           ld_dirty_o       0.50}
+  {stv_req_load_pipe bank_valid_o     0.50}
+  {stv_req_load_pipe row_o            0.50}
+  {stv_req_load_pipe dirty_o          0.50}
+  {stv_data          ld_bank_valid_i  0.50}
+  {stv_data          ld_row_i         0.50}
+  {stv_data          ld_dirty_i       0.50}
+
+  {stv_data          ld_code_o        0.50}
+  {stv_data          ld_syndrome_nz_o 0.35}
+  {stv_req           ld_code_i        0.50}
+  {stv_req           ld_syndrome_nz_i 0.65}
+  {stv_req_load_pipe code_i           0.50}
+  {stv_req_load_pipe syndrome_nz_i    0.65}
 }
 
 # -----------------------------------------------------------------------------
