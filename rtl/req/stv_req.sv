@@ -119,6 +119,7 @@ module stv_req
   // Only port 0 claims a bank ahead of the other port
   // verilator lint_off UNUSEDSIGNAL
   logic         [        1:0]                          claim_valid;
+  logic         [        1:0]                          claim_hit;
   logic         [        1:0][           BankBits-1:0] claim_bank;
   word_addr_t   [        1:0]                          claim_addr;
   // verilator lint_on UNUSEDSIGNAL
@@ -217,12 +218,14 @@ module stv_req
         .inflight_t1_o      (inflight_o[p==0?InflightLd0T1 : InflightLd1T1]),
         .inflight_t2_o      (inflight_o[p==0?InflightLd0T2 : InflightLd1T2]),
         .peer_claim_valid_i (p == 0 ? 1'b0 : claim_valid[0]),
+        .peer_claim_hit_i   (claim_hit[0]),
         .peer_claim_bank_i  (claim_bank[0]),
         .peer_claim_addr_i  (claim_addr[0]),
         .bank_steal_i       (ld_bank_steal_i),
         .early_bank_valid_o (early_bank_valid[p]),
         .early_bank_o       (early_bank[p]),
         .claim_valid_o      (claim_valid[p]),
+        .claim_hit_o        (claim_hit[p]),
         .claim_bank_o       (claim_bank[p]),
         .claim_addr_o       (claim_addr[p]),
         .sdb_query_o        (sdb_query[p]),

@@ -62,9 +62,11 @@ module stv_req_load_pipe
     output inflight_t                                             inflight_t1_o,
     output inflight_t                                             inflight_t2_o,
 
-    // Bank claim of port 0, seen by port 1 and unused on port 0
+    // Bank claim of port 0, seen by port 1 and unused on port 0. The claim
+    // holds when both its valid and its hit are high.
     // verilator lint_off UNUSEDSIGNAL
     input  logic                      peer_claim_valid_i,
+    input  logic                      peer_claim_hit_i,
     input  logic       [BankBits-1:0] peer_claim_bank_i,
     input  word_addr_t                peer_claim_addr_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -72,6 +74,7 @@ module stv_req_load_pipe
     output logic                      early_bank_valid_o,
     output logic       [BankBits-1:0] early_bank_o,
     output logic                      claim_valid_o,
+    output logic                      claim_hit_o,
     output logic       [BankBits-1:0] claim_bank_o,
     output word_addr_t                claim_addr_o,
 
@@ -319,6 +322,7 @@ module stv_req_load_pipe
   logic                      set_read;
   logic                      conflict;
   logic                      own_victim;
+  logic                      bank_ready;
   logic                      bank_read;
   kind_e                     s1_kind;
   stage2_t                   s2_d;
@@ -368,7 +372,8 @@ module stv_req_load_pipe
   if (Port == 0) begin : gen_no_bank_conflict
     assign bank_conflict = 1'b0;
   end else begin : gen_bank_conflict
-    assign bank_conflict = peer_claim_valid_i && peer_claim_bank_i == s1_bank
+    // The tag answer of port 0 joins last, after the flop-based compare
+    assign bank_conflict = peer_claim_hit_i && peer_claim_valid_i && peer_claim_bank_i == s1_bank
                            && peer_claim_addr_i != word_of(
         s1_q.addr
     );
@@ -412,8 +417,11 @@ module stv_req_load_pipe
                     && needs_read && !own_store_write;
   // An interlocked line is not read, so that a load loop on it cannot keep
   // its bank from the drain or line read that the lock waits for.
-  assign bank_read = s1_valid_q && advance && hit && !s1_q.error && !s1_doomed && !bank_conflict
-                     && !locked && !bank_stolen;
+  // The hits of both ports come from the tag answer late in T+1, so every
+  // other term is gathered first
+  assign bank_ready = s1_valid_q && advance && !s1_q.error && !s1_doomed && !locked
+                      && !bank_steal_i[s1_bank];
+  assign bank_read = bank_ready && hit && !bank_conflict;
 
   // R bit of a tracked hit, and the abort of a sibling that holds the line.
   // In a hold cycle the ports carry the error policy of the held response.
@@ -455,7 +463,8 @@ module stv_req_load_pipe
 
   assign early_bank_valid_o = s1_valid_q && advance;
   assign early_bank_o = s1_bank;
-  assign claim_valid_o = bank_read;
+  assign claim_valid_o = bank_ready;
+  assign claim_hit_o = hit;
   assign claim_bank_o = s1_bank;
   assign claim_addr_o = word_of(s1_q.addr);
 
