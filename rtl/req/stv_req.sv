@@ -120,6 +120,7 @@ module stv_req
   // verilator lint_off UNUSEDSIGNAL
   logic         [        1:0]                          claim_valid;
   logic         [        1:0]                          claim_hit;
+  logic         [        1:0]                          claim_locked;
   logic         [        1:0][           BankBits-1:0] claim_bank;
   word_addr_t   [        1:0]                          claim_addr;
   // verilator lint_on UNUSEDSIGNAL
@@ -219,6 +220,7 @@ module stv_req
         .inflight_t2_o      (inflight_o[p==0?InflightLd0T2 : InflightLd1T2]),
         .peer_claim_valid_i (p == 0 ? 1'b0 : claim_valid[0]),
         .peer_claim_hit_i   (claim_hit[0]),
+        .peer_claim_locked_i(claim_locked[0]),
         .peer_claim_bank_i  (claim_bank[0]),
         .peer_claim_addr_i  (claim_addr[0]),
         .bank_steal_i       (ld_bank_steal_i),
@@ -226,6 +228,7 @@ module stv_req
         .early_bank_o       (early_bank[p]),
         .claim_valid_o      (claim_valid[p]),
         .claim_hit_o        (claim_hit[p]),
+        .claim_locked_o     (claim_locked[p]),
         .claim_bank_o       (claim_bank[p]),
         .claim_addr_o       (claim_addr[p]),
         .sdb_query_o        (sdb_query[p]),

@@ -63,10 +63,11 @@ module stv_req_load_pipe
     output inflight_t                                             inflight_t2_o,
 
     // Bank claim of port 0, seen by port 1 and unused on port 0. The claim
-    // holds when both its valid and its hit are high.
+    // holds when its valid and hit are high and its line is not locked.
     // verilator lint_off UNUSEDSIGNAL
     input  logic                      peer_claim_valid_i,
     input  logic                      peer_claim_hit_i,
+    input  logic                      peer_claim_locked_i,
     input  logic       [BankBits-1:0] peer_claim_bank_i,
     input  word_addr_t                peer_claim_addr_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -75,6 +76,7 @@ module stv_req_load_pipe
     output logic       [BankBits-1:0] early_bank_o,
     output logic                      claim_valid_o,
     output logic                      claim_hit_o,
+    output logic                      claim_locked_o,
     output logic       [BankBits-1:0] claim_bank_o,
     output word_addr_t                claim_addr_o,
 
@@ -322,6 +324,7 @@ module stv_req_load_pipe
   logic                      set_read;
   logic                      conflict;
   logic                      own_victim;
+  logic                      bank_early;
   logic                      bank_ready;
   logic                      bank_read;
   kind_e                     s1_kind;
@@ -372,9 +375,9 @@ module stv_req_load_pipe
   if (Port == 0) begin : gen_no_bank_conflict
     assign bank_conflict = 1'b0;
   end else begin : gen_bank_conflict
-    // The tag answer of port 0 joins last, after the flop-based compare
-    assign bank_conflict = peer_claim_hit_i && peer_claim_valid_i && peer_claim_bank_i == s1_bank
-                           && peer_claim_addr_i != word_of(
+    // The tag answer and lock check of port 0 join last
+    assign bank_conflict = peer_claim_hit_i && !peer_claim_locked_i && peer_claim_valid_i
+                           && peer_claim_bank_i == s1_bank && peer_claim_addr_i != word_of(
         s1_q.addr
     );
   end
@@ -419,8 +422,8 @@ module stv_req_load_pipe
   // its bank from the drain or line read that the lock waits for.
   // The hits of both ports come from the tag answer late in T+1, so every
   // other term is gathered first
-  assign bank_ready = s1_valid_q && advance && !s1_q.error && !s1_doomed && !locked
-                      && !bank_steal_i[s1_bank];
+  assign bank_early = s1_valid_q && advance && !s1_q.error && !s1_doomed && !bank_steal_i[s1_bank];
+  assign bank_ready = bank_early && !locked;
   assign bank_read = bank_ready && hit && !bank_conflict;
 
   // R bit of a tracked hit, and the abort of a sibling that holds the line.
@@ -463,8 +466,9 @@ module stv_req_load_pipe
 
   assign early_bank_valid_o = s1_valid_q && advance;
   assign early_bank_o = s1_bank;
-  assign claim_valid_o = bank_ready;
+  assign claim_valid_o = bank_early;
   assign claim_hit_o = hit;
+  assign claim_locked_o = locked;
   assign claim_bank_o = s1_bank;
   assign claim_addr_o = word_of(s1_q.addr);
 
