@@ -62,9 +62,12 @@ module stv_req_load_pipe
     output inflight_t                                             inflight_t1_o,
     output inflight_t                                             inflight_t2_o,
 
-    // Bank claim of port 0, seen by port 1 and unused on port 0
+    // Bank claim of port 0, seen by port 1 and unused on port 0. The claim
+    // holds when its valid and hit are high and its line is not locked.
     // verilator lint_off UNUSEDSIGNAL
     input  logic                      peer_claim_valid_i,
+    input  logic                      peer_claim_hit_i,
+    input  logic                      peer_claim_locked_i,
     input  logic       [BankBits-1:0] peer_claim_bank_i,
     input  word_addr_t                peer_claim_addr_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -72,6 +75,8 @@ module stv_req_load_pipe
     output logic                      early_bank_valid_o,
     output logic       [BankBits-1:0] early_bank_o,
     output logic                      claim_valid_o,
+    output logic                      claim_hit_o,
+    output logic                      claim_locked_o,
     output logic       [BankBits-1:0] claim_bank_o,
     output word_addr_t                claim_addr_o,
 
@@ -124,6 +129,7 @@ module stv_req_load_pipe
     logic         wake;
     logic         queue_overlap;
     logic         dead;
+    logic         live;
   } stage1_t;
 
   // T+2 stage, also kept with a response that waits for its corrected word
@@ -191,7 +197,9 @@ module stv_req_load_pipe
   assign ld_req_ready_o = rst_ni && !hold_q && !wake_q_valid;
   assign take_wake = advance && wake_q_valid;
   assign accept = take_wake || (ld_req_valid_i && ld_req_ready_o);
-  assign wake_ready_o = rst_ni && (!wake_q_valid || take_wake);
+  // The wake valid of stv_mshr is low in reset, so the reset input is kept
+  // off this output
+  assign wake_ready_o = !wake_q_valid || take_wake;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -261,6 +269,7 @@ module stv_req_load_pipe
       s1_d.seq     = wake_q.seq;
       s1_d.error   = wake_q.error;
       s1_d.wake    = 1'b1;
+      s1_d.live    = seq_live(thread_state_i[wake_q.thread], wake_q.seq);
     end else begin
       s1_d.thread = core_req.thread;
       s1_d.id = core_req.id;
@@ -270,6 +279,7 @@ module stv_req_load_pipe
                      && !thread_state_i[core_req.thread].suspended;
       s1_d.seq = thread_state_i[core_req.thread].seq;
       s1_d.dead = s1_d.tracked && thread_state_i[core_req.thread].doomed;
+      s1_d.live = seq_live(thread_state_i[core_req.thread], thread_state_i[core_req.thread].seq);
     end
     s1_d.queue_overlap = queue_overlap != '0;
   end
@@ -314,6 +324,8 @@ module stv_req_load_pipe
   logic                      set_read;
   logic                      conflict;
   logic                      own_victim;
+  logic                      bank_early;
+  logic                      bank_ready;
   logic                      bank_read;
   kind_e                     s1_kind;
   stage2_t                   s2_d;
@@ -323,7 +335,11 @@ module stv_req_load_pipe
   assign s1_line = line_of(s1_q.addr);
   assign s1_set = set_t'(s1_line[SetBits-1:0]);
   assign sibling = !s1_q.thread;
-  assign s1_live = seq_live(thread_state_i[s1_q.thread], s1_q.seq);
+  // Liveness is taken at acceptance. A new transaction starts only after the
+  // thread has been inactive, so while the thread stays active and not doomed
+  // its sequence number is still that of the load.
+  assign s1_live = s1_q.live && thread_state_i[s1_q.thread].active
+                   && !thread_state_i[s1_q.thread].doomed;
   assign s1_doomed = s1_q.tracked && !s1_live;
   assign hit = lookup_rsp_i.hit;
   assign s1_bank = {s1_set[0], s1_q.addr[5:3]};
@@ -359,8 +375,9 @@ module stv_req_load_pipe
   if (Port == 0) begin : gen_no_bank_conflict
     assign bank_conflict = 1'b0;
   end else begin : gen_bank_conflict
-    assign bank_conflict = peer_claim_valid_i && peer_claim_bank_i == s1_bank
-                           && peer_claim_addr_i != word_of(
+    // The tag answer and lock check of port 0 join last
+    assign bank_conflict = peer_claim_hit_i && !peer_claim_locked_i && peer_claim_valid_i
+                           && peer_claim_bank_i == s1_bank && peer_claim_addr_i != word_of(
         s1_q.addr
     );
   end
@@ -403,8 +420,11 @@ module stv_req_load_pipe
                     && needs_read && !own_store_write;
   // An interlocked line is not read, so that a load loop on it cannot keep
   // its bank from the drain or line read that the lock waits for.
-  assign bank_read = s1_valid_q && advance && hit && !s1_q.error && !s1_doomed && !bank_conflict
-                     && !locked && !bank_stolen;
+  // The hits of both ports come from the tag answer late in T+1, so every
+  // other term is gathered first
+  assign bank_early = s1_valid_q && advance && !s1_q.error && !s1_doomed && !bank_steal_i[s1_bank];
+  assign bank_ready = bank_early && !locked;
+  assign bank_read = bank_ready && hit && !bank_conflict;
 
   // R bit of a tracked hit, and the abort of a sibling that holds the line.
   // In a hold cycle the ports carry the error policy of the held response.
@@ -446,7 +466,9 @@ module stv_req_load_pipe
 
   assign early_bank_valid_o = s1_valid_q && advance;
   assign early_bank_o = s1_bank;
-  assign claim_valid_o = bank_read;
+  assign claim_valid_o = bank_early;
+  assign claim_hit_o = hit;
+  assign claim_locked_o = locked;
   assign claim_bank_o = s1_bank;
   assign claim_addr_o = word_of(s1_q.addr);
 
@@ -459,7 +481,10 @@ module stv_req_load_pipe
   assign inflight_t1_o.valid = s1_valid_q && !s1_q.error;
   assign inflight_t1_o.addr = s1_line;
   assign inflight_t1_o.thread = s1_q.thread;
-  assign inflight_t1_o.tracked = s1_q.tracked && s1_live;
+  // Liveness at acceptance keeps thread state off this output. The snoop
+  // checks the thread again when it decides, and no new transaction of the
+  // thread can start by then.
+  assign inflight_t1_o.tracked = s1_q.tracked && s1_q.live;
   assign inflight_t1_o.store = 1'b0;
 
   always_comb begin
@@ -752,6 +777,11 @@ module stv_req_load_pipe
       wake_valid_i && !wake_ready_o |=> wake_valid_i && $stable(
       wake_i
   ));
+
+  a_live_seq_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s1_valid_q && s1_q.live && thread_state_i[s1_q.thread].active
+      |-> thread_state_i[s1_q.thread].seq == s1_q.seq);
 
   a_miss_only_on_complete :
   assert property (@(posedge clk_i) disable iff (!rst_ni) miss_valid_o |-> advance);
