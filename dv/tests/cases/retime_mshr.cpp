@@ -1,0 +1,107 @@
+// =============================================================================
+// retime_mshr.cpp : poisoned fill events against an abort
+// =============================================================================
+#include <cstdio>
+
+#include "case_tools.h"
+#include "regs.h"
+
+using namespace stv;
+using namespace stv::cases;
+
+namespace {
+
+constexpr uint64_t kBase = 0x80f80000ull;
+constexpr int kLatency = 24;
+constexpr int kFirst = -6;
+constexpr int kLast = 3;
+
+int poisoned_words(const FabRdat& rdat) { return __builtin_popcount(unsigned(rdat.data.poison) & 0xfu); }
+
+}  // namespace
+
+// Thread 0 runs a transaction whose tracked load misses, and every word of
+// the fill arrives poisoned, so the install aborts the thread with ECC and
+// counts DATA_POISON. The home node answers after a fixed latency, and the
+// first round measures the abort note from the load's acceptance. In each
+// later round thread 0's TXABORT is accepted at a swept offset from that
+// note. DATA_POISON must rise by exactly the number of poisoned words on
+// RDAT, the error log must stay empty, and the transaction ends with one
+// note whose cause is ECC or EXPLICIT.
+STV_TEST(retime_poison_fill_abort) {
+  bring_up(env);
+  env.ref.provoked.poison = true;
+  env.home.config().latency_min = kLatency;
+  env.home.config().latency_max = kLatency;
+  env.home.config().beat_swap = 0.0;
+
+  int sent = 0;
+  int notes = 0;
+  int last_cause = CAUSE_NONE;
+  uint64_t note_cycle = 0;
+  env.per_cycle = [&](uint64_t) {
+    if (env.in_.rdat_valid) sent += poisoned_words(env.in_.rdat);
+  };
+  auto previous = env.core.on_abort;
+  env.core.on_abort = [&, previous](uint64_t cycle, const AbortNote& note) {
+    if (previous) previous(cycle, note);
+    if (note.thread != 0) return;
+    ++notes;
+    last_cause = note.cause;
+    note_cycle = cycle;
+  };
+
+  int64_t measured = 0;
+  int explicit_wins = 0;
+  for (int round = 0; round <= kLast - kFirst + 1 && !Log::get().stopped(); ++round) {
+    const bool sweep = round > 0;
+    const int offset = kFirst + round - 1;
+    const uint64_t line = kBase + kLineBytes * uint64_t(round);
+    const uint32_t poison0 = read(env, reg::cnt_err(reg::kDataPoison));
+    env.apb_write(reg::kErrStatus, 1);
+    env.wait_idle();
+    sent = 0;
+    notes = 0;
+    last_cause = CAUSE_NONE;
+
+    env.do_tx(0, OP_TXBEGIN);
+    env.home.config().poison_fill = 1.0;
+    OpP load = env.core.load(0, line + 16);
+    env.run_until([&] { return load->accepted; }, 200, "the tracked load");
+    OpP abort;
+    if (sweep) {
+      abort = env.core.txop(0, OP_TXABORT);
+      abort->not_before = uint64_t(int64_t(load->accept_cycle) + measured + offset);
+    }
+    env.run_until([&] { return load->done && (!abort || abort->done); }, 2000, "the load and the TXABORT");
+    env.home.config().poison_fill = 0.0;
+    OpP end = env.do_tx(0, sweep ? OP_TXSTAT : OP_TXEND);
+    env.wait_idle();
+    if (!sweep) {
+      measured = int64_t(note_cycle) - int64_t(load->accept_cycle);
+      printf("retime_poison_fill_abort: note %lld cycles after the load, %d poisoned words sent\n",
+             (long long)measured, sent);
+      EXPECT(env, notes == 1 && last_cause == CAUSE_ECC, "the poisoned fill gave %d notes, the last with cause %s",
+             notes, cause_name(last_cause));
+    } else {
+      explicit_wins += last_cause == CAUSE_EXPLICIT;
+      if (env.opt.verbose)
+        printf("retime_poison_fill_abort: TXABORT %lld cycles from the note: cause %s, load %s\n",
+               (long long)(int64_t(abort->accept_cycle) - int64_t(load->accept_cycle) - measured),
+               cause_name(last_cause), status_name(load->ld_rsp.status));
+      EXPECT(env, notes == 1 && (last_cause == CAUSE_ECC || last_cause == CAUSE_EXPLICIT),
+             "TXABORT %d cycles from the note: %d notes, the last with cause %s", offset, notes,
+             cause_name(last_cause));
+    }
+    const uint32_t counted = read(env, reg::cnt_err(reg::kDataPoison)) - poison0;
+    const uint32_t status = read(env, reg::kErrStatus);
+    EXPECT(env, sent > 0 && counted == uint32_t(sent),
+           "round %d: DATA_POISON rose by %u for %d poisoned words on RDAT", round, counted, sent);
+    EXPECT(env, (status & 1) == 0, "round %d: the poisoned fill was captured in the error log (ERR_STATUS 0x%08x)",
+           round, status);
+    (void)end;
+  }
+  env.per_cycle = nullptr;
+  env.core.on_abort = previous;
+  printf("retime_poison_fill_abort: TXABORT won %d of %d rounds\n", explicit_wins, kLast - kFirst + 1);
+}
