@@ -888,3 +888,21 @@ failing case before it was fixed.
      - medium
      - Not fixed. Listed in the README's known issues.
      - ``stress_marked_copies`` (seed 15, a listed known failure)
+   * - 57
+     - Thread 0's TXEND commits in the cycles in which the scrubber decides
+       on an uncorrectable word of a line in thread 0's write set. The
+       scrubber reads W of the owner from the line state, which still shows
+       it in the cycle of the commit flash, and asks for an ECC abort that
+       the abort unit drops because the transaction has closed. The word is
+       then neither poisoned in place nor taken by an abort (interface
+       section 9.2), and a later load of it logs and counts DATA_UE a second
+       time. The RTL before the register stages fails for a TXEND response
+       2 cycles before irq_o rises for the scrubber's DATA_UE. The scrubber
+       that decides in ACT and acts in ISSUE also fails for one 3 cycles
+       before, so the window is two cycles wide.
+     - medium
+     - Open. The scrubber must see the owner's commit between its decision
+       and its action and then poison the word in place as for a dirty line
+       outside write sets, or the commit must lose to the pending ECC abort
+       as in interface section 6.4.
+     - ``retime_scrub_commit_meet`` (a listed known failure)

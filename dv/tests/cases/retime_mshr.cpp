@@ -15,6 +15,7 @@ constexpr uint64_t kBase = 0x80f80000ull;
 constexpr int kLatency = 24;
 constexpr int kFirst = -6;
 constexpr int kLast = 3;
+constexpr uint64_t kSettle = 40;
 
 int poisoned_words(const FabRdat& rdat) { return __builtin_popcount(unsigned(rdat.data.poison) & 0xfu); }
 
@@ -25,7 +26,9 @@ int poisoned_words(const FabRdat& rdat) { return __builtin_popcount(unsigned(rda
 // counts DATA_POISON. The home node answers after a fixed latency, and the
 // first round measures the abort note from the load's acceptance. In each
 // later round thread 0's TXABORT is accepted at a swept offset from that
-// note. DATA_POISON must rise by exactly the number of poisoned words on
+// note. The words are counted as they are written into the banks, which can
+// follow the note, so the counter is read once the install has had time to
+// finish. DATA_POISON must rise by exactly the number of poisoned words on
 // RDAT, the error log must stay empty, and the transaction ends with one
 // note whose cause is ECC or EXPLICIT.
 STV_TEST(retime_poison_fill_abort) {
@@ -77,6 +80,7 @@ STV_TEST(retime_poison_fill_abort) {
     env.home.config().poison_fill = 0.0;
     OpP end = env.do_tx(0, sweep ? OP_TXSTAT : OP_TXEND);
     env.wait_idle();
+    env.run(kSettle);
     if (!sweep) {
       measured = int64_t(note_cycle) - int64_t(load->accept_cycle);
       printf("retime_poison_fill_abort: note %lld cycles after the load, %d poisoned words sent\n",

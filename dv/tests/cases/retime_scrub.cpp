@@ -84,8 +84,9 @@ void clear_irq(Env& env, IrqWatch& irq) {
 // Word 3 of line R (set 0) holds a single-bit error, and word 3 of line X
 // (set 1) holds a double-bit error written by thread 0's tracked store, so
 // X is in thread 0's write set. The scrubber reports R and then X a fixed
-// distance apart, which the first visit measures. In each later visit
-// thread 0's TXEND is accepted at a swept offset from X's predicted report.
+// distance apart for a given way of X, which the first visit measures and
+// each visit measures again for the next. In each later visit thread 0's
+// TXEND is accepted at a swept offset from X's predicted report.
 // A TXEND that commits before the scrubber samples the line leaves X dirty
 // outside every write set, so the scrubber poisons the word in place. One
 // that does not commit first must lose to the scrubber's ECC abort. Either
@@ -153,7 +154,8 @@ STV_TEST(retime_scrub_commit_meet) {
 
   int reached = 0;
   int commits = 0;
-  for (int at = kFirst; at <= kLast && !Log::get().stopped(); ++at) {
+  int rounds = 0;
+  for (int at = kFirst; at <= kLast && !Log::get().stopped(); ++at, ++rounds) {
     offset = at;
     end.reset();
     const uint32_t ue0 = read(env, reg::cnt_err(reg::kDataUe));
@@ -165,6 +167,7 @@ STV_TEST(retime_scrub_commit_meet) {
     env.apb_write(reg::kCtrl, 0);
     env.wait_idle();
     reached += at_x == at_r + uint64_t(distance);
+    distance = int64_t(at_x) - int64_t(at_r);
 
     // The word after the meeting
     const bool committed = end->tx_rsp.status == TX_OK;
@@ -174,12 +177,11 @@ STV_TEST(retime_scrub_commit_meet) {
     env.run(kSettle);
     const uint32_t ue_total = read(env, reg::cnt_err(reg::kDataUe)) - ue0;
     const int64_t flash = int64_t(end->done_cycle) - 1 - int64_t(at_x);
-    if (env.opt.verbose || ue_total != 1)
-      printf("retime_scrub_commit_meet: TXEND accepted %lld, flash %lld cycles from X's report: %s, load %s, "
-             "DATA_UE +%u then +%u\n",
-             (long long)(int64_t(end->accept_cycle) - int64_t(at_x)), (long long)flash,
-             committed ? "committed" : cause_name(end->tx_rsp.cause), status_name(check->ld_rsp.status), ue_scrub,
-             ue_total);
+    printf("retime_scrub_commit_meet: TXEND accepted %lld, flash %lld cycles from X's report: %s, load %s, "
+           "DATA_UE +%u then +%u\n",
+           (long long)(int64_t(end->accept_cycle) - int64_t(at_x)), (long long)flash,
+           committed ? "committed" : cause_name(end->tx_rsp.cause), status_name(check->ld_rsp.status), ue_scrub,
+           ue_total);
     EXPECT(env, committed || end->tx_rsp.cause == CAUSE_ECC,
            "flash %lld cycles from X's report: TXEND returned status %d cause %s", (long long)flash,
            end->tx_rsp.status, cause_name(end->tx_rsp.cause));
@@ -201,10 +203,10 @@ STV_TEST(retime_scrub_commit_meet) {
   env.per_cycle = nullptr;
   env.apb_write(reg::kCtrl, 0);
   printf("retime_scrub_commit_meet: %d of %d visits reported X at the predicted distance, %d commits\n", reached,
-         kLast - kFirst + 1, commits);
-  EXPECT(env, reached * 2 > kLast - kFirst + 1, "only %d visits reported X at the predicted distance", reached);
-  EXPECT(env, commits > 0 && commits <= kLast - kFirst, "%d of %d TXENDs committed, so the sweep missed the scrub",
-         commits, kLast - kFirst + 1);
+         rounds, commits);
+  EXPECT(env, reached * 2 > rounds, "only %d of %d visits reported X at the predicted distance", reached, rounds);
+  EXPECT(env, commits > 0 && commits < rounds, "%d of %d TXENDs committed, so the sweep missed the scrub", commits,
+         rounds);
 }
 
 // =============================================================================

@@ -2,6 +2,7 @@
 // retime_txs.cpp : snoops of a read-set line as it is evicted
 // =============================================================================
 #include <cstdio>
+#include <string>
 
 #include "case_tools.h"
 #include "regs.h"
@@ -33,9 +34,9 @@ uint64_t way_line(int set, int index) {
 
 // The eight lines of a set are made dirty, then thread 0's transaction
 // loads each of them, so every way holds R0. A ninth tracked load of the
-// set evicts one of them, whose WB_FULL names it, and the eviction moves R0
-// of that line into thread 0's signature. The first round finds the evicted
-// line and the cycle of its WB_FULL. In each later round, on a new set, the
+// set evicts one of them, whose writeback names it, and the eviction moves
+// R0 of that line into thread 0's signature. The first round finds the
+// evicted line and the cycle of its writeback. In each later round, on a new set, the
 // home node snoops that line with SNP_INV in a swept cycle from the ninth
 // load's acceptance, so that the snoop's lookup meets the line before its
 // invalidation, in the invalidation cycle, while the signature insert is on
@@ -53,12 +54,13 @@ STV_TEST(retime_snoop_insert_gap) {
   auto previous = env.home.on_l1_request;
   env.home.on_l1_request = [&, previous](uint64_t cycle, const FabReq& req) {
     if (previous) previous(cycle, req);
-    if (req.op == REQ_WB_FULL && req.resend == 0 && !victim_cycle) {
+    if ((req.op == REQ_WB_FULL || req.op == REQ_WB_KEEP_SHARED) && req.resend == 0 && !victim_cycle) {
       victim_line = req.line;
       victim_cycle = cycle;
     }
   };
 
+  std::string trace;
   int victim_index = -1;
   int64_t wb_delay = 0;
   int wrong_victim = 0;
@@ -66,6 +68,7 @@ STV_TEST(retime_snoop_insert_gap) {
   for (int round = 0; round <= kLast - kFirst + 1 && !Log::get().stopped(); ++round) {
     const bool sweep = round > 0;
     const int offset = kFirst + round - 1;
+    const uint32_t sig_hits = read(env, reg::kCntSigHit0);
     for (int i = 0; i < kWays; ++i) env.do_store(1, way_line(round, i), 0x9100 + uint64_t(round) * 16 + i);
     fence(env);
 
@@ -94,10 +97,10 @@ STV_TEST(retime_snoop_insert_gap) {
     if (!sweep) {
       for (int i = 0; i < kWays; ++i)
         if (victim_cycle && line_of(way_line(round, i)) == victim_line) victim_index = i;
-      EXPECT(env, victim_index >= 0, "the ninth load of the set evicted no line of the read set with WB_FULL");
+      EXPECT(env, victim_index >= 0, "the ninth load of the set evicted no line of the read set with a writeback");
       if (victim_index < 0) return;
       wb_delay = int64_t(victim_cycle) - int64_t(evict->accept_cycle);
-      printf("retime_snoop_insert_gap: way line %d evicted, WB_FULL %lld cycles after the ninth load\n",
+      printf("retime_snoop_insert_gap: way line %d evicted, writeback %lld cycles after the ninth load\n",
              victim_index, (long long)wb_delay);
       EXPECT(env, end->tx_rsp.status == TX_OK, "with no snoop the read set did not commit: %d cause %s",
              end->tx_rsp.status, cause_name(end->tx_rsp.cause));
@@ -106,9 +109,12 @@ STV_TEST(retime_snoop_insert_gap) {
     const bool same_victim = victim_cycle && victim_line == line_of(way_line(round, victim_index));
     wrong_victim += !same_victim;
     const bool ok = end->tx_rsp.status == TX_ABORTED && end->tx_rsp.cause == CAUSE_CONFLICT_EXT;
+    const bool in_signature = read(env, reg::kCntSigHit0) != sig_hits;
     aborted += ok;
+    trace += " " + std::to_string(int64_t(snoop_at) - int64_t(evict->accept_cycle) - wb_delay) +
+             (in_signature ? "s" : "") + (same_victim ? "" : "o") + (ok ? "" : "!");
     if (env.opt.verbose || !ok)
-      printf("retime_snoop_insert_gap: snoop %lld cycles from the ninth load (WB_FULL at %lld): TXEND %d cause %s\n",
+      printf("retime_snoop_insert_gap: snoop %lld cycles from the ninth load (writeback at %lld): TXEND %d cause %s\n",
              (long long)(int64_t(snoop_at) - int64_t(evict->accept_cycle)),
              victim_cycle ? (long long)(int64_t(victim_cycle) - int64_t(evict->accept_cycle)) : -1LL,
              end->tx_rsp.status, cause_name(end->tx_rsp.cause));
@@ -118,6 +124,9 @@ STV_TEST(retime_snoop_insert_gap) {
            cause_name(end->tx_rsp.cause));
   }
   env.home.on_l1_request = previous;
+  printf("retime_snoop_insert_gap: snoop send minus writeback per round (s found in the signature, o another "
+         "victim, ! no abort)\n %s\n",
+         trace.c_str());
   printf("retime_snoop_insert_gap: %d of %d rounds aborted, %d rounds evicted no line or another line\n",
          aborted, kLast - kFirst + 1, wrong_victim);
 }
