@@ -204,6 +204,7 @@ STV_TEST(retime_scrub_commit_meet) {
   env.apb_write(reg::kCtrl, 0);
   printf("retime_scrub_commit_meet: %d of %d visits reported X at the predicted distance, %d commits\n", reached,
          rounds, commits);
+  if (Log::get().stopped()) return;
   EXPECT(env, reached * 2 > rounds, "only %d of %d visits reported X at the predicted distance", reached, rounds);
   EXPECT(env, commits > 0 && commits < rounds, "%d of %d TXENDs committed, so the sweep missed the scrub", commits,
          rounds);
