@@ -90,7 +90,7 @@ STV_TEST(retime_poison_fill_abort) {
         },
         2000, "the load and the snoop");
     env.home.config().poison_fill = 0.0;
-    OpP end = env.do_tx(0, sweep ? OP_TXSTAT : OP_TXEND);
+    OpP end = env.do_tx(0, OP_TXEND);
     env.wait_idle();
     env.run(kSettle);
     if (!sweep) {
@@ -114,7 +114,8 @@ STV_TEST(retime_poison_fill_abort) {
            "round %d: DATA_POISON rose by %u for %d poisoned words on RDAT", round, counted, sent);
     EXPECT(env, (status & 1) == 0, "round %d: the poisoned fill was captured in the error log (ERR_STATUS 0x%08x)",
            round, status);
-    (void)end;
+    EXPECT(env, end->tx_rsp.status == TX_ABORTED, "round %d: the transaction ended with status %d", round,
+           end->tx_rsp.status);
   }
   env.per_cycle = nullptr;
   env.core.on_abort = previous;

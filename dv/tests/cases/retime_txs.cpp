@@ -130,3 +130,71 @@ STV_TEST(retime_snoop_insert_gap) {
   printf("retime_snoop_insert_gap: %d of %d rounds aborted, %d rounds evicted no line or another line\n",
          aborted, kLast - kFirst + 1, wrong_victim);
 }
+
+// =============================================================================
+// Tracked store in the cycles around a victim choice
+// =============================================================================
+// Thread 1 loads the eight lines of a set, and a ninth load of the set by
+// thread 1 needs a victim. The first round finds the line it evicts by
+// probing each way afterwards. In each later round, on a new set, thread 0
+// stores inside its transaction to the line that the first round evicted,
+// accepted a swept number of cycles from the ninth load, so that its W bit
+// is set in the cycle of the victim choice, in the cycle before it and in
+// the cycles after. A line with W set leaves only through the victim
+// buffer, so the transaction must commit and every later load of the line
+// must return the stored value.
+STV_TEST(retime_victim_after_w_set) {
+  constexpr int kStoreFirst = 0;
+  constexpr int kStoreLast = 44;
+  constexpr int kSetBase = 64;
+  bring_up(env);
+  env.apb_write(reg::kCtrl, 0);
+  env.home.config().latency_min = kLatency;
+  env.home.config().latency_max = kLatency;
+  env.home.config().beat_swap = 0.0;
+
+  int victim_index = -1;
+  int committed = 0;
+  int rounds = 0;
+  for (int round = 0; round <= kStoreLast - kStoreFirst + 1 && !Log::get().stopped(); ++round) {
+    const bool sweep = round > 0;
+    const int set = kSetBase + round % 64;
+    const int offset = kStoreFirst + round - 1;
+    const uint64_t salt = uint64_t(round) << 8;
+    for (int i = 0; i < kWays; ++i) env.do_load(1, way_line(set, i) + 8 * uint64_t(round % 8));
+    env.wait_idle();
+
+    env.do_tx(0, OP_TXBEGIN);
+    OpP fill = env.core.load(1, way_line(set, kWays + round / 64));
+    OpP store;
+    if (sweep) {
+      env.run_until([&] { return fill->accepted; }, 200, "the ninth load");
+      store = env.core.store(0, way_line(set, victim_index), 0x5500000000000000ull | salt);
+      store->not_before = fill->accept_cycle + uint64_t(offset);
+    }
+    env.run_until([&] { return fill->done && (!store || store->done); }, 4000, "the ninth load and the store");
+    env.wait_idle();
+    OpP end = env.do_tx(0, OP_TXEND);
+    env.wait_idle();
+
+    if (!sweep) {
+      for (int i = 0; i < kWays && victim_index < 0; ++i) {
+        OpP probe = env.do_load(1, way_line(set, i));
+        if (probe->done_cycle - probe->accept_cycle > 3) victim_index = i;
+      }
+      EXPECT(env, victim_index >= 0, "the ninth load evicted none of the eight lines");
+      if (victim_index < 0) return;
+      printf("retime_victim_after_w_set: way line %d evicted\n", victim_index);
+      continue;
+    }
+    ++rounds;
+    committed += end->tx_rsp.status == TX_OK;
+    EXPECT(env, end->tx_rsp.status == TX_OK, "store %d cycles after the ninth load: TXEND returned %d cause %s",
+           offset, end->tx_rsp.status, cause_name(end->tx_rsp.cause));
+    OpP check = env.do_load(1, way_line(set, victim_index));
+    EXPECT(env, check->ld_rsp.status == LD_OK && check->ld_rsp.data == (0x5500000000000000ull | salt),
+           "store %d cycles after the ninth load: the line then loaded %s 0x%llx", offset,
+           status_name(check->ld_rsp.status), (unsigned long long)check->ld_rsp.data);
+  }
+  printf("retime_victim_after_w_set: %d of %d rounds committed\n", committed, rounds);
+}
