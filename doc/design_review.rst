@@ -888,7 +888,7 @@ failing case before it was fixed.
      - medium
      - Not fixed. Listed in the README's known issues.
      - ``stress_marked_copies`` (seed 15, a listed known failure)
-   * - 57
+   * - 60
      - Thread 0's TXEND commits in the cycles in which the scrubber decides
        on an uncorrectable word of a line in thread 0's write set. The
        scrubber reads W of the owner from the line state, which still shows
