@@ -108,3 +108,36 @@ of every port event and every failure instead of the first.
    writeback buffer keeps a request offered before the rollback up until the
    fabric port takes it, and it was not traced further. It is reached here
    since stores no longer wait in their queue for their copy.
+8. A repeated answer past the home node's bound is taken by the next
+   request on its id while that request's resend waits for a REQ credit
+   (fabric_beyond_bound_before_resend).
+   Stimulus: as in entry 7, with line Q (0x80fc5040) sent on id 0 with
+   generation 0 in cycle 262. The home node then returns no REQ credit and
+   other misses take the credits the L1 holds, so Q's resend, due from
+   cycle 365, cannot leave. P's repeated grant of generation 1 is
+   delivered in cycle 371, before Q's resend has left.
+   Expected: section 7.2 says that a request that has not been resent takes
+   only answers of its own generation, so Q (generation 0) drops the
+   generation 1 answer and the load of Q returns Q's data.
+   Seen: the L1 takes P's repeat as Q's answer, Q's resend leaves in cycle
+   413 once credits return, COMP_ACK with generation 1 follows in cycle 424
+   and the load of Q returns P's data in cycle 427. Whether a request whose
+   timer has expired counts as resent is not stated, and rule 12 of section
+   7.5 forbids the home node to deliver that repeat, so this too could be
+   stated as an obligation of the home node.
+
+9. A commit that meets the scrubber's ECC abort leaves an unpoisoned
+   uncorrectable word (retime_scrub_commit_meet).
+   Stimulus: word 3 of line X (set 1) holds a double-bit error written by
+   thread 0's tracked store, so X is in thread 0's write set, and the
+   scrubber runs at SCRUB_INTERVAL 2. Thread 0's TXEND is accepted at a
+   swept offset from the scrubber's DATA_UE report for X (irq_o with
+   IRQ_ENABLE.UE).
+   Expected: a TXEND that returns OK leaves X dirty outside every write
+   set, so the word is poisoned in place, a later load returns LD_POISON
+   and DATA_UE rises once. Otherwise thread 0 aborts with ECC (sections
+   6.4 and 9.2).
+   Seen: with the TXEND response 2 cycles before irq_o rises (and also 3
+   cycles before, once the scrubber acts a cycle after its decision) TXEND
+   returns OK with no ECC note, the scrubber has logged DATA_UE, and the
+   later load returns LD_POISON and counts DATA_UE again.
