@@ -888,3 +888,15 @@ failing case before it was fixed.
      - medium
      - Not fixed. Listed in the README's known issues.
      - ``stress_marked_copies`` (seed 15, a listed known failure)
+   * - 56
+     - The signature insert is registered to keep the tag read of an
+       eviction off the signature's parity update. A snoop looked up in the
+       cycle of the insert is decided while the insert waits in that
+       register, tests a signature without the line and misses the
+       conflict.
+     - high
+     - A store or snoop test answered while an insert waits in the register
+       also compares the insert's hash positions, so the line counts as
+       inserted from the cycle after its insert arrives, as it did before the
+       register.
+     - ``unit-snp`` (``test_signature_held_insert``)

@@ -66,23 +66,21 @@ module stv_sig_signature
   // Hashes
   // ===========================================================================
 
-  pos_t [InsertPorts-1:0][Hashes-1:0] insert_pos;
-  pos_t [  TestPorts-1:0][Hashes-1:0] test_pos;
+  typedef logic [HashBits-1:0] hash_t;
+
+  hash_t [InsertPorts-1:0][Hashes-1:0] insert_hash;
+  pos_t  [  TestPorts-1:0][Hashes-1:0] test_pos;
 
   for (genvar hash = 0; hash < Hashes; hash++) begin : gen_hash
     for (genvar port = 0; port < InsertPorts; port++) begin : gen_insert
-      logic [HashBits-1:0] insert_hash;
-
       stv_h3_hash #(
           .KeyBits (LineAddrBits),
           .HashBits(HashBits),
           .Index   (hash)
       ) u_insert_hash (
           .key_i (insert_i[port].addr),
-          .hash_o(insert_hash)
+          .hash_o(insert_hash[port][hash])
       );
-
-      assign insert_pos[port][hash] = pos_t'(hash * QuarterBits) | pos_t'(insert_hash);
     end
 
     for (genvar port = 0; port < TestPorts; port++) begin : gen_port
@@ -133,12 +131,49 @@ module stv_sig_signature
     end
   end
 
+  for (genvar thread = 0; thread < Threads; thread++) begin : gen_flash
+    assign flash[thread] = flash_i.commit[thread] || flash_i.rollback[thread];
+  end
+
+  // ===========================================================================
+  // Insert register
+  // ===========================================================================
+
+  // Inserts wait one cycle here before they reach the signature, to keep the
+  // tag read of an eviction off the parity update. A flash or a parity error
+  // in the arrival cycle drops the thread, as it would have dropped a direct
+  // write.
+  logic  [InsertPorts-1:0][Threads-1:0] hold_thread_q;
+  hash_t [InsertPorts-1:0][ Hashes-1:0] hold_hash_q;
+  pos_t  [InsertPorts-1:0][ Hashes-1:0] hold_pos;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_thread_q <= '0;
+      hold_hash_q   <= '0;
+    end else begin
+      for (int unsigned port = 0; port < InsertPorts; port++) begin
+        hold_thread_q[port] <= insert_valid_i[port] ?
+            insert_i[port].thread & ~flash & ~sig_error : '0;
+        if (insert_valid_i[port]) begin
+          hold_hash_q[port] <= insert_hash[port];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned port = 0; port < InsertPorts; port++) begin
+      for (int unsigned hash = 0; hash < Hashes; hash++) begin
+        hold_pos[port][hash] = pos_t'(hash * QuarterBits) | pos_t'(hold_hash_q[port][hash]);
+      end
+    end
+  end
+
   always_comb begin
     wanted = '0;
     for (int unsigned port = 0; port < InsertPorts; port++) begin
-      if (insert_valid_i[port]) begin
-        wanted = wanted | insert_i[port].thread;
-      end
+      wanted = wanted | hold_thread_q[port];
     end
   end
 
@@ -146,9 +181,9 @@ module stv_sig_signature
     set_mask = '0;
     for (int unsigned port = 0; port < InsertPorts; port++) begin
       for (int unsigned thread = 0; thread < Threads; thread++) begin
-        if (insert_valid_i[port] && insert_i[port].thread[thread]) begin
+        if (hold_thread_q[port][thread]) begin
           for (int unsigned hash = 0; hash < Hashes; hash++) begin
-            set_mask[thread][insert_pos[port][hash]] = 1'b1;
+            set_mask[thread][hold_pos[port][hash]] = 1'b1;
           end
         end
       end
@@ -158,7 +193,6 @@ module stv_sig_signature
   // A flash at the same edge wins over an insert, which belongs to the
   // transaction that is ending.
   for (genvar thread = 0; thread < Threads; thread++) begin : gen_thread_ctrl
-    assign flash[thread]  = flash_i.commit[thread] || flash_i.rollback[thread];
     assign insert[thread] = wanted[thread] && !flash[thread] && !sig_error[thread];
   end
 
@@ -168,19 +202,32 @@ module stv_sig_signature
     inject_thread = '0;
     inject_word   = '0;
     for (int unsigned port = 0; port < InsertPorts; port++) begin
-      insert_port[port] = insert_valid_i[port] && (insert_i[port].thread & insert) != '0;
+      insert_port[port] = (hold_thread_q[port] & insert) != '0;
     end
     inject_port = insert_port & ~(insert_port - 1'b1);
     for (int unsigned port = 0; port < InsertPorts; port++) begin
       if (inject_port[port]) begin
-        inject_thread = !(insert_i[port].thread[0] && insert[0]);
-        inject_word   = word_of(insert_pos[port][0]);
+        inject_thread = !(hold_thread_q[port][0] && insert[0]);
+        inject_word   = word_of(hold_pos[port][0]);
       end
     end
   end
 
-  assign inject = inject_valid_i && inject_i.target == INJ_SIG && |insert;
-  assign inject_done_o = inject;
+  // The done pulse leaves a flop, so the command is still offered in the
+  // cycle after the flip and must not land a second time
+  logic inject_done_q;
+
+  assign inject = inject_valid_i && inject_i.target == INJ_SIG && |insert && !inject_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inject_done_q <= 1'b0;
+    end else begin
+      inject_done_q <= inject;
+    end
+  end
+
+  assign inject_done_o = inject_done_q;
 
   always_comb begin
     for (int unsigned bit_index = 0; bit_index < SigWordBits; bit_index++) begin
@@ -248,24 +295,16 @@ module stv_sig_signature
   // Tests
   // ===========================================================================
 
-  logic [TestPorts-1:0]             test_valid_q;
-  pos_t [TestPorts-1:0][Hashes-1:0] test_pos_q;
+  // Each test is answered from a flop, against the signature as it stands
+  // after this edge: the flash, the parity reset, the held insert and any
+  // injection of this cycle applied, and an insert arriving now counted. A
+  // word with bad parity counts as a hit, so an upset never hides a conflict.
+  logic [TestPorts-1:0][Threads-1:0] test_hit_d;
+  logic [TestPorts-1:0][Threads-1:0] test_hit_q;
+  logic                              inject_bad;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      test_valid_q <= '0;
-      test_pos_q   <= '0;
-    end else begin
-      test_valid_q <= test_valid_i;
-      for (int unsigned port = 0; port < TestPorts; port++) begin
-        if (test_valid_i[port]) begin
-          test_pos_q[port] <= test_pos[port];
-        end
-      end
-    end
-  end
+  assign inject_bad = (^inject_data) ^ inject_parity;
 
-  // A word with bad parity counts as a hit, so an upset never hides a conflict
   always_comb begin
     for (int unsigned port = 0; port < TestPorts; port++) begin
       for (int unsigned thread = 0; thread < Threads; thread++) begin
@@ -275,13 +314,52 @@ module stv_sig_signature
         all_set = 1'b1;
         any_bad = 1'b0;
         for (int unsigned hash = 0; hash < Hashes; hash++) begin
-          all_set = all_set && sig_q[thread][test_pos_q[port][hash]];
-          any_bad = any_bad || word_error[thread][word_of(test_pos_q[port][hash])];
+          pos_t        pos;
+          word_index_t word;
+          logic        bit_set;
+          logic        word_bad;
+          logic        arriving;
+
+          pos      = test_pos[port][hash];
+          word     = word_of(pos);
+          bit_set  = sig_q[thread][pos];
+          word_bad = word_error[thread][word];
+          arriving = 1'b0;
+          for (int unsigned source = 0; source < InsertPorts; source++) begin
+            bit_set = bit_set || (hold_thread_q[source][thread] && hold_pos[source][hash] == pos);
+            arriving = arriving || (insert_valid_i[source] && insert_i[source].thread[thread] &&
+                                    insert_hash[source][hash] == pos[HashBits-1:0]);
+          end
+          if (inject && inject_thread == thread_t'(thread) && inject_word == word) begin
+            bit_set  = bit_set ^ inject_data[pos[$clog2(SigWordBits)-1:0]];
+            word_bad = word_bad ^ inject_bad;
+          end
+          all_set = all_set && (bit_set || arriving);
+          any_bad = any_bad || word_bad;
         end
-        test_hit_o[port][thread] = test_valid_q[port] && (all_set || any_bad);
+
+        if (flash[thread]) begin
+          test_hit_d[port][thread] = 1'b0;
+        end else if (sig_error[thread]) begin
+          test_hit_d[port][thread] = thread_state_i[thread].active &&
+              !thread_state_i[thread].doomed;
+        end else begin
+          test_hit_d[port][thread] = all_set || any_bad;
+        end
+        test_hit_d[port][thread] = test_hit_d[port][thread] && test_valid_i[port];
       end
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      test_hit_q <= '0;
+    end else begin
+      test_hit_q <= test_hit_d;
+    end
+  end
+
+  assign test_hit_o = test_hit_q;
 
   // ===========================================================================
   // Assertions
@@ -296,9 +374,17 @@ module stv_sig_signature
       for (genvar source = 0; source < InsertPorts; source++) begin : gen_source_assert
         a_insert_visible_next_test :
         assert property (@(posedge clk_i) disable iff (!rst_ni)
-            insert[thread] && insert_valid_i[source] && insert_i[source].thread[thread] &&
-            test_valid_i[port] && test_addr_i[port] == insert_i[source].addr |=>
-            test_hit_o[port][thread]);
+            insert_valid_i[source] && insert_i[source].thread[thread] && !flash[thread] &&
+            !sig_error[thread] && test_valid_i[port] &&
+            test_addr_i[port] == insert_i[source].addr |=> test_hit_o[port][thread]);
+
+        a_insert_visible_later_test :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            insert_valid_i[source] && insert_i[source].thread[thread] && !flash[thread] &&
+            !sig_error[thread] ##1 !flash[thread] && !sig_error[thread] && test_valid_i[port] &&
+            test_addr_i[port] == $past(
+            insert_i[source].addr
+        ) |=> test_hit_o[port][thread]);
       end
     end
 

@@ -321,9 +321,23 @@ module stv_sig_victim
   logic   [CodeBits-1:0] inject_mask;
   logic                  inject;
 
-  // Injection into word 0 of the next line written
-  assign inject = inject_valid_i && inject_i.target == INJ_VB && insert_accept && !insert_drop;
-  assign inject_done_o = inject;
+  // Injection into word 0 of the next line written. The done pulse leaves a
+  // flop, so the command is still offered in the cycle after the flip and
+  // must not land a second time.
+  logic                  inject_done_q;
+
+  assign inject = inject_valid_i && inject_i.target == INJ_VB && insert_accept && !insert_drop &&
+      !inject_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inject_done_q <= 1'b0;
+    end else begin
+      inject_done_q <= inject;
+    end
+  end
+
+  assign inject_done_o = inject_done_q;
 
   always_comb begin
     for (int unsigned bit_index = 0; bit_index < CodeBits; bit_index++) begin

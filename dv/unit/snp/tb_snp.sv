@@ -818,6 +818,43 @@ module tb_snp;
     end_tx(0);
   endtask
 
+  // A read-set insert arrives in the cycle of the snoop's signature test
+  // (lead 0) or in the cycle before (lead 1), so it has just entered the
+  // signature's insert register or still waits there when the snoop decides.
+  // The snoop must find the conflict either way. An idle queue tests a snoop
+  // in the cycle after it is presented.
+  task automatic test_signature_held_insert(int lead);
+    int    id;
+    bit    [1:0] tested;
+    string name;
+    name = $sformatf("signature held insert lead %0d", lead);
+    clear_model();
+    begin_tx(0, 1'b0);
+    fork
+      send_snoop(SNP_INV, AddrD, id);
+      begin
+        @(negedge clk);
+        if (lead == 0) @(negedge clk);
+        sig_insert_valid  = 1'b1;
+        sig_insert.thread = 2'b01;
+        sig_insert.addr   = line_of(AddrD);
+        tested[0]         = u_snp.lookup_issue && snp_lookup_req.addr == line_of(AddrD);
+        @(negedge clk);
+        sig_insert_valid = 1'b0;
+        tested[1]        = u_snp.lookup_issue && snp_lookup_req.addr == line_of(AddrD);
+      end
+    join
+    if (tested != ((lead == 0) ? 2'b01 : 2'b10)) begin
+      $error("%s: snoop tested the signature in cycles %b of the insert", name, tested);
+      errors++;
+    end
+    wait_answer(id);
+    expect_answer(name, id, SRSP_ACK, '0);
+    expect_aborts(name, 1);
+    expect_abort(name, 0, 1'b0, CAUSE_CONFLICT_EXT, AddrD, 1'b1, answers[id].accept_cycle);
+    end_tx(0);
+  endtask
+
   task automatic test_victim_speculative();
     int id;
     clear_model();
@@ -1102,6 +1139,7 @@ module tb_snp;
     inject_valid = 1'b1;
     inject = '{target: INJ_SIG, copies: 4'hF, bits: 2'b01, pos0: 7'd5, pos1: 7'd0};
     sig_put(2'b10, AddrB);
+    repeat (4) if (!inject_done) @(negedge clk);
     inject_valid = 1'b0;
     events = 0;
     repeat (10) begin
@@ -1763,6 +1801,8 @@ module tb_snp;
       test_dirty(SNP_INV);
       test_dirty(SNP_SHARED);
       test_signature();
+      test_signature_held_insert(0);
+      test_signature_held_insert(1);
       test_victim_speculative();
       test_victim_committed();
       test_writeback();
