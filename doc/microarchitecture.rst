@@ -164,15 +164,23 @@ PLRU), a way with R only, and last a W way. A way with store data waiting and
 a way held by the copy engine (the copy under way and the one waiting
 request) are never chosen. stv_mshr_install_seq marks the copy engine's ways in
 its victim request, and stv_tag registers them with the store data buffer
-ways when the request is taken, so the answer path does not grow. When every
-way of the set is held, stv_tag gives no answer and the install asks again.
-A copy request that arrives after the victim request was taken is still
-caught by the address check on the answer. A clean victim is dropped, a dirty
-one goes to the writeback buffer (WB_KEEP_SHARED if it has R), a victim with R
-is inserted into the signatures, and a W victim moves to the victim buffer at
-the same clock edge that clears its valid bit. A line invalidated for an
-uncorrectable data error is inserted into the signatures of the threads with
-R on it by stv_txs, in the same cycle as any insert from an eviction.
+ways when the request is taken, so the answer path does not grow. The way is
+chosen in the cycle after the request is taken, from the tag copy, the state
+words and the updates and flashes of that cycle, and the answer leaves flops
+in the cycle after that. stv_tag takes no other victim request while one is
+being chosen.
+When every way of the set is held, stv_tag gives no answer and the install
+asks again. A copy request that arrives after the victim request was taken is
+still caught by the address check on the answer. A clean victim is dropped, a
+dirty one goes to the writeback buffer (WB_KEEP_SHARED if it has R), a victim
+with R is inserted into the signatures, and a W victim moves to the victim
+buffer at the same clock edge that clears its valid bit. A line invalidated
+for an uncorrectable data error is inserted into the signatures of the
+threads with R on it by stv_txs, in the same cycle as any insert from an
+eviction. stv_sig holds every insert in a register for one cycle before it
+writes the signature and its parity. A store or snoop test answered in that
+cycle also compares the hash positions of the held insert, so a line counts
+as inserted from the cycle after its insert arrives.
 
 3.5 Commit and abort
 --------------------

@@ -243,7 +243,7 @@ module stv_mshr_install_seq
           if (state_q[other] != I_VREQ) begin
             set_busy[c] = 1'b1;
           end
-          if (!(state_q[other] inside {I_VREQ, I_VRSP})) begin
+          if (!(state_q[other] inside {I_VREQ, I_VWAIT, I_VRSP})) begin
             set_held[c] = 1'b1;
           end
         end
@@ -549,9 +549,12 @@ module stv_mshr_install_seq
             if (yielding[c]) begin
               state_q[c] <= I_IDLE;
             end else if (victim_grant[c] && victim_ready_i) begin
-              state_q[c] <= I_VRSP;
+              state_q[c] <= I_VWAIT;
             end
           end
+
+          // The victim answer leaves flops two cycles after the request
+          I_VWAIT: state_q[c] <= I_VRSP;
 
           I_VRSP: begin
             victim_q[c].way       <= victim_rsp_i.way;
@@ -697,7 +700,7 @@ module stv_mshr_install_seq
       install_done_o[e] = install_done[e];
       install_way_o[e]  = victim_q[e].way;
       yield_o[e]        = yielding[e];
-      way_found_o[e]    = !(state_q[e] inside {I_IDLE, I_VREQ, I_VRSP});
+      way_found_o[e]    = !(state_q[e] inside {I_IDLE, I_VREQ, I_VWAIT, I_VRSP});
     end
   end
 

@@ -33,6 +33,7 @@ package stv_mshr_pkg;
   // Install context states
   typedef enum logic [3:0] {
     I_IDLE       = 4'd0,
+    I_VWAIT      = 4'd1,
     I_VREQ       = 4'd2,
     I_VRSP       = 4'd3,
     I_SETTLE     = 4'd4,

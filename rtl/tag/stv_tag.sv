@@ -47,9 +47,10 @@ module stv_tag
     output line_addr_t locate_addr_o,
     output logic       locate_tag_error_o,
 
-    // Line state updates (tag written on install)
+    // Line state updates (tag written on install) and flashes
     input logic         [UpdatePorts-1:0] update_valid_i,
     input line_update_t [UpdatePorts-1:0] update_i,
+    input flash_t                         flash_i,
 
     // State words from stv_txs
     output set_t        [           LookupPorts-1:0]               state_set_o,
@@ -133,6 +134,8 @@ module stv_tag
   logic       [  Copies-1:0][Cfg.Ways-1:0] repair_ways;
   entry_t     [Cfg.Ways-1:0]               repair_data;
   logic                                    repair_kill;
+  logic                                    repair_err_valid;
+  err_event_t                              repair_err;
   logic       [ WayBits-1:0]               repair_kill_way;
 
   // ===========================================================================
@@ -140,6 +143,7 @@ module stv_tag
   // ===========================================================================
 
   logic                                    victim_accept;
+  logic                                    victim_accept_q;
   logic       [  Copies-1:0]               copy_rd_en;
   set_index_t [  Copies-1:0]               copy_rd_set;
   entry_t     [  Copies-1:0][Cfg.Ways-1:0] copy_rd_data;
@@ -155,12 +159,12 @@ module stv_tag
   assign locate_ready_o = !lookup_valid_i[LookupSnp] && !repair_read;
   assign locate_accept  = locate_valid_i && locate_ready_o;
 
-  assign victim_ready_o = locate_ready_o && !locate_valid_i;
+  assign victim_ready_o = locate_ready_o && !locate_valid_i && !victim_accept_q;
   assign victim_accept  = victim_valid_i && victim_ready_o;
 
   logic scrub_accept;
 
-  assign scrub_ready_o = victim_ready_o && !victim_valid_i;
+  assign scrub_ready_o = locate_ready_o && !locate_valid_i && !victim_valid_i;
   assign scrub_accept  = scrub_valid_i && scrub_ready_o;
 
   always_comb begin
@@ -274,16 +278,16 @@ module stv_tag
   // Victim choice
   // ===========================================================================
 
-  logic                      victim_accept_q;
-  set_index_t                victim_set_q;
-  logic                      victim_forced_q;
-  logic       [ WayBits-1:0] victim_forced_way_q;
-  way_mask_t                 victim_blocked_d;
-  way_mask_t                 victim_blocked_q;
-  way_mask_t                 victim_bad;
-  logic       [Cfg.Ways-2:0] victim_plru;
-  logic                      victim_found;
-  logic       [ WayBits-1:0] victim_way;
+  set_index_t                 victim_set_q;
+  logic                       victim_forced_q;
+  logic        [ WayBits-1:0] victim_forced_way_q;
+  way_mask_t                  victim_blocked_d;
+  way_mask_t                  victim_blocked_q;
+  way_mask_t                  victim_bad;
+  line_state_t [Cfg.Ways-1:0] victim_state;
+  logic        [Cfg.Ways-2:0] victim_plru;
+  logic                       victim_found;
+  logic        [ WayBits-1:0] victim_way;
 
   // Ways with store data waiting or held by a clean copy, registered at
   // acceptance to keep the store data buffer off the answer path. A store
@@ -330,32 +334,89 @@ module stv_tag
     end
   end
 
+  // The answer leaves flops a cycle after the choice, so the choice takes the
+  // state words with this cycle's updates and flashes applied, as the install
+  // would have applied them on an answer in this cycle
+  always_comb begin
+    logic [WayBits-1:0] update_way;
+
+    victim_state = victim_state_i;
+    for (int port = 0; port < UpdatePorts; port++) begin
+      update_way = update_i[port].way[WayBits-1:0];
+      if (update_valid_i[port] && update_i[port].set[SetBits-1:0] == victim_set_q) begin
+        unique case (update_i[port].kind)
+          UPD_SET_READ: begin
+            victim_state[update_way].rd = victim_state[update_way].rd | update_i[port].rd;
+          end
+          UPD_SET_WRITE: begin
+            victim_state[update_way].dirty = 1'b1;
+            victim_state[update_way].wr    = victim_state[update_way].wr | update_i[port].wr;
+          end
+          UPD_CLEAN: victim_state[update_way].dirty = 1'b0;
+          UPD_DOWNGRADE: begin
+            victim_state[update_way].excl  = 1'b0;
+            victim_state[update_way].dirty = 1'b0;
+          end
+          UPD_INVALIDATE: begin
+            victim_state[update_way].valid = 1'b0;
+            victim_state[update_way].rd    = '0;
+            victim_state[update_way].wr    = '0;
+          end
+          default:   ;
+        endcase
+      end
+    end
+    for (int way = 0; way < Cfg.Ways; way++) begin
+      for (int thread = 0; thread < Threads; thread++) begin
+        if (flash_i.rollback[thread] && victim_state[way].wr[thread]) begin
+          victim_state[way].valid = 1'b0;
+        end
+        if (flash_i.rollback[thread] || flash_i.commit[thread]) begin
+          victim_state[way].rd[thread] = 1'b0;
+          victim_state[way].wr[thread] = 1'b0;
+        end
+      end
+    end
+  end
+
   stv_tag_victim #(
       .Ways(Cfg.Ways)
   ) u_victim (
-      .state_i  (victim_state_i),
+      .state_i  (victim_state),
       .plru_i   (victim_plru),
       .blocked_i(victim_blocked_q),
       .found_o  (victim_found),
       .way_o    (victim_way)
   );
 
-  logic [WayBits-1:0] victim_pick;
+  logic        [WayBits-1:0] victim_pick;
+  logic                      victim_answer;
+  logic                      victim_rsp_valid_q;
+  victim_rsp_t               victim_rsp_q;
 
-  assign victim_pick = victim_forced_q ? victim_forced_way_q : victim_way;
   // A forced request is answered for its own way, whatever its class, once no
   // store data waits for that way and no clean copy holds it
-  assign victim_rsp_valid_o = victim_accept_q &&
-                              (victim_forced_q ? !victim_blocked_q[victim_forced_way_q] :
-                                                 victim_found);
+  assign victim_pick = victim_forced_q ? victim_forced_way_q : victim_way;
+  assign victim_answer = victim_accept_q &&
+      (victim_forced_q ? !victim_blocked_q[victim_forced_way_q] : victim_found);
 
-  always_comb begin
-    victim_rsp_o           = '0;
-    victim_rsp_o.way       = way_t'(victim_pick);
-    victim_rsp_o.state     = victim_state_i[victim_pick];
-    victim_rsp_o.addr      = {copy_rd_data[LookupSnp][victim_pick][TagBits-1:0], victim_set_q};
-    victim_rsp_o.tag_error = victim_bad[victim_pick];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_rsp_valid_q <= 1'b0;
+      victim_rsp_q       <= '0;
+    end else begin
+      victim_rsp_valid_q <= victim_answer;
+      if (victim_accept_q) begin
+        victim_rsp_q.way       <= way_t'(victim_pick);
+        victim_rsp_q.state     <= victim_state[victim_pick];
+        victim_rsp_q.addr      <= {copy_rd_data[LookupSnp][victim_pick][TagBits-1:0], victim_set_q};
+        victim_rsp_q.tag_error <= victim_bad[victim_pick];
+      end
+    end
   end
+
+  assign victim_rsp_valid_o = victim_rsp_valid_q;
+  assign victim_rsp_o       = victim_rsp_q;
 
   // ===========================================================================
   // Scrub tag read
@@ -502,9 +563,22 @@ module stv_tag
       .kill_valid_o  (repair_kill),
       .kill_way_o    (repair_kill_way),
       .kill_addr_o   (kill_addr_o),
-      .err_valid_o   (err_valid_o),
-      .err_o         (err_o)
+      .err_valid_o   (repair_err_valid),
+      .err_o         (repair_err)
   );
+
+  // The error event leaves a flop, a cycle after the repair acts
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_o <= 1'b0;
+      err_o       <= '0;
+    end else begin
+      err_valid_o <= repair_err_valid;
+      if (repair_err_valid) begin
+        err_o <= repair_err;
+      end
+    end
+  end
 
   assign kill_valid_o = repair_kill;
   assign kill_set_o   = set_t'(repair_set);
@@ -535,11 +609,15 @@ module stv_tag
     end
   end
 
-  // The flips go into the lowest written way of every selected copy written
+  // The flips go into the lowest written way of every selected copy written.
+  // The done pulse leaves a flop, so the command is still offered in the
+  // cycle after the flip and must not land a second time.
+  logic inject_done_q;
+
   always_comb begin
     for (int copy = 0; copy < Copies; copy++) begin
       inject_hit[copy] = inject_valid_i && inject_i.target == INJ_TAG &&
-          inject_i.copies[copy] && copy_wr_en[copy];
+          inject_i.copies[copy] && copy_wr_en[copy] && !inject_done_q;
       inject_way[copy] = encode(copy_wr_ways[copy]);
       copy_wr_data[copy] = write_data[copy];
       if (inject_hit[copy]) begin
@@ -548,7 +626,15 @@ module stv_tag
     end
   end
 
-  assign inject_done_o = inject_hit != '0;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inject_done_q <= 1'b0;
+    end else begin
+      inject_done_q <= inject_hit != '0;
+    end
+  end
+
+  assign inject_done_o = inject_done_q;
 
   // Positions past the parity bit flip nothing
   always_comb begin
@@ -572,7 +658,7 @@ module stv_tag
 
   always_comb begin
     for (int way = 0; way < Cfg.Ways; way++) begin
-      victim_written[way] = victim_state_i[way].valid && victim_state_i[way].wr != '0;
+      victim_written[way] = victim_state[way].valid && victim_state[way].wr != '0;
     end
     for (int port = 0; port < UpdatePorts; port++) begin
       install_valid[port] = update_valid_i[port] && update_i[port].kind == UPD_INSTALL;
@@ -596,13 +682,18 @@ module stv_tag
       locate_accept |-> !victim_accept && !repair_read && !lookup_valid_i[LookupSnp]);
 
   a_victim_handshake :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) victim_rsp_valid_o |-> victim_accept_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) victim_rsp_valid_o |-> $past(
+      victim_accept_q
+  ));
+
+  a_victim_one_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) victim_accept_q |-> !victim_accept);
 
   a_victim_not_blocked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      victim_rsp_valid_o |-> !victim_blocked_q[victim_way]);
+      victim_answer |-> !victim_blocked_q[victim_way]);
 
-  // The registered blocked ways must cover every slot present at the answer
+  // The registered blocked ways must cover every slot present at the choice
   way_mask_t victim_live_blocked;
 
   always_comb begin
@@ -616,12 +707,12 @@ module stv_tag
 
   a_victim_no_pending_store :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      victim_rsp_valid_o |-> !victim_live_blocked[victim_pick]);
+      victim_answer |-> !victim_live_blocked[victim_pick]);
 
   // A W way is chosen only when every other way is blocked or also has W
   a_victim_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      victim_rsp_valid_o && victim_written[victim_way] |-> (victim_blocked_q | victim_written) == '1);
+      victim_answer && victim_written[victim_way] |-> (victim_blocked_q | victim_written) == '1);
 
   a_one_install :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(install_valid) <= 1);

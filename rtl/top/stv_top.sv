@@ -471,6 +471,7 @@ module stv_top
       .locate_tag_error_o(locate_tag_error),
       .update_valid_i    (update_valid),
       .update_i          (update),
+      .flash_i           (flash),
       .state_set_o       (state_set),
       .state_i           (state_word),
       .state_error_i     (state_error),

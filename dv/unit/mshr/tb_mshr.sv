@@ -614,6 +614,7 @@ module tb_mshr;
   plan_t plan_stage[3];
   plan_t plan[3];
   int    victim_rsp_due;
+  int    victim_accept_cycle;
   victim_rsp_t victim_rsp_next;
   int unsigned victim_rsp_set;
   int    line_rd_due;
@@ -650,7 +651,8 @@ module tb_mshr;
     end
 
     // Tag array
-    victim_ready     = chance(p_ready);
+    // One request in flight, answered two cycles after it was taken
+    victim_ready     = chance(p_ready) && victim_accept_cycle != cycle - 1;
     victim_rsp_valid = victim_rsp_due == cycle;
     victim_rsp       = victim_rsp_next;
     // The answer shows every update up to the edge that ended the request cycle
@@ -1222,7 +1224,8 @@ module tb_mshr;
         end
       end
       if (way < 0) way = int'($urandom_range(Ways - 1));
-      victim_rsp_due = chance(p_victim_drop) ? -1 : cycle + 1;
+      victim_accept_cycle = cycle;
+      victim_rsp_due = chance(p_victim_drop) ? -1 : cycle + 2;
       victim_rsp_set = set;
       victim_rsp_next = '0;
       victim_rsp_next.way = way_t'(way);
@@ -2491,6 +2494,7 @@ module tb_mshr;
     line_rd_pending = 1'b0;
     line_wr_pending = 1'b0;
     victim_rsp_due = -1;
+    victim_accept_cycle = -2;
     req_credits = 0;
     wdat_credits = 0;
     ts = '0;

@@ -151,7 +151,6 @@ module tb_mshr_held;
   assign lookup_rsp    = '0;
   assign vb_lookup_rsp = '0;
   assign wake_ready    = 2'b11;
-  assign victim_ready  = 1'b1;
 
   // ===========================================================================
   // Tag and data arrays
@@ -163,21 +162,34 @@ module tb_mshr_held;
 
   // Every way of the held set is held until released. The dirty set gives a
   // dirty victim, which waits for a writeback entry until the buffer opens.
+  // Like stv_tag, the answer comes two cycles after the request is taken,
+  // and no request is taken in between.
   bit held;
+  logic        victim_taken_q;
+  logic        victim_answer_q;
+  victim_rsp_t victim_next_q;
+
+  assign victim_ready = !victim_taken_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      victim_taken_q   <= 1'b0;
+      victim_answer_q  <= 1'b0;
+      victim_next_q    <= '0;
       victim_rsp_valid <= 1'b0;
       victim_rsp       <= '0;
     end else begin
-      victim_rsp_valid <= victim_valid && victim_ready && !(held && int'(victim.set) == HeldSet);
-      victim_rsp       <= '0;
+      victim_taken_q  <= victim_valid && victim_ready;
+      victim_answer_q <= victim_valid && victim_ready && !(held && int'(victim.set) == HeldSet);
+      victim_next_q   <= '0;
       if (int'(victim.set) == DirtySet) begin
-        victim_rsp.state.valid <= 1'b1;
-        victim_rsp.state.dirty <= 1'b1;
-        victim_rsp.state.excl  <= 1'b1;
-        victim_rsp.addr        <= line_in(DirtySet, 7);
+        victim_next_q.state.valid <= 1'b1;
+        victim_next_q.state.dirty <= 1'b1;
+        victim_next_q.state.excl  <= 1'b1;
+        victim_next_q.addr        <= line_in(DirtySet, 7);
       end
+      victim_rsp_valid <= victim_answer_q;
+      victim_rsp       <= victim_next_q;
     end
   end
 

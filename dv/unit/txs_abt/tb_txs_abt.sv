@@ -103,6 +103,7 @@ module tb_txs_abt;
       .victim_rsp_o      (victim_rsp),
       .update_valid_i    (update_valid),
       .update_i          (update),
+      .flash_i           (flash),
       .state_set_o       (state_set),
       .state_i           (state_word),
       .state_error_i     (state_error),
@@ -256,6 +257,12 @@ module tb_txs_abt;
   sdb_slot_t     [Cfg.StoreBufferEntries-1:0] prev_sdb_slot;
   logic                                       prev_store_push;
   line_update_t                               prev_store;
+  // The victim request two cycles back, answered in this cycle
+  logic                                       choice_victim_accept;
+  victim_req_t                                choice_victim;
+  sdb_slot_t     [Cfg.StoreBufferEntries-1:0] choice_sdb_slot;
+  logic                                       choice_store_push;
+  line_update_t                               choice_store;
   err_event_t                                 last_txs_err;
   logic          [               Threads-1:0] expect_capacity;
   logic          [               Threads-1:0] expect_parity;
@@ -639,7 +646,7 @@ module tb_txs_abt;
         if (prev_lookup_valid[port]) check_lookup(port, prev_lookup_req[port].addr);
       end
     end
-    if (prev_victim_accept) check_victim();
+    if (choice_victim_accept) check_victim();
 
     // Capacity count of this cycle's updates
     for (int t = 0; t < Threads; t++) begin
@@ -737,6 +744,11 @@ module tb_txs_abt;
     prev_token_grant   = token_grant;
     prev_lookup_valid  = lookup_valid;
     prev_lookup_req    = lookup_req;
+    choice_victim_accept = prev_victim_accept;
+    choice_victim        = prev_victim;
+    choice_sdb_slot      = prev_sdb_slot;
+    choice_store_push    = prev_store_push;
+    choice_store         = prev_store;
     prev_victim_accept = victim_valid && victim_ready;
     prev_victim        = victim;
     prev_sdb_slot      = sdb_slot;
@@ -790,19 +802,20 @@ module tb_txs_abt;
   endfunction
 
   task automatic check_victim();
-    int set = int'(prev_victim.set[SetBits-1:0]);
+    int set = int'(choice_victim.set[SetBits-1:0]);
     int best = 4;
     bit blocked[Ways];
     for (int way = 0; way < Ways; way++) begin
       blocked[way] = 0;
-      foreach (prev_sdb_slot[slot]) begin
-        if (prev_sdb_slot[slot].valid && int'(prev_sdb_slot[slot].set) == set &&
-            int'(prev_sdb_slot[slot].way) == way) begin
+      foreach (choice_sdb_slot[slot]) begin
+        if (choice_sdb_slot[slot].valid && int'(choice_sdb_slot[slot].set) == set &&
+            int'(choice_sdb_slot[slot].way) == way) begin
           blocked[way] = 1;
         end
       end
       // A store performed in the acceptance cycle has its slot from the next
-      if (prev_store_push && int'(prev_store.set) == set && int'(prev_store.way) == way) begin
+      if (choice_store_push && int'(choice_store.set) == set &&
+          int'(choice_store.way) == way) begin
         blocked[way] = 1;
       end
       if (!blocked[way] && victim_class(lines[set*Ways+way]) < best) begin

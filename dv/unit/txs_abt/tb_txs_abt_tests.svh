@@ -605,8 +605,8 @@ task automatic test_victim();
 endtask
 
 // A store or load updates a way in the cycle its set's victim request is
-// accepted. The answer must see the new W or R bit and the new store data
-// buffer entry, which reaches sdb_slot_i only in the answer cycle.
+// accepted. The answer, two cycles later, must see the new W or R bit and the
+// new store data buffer entry, which reaches sdb_slot_i only in the next cycle.
 task automatic victim_meet(int set, line_update_e kind, int port, bit [1:0] rd, bit [1:0] wr,
                            bit slot, int want_way);
   int index = set * Ways + Ways - 1;
@@ -620,6 +620,7 @@ task automatic victim_meet(int set, line_update_e kind, int port, bit [1:0] rd, 
     sdb_slot[0].set   = set_t'(set);
     sdb_slot[0].way   = way_t'(Ways - 1);
   end
+  step();
   #1;
   checks++;
   if (!victim_rsp_valid) begin
@@ -685,13 +686,13 @@ task automatic test_tag_repair();
   inject.pos0 = 7'd3;
   install(6, 2, addr);
   step();
-  expect_eq("tag inject done", inject_valid, 0);
   tag_errors_expected = 1;
   lookup_valid[LookupLd1] = 1;
   lookup_req[LookupLd1].addr = addr;
   lookup_valid[LookupLd0] = 1;
   lookup_req[LookupLd0].addr = addr;
   step();
+  expect_eq("tag inject done", inject_valid, 0);
   expect_eq("bad copy replays", lookup_rsp[LookupLd1].tag_error, 1);
   expect_eq("good copy hits", lookup_rsp[LookupLd0].hit, 1);
   idle(4);
@@ -879,6 +880,7 @@ task automatic reset_model();
   prev_token_grant = 0;
   prev_lookup_valid = '0;
   prev_victim_accept = 0;
+  choice_victim_accept = 0;
   prev_store_push = 0;
   expect_capacity = '0;
   expect_parity = '0;
