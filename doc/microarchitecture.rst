@@ -306,5 +306,12 @@ with the external delay that each side is timed with.
 ============================  ============================  ==========  ==========  ==========================================
 Sender port                   Receiver port                 Sender      Receiver    Reason
 ============================  ============================  ==========  ==========  ==========================================
-(none yet)
+``stv_abt.txop_ready_o``      ``stv_req.txop_ready_i``      0.60        0.40        ready selected by ``txop_i.thread``
 ============================  ============================  ==========  ==========  ==========================================
+
+The TX operation ready of stv_abt is the busy flag of the thread that
+``txop_i`` names, so ``txop_i`` reaches ``txop_ready_o`` through one
+multiplexer, which the 10% left between the input and output delays covers.
+A ready taken from a flop alone would be low while either thread is busy, and
+an escalating TXBEGIN waiting for the token would then hold back the TXEND
+that releases it.

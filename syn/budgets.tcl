@@ -11,6 +11,8 @@
 # and the two fractions add up to at most one. Each split is given with its
 # reason in the timing budget section of the microarchitecture document.
 set stv_budget_splits {
+  {stv_abt txop_ready_o 0.60}
+  {stv_req txop_ready_i 0.40}
 }
 
 # -----------------------------------------------------------------------------
