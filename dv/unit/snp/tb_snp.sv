@@ -797,6 +797,9 @@ module tb_snp;
     expect_line(name, 3, op == SNP_SHARED, 1'b0, 1'b0);
   endtask
 
+  // Cycles from snoop accept to a signature abort decided at lookup
+  int signature_abort_cycles;
+
   task automatic test_signature();
     int id;
     clear_model();
@@ -807,6 +810,9 @@ module tb_snp;
     expect_answer("signature", id, SRSP_ACK, '0);
     expect_aborts("signature", 1);
     expect_abort("signature", 0, 1'b0, CAUSE_CONFLICT_EXT, AddrD, 1'b1, answers[id].accept_cycle);
+    if (abort_log.size() == 1) begin
+      signature_abort_cycles = abort_log[0].cycle - answers[id].accept_cycle;
+    end
     end_tx(0);
 
     // Cleared by the rollback, so the next snoop finds nothing
@@ -852,6 +858,14 @@ module tb_snp;
     expect_answer(name, id, SRSP_ACK, '0);
     expect_aborts(name, 1);
     expect_abort(name, 0, 1'b0, CAUSE_CONFLICT_EXT, AddrD, 1'b1, answers[id].accept_cycle);
+    // The plan stage tests the signature again, so a conflict missed at
+    // lookup still aborts, but later
+    if (abort_log.size() == 1 &&
+        abort_log[0].cycle - answers[id].accept_cycle != signature_abort_cycles) begin
+      $error("%s: abort %0d cycles after accept, %0d when decided at lookup", name,
+             abort_log[0].cycle - answers[id].accept_cycle, signature_abort_cycles);
+      errors++;
+    end
     end_tx(0);
   endtask
 
