@@ -198,15 +198,23 @@ PLRU), a way with R only, and last a W way. A way with store data waiting and
 a way held by the copy engine (the copy under way and the oldest waiting
 request) are never chosen. stv_mshr_install_seq marks the copy engine's ways in
 its victim request, and stv_tag registers them with the store data buffer
-ways when the request is taken, so the answer path does not grow. When every
-way of the set is held, stv_tag gives no answer and the install asks again.
-A copy request that arrives after the victim request was taken is still
-caught by the address check on the answer. A clean victim is dropped, a dirty
-one goes to the writeback buffer (WB_KEEP_SHARED if it has R), a victim with R
-is inserted into the signatures, and a W victim moves to the victim buffer at
-the same clock edge that clears its valid bit. A line invalidated for an
-uncorrectable data error is inserted into the signatures of the threads with
-R on it by stv_txs, in the same cycle as any insert from an eviction.
+ways when the request is taken, so the answer path does not grow. The way is
+chosen in the cycle after the request is taken, from the tag copy, the state
+words and the updates and flashes of that cycle, and the answer leaves flops
+in the cycle after that. stv_tag takes no other victim request while one is
+being chosen.
+When every way of the set is held, stv_tag gives no answer and the install
+asks again. A copy request that arrives after the victim request was taken is
+still caught by the address check on the answer. A clean victim is dropped, a
+dirty one goes to the writeback buffer (WB_KEEP_SHARED if it has R), a victim
+with R is inserted into the signatures, and a W victim moves to the victim
+buffer at the same clock edge that clears its valid bit. A line invalidated
+for an uncorrectable data error is inserted into the signatures of the
+threads with R on it by stv_txs, in the same cycle as any insert from an
+eviction. stv_sig holds every insert in a register for one cycle before it
+writes the signature and its parity. A store or snoop test answered in that
+cycle also compares the hash positions of the held insert, so a line counts
+as inserted from the cycle after its insert arrives.
 
 3.5 Commit and abort
 --------------------
@@ -332,15 +340,6 @@ steps of the 3-cycle load hit, which crosses units in every cycle. The load pipe
 submodule ``stv_req_load_pipe`` is timed with the same splits on its matching
 ports.
 
-Sender port                    Receiver port                 Sender      Receiver    Reason
-=============================  ============================  ==========  ==========  ===============================================
-``stv_data.ld_syndrome_nz_o``  ``stv_req.ld_syndrome_nz_i``  60%         40%         SRAM read, word select and syndrome tree in T+2
-``stv_data.sdb_rd_grant_o``    ``stv_req.sdb_rd_grant_i``    40%         60%         granted in the request's cycle, after the loads
-``stv_data.sdb_wr_grant_o``    ``stv_req.sdb_wr_grant_i``    40%         60%         granted in the request's cycle, after the loads
-``stv_wb.snp_read_rsp_o``      ``stv_snp.wb_read_rsp_i``     45%         55%         buffer macro read and SECDED decode in the cycle
-                                                                                     it is sent, and the snoop unit only registers it
-=============================  ============================  ==========  ==========  ===============================================
-=======
 .. list-table::
    :header-rows: 1
    :widths: 24 26 8 8 34
@@ -392,3 +391,12 @@ Sender port                    Receiver port                 Sender      Receive
      - 55%
      - The line is read from the buffer macro and SECDED-decoded in the cycle
        it is sent, and the snoop unit only registers it.
+   * - ``stv_abt`` ``txop_ready_o``
+     - ``stv_req`` ``txop_ready_i``
+     - 60%
+     - 40%
+     - The ready is the busy flag of the thread that ``txop_i`` names, so the
+       request reaches the ready through one multiplexer. A ready taken from
+       a flop alone would be low while either thread is busy, and an
+       escalating TXBEGIN waiting for the token would then hold back the
+       TXEND that releases it.
