@@ -50,6 +50,7 @@ set stv_budget_splits {
   {stv_req           ld_syndrome_nz_i 0.65}
   {stv_req_load_pipe code_i           0.50}
   {stv_req_load_pipe syndrome_nz_i    0.65}
+
   {stv_abt           txop_ready_o     0.60}
   {stv_req           txop_ready_i     0.40}
 }
