@@ -21,11 +21,17 @@ module stv_txs_capacity
   localparam int unsigned Limit = Cfg.ConstrainedLines;
   localparam int unsigned CountBits = $clog2(Limit + 2);
   localparam logic [CountBits-1:0] CountFull = CountBits'(Limit + 1);
+  localparam int unsigned StepBits = $clog2(UpdatePorts + 1);
 
   typedef logic [CountBits-1:0] count_t;
+  typedef logic [StepBits-1:0] step_t;
 
+  // The lines of a cycle are registered as a step and added at the next
+  // edge, so the late update fields meet only a compare with the room left.
   count_t [Threads-1:0] count_q;
   count_t [Threads-1:0] count_d;
+  step_t  [Threads-1:0] step_q;
+  step_t  [Threads-1:0] step_d;
 
   // A port counts a new line for a thread when it sets the thread's first bit
   // on it. An install brings a new line, so its old bits do not matter. W is
@@ -52,8 +58,10 @@ module stv_txs_capacity
     logic        [UpdatePorts-1:0] new_line;
     logic                          tracking;
     logic                          shared;
+    logic                          full;
+    int unsigned                   total;
+    int unsigned                   room;
     int unsigned                   step;
-    int unsigned                   sum;
 
     always_comb begin
       for (int port = 0; port < UpdatePorts; port++) begin
@@ -67,22 +75,26 @@ module stv_txs_capacity
       end
     end
 
+    // Count and room from the flops only
+    assign total = int'(count_q[thread]) + int'(step_q[thread]);
+    assign full = total > Limit;
+    assign room = full ? 0 : Limit - total;
+
     // Both load pipes setting R on one line count it once
     assign shared = new_line[UpdateLd0] && new_line[UpdateLd1] && same_line;
     assign tracking = thread_state_i[thread].active && thread_state_i[thread].constrained &&
         !thread_state_i[thread].doomed;
     assign step = $countones(new_line) - int'(shared);
-    assign sum = int'(count_q[thread]) + step;
 
-    assign capacity_o[thread] = tracking && sum > Limit && count_q[thread] != CountFull;
+    assign capacity_o[thread] = tracking && !full && step > room;
 
     always_comb begin
-      count_d[thread] = count_q[thread];
+      count_d[thread] = full ? CountFull : count_t'(total);
+      step_d[thread]  = tracking ? step_t'(step) : '0;
       if (!thread_state_i[thread].active || flash_i.commit[thread] ||
           flash_i.rollback[thread]) begin
         count_d[thread] = '0;
-      end else if (tracking) begin
-        count_d[thread] = (sum > Limit) ? CountFull : count_t'(sum);
+        step_d[thread]  = '0;
       end
     end
   end
@@ -90,8 +102,10 @@ module stv_txs_capacity
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
+      step_q  <= '0;
     end else begin
       count_q <= count_d;
+      step_q  <= step_d;
     end
   end
 
@@ -111,7 +125,7 @@ module stv_txs_capacity
 
     a_idle_count_zero :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !thread_state_i[thread].active |=> count_q[thread] == '0);
+        !thread_state_i[thread].active |=> count_q[thread] == '0 && step_q[thread] == '0);
   end
   // verilator lint_on SYNCASYNCNET
 `endif
