@@ -321,8 +321,16 @@ module stv_tag
     end
   end
 
-  // The check cycle of a repair reads the state words through the victim port
-  assign victim_set_o = repair_check ? set_t'(repair_set) : set_t'(victim_set_q);
+  // The state words are read a cycle ahead, for the answer and for the check
+  // cycle of a repair, which follows its read cycle
+  always_comb begin
+    victim_set_o = set_t'(victim_set_q);
+    if (repair_read) begin
+      victim_set_o = set_t'(repair_set);
+    end else if (victim_valid_i) begin
+      victim_set_o = victim_i.set;
+    end
+  end
 
   always_comb begin
     for (int way = 0; way < Cfg.Ways; way++) begin
@@ -594,6 +602,10 @@ module stv_tag
   a_locate_one_reader :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       locate_accept |-> !victim_accept && !repair_read && !lookup_valid_i[LookupSnp]);
+
+  // The victim answer and a repair check share the state-word read
+  a_victim_read_shared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(victim_accept_q && repair_check));
 
   a_victim_handshake :
   assert property (@(posedge clk_i) disable iff (!rst_ni) victim_rsp_valid_o |-> victim_accept_q);

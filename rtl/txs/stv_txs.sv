@@ -268,8 +268,22 @@ module stv_txs
     end
   end
 
-  assign inject_here   = inject_valid_i && inject_i.target == INJ_STATE && |update_valid_i;
-  assign inject_done_o = inject_here;
+  // The done pulse leaves a flop, so the command is still offered in the
+  // cycle after the flip and must not land a second time
+  logic inject_done_q;
+
+  assign inject_here = inject_valid_i && inject_i.target == INJ_STATE && |update_valid_i &&
+      !inject_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inject_done_q <= 1'b0;
+    end else begin
+      inject_done_q <= inject_here;
+    end
+  end
+
+  assign inject_done_o = inject_done_q;
   assign inject_hit    = decode(inject_here, inject_set, inject_way);
 
   always_comb begin
@@ -396,9 +410,6 @@ module stv_txs
     end
   end
 
-  assign victim_state_o = words[set_of(victim_set_i)];
-  assign scrub_state_o  = words[set_of(scrub_set_i)][way_of(scrub_way_i)];
-
   // ===========================================================================
   // Lookup reads
   // ===========================================================================
@@ -451,6 +462,71 @@ module stv_txs
   );
 
   // ===========================================================================
+  // Victim and scrub reads
+  // ===========================================================================
+
+  // Both sets arrive a cycle ahead of their use, like the lookup sets. The
+  // scrubber holds its line for a cycle before it first reads the word.
+  localparam int unsigned ReadVictim = 0;
+  localparam int unsigned ReadScrub = 1;
+  localparam int unsigned SideReads = 2;
+
+  set_t        [SideReads-1:0]               side_set;
+  line_state_t [SideReads-1:0][Cfg.Ways-1:0] side_state;
+  way_index_t                                scrub_way_q;
+
+  // Only the lookups report a failing word
+  // verilator lint_off UNUSEDSIGNAL
+  logic        [SideReads-1:0]               side_error;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign side_set[ReadVictim] = victim_set_i;
+  assign side_set[ReadScrub]  = scrub_set_i;
+
+  stv_txs_lookup #(
+      .Cfg  (Cfg),
+      .Ports(SideReads)
+  ) u_side_read (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .words_i         (words),
+      .bad_i           (bad),
+      .update_valid_i  (update_valid_i),
+      .update_i        (update_i),
+      .port_fresh_i    (port_fresh),
+      .port_clean_i    (port_clean),
+      .port_downgrade_i(port_downgrade),
+      .port_valid_i    (port_valid),
+      .port_dirty_i    (port_dirty),
+      .port_excl_i     (port_excl),
+      .port_rd_i       (port_rd),
+      .port_wr_i       (port_wr),
+      .kill_valid_i    (kill_valid_i),
+      .kill_set_i      (kill_set_i),
+      .kill_way_i      (kill_way_i),
+      .flash_i         (flash_i),
+      .inject_valid_i  (inject_here),
+      .inject_set_i    (inject_set),
+      .inject_way_i    (inject_way),
+      .inject_mask_i   (inject_mask),
+      .inject_odd_i    (inject_odd),
+      .state_set_i     (side_set),
+      .state_o         (side_state),
+      .state_error_o   (side_error)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_way_q <= '0;
+    end else begin
+      scrub_way_q <= way_of(scrub_way_i);
+    end
+  end
+
+  assign victim_state_o = side_state[ReadVictim];
+  assign scrub_state_o  = side_state[ReadScrub][scrub_way_q];
+
+  // ===========================================================================
   // Capacity count
   // ===========================================================================
 
@@ -488,8 +564,13 @@ module stv_txs
   // An invalidated line takes its R bits to the signatures, so that a later
   // snoop of the line still finds the reader. R bits of a thread outside a
   // transaction can only come from an upset and are not inserted.
-  logic [    Threads-1:0]              reader_active;
-  logic [UpdatePorts-1:0][Threads-1:0] insert_threads;
+  // The inserts leave flops a cycle after their invalidation.
+  logic        [    Threads-1:0]              reader_active;
+  logic        [UpdatePorts-1:0][Threads-1:0] insert_threads;
+  logic        [UpdatePorts-1:0]              insert_valid;
+  sig_insert_t [UpdatePorts-1:0]              insert;
+  logic        [UpdatePorts-1:0]              insert_valid_q;
+  sig_insert_t [UpdatePorts-1:0]              insert_q;
 
   always_comb begin
     for (int thread = 0; thread < Threads; thread++) begin
@@ -497,23 +578,40 @@ module stv_txs
     end
     for (int port = 0; port < UpdatePorts; port++) begin
       insert_threads[port] = old_rd[port] & reader_active;
-      sig_insert_valid_o[port] = update_valid_i[port] && port_fresh[port] && !port_valid[port] &&
+      insert_valid[port] = update_valid_i[port] && port_fresh[port] && !port_valid[port] &&
           |insert_threads[port];
-      sig_insert_o[port].thread = insert_threads[port];
-      sig_insert_o[port].addr = update_i[port].addr;
+      insert[port].thread = insert_threads[port];
+      insert[port].addr = update_i[port].addr;
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      insert_valid_q <= '0;
+      insert_q       <= '0;
+    end else begin
+      insert_valid_q <= insert_valid;
+      insert_q       <= insert;
+    end
+  end
+
+  assign sig_insert_valid_o = insert_valid_q;
+  assign sig_insert_o       = insert_q;
 
   // ===========================================================================
   // Flush request
   // ===========================================================================
 
-  // The lowest valid line with the error mark
+  // The lowest valid line with the error mark. It is found on the next-state
+  // planes and registered, so the request names the marked line of the flops.
   plane_t     marked;
   set_index_t flush_set;
   way_index_t flush_way;
+  logic       flush_valid_q;
+  set_index_t flush_set_q;
+  way_index_t flush_way_q;
 
-  assign marked = valid_q & error_q;
+  assign marked = valid_d & error_d;
 
   stv_txs_first #(
       .Cfg(Cfg)
@@ -523,9 +621,21 @@ module stv_txs
       .way_o   (flush_way)
   );
 
-  assign flush_valid_o = |marked;
-  assign flush_set_o   = set_t'(flush_set);
-  assign flush_way_o   = way_t'(flush_way);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_valid_q <= 1'b0;
+      flush_set_q   <= '0;
+      flush_way_q   <= '0;
+    end else begin
+      flush_valid_q <= |marked;
+      flush_set_q   <= flush_set;
+      flush_way_q   <= flush_way;
+    end
+  end
+
+  assign flush_valid_o = flush_valid_q;
+  assign flush_set_o   = set_t'(flush_set_q);
+  assign flush_way_o   = way_t'(flush_way_q);
 
   // ===========================================================================
   // Abort requests and error events
@@ -754,8 +864,37 @@ module stv_txs
   for (genvar port = 0; port < UpdatePorts; port++) begin : gen_insert_check
     a_insert_readers :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        sig_insert_valid_o[port] |-> (hit[port] & (rd_q[0] | rd_q[1])) != '0);
+        insert_valid[port] |-> (hit[port] & (rd_q[0] | rd_q[1])) != '0);
   end
+
+  // Victim, scrub and flush outputs match a direct read of the flops
+  set_index_t victim_set_q;
+  set_index_t scrub_set_q;
+  plane_t     marked_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_set_q <= '0;
+      scrub_set_q  <= '0;
+    end else begin
+      victim_set_q <= set_of(victim_set_i);
+      scrub_set_q  <= set_of(scrub_set_i);
+    end
+  end
+
+  assign marked_q = valid_q & error_q;
+
+  a_victim_word :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) victim_state_o == words[victim_set_q]);
+
+  a_scrub_word :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      scrub_state_o == words[scrub_set_q][scrub_way_q]);
+
+  a_flush_marked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flush_valid_o == (marked_q != '0) &&
+      (!flush_valid_o || marked_q[flush_set_q][flush_way_q]));
   // verilator lint_on SYNCASYNCNET
 `endif
 

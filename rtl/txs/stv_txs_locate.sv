@@ -180,24 +180,42 @@ module stv_txs_locate
   // Error event
   // ===========================================================================
 
-  logic located;
+  // The event leaves a flop a cycle after the tag answer
+  logic       located;
+  logic       event_valid;
+  err_event_t event_data;
+  logic       event_valid_q;
+  err_event_t event_q;
 
   assign located     = !stale_q && !locate_tag_error_i;
-  assign err_valid_o = locate_rsp_valid_i || spare_out;
+  assign event_valid = locate_rsp_valid_i || spare_out;
 
   always_comb begin
-    err_o      = '0;
-    err_o.cls  = ERR_STATE_PARITY;
-    err_o.unit = UNIT_TXS;
+    event_data      = '0;
+    event_data.cls  = ERR_STATE_PARITY;
+    event_data.unit = UNIT_TXS;
     if (locate_rsp_valid_i) begin
-      err_o.set = set_t'(locate_set_q);
-      err_o.way = way_t'(locate_way_q);
+      event_data.set = set_t'(locate_set_q);
+      event_data.way = way_t'(locate_way_q);
     end
     if (locate_rsp_valid_i && located) begin
-      err_o.addr_valid = 1'b1;
-      err_o.addr       = {locate_addr_i, OffsetBits'(0)};
+      event_data.addr_valid = 1'b1;
+      event_data.addr       = {locate_addr_i, OffsetBits'(0)};
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_valid_q <= 1'b0;
+      event_q       <= '0;
+    end else begin
+      event_valid_q <= event_valid;
+      event_q       <= event_data;
+    end
+  end
+
+  assign err_valid_o = event_valid_q;
+  assign err_o       = event_q;
 
   // ===========================================================================
   // Assertions

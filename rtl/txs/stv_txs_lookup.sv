@@ -1,11 +1,12 @@
 // =============================================================================
-// stv_txs_lookup.sv : Registered state-word reads of the lookup ports
+// stv_txs_lookup.sv : Registered state-word reads by set
 // =============================================================================
 
 module stv_txs_lookup
   import stv_pkg::*;
 #(
-    parameter stv_cfg_t Cfg = StvDefaultCfg
+    parameter stv_cfg_t    Cfg   = StvDefaultCfg,
+    parameter int unsigned Ports = LookupPorts
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -42,9 +43,9 @@ module stv_txs_lookup
     input logic        inject_odd_i,
 
     // State word reads
-    input  set_t        [LookupPorts-1:0]               state_set_i,
-    output line_state_t [LookupPorts-1:0][Cfg.Ways-1:0] state_o,
-    output logic        [LookupPorts-1:0]               state_error_o
+    input  set_t        [Ports-1:0]               state_set_i,
+    output line_state_t [Ports-1:0][Cfg.Ways-1:0] state_o,
+    output logic        [Ports-1:0]               state_error_o
 );
 
   // ===========================================================================
@@ -72,7 +73,7 @@ module stv_txs_lookup
   // Replay of one line
   // ===========================================================================
 
-  // The lookup set arrives one cycle ahead of its use. Its words are read from
+  // The read set arrives one cycle ahead of its use. Its words are read from
   // the flops then and registered, and the writes of that cycle to the set are
   // replayed on the registered words by a copy of the next-state equations.
   typedef struct packed {
@@ -146,10 +147,10 @@ module stv_txs_lookup
   end
 
   // ===========================================================================
-  // Lookup ports
+  // Read ports
   // ===========================================================================
 
-  for (genvar port = 0; port < LookupPorts; port++) begin : gen_read
+  for (genvar port = 0; port < Ports; port++) begin : gen_read
     set_index_t                    set;
     logic        [UpdatePorts-1:0] update_here;
     logic                          kill_here;

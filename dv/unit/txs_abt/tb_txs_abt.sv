@@ -276,6 +276,9 @@ module tb_txs_abt;
   int                                         wakes;
   int                                         acquired;
   logic                                       check_lookups;
+  int                                         prev_scrub_line;
+  logic          [           UpdatePorts-1:0] prev_insert_valid;
+  sig_insert_t   [           UpdatePorts-1:0] prev_insert;
 
   function automatic int line_of(set_t set, way_t way);
     return int'(set[SetBits-1:0]) * Ways + int'(way[WayBits-1:0]);
@@ -616,9 +619,9 @@ module tb_txs_abt;
     if (store_wake) wakes++;
     if (tm_event.token_acquired) acquired++;
 
-    // Line state seen by the scrub read port
+    // Line state seen by the scrub read port, a cycle after its line
     begin
-      int index = line_of(scrub_set, scrub_way);
+      int index = prev_scrub_line;
       checks++;
       if (scrub_state.valid != lines[index].valid || scrub_state.dirty != lines[index].dirty ||
           scrub_state.excl != lines[index].excl || scrub_state.error != lines[index].error ||
@@ -672,22 +675,29 @@ module tb_txs_abt;
       if (threads[t].depth == 0) threads[t].lines = 0;
     end
 
-    // An invalidation takes the R bits of its line to the signatures
+    // An invalidation takes the R bits of its line to the signatures, and the
+    // insert leaves stv_txs in the next cycle
+    for (int port = 0; port < UpdatePorts; port++) begin
+      expect_eq($sformatf("sig insert[%0d]", port), sig_insert_valid[port],
+                prev_insert_valid[port]);
+      if (prev_insert_valid[port] && sig_insert_valid[port]) begin
+        sig_inserts++;
+        expect_eq($sformatf("sig insert threads[%0d]", port), sig_insert[port].thread,
+                  prev_insert[port].thread);
+        expect_eq($sformatf("sig insert addr[%0d]", port), sig_insert[port].addr,
+                  prev_insert[port].addr);
+      end
+    end
     for (int port = 0; port < UpdatePorts; port++) begin
       int index = line_of(update[port].set, update[port].way);
       logic [Threads-1:0] readers;
-      bit want;
       for (int t = 0; t < Threads; t++) begin
         readers[t] = lines[index].rd[t] && threads[t].depth != 0;
       end
-      want = update_valid[port] && update[port].kind == UPD_INVALIDATE && readers != 0;
-      expect_eq($sformatf("sig insert[%0d]", port), sig_insert_valid[port], want);
-      if (want && sig_insert_valid[port]) begin
-        sig_inserts++;
-        expect_eq($sformatf("sig insert threads[%0d]", port), sig_insert[port].thread, readers);
-        expect_eq($sformatf("sig insert addr[%0d]", port), sig_insert[port].addr,
-                  update[port].addr);
-      end
+      prev_insert_valid[port] = update_valid[port] && update[port].kind == UPD_INVALIDATE &&
+          readers != 0;
+      prev_insert[port].thread = readers;
+      prev_insert[port].addr = update[port].addr;
     end
 
     // Updates of this cycle, a tag kill, then this cycle's flashes
@@ -742,6 +752,7 @@ module tb_txs_abt;
     prev_sdb_slot      = sdb_slot;
     prev_store_push    = update_valid[UpdateSt] && update[UpdateSt].kind == UPD_SET_WRITE;
     prev_store         = update[UpdateSt];
+    prev_scrub_line    = line_of(scrub_set, scrub_way);
     if (tag_inject_done || txs_inject_done) inject_taken = 1;
     if (tag_err_valid) tag_events++;
     if (txs_err_valid) begin

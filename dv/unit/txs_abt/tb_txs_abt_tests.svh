@@ -453,11 +453,11 @@ task automatic test_state_parity();
   set_bits(UpdateLd0, UPD_SET_READ, index, 2'b01, 2'b00);
   step();
   injected = cycle - 1;
-  expect_eq("state inject done", inject_valid, 0);
   lines[index].wr[0] = 0;
   seal_line = index;
   seal_at = injected + 1;
   step();
+  expect_eq("state inject done", inject_valid, 0);
   expect_parity = '1;
   idle(4);
   expect_last(0, CAUSE_TXS_PARITY);
@@ -665,6 +665,15 @@ task automatic test_victim_meet();
   end
   victim_meet(9, UPD_SET_READ, UpdateLd0, 2'b01, 2'b00, 0, Ways - 1);
 
+  // Every way but the last of set 10 read by thread 1, then W set on the
+  // last by the MSHR port, which blocks no way. The answer must not take the
+  // new W line for an untracked one.
+  for (int way = 0; way < Ways - 1; way++) begin
+    set_bits(UpdateLd0, UPD_SET_READ, 10 * Ways + way, 2'b10, 2'b00);
+    step();
+  end
+  victim_meet(10, UPD_SET_WRITE, UpdateMshr, 2'b00, 2'b01, 0, -1);
+
   close_thread(0);
   close_thread(1);
 endtask
@@ -853,6 +862,7 @@ task automatic test_invalidate_insert();
   invalidate_line(UpdateData, 12);
   invalidate_line(UpdateSnp, 30);
   step();
+  step();
   expect_eq("inserts of read lines", sig_inserts, 2);
 
   // A rollback clears W lines without an insert
@@ -880,6 +890,8 @@ task automatic reset_model();
   prev_lookup_valid = '0;
   prev_victim_accept = 0;
   prev_store_push = 0;
+  prev_scrub_line = 0;
+  prev_insert_valid = '0;
   expect_capacity = '0;
   expect_parity = '0;
   expect_ecc = '0;
