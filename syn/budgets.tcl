@@ -11,6 +11,10 @@
 # and the two fractions add up to at most one. Each split is given with its
 # reason in the timing budget section of the microarchitecture document.
 set stv_budget_splits {
+  {stv_txs sig_insert_valid_o 0.90}
+  {stv_txs sig_insert_o       0.90}
+  {stv_sig txs_insert_valid_i 0.10}
+  {stv_sig txs_insert_i       0.10}
 }
 
 # -----------------------------------------------------------------------------

@@ -87,7 +87,8 @@ module stv_sig
 
   stv_sig_signature #(
       .Cfg        (Cfg),
-      .InsertPorts(UpdatePorts + 1)
+      .InsertPorts(UpdatePorts + 1),
+      .LatePorts  (UpdatePorts)
   ) u_signature (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),

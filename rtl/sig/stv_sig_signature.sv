@@ -7,6 +7,7 @@ module stv_sig_signature
 #(
     parameter  stv_cfg_t    Cfg         = StvDefaultCfg,
     parameter  int unsigned InsertPorts = 1,
+    parameter  int unsigned LatePorts   = 0,
     localparam int unsigned TestPorts   = 2
 ) (
     input logic clk_i,
@@ -248,18 +249,38 @@ module stv_sig_signature
   // Tests
   // ===========================================================================
 
-  logic [TestPorts-1:0]             test_valid_q;
-  pos_t [TestPorts-1:0][Hashes-1:0] test_pos_q;
+  logic       [TestPorts-1:0]             test_valid_q;
+  pos_t       [TestPorts-1:0][Hashes-1:0] test_pos_q;
+  line_addr_t [TestPorts-1:0]             test_addr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       test_valid_q <= '0;
       test_pos_q   <= '0;
+      test_addr_q  <= '0;
     end else begin
       test_valid_q <= test_valid_i;
       for (int unsigned port = 0; port < TestPorts; port++) begin
         if (test_valid_i[port]) begin
-          test_pos_q[port] <= test_pos[port];
+          test_pos_q[port]  <= test_pos[port];
+          test_addr_q[port] <= test_addr_i[port];
+        end
+      end
+    end
+  end
+
+  // The highest LatePorts insert ports come from stv_txs, which registers
+  // them, so an invalidation in the cycle of a test lookup arrives only in
+  // the answer cycle. Those inserts are matched by address because they
+  // reach sig_q one edge too late.
+  logic [TestPorts-1:0][Threads-1:0] test_arriving;
+
+  always_comb begin
+    test_arriving = '0;
+    for (int unsigned port = 0; port < TestPorts; port++) begin
+      for (int unsigned source = InsertPorts - LatePorts; source < InsertPorts; source++) begin
+        if (insert_valid_i[source] && insert_i[source].addr == test_addr_q[port]) begin
+          test_arriving[port] = test_arriving[port] | insert_i[source].thread;
         end
       end
     end
@@ -278,7 +299,8 @@ module stv_sig_signature
           all_set = all_set && sig_q[thread][test_pos_q[port][hash]];
           any_bad = any_bad || word_error[thread][word_of(test_pos_q[port][hash])];
         end
-        test_hit_o[port][thread] = test_valid_q[port] && (all_set || any_bad);
+        test_hit_o[port][thread] = test_valid_q[port] &&
+            (all_set || any_bad || test_arriving[port][thread]);
       end
     end
   end
