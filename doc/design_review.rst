@@ -888,3 +888,14 @@ failing case before it was fixed.
      - medium
      - Not fixed. Listed in the README's known issues.
      - ``stress_marked_copies`` (seed 15, a listed known failure)
+   * - 56
+     - A victim request is accepted in the cycle in which the MSHR port sets
+       W on a way of its set, which blocks no way. A victim read registered
+       in that cycle without the update sees the way untracked, so the W line
+       can be evicted as a clean victim without moving to the victim buffer.
+     - high
+     - The victim and scrub reads are registered reads of a set given a
+       cycle ahead, and the updates, tag kills, flashes and injected flips of
+       that cycle are applied to the registered words, as for the lookups
+       (section 3.6 of the microarchitecture document).
+     - ``unit-txs-abt`` (``test_victim_meet``, set 10)

@@ -172,7 +172,9 @@ one goes to the writeback buffer (WB_KEEP_SHARED if it has R), a victim with R
 is inserted into the signatures, and a W victim moves to the victim buffer at
 the same clock edge that clears its valid bit. A line invalidated for an
 uncorrectable data error is inserted into the signatures of the threads with
-R on it by stv_txs, in the same cycle as any insert from an eviction.
+R on it by stv_txs. That insert leaves a flop in the cycle after the
+invalidation, and a signature test answered in that cycle matches it by
+address, so the reader is found as if the insert had already been made.
 
 3.5 Commit and abort
 --------------------
@@ -196,8 +198,15 @@ compare sees the words the flops hold at that time while the 1,024-line read
 multiplexer stays in the cycle before. A port without a new lookup reads the
 set of its previous one. The registered read and its replay of the updates
 are placed in ``stv_txs_lookup``, which ``stv_txs`` instantiates once for all
-four ports. The victim and scrub reads are taken straight from the flops in
-the cycle they are used.
+four ports. The victim and scrub reads use a second instance in the same way.
+stv_tag gives the victim set a cycle before the answer (the request set, or
+the repair set in the read cycle of a repair), and the scrubber holds its line
+for a cycle before it first reads the word. The error flush request is found
+on the next-state planes and registered, so it names the lowest marked line of
+the flops in every cycle. The constrained-line count of section 5.6 of the
+interface specification adds the lines of each cycle one edge later, and the
+access that would pass the limit is found by comparing its new lines with the
+room left after the registered count.
 
 4 Arrays
 ========
@@ -295,8 +304,9 @@ its bank row between its read and its own write.
 The signals with a split other than 30/70 are given in the following table,
 with the external delay that each side is timed with.
 
-============================  ============================  ==========  ==========  ==========================================
-Sender port                   Receiver port                 Sender      Receiver    Reason
-============================  ============================  ==========  ==========  ==========================================
-(none yet)
-============================  ============================  ==========  ==========  ==========================================
+================================  ================================  ========  ========  ======================================================================================
+Sender port                       Receiver port                     Sender    Receiver  Reason
+================================  ================================  ========  ========  ======================================================================================
+``stv_txs.sig_insert_valid_o``    ``stv_sig.txs_insert_valid_i``    90%       10%       The insert leaves a flop a cycle after its invalidation, so a test answered in that cycle matches its address.
+``stv_txs.sig_insert_o``          ``stv_sig.txs_insert_i``          90%       10%       The address of that insert is compared with the registered test address.
+================================  ================================  ========  ========  ======================================================================================
