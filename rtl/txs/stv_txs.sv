@@ -605,6 +605,7 @@ module stv_txs
   // The lowest valid line with the error mark. It is found on the next-state
   // planes and registered, so the request names the marked line of the flops.
   plane_t     marked;
+  logic       flush_found;
   set_index_t flush_set;
   way_index_t flush_way;
   logic       flush_valid_q;
@@ -617,6 +618,7 @@ module stv_txs
       .Cfg(Cfg)
   ) u_flush_first (
       .marked_i(marked),
+      .found_o (flush_found),
       .set_o   (flush_set),
       .way_o   (flush_way)
   );
@@ -627,7 +629,7 @@ module stv_txs
       flush_set_q   <= '0;
       flush_way_q   <= '0;
     end else begin
-      flush_valid_q <= |marked;
+      flush_valid_q <= flush_found;
       flush_set_q   <= flush_set;
       flush_way_q   <= flush_way;
     end

@@ -55,6 +55,7 @@ module stv_txs_locate
   // Lowest failing line
   // ===========================================================================
 
+  logic       bad_found;
   set_index_t bad_set;
   way_index_t bad_way;
 
@@ -62,6 +63,7 @@ module stv_txs_locate
       .Cfg(Cfg)
   ) u_bad_first (
       .marked_i(bad_i),
+      .found_o (bad_found),
       .set_o   (bad_set),
       .way_o   (bad_way)
   );
@@ -94,7 +96,7 @@ module stv_txs_locate
     install_way_q <= install_way_i;
     kill_set_q    <= kill_set_i;
     kill_way_q    <= kill_way_i;
-    if (bad_i != '0) begin
+    if (bad_found) begin
       found_set_q <= bad_set;
       found_way_q <= bad_way;
     end
