@@ -978,3 +978,13 @@ failing case before it was fixed.
        inserted from the cycle after its insert arrives, as it did before the
        register.
      - ``unit-snp`` (``test_signature_held_insert``)
+     - A victim request is accepted in the cycle in which the MSHR port sets
+       W on a way of its set, which blocks no way. A victim read registered
+       in that cycle without the update sees the way untracked, so the W line
+       can be evicted as a clean victim without moving to the victim buffer.
+     - high
+     - The victim and scrub reads are registered reads of a set given a
+       cycle ahead, and the updates, tag kills, flashes and injected flips of
+       that cycle are applied to the registered words, as for the lookups
+       (section 3.6 of the microarchitecture document).
+     - ``unit-txs-abt`` (``test_victim_meet``, set 10)

@@ -53,6 +53,11 @@ set stv_budget_splits {
 
   {stv_abt           txop_ready_o     0.60}
   {stv_req           txop_ready_i     0.40}
+
+  {stv_txs           sig_insert_valid_o 0.90}
+  {stv_txs           sig_insert_o       0.90}
+  {stv_sig           txs_insert_valid_i 0.10}
+  {stv_sig           txs_insert_i       0.10}
 }
 
 # -----------------------------------------------------------------------------
