@@ -453,10 +453,12 @@ module stv_snp
   // What the line holds after any abort
   assign line_present = lookup_rsp_i.hit && lookup_rsp_i.state.valid;
   assign line_copy = line_present && lookup_rsp_i.state.wr == '0;
-  assign line_poisoned = lookup_rsp_i.state.error || lookup_rsp_i.state_error;
+  assign line_poisoned = lookup_rsp_i.state.error;
   assign check_conflict = |conflict;
 
-  // A flash at this edge changes what the lookup just read, so look again
+  // A flash at this edge changes what the lookup just read, so look again.
+  // The state error flag covers every way of the set, so a plan that sees it
+  // looks again once the failing word carries its error mark.
   assign line_flashed = |flash_i.commit || |flash_i.rollback;
   assign check_request = hold != '0 ? hold : conflict;
 
@@ -478,8 +480,8 @@ module stv_snp
   // A plan made in the decision cycle is dropped when that decision asked
   // for an abort or RETRY. A conflict found again waits for its abort and
   // looks once more.
-  assign check_valid = plan_rsp_q && !lookup_rsp_i.tag_error && !line_flashed &&
-      !(plan_early_q && decide_asked_q);
+  assign check_valid = plan_rsp_q && !lookup_rsp_i.tag_error && !lookup_rsp_i.state_error &&
+      !line_flashed && !(plan_early_q && decide_asked_q);
   assign check_plan = check_valid && !check_conflict;
   assign check_retry = check_valid && check_conflict && |hold;
 
