@@ -608,9 +608,19 @@ module stv_fab
       mshr_req_i
   ));
 
+  // The writeback buffer withdraws a clean copy's WB_KEEP_EXCL over the hold
+  // after a rollback, and may offer a request of another kind meanwhile
   a_wb_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wb_req_valid_i && !wb_req_ready_o |=> wb_req_valid_i && $stable(
+      wb_req_valid_i && !wb_req_ready_o && wb_req_i.op != REQ_WB_KEEP_EXCL |=> wb_req_valid_i &&
+      $stable(
+      wb_req_i
+  ));
+
+  a_wb_copy_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wb_req_valid_i && !wb_req_ready_o && wb_req_i.op == REQ_WB_KEEP_EXCL |=> !wb_req_valid_i ||
+      wb_req_i.op != REQ_WB_KEEP_EXCL || $stable(
       wb_req_i
   ));
 

@@ -222,7 +222,8 @@ module stv_wb
   // A rollback checks the state word of every line it clears, and an upset
   // written in its cycle is found one cycle later. A clean copy's REQ waits
   // until the flush of such a mark has reached the copy engine, so that a
-  // copy of a marked line can still be turned into its poisoned WB_FULL.
+  // copy of a marked line can still be turned into its poisoned WB_FULL. A
+  // copy's REQ offered and not yet taken is withdrawn for that time.
   localparam int unsigned MarkWait = 3;
 
   logic [1:0] rollback_wait_q;
@@ -249,7 +250,7 @@ module stv_wb
         req_index = index_t'(e);
       end
     end
-    if (req_hold_q) begin
+    if (req_hold_q && !(kind_q[req_hold_index_q] == WB_KIND_KEEP_EXCL && mark_wait)) begin
       req_any   = 1'b1;
       req_index = req_hold_index_q;
     end
@@ -681,11 +682,19 @@ module stv_wb
   a_one_writeback_per_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni) same_line == '0);
 
+  // A request not taken stays offered, except a WB_KEEP_EXCL over the
+  // rollback window
   a_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fab_req_valid_o && !fab_req_ready_i |=> fab_req_valid_o && $stable(
+      fab_req_valid_o && !fab_req_ready_i |=> (fab_req_valid_o && $stable(
       fab_req_o
-  ));
+  )) || ($past(
+      fab_req_o.op
+  ) == REQ_WB_KEEP_EXCL && mark_wait));
+
+  a_copy_held_after_rollback :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mark_wait |-> !(fab_req_valid_o && fab_req_o.op == REQ_WB_KEEP_EXCL));
 
   a_wdat_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
