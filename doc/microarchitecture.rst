@@ -185,6 +185,13 @@ cycle, and a flash checks the state-word parity of every line it clears.
 Abort requests carry the sequence number of their transaction, and requests
 for an ended transaction are dropped.
 
+stv_txs checks the parity of every state word as it is written and registers
+the result, so its TXS_PARITY request and its parity error flag leave flops
+in the cycle in which the failing word is first held. In that cycle stv_abt
+turns a commit flash into a rollback and answers the TXEND with ABORTED. The
+check of the stored words one cycle later repeats the request, which reaches
+a transaction that began in between and an upset that struck a state flop.
+
 3.6 State word reads
 --------------------
 
@@ -295,8 +302,13 @@ its bank row between its read and its own write.
 The signals with a split other than 30/70 are given in the following table,
 with the external delay that each side is timed with.
 
-============================  ============================  ==========  ==========  ==========================================
-Sender port                   Receiver port                 Sender      Receiver    Reason
-============================  ============================  ==========  ==========  ==========================================
-(none yet)
-============================  ============================  ==========  ==========  ==========================================
+===========================  ===============================  ==========  ==========  ===========================================
+Sender port                  Receiver port                    Sender      Receiver    Reason
+===========================  ===============================  ==========  ==========  ===========================================
+``stv_txs.parity_error_o``   ``stv_abt.txs_parity_error_i``   90%         10%         A state word that fails parity turns a
+                                                                                      commit flash of the cycle in which the
+                                                                                      flops hold it into a rollback, so
+                                                                                      ``stv_abt`` passes it on to ``flash_o``
+                                                                                      within the cycle. The signal leaves
+                                                                                      ``stv_txs`` flops through one gate.
+===========================  ===============================  ==========  ==========  ===========================================

@@ -11,6 +11,8 @@
 # and the two fractions add up to at most one. Each split is given with its
 # reason in the timing budget section of the microarchitecture document.
 set stv_budget_splits {
+  {stv_txs parity_error_o     0.90}
+  {stv_abt txs_parity_error_i 0.10}
 }
 
 # -----------------------------------------------------------------------------

@@ -40,6 +40,7 @@ module stv_abt_formal
   abort_note_t   [    Threads-1:0]           note;
   logic          [    Threads-1:0]           txs_abort_valid;
   abort_req_t    [    Threads-1:0]           txs_abort;
+  logic                                      txs_parity_error;
   thread_state_t [    Threads-1:0]           thread_state;
   flash_t                                    flash;
   logic                                      txop_ready;
@@ -72,6 +73,7 @@ module stv_abt_formal
       .abort_i             (abort_i),
       .txs_abort_valid_i   (txs_abort_valid),
       .txs_abort_i         (txs_abort),
+      .txs_parity_error_i  (txs_parity_error),
       .store_empty_i       (store_empty_i),
       .thread_state_o      (thread_state),
       .flash_o             (flash),
@@ -112,6 +114,7 @@ module stv_abt_formal
       .thread_state_i    (thread_state),
       .abort_valid_o     (txs_abort_valid),
       .abort_o           (txs_abort),
+      .parity_error_o    (txs_parity_error),
       .locate_ready_i    (1'b1),
       .locate_rsp_valid_i(1'b0),
       .locate_addr_i     ('0),

@@ -26,6 +26,7 @@ module stv_abt
     input abort_req_t [AbortSources-1:0] abort_i,
     input logic       [     Threads-1:0] txs_abort_valid_i,
     input abort_req_t [     Threads-1:0] txs_abort_i,
+    input logic                          txs_parity_error_i,
 
     // Thread state and flash
     input  logic          [Threads-1:0] store_empty_i,
@@ -100,6 +101,7 @@ module stv_abt
         .note_valid_o   (abort_note_valid_o[thread]),
         .note_o         (abort_note_o[thread]),
         .signature_o    (signature[thread]),
+        .parity_error_i (txs_parity_error_i),
         .store_empty_i  (store_empty_i[thread]),
         .state_o        (thread_state_o[thread]),
         .commit_o       (commit[thread]),
@@ -169,9 +171,12 @@ module stv_abt
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !(flash_o.commit[thread] && flash_o.rollback[thread]));
 
+    // A commit flash turned into a rollback is noted in the next cycle
     a_note_one_pulse :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        abort_note_valid_o[thread] |-> flash_o.rollback[thread]);
+        abort_note_valid_o[thread] |-> flash_o.rollback[thread] || $past(
+        flash_o.rollback[thread]
+    ));
 
     a_commit_response :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -30,6 +30,7 @@ module stv_abt_thread
     output logic                       signature_o,
 
     // Commit, flash and thread state
+    input  logic          parity_error_i,
     input  logic          store_empty_i,
     output thread_state_t state_o,
     output logic          commit_o,
@@ -198,6 +199,13 @@ module stv_abt_thread
   logic         respond;
   tx_status_e   status;
 
+  // A state-word parity error in the cycle of a commit flash aborts the
+  // transaction, and the flash becomes a rollback
+  logic         commit_lost;
+  logic         commit_constrained_q;
+
+  assign commit_lost = commit_wait_q && parity_error_i;
+
   assign execute = pending_q && !commit_wait_q;
   assign escalating = op_q.op == OP_TXBEGIN && !active && op_q.constrained && aborts_q == CountFull;
 
@@ -351,8 +359,18 @@ module stv_abt_thread
       window_count_d  = '0;
     end
 
-    if (commit) begin
+    if (commit_wait_q && !commit_lost) begin
       aborts_d = '0;
+    end
+
+    if (commit_lost) begin
+      cause_d          = CAUSE_TXS_PARITY;
+      code_d           = '0;
+      conflict_valid_d = 1'b0;
+      conflict_addr_d  = '0;
+      if (commit_constrained_q && aborts_q != CountFull) begin
+        aborts_d = aborts_q + count_t'(1);
+      end
     end
 
     if (close) begin
@@ -375,6 +393,7 @@ module stv_abt_thread
       pending_q            <= 1'b0;
       op_q                 <= '0;
       commit_wait_q        <= 1'b0;
+      commit_constrained_q <= 1'b0;
       depth_q              <= '0;
       suspended_q          <= 1'b0;
       doomed_q             <= 1'b0;
@@ -393,6 +412,7 @@ module stv_abt_thread
     end else begin
       pending_q            <= pending_d;
       commit_wait_q        <= commit_wait_d;
+      commit_constrained_q <= commit && constrained_q;
       depth_q              <= depth_d;
       suspended_q          <= suspended_d;
       doomed_q             <= doomed_d;
@@ -434,6 +454,7 @@ module stv_abt_thread
   // ===========================================================================
 
   retry_hint_e retry_d;
+  tx_status_e  rsp_status;
   logic        rsp_valid_q;
   tx_rsp_t     rsp_q;
   logic        note_valid_q;
@@ -454,6 +475,8 @@ module stv_abt_thread
     end
   end
 
+  assign rsp_status = !commit_wait_q ? status : commit_lost ? TX_ABORTED : TX_OK;
+
   // The commit answer leaves in the cycle after the flash, which is the
   // commit point
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -469,16 +492,16 @@ module stv_abt_thread
       wake_q       <= 1'b0;
     end else begin
       rsp_valid_q  <= respond || commit_wait_q;
-      note_valid_q <= abort_now;
+      note_valid_q <= abort_now || commit_lost;
       signature_q  <= abort_now && request_win && abort_cause == request_cause && request_signature;
       commit_q     <= commit;
       rollback_q   <= abort_now;
-      committed_q  <= commit_wait_q;
+      committed_q  <= commit_wait_q && !commit_lost;
       wake_q       <= window_end || (escalated_q && (abort_now || close));
       if (respond || commit_wait_q) begin
         rsp_q.thread         <= thread_t'(Thread);
         rsp_q.op             <= commit_wait_q ? OP_TXEND : op_q.op;
-        rsp_q.status         <= commit_wait_q ? TX_OK : status;
+        rsp_q.status         <= rsp_status;
         rsp_q.depth          <= depth_d;
         rsp_q.cause          <= cause_d;
         rsp_q.code           <= code_d;
@@ -486,9 +509,9 @@ module stv_abt_thread
         rsp_q.conflict_addr  <= {conflict_addr_d, {OffsetBits{1'b0}}};
         rsp_q.retry          <= retry_d;
       end
-      if (abort_now) begin
+      if (abort_now || commit_lost) begin
         note_q.thread <= thread_t'(Thread);
-        note_q.cause  <= abort_cause;
+        note_q.cause  <= commit_lost ? CAUSE_TXS_PARITY : abort_cause;
       end
     end
   end
@@ -498,8 +521,8 @@ module stv_abt_thread
   assign note_valid_o = note_valid_q;
   assign note_o       = note_q;
   assign signature_o  = signature_q;
-  assign commit_o     = commit_q;
-  assign rollback_o   = rollback_q;
+  assign commit_o     = commit_q && !commit_lost;
+  assign rollback_o   = rollback_q || commit_lost;
   assign committed_o  = committed_q;
   assign wake_o       = wake_q;
 
@@ -532,7 +555,15 @@ module stv_abt_thread
 
   a_commit_answers_ok :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      commit_q |=> rsp_valid_o && rsp_o.status == TX_OK && committed_o);
+      commit_o |=> rsp_valid_o && rsp_o.status == TX_OK && committed_o);
+
+  a_lost_commit_aborts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit_lost |=> rsp_valid_o && rsp_o.status == TX_ABORTED &&
+      rsp_o.cause == CAUSE_TXS_PARITY && note_valid_o && !committed_o);
+
+  a_commit_flash_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_q == commit_wait_q);
 
   if (Cfg.MaxDepth < (1 << DepthBits) - 1) begin : gen_depth_check
     a_depth_bound :

@@ -110,6 +110,7 @@ module stv_top
   abort_req_t       [AbortSources-1:0]             abort_req;
   logic             [Threads-1:0]                  txs_abort_valid;
   abort_req_t       [Threads-1:0]                  txs_abort;
+  logic                                            txs_parity_error;
 
   logic             [2:0]                          miss_valid;
   miss_req_t        [2:0]                          miss;
@@ -513,6 +514,7 @@ module stv_top
       .thread_state_i    (thread_state),
       .abort_valid_o     (txs_abort_valid),
       .abort_o           (txs_abort),
+      .parity_error_o    (txs_parity_error),
       .flush_valid_o     (flush_valid),
       .flush_set_o       (flush_set),
       .flush_way_o       (flush_way),
@@ -548,6 +550,7 @@ module stv_top
       .abort_i             (abort_req),
       .txs_abort_valid_i   (txs_abort_valid),
       .txs_abort_i         (txs_abort),
+      .txs_parity_error_i  (txs_parity_error),
       .store_empty_i       (store_empty),
       .thread_state_o      (thread_state),
       .flash_o             (flash),

@@ -39,6 +39,7 @@ module stv_txs
     input  thread_state_t [Threads-1:0] thread_state_i,
     output logic          [Threads-1:0] abort_valid_o,
     output abort_req_t    [Threads-1:0] abort_o,
+    output logic                        parity_error_o,
 
     // Flush of an error-marked line
     output logic flush_valid_o,
@@ -547,6 +548,19 @@ module stv_txs
 
   assign kill_abort = (kill_valid_i && kill_line_valid) ? kill_line_bits : '0;
 
+  // Every word is rewritten at every edge, so the parity of the words as
+  // they are written gives their check at the start of the cycle in which
+  // the flops hold them
+  plane_t bad_next;
+
+  always_comb begin
+    bad_next = valid_d ^ dirty_d ^ excl_d ^ error_d ^ parity_d;
+    for (int thread = 0; thread < Threads; thread++) begin
+      bad_next = bad_next ^ rd_d[thread] ^ wr_d[thread];
+    end
+  end
+
+  logic                     parity_next_q;
   logic                     parity_error_q;
   logic       [Threads-1:0] kill_abort_q;
   line_addr_t               kill_addr_q;
@@ -555,12 +569,14 @@ module stv_txs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      parity_next_q  <= 1'b0;
       parity_error_q <= 1'b0;
       kill_abort_q   <= '0;
       kill_addr_q    <= '0;
       capacity_q     <= '0;
       seq_q          <= '0;
     end else begin
+      parity_next_q  <= |bad_next;
       parity_error_q <= |bad;
       kill_abort_q   <= kill_abort;
       kill_addr_q    <= kill_addr_i;
@@ -571,14 +587,23 @@ module stv_txs
     end
   end
 
+  // A word that fails its check aborts both threads in the cycle in which
+  // the flops hold it, and stv_abt turns a commit flash of that cycle into a
+  // rollback. The check of the stored words, one cycle later, also reaches a
+  // transaction that began in between and an upset that struck a flop.
+  logic parity_abort;
+
+  assign parity_abort   = parity_next_q || parity_error_q;
+  assign parity_error_o = parity_abort;
+
   always_comb begin
     for (int thread = 0; thread < Threads; thread++) begin
-      abort_valid_o[thread]     = parity_error_q || kill_abort_q[thread] || capacity_q[thread];
+      abort_valid_o[thread]     = parity_abort || kill_abort_q[thread] || capacity_q[thread];
       abort_o[thread]           = '0;
       abort_o[thread].thread    = thread_t'(thread);
       abort_o[thread].seq       = seq_q[thread];
       abort_o[thread].signature = 1'b0;
-      if (parity_error_q) begin
+      if (parity_abort) begin
         abort_o[thread].cause = CAUSE_TXS_PARITY;
       end else if (kill_abort_q[thread]) begin
         abort_o[thread].cause      = CAUSE_ECC;
@@ -749,6 +774,9 @@ module stv_txs
 
   a_parity_aborts_both :
   assert property (@(posedge clk_i) disable iff (!rst_ni) |bad |=> &abort_valid_o);
+
+  a_parity_reported_at_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) |bad |-> &abort_valid_o);
 
   // An insert names exactly the readers of the line it clears
   for (genvar port = 0; port < UpdatePorts; port++) begin : gen_insert_check

@@ -74,13 +74,6 @@ bool by_sibling(int upset) { return upset == kSiblingParity || upset == kSibling
 bool by_snoop(int upset) { return upset == kSnoopParity || upset == kSnoopLosesW0; }
 bool loses_w0(int upset) { return upset == kStoreLosesW0 || upset == kSnoopLosesW0; }
 
-// The upset whose rounds without a flash show how soon this one is found
-int writer_of(int upset) {
-  if (upset == kSnoopParity) return kStoreParity;
-  if (upset == kSnoopLosesW0) return kStoreLosesW0;
-  return upset;
-}
-
 const char* kKind[] = {"commit", "abort"};
 
 struct Round {
@@ -422,8 +415,8 @@ void FlashRounds::check_lines(uint64_t a, uint64_t b, uint64_t c, uint64_t from,
 // back once poisoned and read it again poisoned, and B and C keep their data.
 //
 // Rounds whose notes came before their flash show how soon thread 1 aborts
-// without one. A flash that meets the upset earlier than that is counted as
-// ahead of every other reader, and each flash kind must be met that way too.
+// without one. Each flash kind must also meet the upset in the first cycle in
+// which the flops hold it, which no other reader can come before.
 STV_TEST(inject_flash_parity) {
   bring_up(env);
   Injector inj(env);
@@ -462,7 +455,7 @@ STV_TEST(inject_flash_parity) {
   }
 
   int placed[2] = {0, 0};
-  int ahead[2] = {0, 0};
+  int first_cycle[2] = {0, 0};
   int early[2] = {0, 0};
   int after[2] = {0, 0};
   int dropped = 0;
@@ -477,14 +470,13 @@ STV_TEST(inject_flash_parity) {
       ++early[r.kind];
       continue;
     }
-    const auto it = unflashed.find(writer_of(r.upset));
-    const bool first = it == unflashed.end() || seen.flash < seen.write + it->second;
+    const bool first = seen.flash == seen.write + 1;
     ++placed[r.kind];
-    ahead[r.kind] += first;
+    first_cycle[r.kind] += first;
     printf("inject_flash_parity: round %d (%s, %s, delay %d): write %llu, flash %llu, notes %llu and %llu: %s\n",
            r.index, kUpsetName[r.upset], kKind[r.kind], r.delay, (unsigned long long)seen.write,
            (unsigned long long)seen.flash, (unsigned long long)seen.note[0], (unsigned long long)seen.note[1],
-           first ? "flash ahead of every other reader" : "flash in the cycle another reader acts");
+           first ? "flash in the first cycle of the upset" : "flash in a later cycle");
     EXPECT(env, seen.note[0] == seen.flash + 1 && seen.note[1] == seen.flash + 1,
            "round %d (%s, %s, delay %d): upset written in cycle %llu, flash in cycle %llu, notes in cycles %llu and "
            "%llu, both in cycle %llu expected",
@@ -496,11 +488,13 @@ STV_TEST(inject_flash_parity) {
     printf("inject_flash_parity: %s: without a flash thread 1 aborts %llu cycles after the write\n",
            kUpsetName[upset], (unsigned long long)distance);
 
-  printf("inject_flash_parity: %zu rounds; commit flash placed %d (ahead %d), found before %d, written after %d; "
-         "abort flash placed %d (ahead %d), found before %d, written after %d; store dropped by the snoop abort %d\n",
-         done.size(), placed[0], ahead[0], early[0], after[0], placed[1], ahead[1], early[1], after[1], dropped);
+  printf("inject_flash_parity: %zu rounds; commit flash placed %d (first cycle %d), found before %d, written after "
+         "%d; abort flash placed %d (first cycle %d), found before %d, written after %d; store dropped by the snoop "
+         "abort %d\n",
+         done.size(), placed[0], first_cycle[0], early[0], after[0], placed[1], first_cycle[1], early[1], after[1],
+         dropped);
   EXPECT(env, placed[0] > 0, "no round placed the upset on a commit flash");
   EXPECT(env, placed[1] > 0, "no round placed the upset on an abort flash");
-  EXPECT(env, ahead[0] > 0, "no commit flash came before every other reader of the upset");
-  EXPECT(env, ahead[1] > 0, "no abort flash came before every other reader of the upset");
+  EXPECT(env, first_cycle[0] > 0, "no commit flash met the upset in the first cycle the flops held it");
+  EXPECT(env, first_cycle[1] > 0, "no abort flash met the upset in the first cycle the flops held it");
 }

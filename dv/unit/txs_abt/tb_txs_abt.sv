@@ -37,6 +37,7 @@ module tb_txs_abt;
   abort_req_t    [               Sources-1:0]           abort_req;
   logic          [               Threads-1:0]           txs_abort_valid;
   abort_req_t    [               Threads-1:0]           txs_abort;
+  logic                                                 txs_parity_error;
   logic          [               Threads-1:0]           store_empty;
   thread_state_t [               Threads-1:0]           thread_state;
   flash_t                                               flash;
@@ -150,6 +151,7 @@ module tb_txs_abt;
       .thread_state_i    (thread_state),
       .abort_valid_o     (txs_abort_valid),
       .abort_o           (txs_abort),
+      .parity_error_o    (txs_parity_error),
       .locate_valid_o    (locate_valid),
       .locate_set_o      (locate_set),
       .locate_way_o      (locate_way),
@@ -180,6 +182,7 @@ module tb_txs_abt;
       .abort_i             (abort_req),
       .txs_abort_valid_i   (txs_abort_valid),
       .txs_abort_i         (txs_abort),
+      .txs_parity_error_i  (txs_parity_error),
       .store_empty_i       (store_empty),
       .thread_state_o      (thread_state),
       .flash_o             (flash),

@@ -457,6 +457,7 @@ task automatic test_state_parity();
   lines[index].wr[0] = 0;
   seal_line = index;
   seal_at = injected + 1;
+  expect_parity = '1;
   step();
   expect_parity = '1;
   idle(4);
@@ -496,7 +497,7 @@ task automatic test_state_parity();
   for (int wait_cycle = 0; wait_cycle < 4; wait_cycle++) begin
     lookup_valid[LookupSnp] = 1;
     lookup_req[LookupSnp].addr = lines[index].addr;
-    if (wait_cycle == 1) expect_parity = '1;
+    if (wait_cycle <= 1) expect_parity = '1;
     if (wait_cycle == 2) install(index / Ways, index % Ways, addr_for(index / Ways, 777));
     step();
   end
