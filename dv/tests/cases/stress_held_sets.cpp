@@ -58,8 +58,8 @@ class Monitor {
     const DutOutputs& out = env_.out_;
 
     if (out.abort_valid[0] || out.abort_valid[1]) notes_.push_back(c);
-    for (int t = 0; t < 2; ++t)
-      if (out.abort_valid[t] && out.abort_note[t].cause == CAUSE_TXS_PARITY) parity_notes.push_back(c);
+    if (out.irq && !irq_high_) inject_writes.push_back(c - 2);
+    irq_high_ = out.irq;
     while (!notes_.empty() && notes_.front() + kHoldWindow + 2 < c) notes_.pop_front();
 
     if (out.req_valid && !out.req.resend) {
@@ -150,7 +150,7 @@ class Monitor {
   uint64_t srsp[4] = {0, 0, 0, 0};
   std::multimap<uint64_t, uint64_t> grants_by_line;  // line -> cycle
   std::multimap<uint64_t, uint64_t> invalidated;     // line -> SRSP cycle of an SNP_INV
-  std::vector<uint64_t> parity_notes;
+  std::vector<uint64_t> inject_writes;  // cycle of each flipped write, two before irq_o rises for INJ_DONE
   int held_copy_faults = 0;
   std::string first_held_copy;
   uint64_t copies_near_rollback = 0;
@@ -186,6 +186,7 @@ class Monitor {
 
   Env& env_;
   std::deque<uint64_t> notes_;
+  bool irq_high_ = false;
   std::map<int, uint64_t> read_line_;
   std::map<int, int> beats_;
   std::map<int, Fill> granted_;
@@ -539,16 +540,18 @@ STV_TEST(stress_held_sets) {
 // may also land on another line. After each episode the error log is read.
 // A line logged with STATE_PARITY must leave as a WB_FULL with every word
 // poisoned, or answer a snoop with every word poisoned, and no WB_KEEP_EXCL of
-// it may follow that WB_FULL before the line is filled again. A line that an
-// SNP_INV invalidated in the 16 cycles before the TXS_PARITY abort is only
-// counted, because the upset then went into the snoop's own state write and
-// the L1 holds nothing to write back. Poisoned words in memory at the end
-// must belong to lines found in error.
+// it may follow that WB_FULL before the line is filled again. A line whose
+// flipped write was the invalidation of an SNP_INV is only counted, because
+// the L1 then holds nothing of it to write back. That write is taken to be
+// two cycles before irq_o rises for INJ_DONE, and the snoop answers within
+// two cycles of it. Poisoned words in memory at the end must belong to lines
+// found in error.
 STV_TEST(stress_marked_copies) {
   const char* name = "stress_marked_copies";
   bring_up(env);
   env.ref.provoked.parity = true;
   env.ref.provoked.poison = true;
+  env.apb_write(reg::kIrqEnable, reg::kIrqInjDone);
   const uint64_t cycles = env.opt.cycles_given ? env.opt.cycles : kRunCycles;
   env.watchdog = env.cycle() + cycles + kWatchdogPad;
   Monitor monitor(env);
@@ -659,12 +662,11 @@ STV_TEST(stress_marked_copies) {
 
     // An upset carried by an SNP_INV's own state write lands on a line the
     // L1 no longer holds, so nothing is left to write back
-    uint64_t found = 0;
-    for (uint64_t n : monitor.parity_notes)
-      if (n >= m.start && n <= m.cycle && !found) found = n;
     bool gone = false;
     auto range = monitor.invalidated.equal_range(m.line);
-    for (auto it = range.first; it != range.second; ++it) gone |= found && it->second <= found && it->second + 16 >= found;
+    for (auto it = range.first; it != range.second; ++it)
+      for (uint64_t w : monitor.inject_writes)
+        gone |= w >= m.start && w <= m.cycle && it->second >= w && it->second <= w + 2;
     if (gone) {
       ++on_invalidated;
       continue;
@@ -699,7 +701,7 @@ STV_TEST(stress_marked_copies) {
   int unexplained = 0;
   for (uint64_t line : poisoned) unexplained += !explained.count(line);
   printf("%s: %d logged lines with a WB_KEEP_EXCL in the 2,000 cycles before their poisoned WB_FULL, %d after it, %d "
-         "logged lines invalidated by a snoop just before the TXS_PARITY abort, %d poisoned lines not logged\n",
+         "logged lines whose upset came with a snoop's invalidation, %d poisoned lines not logged\n",
          name, copied_then_full, copies_after, on_invalidated, unexplained);
   EXPECT(env, uint32_t(unexplained) <= events - uint32_t(marks.size()),
          "%s: %d lines end with poisoned words in memory, but only %u STATE_PARITY events were not logged with a line",
