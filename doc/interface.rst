@@ -796,6 +796,11 @@ already the poisoned WB_FULL           nothing more, the offer is taken without 
 
 A mark that reaches the buffer only with the flush's offer, after the copy
 engine has let the line go, leaves the beats offered before then unpoisoned.
+This is correct, because those beats carry the line's committed data, read
+and checked by ECC before the mark while the line had no W bit. The L1 keeps
+the line exclusive until the poisoned WB_FULL replaces that data at the home
+node, and a snoop of the marked line meanwhile is answered poisoned
+(section 8).
 If the entry has completed before the flush's offer arrives, the flush's
 WB_FULL is a second writeback. A line therefore leaves with at most two
 writebacks, and never with two in flight. A copy whose entry has completed
@@ -1205,7 +1210,10 @@ it.
        that fails keeps its valid bit with a sticky error mark, both threads
        abort with TXS_PARITY, and the line is written back poisoned as
        WB_FULL and then invalidated. Loads of it meanwhile return LD_REPLAY.
-     - ``inject_flash_parity`` (a known failure), ``inject_state_parity_abort``,
+       A commit flash in the cycle in which the word fails becomes a
+       rollback, and its TXEND returns ABORTED at depth 0 with TXS_PARITY. A
+       rollback flash in that cycle keeps the cause it was decided with.
+     - ``inject_flash_parity``, ``inject_state_parity_abort``,
        ``unit-txs-abt`` (test_state_parity)
    * - A state-word flush and a store to the line
      - A store that finds the line marked is run again until the flush has
@@ -1495,6 +1503,12 @@ if it is a tracked load of the owner and LD_REPLAY otherwise. A single-bit
 error found again before its corrected word is written back is counted
 again. A flash checks the state-word parity of every line it clears
 (section 8).
+
+A state word can fail parity on a line that is no longer valid, when the
+upset came with the write that invalidated the line. The error is logged and
+aborts the transactions as the table gives, but nothing is written back,
+because the L1 holds no data of the line. A snoop that made that write has
+answered with the data it read before it.
 
 A whole-line read (clean copy, eviction, snoop data) logs each word it finds
 in error once and writes the word back into its bank, corrected or poisoned.
