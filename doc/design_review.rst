@@ -860,9 +860,13 @@ failing case before it was fixed.
        cause, and only the sibling aborts with TXS_PARITY. The line is still
        written back poisoned.
      - high
-     - Not fixed. Listed in the README's known issues with the fix that was
-       tried and not taken.
-     - ``inject_flash_parity`` (a listed known failure)
+     - Every state word is checked as it is written, so its TXS_PARITY
+       abort of both threads comes in the cycle in which the flops hold it,
+       and a commit flash in that cycle becomes a rollback whose TXEND
+       returns ABORTED (section 8 of the interface specification). The
+       signal into the abort unit leaves a flop and has its own timing
+       budget (section 6.1 of the microarchitecture).
+     - ``inject_flash_parity``, ``unit-txs-abt`` (``test_state_parity``)
    * - 53
      - An MSHR that waits for a writeback of its line is searched again only
        in a cycle without a miss. A load that finds its line's MSHR full is
@@ -876,15 +880,43 @@ failing case before it was fixed.
        (``wb_poll_busy``)
    * - 54
      - In random stress with state-word upsets on lines under clean copy, a
-       line logged with STATE_PARITY never left poisoned, and a line with no
-       logged error was answered to a snoop with every word poisoned.
+       line with no logged error was answered to a snoop with every word
+       poisoned. The snoop's plan read its set in the cycle in which another
+       line of the set failed parity, and took the set-wide state error flag
+       as its own line's mark.
      - high
-     - Not fixed and not root-caused. Listed in the README's known issues.
-     - ``stress_marked_copies`` (seeds 14 and 18, a listed known failure)
+     - A snoop plan that sees the state error flag looks again, and only the
+       line's own error mark makes its answer poisoned.
+     - ``stress_marked_copies`` (seed 18, up to the reference-model limit
+       listed in the README's known issues), ``meet_a_snoop_marked``
    * - 55
      - A WB_KEEP_EXCL offered before a rollback and not yet taken by the
        fabric port stays offered through the 3-cycle hold of section 6.3 of
        the interface specification.
      - medium
-     - Not fixed. Listed in the README's known issues.
-     - ``stress_marked_copies`` (seed 15, a listed known failure)
+     - The writeback buffer withdraws an offered WB_KEEP_EXCL for the hold,
+       and the request stability assertions of the buffer and the fabric
+       port allow that withdrawal.
+     - ``stress_marked_copies`` (seed 15), ``stress_held_sets``
+   * - 56
+     - In the same stress run, a line logged with STATE_PARITY never left
+       poisoned. The upset had come with the state write of an SNP_INV that
+       invalidated the line after reading its data, so the L1 held nothing of
+       the line to write back. This is correct, and the test had expected a
+       TXS_PARITY note to recognize the case, which no thread gave because
+       neither was in a live transaction.
+     - none
+     - No design change. The test now recognizes the case by the cycle of the
+       flipped write, and the specification states it (section 9.2 of the
+       interface specification).
+     - ``stress_marked_copies`` (seed 14)
+   * - 57
+     - A line marked after its clean copy has let go sends the copy's REQ and
+       beats unpoisoned until the flush's poisoned WB_FULL reaches the
+       writeback buffer.
+     - none
+     - No design change. The beats carry the committed line, read and checked
+       before the mark, and the poisoned WB_FULL replaces them at the home
+       node. The specification states why this is correct (section 6.3 of
+       the interface specification).
+     - ``copy_marked_after_clean``

@@ -74,7 +74,7 @@ and `stv_wb`. `stv_rst_sync` drives the reset of every unit.
 | `stv_abt` | thread state (`stv_req`, `stv_data`, `stv_txs`, `stv_sig`, `stv_mshr`, `stv_snp`), commit and abort flashes (`stv_req`, `stv_txs`, `stv_sig`, `stv_mshr`, `stv_wb`, `stv_snp`), TX responses and store wakes (`stv_req`), token requests (`stv_fab`), transaction events (`stv_ras`) |
 | `stv_tag` | lookup results (`stv_req`, `stv_mshr`, `stv_snp`), victim choices (`stv_mshr`), state-word reads, tag kills and located lines (`stv_txs`), answers to the scrubber's tag reads (`stv_data`) |
 | `stv_data` | ECC results, corrected words, buffer drains, bank steals and scrub wakes (`stv_req`), the scrubber's set and way (`stv_tag`, `stv_txs`), the scrubber's line lock (`stv_req`, `stv_sig`, `stv_snp`) |
-| `stv_txs` | state words (`stv_tag`), TXS_PARITY aborts (`stv_abt`), read-set inserts of invalidated lines (`stv_sig`), state-word error flushes (`stv_mshr`), line locate requests (`stv_tag`), the scrubbed line's state (`stv_data`) |
+| `stv_txs` | state words (`stv_tag`), TXS_PARITY aborts and the parity error that turns a commit flash into a rollback (`stv_abt`), read-set inserts of invalidated lines (`stv_sig`), state-word error flushes (`stv_mshr`), line locate requests (`stv_tag`), the scrubbed line's state (`stv_data`) |
 | `stv_sig` | victim-buffer lookup results (`stv_req`, `stv_mshr`, `stv_snp`), signature hits (`stv_req`, `stv_snp`), victim-buffer reads (`stv_mshr`, `stv_snp`), committed entries of a missing line (`stv_mshr`), victim-buffer drains (`stv_wb`) |
 | `stv_mshr` | miss accepts, load and store wakes and installed lines (`stv_req`), victim requests (`stv_tag`), whole-line reads and install writes (`stv_data`), signature and victim-buffer inserts and reads (`stv_sig`), writeback and clean-copy allocations (`stv_wb`), writeback searches (`stv_wb`, `stv_sig`), line locks (`stv_req`, `stv_data`, `stv_sig`, `stv_snp`), REQ (`stv_fab`) |
 | `stv_wb` | writeback search hits (`stv_mshr`), lookup hits and entry data (`stv_snp`), writeback REQ and WDAT (`stv_fab`) |
@@ -198,7 +198,7 @@ except where the row says otherwise.
 Each line is a failing test, a missed target or a feature not yet built, with its reason.
 
 1. `perf_hit_throughput` misses both halves of its target with a load offered on both load ports and a store on the store port in every cycle: 1.891 loads and 0.981 stores per cycle against 1.9 and 1. Port-1 bank-conflict replays, which the specification requires, cost 1,306 load slots, and in 386 cycles neither thread has a store ready because both store queues wait behind clean copies. Letting a store wait in the store data buffer while its clean copy runs would remove the second loss. It needs a copy-pending mark in the line state, the thread in the copy request and snoop holds on the waiting line, and was not built. This target has had three rounds of work.
-2. `perf_miss_bandwidth` misses: 7.504 B per cycle against 8 at a 128-cycle fabric latency. 8 B per cycle needs every MSHR turned over in 128 cycles, which leaves nothing for the second beat or the L1 itself. A use takes 136.46 cycles, 129.33 from the REQ to the last RDAT beat and 7.13 in the L1 (allocation, the send from the MSHR flops, the registered REQ and RDAT ports, and about 3 cycles in which the MSHR waits for its install's victim way). The MSHR is kept until then so that an install refused a way can hand its line back (known issue 15), which cost 0.17 B per cycle against the 7.672 measured before that change. Asking for the victim way while the data beats arrive would win most of it back and was not built. The install path is not the limit (`perf_install_rate`).
+2. `perf_miss_bandwidth` misses: 7.504 B per cycle against 8 at a 128-cycle fabric latency. 8 B per cycle needs every MSHR turned over in 128 cycles, which leaves nothing for the second beat or the L1 itself. A use takes 136.46 cycles, 129.33 from the REQ to the last RDAT beat and 7.13 in the L1 (allocation, the send from the MSHR flops, the registered REQ and RDAT ports, and about 3 cycles in which the MSHR waits for its install's victim way). The MSHR is kept until then so that an install refused a way can hand its line back (known issue 14), which cost 0.17 B per cycle against the 7.672 measured before that change. Asking for the victim way while the data beats arrive would win most of it back and was not built. The install path is not the limit (`perf_install_rate`).
 3. Full-size synthesis misses the clock. `make synth` finishes at 693,012 cells and 106 macros with setup slack, after pre-placement buffering, of -1,606.3 ps at WC and +388.2 ps at BC (-2,929.3 ps and -355.0 ps for the RTL before the last round of timing work, with the same script). The worst path runs from a load pipe's hold flop to the corrected-word writeback code in `u_data`. The worst WC slack per unit is -1,592 ps in `u_ras`, -1,486 ps in `u_sig`, -1,448 ps in `u_txs`, -1,312 ps in `u_mshr`, -1,074 ps in the store data buffer, -823 ps in `u_tag` and -615 ps in `u_abt`. The victim and scrub state reads are still combinational. The run was made before the `stv_txs` lookup read moved into its own module, which changed no logic. This target has had two rounds of work.
 4. Layout, unit by unit at the layout configuration (section 4 of `doc/synthesis.rst`): `stv_abt`, `stv_txs`, `stv_ras` and `stv_snp` pass on their current RTL, with `stv_snp` changed since only by an assertion, and so do the submodules `data_bank`, `data_fix`, `data_line_wr` and `req_miss_table`. `stv_tag` passes (+14.9 ps WC setup) on the RTL before the ways held by clean copies joined its blocked ways and before the RAM wrapper resets. The layouts of `stv_fab` and `stv_wb` on their current RTL were stopped in detailed routing for lack of time, at +18.0 ps and -2.5 ps WC setup after global routing (the `stv_wb` path runs from its buffer RAM through the SECDED decode to `snp_read_rsp_o`). `stv_mshr` has 45,496 cells after placement, above 40,000, so it must be laid out by submodule, which `syn/syn.mk` does not do yet. `stv_sig` and the submodules `data_line_rd`, `data_sched`, `data_scrub`, `req_load_pipe0`, `req_load_pipe1`, `req_sdb` and `req_store_pipe` have not been laid out. `stv_data` and `stv_req` are above 40,000 cells each, so they are laid out by submodule (`PNR_SUBUNITS`, `make pnr-subunits`), and the logic of the two unit tops is not laid out on its own.
 5. The harness runs on the synthesized layout netlist only with its cells replaced by their Liberty functions (`make gate-harness`), because Verilator did not finish building the netlist with the ASAP7 Verilog cell models in 35 minutes. That run is two-state, so unknown values at the outputs are checked only by `make gate` in Icarus. The harness has the default geometry built in, so only tests valid at the layout configuration run on the netlist.
@@ -208,11 +208,9 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 9. The line-state array decodes only the update kinds that each update port is specified to send. A kind outside that table is caught by an assertion in simulation and ignored in silicon.
 10. The registered lookup copies of the state words and their correction flops carry no parity, so an upset of the state planes during S1 is seen one cycle later, through the both-thread TXS_PARITY abort of the next flash.
 11. A state-word parity error waits for a read of the snoop tag copy before it is logged, so its log entry and counter can wait while snoop lookups keep that copy busy, and more than 7 such errors waiting at once saturate the queue (an assertion in simulation). The abort is not delayed. The error counters lag the error log by one cycle, as the specification states.
-12. A line marked for a state-word parity error after the copy engine has let go of its clean copy (after the copy's CLEAN update and outside the rollback hold of section 6.3 of the specification) is acted on only when the flush's poisoned WB_FULL reaches the writeback buffer. Until then the copy's REQ and beats leave unpoisoned, with the ECC-checked data read before the mark. A line that the flush does not yet name because another marked line comes first, and a mark made by a commit flash, are met the same way. These were found by reasoning and have no test.
-13. A store parked for another cause than its own miss (a refused miss, a lock) is woken by every MSHR store wake, and its next pass may find the same cause again. Store pipe passes are not visible at the ports, so this cost was not measured.
-14. The L1 relies on the home node for late answers to resent requests. Rule 12 of section 7.5 of the specification requires every answer to a resent request to arrive within FAB_TIMEOUT cycles of the resend or never, and within that bound no answer is taken by a request it does not answer (`fabric_late_repeat_read`, `fabric_late_repeat_writeback`, `fabric_late_repeat_token`). Beyond the bound, a repeat is dropped unless the next request on its id has itself been resent, and an answer of the resend's generation that arrives before the resend has left is taken. Both were found by reasoning and have no test.
-15. An install that waits for a writeback entry while it holds the single victim read-out buffer, next to an install of another set that waits for that buffer, takes both install entries, so a fill of a third set waits until a writeback is answered. The wait is bounded by the home node's answers and FAB_TIMEOUT (section 4.3 of the specification). Victim-buffer swap-back installs never give their entry back. Both were found by reasoning and have no test.
-16. Model case PM4 (a resent TOKEN_REL acted on twice by the home node) cannot be reached at the ports, because the L1 has one token id that rests after a resend. Its test fails only with that rest also removed (section 10.1 of `doc/protocol_model.rst`). Every other model case has a test that fails on a copy without its rule, or, for PP2, PP5 and PP7, without the rule and the logic that also covers it.
-17. A state word written with an injected upset is checked 2 cycles after the write. A flash in the cycle after the write, which a sibling load or a snoop abort can reach (a thread's own TX operations wait for its earlier accesses), acts on the word as its writer sent it. A commit then completes, a rollback keeps its own cause, and only the sibling aborts with TXS_PARITY, one cycle later, where the section 8 row on an upset W bit during a flash requires both threads to abort. The line is still written back once with every word poisoned, so no unpoisoned data leaves. `inject_flash_parity` fails on this case and is a known failure. Holding flashes for two cycles after a write that carries injected flips was tried and not taken, because it adds a path from the update ports into the abort unit and covers only injected upsets.
-18. `stress_marked_copies`, a random stress test of state-word parity upsets on lines under clean copy, fails at seeds 14, 15 and 18 and is a known failure. At seed 14 a line logged with STATE_PARITY never leaves poisoned, and at seed 18 a line with no logged error is answered to a snoop with every word poisoned. Neither has been root-caused. Seed 15 is known issue 19. The test found a hang at seeds 18 and 19 (an MSHR waiting for a writeback was never given the writeback search back while misses kept coming), which is fixed.
-19. A clean copy's WB_KEEP_EXCL can leave inside the 3-cycle hold after a rollback of section 6.3 of the specification, because the writeback buffer keeps an offered request up until the fabric port takes it (`stress_marked_copies` at seed 15). Withdrawing the offer needs the request-stability assertions of `stv_fab` and `stv_wb` to exempt WB_KEEP_EXCL, and was not built.
+12. A store parked for another cause than its own miss (a refused miss, a lock) is woken by every MSHR store wake, and its next pass may find the same cause again. Store pipe passes are not visible at the ports, so this cost was not measured.
+13. The L1 relies on the home node for late answers to resent requests. Rule 12 of section 7.5 of the specification requires every answer to a resent request to arrive within FAB_TIMEOUT cycles of the resend or never, and within that bound no answer is taken by a request it does not answer (`fabric_late_repeat_read`, `fabric_late_repeat_writeback`, `fabric_late_repeat_token`). Beyond the bound, a repeat is dropped unless the next request on its id has itself been resent, and an answer of the resend's generation that arrives before the resend has left is taken. Both were found by reasoning and have no test.
+14. An install that waits for a writeback entry while it holds the single victim read-out buffer, next to an install of another set that waits for that buffer, takes both install entries, so a fill of a third set waits until a writeback is answered. The wait is bounded by the home node's answers and FAB_TIMEOUT (section 4.3 of the specification). Victim-buffer swap-back installs never give their entry back. Both were found by reasoning and have no test.
+15. Model case PM4 (a resent TOKEN_REL acted on twice by the home node) cannot be reached at the ports, because the L1 has one token id that rests after a resend. Its test fails only with that rest also removed (section 10.1 of `doc/protocol_model.rst`). Every other model case has a test that fails on a copy without its rule, or, for PP2, PP5 and PP7, without the rule and the logic that also covers it.
+16. A state word is checked for a flash as it is written at the edge that starts the flash's cycle, and once more one cycle later. An upset that strikes a state flop during the cycle of a commit flash, which a real upset can do and an injection cannot, marks its line, which is then flushed poisoned, but the commit goes ahead, and only a transaction still open aborts with TXS_PARITY, one cycle later. Closing that window would put the parity check of every state word in front of the flash outputs of `stv_abt` in the same cycle. No test reaches it, because the harness can flip state bits only through the injection registers.
+17. `stress_marked_copies` fails at seeds 18, 26 and 28 and is a known failure, because the reference model performs a plain store only at its thread's next TX response. When the sibling stores to the same word in between, the model puts the plain store after the sibling's store, while the L1 performed it first, and the model then flags the L1's data of that word. In each of these cases the L1's data matches the order in which the two stores were accepted, which is a legal order. Seeds 11 to 17, 19 to 25, 27, 29 and 30 pass.

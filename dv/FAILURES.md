@@ -24,47 +24,18 @@ of every port event and every failure instead of the first.
    from the REQ to the last RDAT beat (section 7.1) and 7.13 in the L1,
    about 3 of which the MSHR waits for its install's victim way.
 
-3. A flash in the cycle after a state-word upset does not see it
-   (inject_flash_parity).
-   Stimulus: thread 0 reads line A. Thread 1's tracked load writes A's
-   state word with a flipped bit (injection registers) in cycle t, and
-   thread 0's commit flash follows in cycle t + 1 (seed 11, round 77).
-   Expected: both threads abort with TXS_PARITY, notes in t + 2, TXEND
-   returns ABORTED (section 8, the row on an upset W bit during a flash,
-   and section 9.2).
-   Seen: TXEND returns OK and CNT_COMMIT0 rises by 1. Thread 0 gets no
-   note, and thread 1's TXS_PARITY note comes in t + 3. A TXABORT flash in
-   t + 1 keeps EXPLICIT, and a snoop abort flash keeps CONFLICT_EXT. The
-   line is still written back once with every word poisoned.
-
-4. A line logged with a state-word parity error never leaves poisoned
-   (stress_marked_copies, seed 14).
-   Stimulus: random traffic with state-word parity injections on lines that
-   are being copied. Line 0x81814a80 is snooped by SNP_INV in cycle
-   136,598 and is logged with STATE_PARITY by cycle 136,749, with no
-   TXS_PARITY abort near it.
-   Expected: the line leaves as a WB_FULL with every word poisoned or as
-   snoop data with every word poisoned (section 9.2).
-   Seen: neither happens.
-
-5. An unmarked line is answered with poisoned snoop data
-   (stress_marked_copies, seed 18).
-   Stimulus: line 0x81800a80 is filled by RD_SHARED in cycle 90,756 into
-   set 0x2a, where line 0x8180ea80 is marked. An SNP_INV in 90,841 is
-   answered SRSP_ACK_DATA with every word poisoned in 90,855, and the
-   poisoned WB_FULL of 0x8180ea80 follows in 90,851.
-   Expected: a line with no state-word error is answered with its data, and
-   only a marked line is answered poisoned (section 8, the row on a snoop of
-   a marked line, and section 9.2).
-   Seen: the line ends poisoned in memory with no STATE_PARITY event for it.
-
-6. A WB_KEEP_EXCL leaves inside the rollback hold (stress_marked_copies,
-   seed 15, and stress_held_sets at seed 11 before the writeback search
-   fix).
-   Stimulus: a tracked store to a dirty line starts a clean copy, and its
-   thread aborts while the copy's WB_KEEP_EXCL REQ is offered and not yet
-   taken by the fabric port.
-   Expected: no WB_KEEP_EXCL REQ is offered in the rollback cycle and the 3
-   cycles after it (section 6.3).
-   Seen: the REQ leaves 1 cycle after the abort note, because the
-   writeback buffer keeps an offered request up until the port takes it.
+3. The reference model orders a plain store after a later store of the
+   sibling (stress_marked_copies, seeds 18, 26 and 28).
+   Stimulus: thread 1's plain byte store to word 0x8181_6ab8 is accepted in
+   cycle 109,638 at seed 18, and thread 0's tracked full-word store to the
+   same word in 109,714, which commits in 109,834. Thread 1's next TX
+   response comes in 109,925.
+   Expected: the L1 performs a plain store when it enters the store data
+   buffer (section 4.5), so the word holds the store that the L1 performed
+   last, and a writeback carries that value.
+   Seen: the writeback of the line in cycle 116,599 carries thread 0's word.
+   The reference model performs thread 1's plain store only at its TX
+   response in 109,925, after thread 0's commit, and so expects thread 1's
+   byte on top. Seeds 26 (cycle 10,264, a tracked load) and 28 (cycle
+   49,949, a writeback) show the same order. In all three the L1's data
+   matches the order in which the two stores were accepted.
