@@ -887,8 +887,9 @@ failing case before it was fixed.
      - high
      - A snoop plan that sees the state error flag looks again, and only the
        line's own error mark makes its answer poisoned.
-     - ``stress_marked_copies`` (seed 18, up to the reference-model limit
-       listed in the README's known issues), ``meet_a_snoop_marked``
+     - ``snoop_set_upset``, ``stress_marked_copies`` (seed 18, up to the
+       reference-model limit listed in the README's known issues),
+       ``meet_a_snoop_marked``
    * - 55
      - A WB_KEEP_EXCL offered before a rollback and not yet taken by the
        fabric port stays offered through the 3-cycle hold of section 6.3 of
