@@ -58,6 +58,9 @@ set stv_budget_splits {
   {stv_txs           sig_insert_o       0.90}
   {stv_sig           txs_insert_valid_i 0.10}
   {stv_sig           txs_insert_i       0.10}
+
+  {stv_txs           parity_error_o     0.90}
+  {stv_abt           txs_parity_error_i 0.10}
 }
 
 # -----------------------------------------------------------------------------

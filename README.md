@@ -74,7 +74,7 @@ and `stv_wb`. `stv_rst_sync` drives the reset of every unit.
 | `stv_abt` | thread state (`stv_req`, `stv_data`, `stv_txs`, `stv_sig`, `stv_mshr`, `stv_snp`), commit and abort flashes (`stv_req`, `stv_txs`, `stv_sig`, `stv_mshr`, `stv_wb`, `stv_snp`), TX responses and store wakes (`stv_req`), token requests (`stv_fab`), transaction events (`stv_ras`) |
 | `stv_tag` | lookup results (`stv_req`, `stv_mshr`, `stv_snp`), victim choices (`stv_mshr`), state-word reads, tag kills and located lines (`stv_txs`), answers to the scrubber's tag reads (`stv_data`) |
 | `stv_data` | ECC results, corrected words, buffer drains, bank steals and scrub wakes (`stv_req`), the scrubber's set and way (`stv_tag`, `stv_txs`), the scrubber's line lock (`stv_req`, `stv_sig`, `stv_snp`) |
-| `stv_txs` | state words (`stv_tag`), TXS_PARITY aborts (`stv_abt`), read-set inserts of invalidated lines (`stv_sig`), state-word error flushes (`stv_mshr`), line locate requests (`stv_tag`), the scrubbed line's state (`stv_data`) |
+| `stv_txs` | state words (`stv_tag`), TXS_PARITY aborts and the parity error that turns a commit flash into a rollback (`stv_abt`), read-set inserts of invalidated lines (`stv_sig`), state-word error flushes (`stv_mshr`), line locate requests (`stv_tag`), the scrubbed line's state (`stv_data`) |
 | `stv_sig` | victim-buffer lookup results (`stv_req`, `stv_mshr`, `stv_snp`), signature hits (`stv_req`, `stv_snp`), victim-buffer reads (`stv_mshr`, `stv_snp`), committed entries of a missing line (`stv_mshr`), victim-buffer drains (`stv_wb`) |
 | `stv_mshr` | miss accepts, load and store wakes and installed lines (`stv_req`), victim requests (`stv_tag`), whole-line reads and install writes (`stv_data`), signature and victim-buffer inserts and reads (`stv_sig`), writeback and clean-copy allocations (`stv_wb`), writeback searches (`stv_wb`, `stv_sig`), line locks (`stv_req`, `stv_data`, `stv_sig`, `stv_snp`), REQ (`stv_fab`) |
 | `stv_wb` | writeback search hits (`stv_mshr`), lookup hits and entry data (`stv_snp`), writeback REQ and WDAT (`stv_fab`) |

@@ -141,3 +141,18 @@ of every port event and every failure instead of the first.
    cycles before, once the scrubber acts a cycle after its decision) TXEND
    returns OK with no ECC note, the scrubber has logged DATA_UE, and the
    later load returns LD_POISON and counts DATA_UE again.
+3. The reference model orders a plain store after a later store of the
+   sibling (stress_marked_copies, seeds 18, 26 and 28).
+   Stimulus: thread 1's plain byte store to word 0x8181_6ab8 is accepted in
+   cycle 109,638 at seed 18, and thread 0's tracked full-word store to the
+   same word in 109,714, which commits in 109,834. Thread 1's next TX
+   response comes in 109,925.
+   Expected: the L1 performs a plain store when it enters the store data
+   buffer (section 4.5), so the word holds the store that the L1 performed
+   last, and a writeback carries that value.
+   Seen: the writeback of the line in cycle 116,599 carries thread 0's word.
+   The reference model performs thread 1's plain store only at its TX
+   response in 109,925, after thread 0's commit, and so expects thread 1's
+   byte on top. Seeds 26 (cycle 10,264, a tracked load) and 28 (cycle
+   49,949, a writeback) show the same order. In all three the L1's data
+   matches the order in which the two stores were accepted.
