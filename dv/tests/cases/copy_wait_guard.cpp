@@ -151,8 +151,11 @@ STV_TEST(copy_guard_commit) {
              end->done ? (end->tx_rsp.status ? "ABORTED" : "OK") : "never");
       env.wait_idle(10000);
 
+      // An abort before the copy has read Y may cancel the copy, so a round
+      // need not send one, but a copy that is sent is whole
       const WritebackLog::Entry* copy = log.first(REQ_WB_KEEP_EXCL, line_of(y), from);
-      EXPECT(env, copy && copy->beats == 2, "%s: no whole WB_KEEP_EXCL of Y was sent", what.c_str());
+      EXPECT(env, !copy || copy->beats == 2, "%s: the WB_KEEP_EXCL of Y was not whole", what.c_str());
+      if (copy) ++copies;
       if (copy)
         for (int w = 0; w < kLineWords; ++w)
           EXPECT(env, copy->data.word[w] == before.word[w],
@@ -243,6 +246,7 @@ STV_TEST(copy_guard_second_store) {
   PortWatch watch(env);
   WritebackLog log(env, watch);
   int round = 0;
+  int copies = 0;
   for (int held : {0, 1}) {
     for (int delay : kDelays) {
       if (Log::get().stopped()) break;
@@ -269,8 +273,11 @@ STV_TEST(copy_guard_second_store) {
       env.do_tx(1, OP_TXABORT);
       env.wait_idle(10000);
 
+      // An abort before the copy has read Y may cancel the copy, so a round
+      // need not send one, but a copy that is sent is whole
       const WritebackLog::Entry* copy = log.first(REQ_WB_KEEP_EXCL, line_of(y), from);
-      EXPECT(env, copy && copy->beats == 2, "%s: no whole WB_KEEP_EXCL of Y was sent", what.c_str());
+      EXPECT(env, !copy || copy->beats == 2, "%s: the WB_KEEP_EXCL of Y was not whole", what.c_str());
+      if (copy) ++copies;
       for (const WritebackLog::Entry* e : log.of(line_of(y), from))
         for (int w = 0; w < kLineWords && e->beats == 2; ++w)
           EXPECT(env, e->data.word[w] == before.word[w],
@@ -287,6 +294,7 @@ STV_TEST(copy_guard_second_store) {
       ++round;
     }
   }
+  EXPECT(env, copies > 0, "no round sent a clean copy of Y, so no copy was checked");
 }
 
 // =============================================================================
