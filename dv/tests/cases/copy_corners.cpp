@@ -352,8 +352,12 @@ STV_TEST(copy_marked_line) {
       } else {
         ++at_abort;
         where = "marked by the abort flash";
-        under_way += copy && copy->written >= mark;
       }
+
+      // A state word is checked as it is written, so the upset usually dooms
+      // the transaction at once. Either mark counts if the copy's data was
+      // still to leave.
+      under_way += marked && copy && copy->written >= mark;
       printf("copy_marked_line: round %2d %-12s delay %2d: %s (log 0x%llx), mark %llu, WB_KEEP_EXCL %llu to %llu, "
              "WB_FULL %llu poison 0x%02x\n",
              round, kPass[pass], delay, where, (unsigned long long)logged, (unsigned long long)mark,
