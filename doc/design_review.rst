@@ -962,8 +962,12 @@ failing case before it was fixed.
        that decides in ACT and acts in ISSUE also fails for one 3 cycles
        before, so the window is two cycles wide.
      - medium
-     - Open. The scrubber must see the owner's commit between its decision
-       and its action and then poison the word in place as for a dirty line
-       outside write sets, or the commit must lose to the pending ECC abort
-       as in interface section 6.4.
-     - ``retime_scrub_commit_meet`` (a listed known failure)
+     - The scrubber receives the commit flash. A decision made in the
+       owner's commit flash treats the line as outside write sets, so the
+       word is poisoned in place. An ECC abort issued in the owner's commit
+       flash is dropped by the abort unit, and the scrubber then holds its
+       action for one more cycle and poisons the word from a decision that
+       sees the flash, without a second DATA_UE event. An abort issued
+       earlier wins over the commit, which returns ABORTED (interface
+       section 6.4).
+     - ``retime_scrub_commit_meet``

@@ -1263,6 +1263,12 @@ it.
        an eviction of it waits for the lock as in the row above.
      - ``meet_a_scrub_line_users`` (the scrubber's hold is not visible at the
        ports, so its timing is predicted from the sweep)
+   * - A scrub ECC abort and the owner's commit
+     - Order is free. If the abort is taken first, TXEND returns ABORTED with
+       ECC (section 6.4). Otherwise TXEND returns OK, the line is dirty
+       outside every write set, and the scrubber poisons the word in place.
+       DATA_UE is logged once either way.
+     - ``retime_scrub_commit_meet``
    * - An upset W bit during a flash
      - Every line the flash clears has its state-word parity checked. A line
        that fails keeps its valid bit with a sticky error mark, both threads

@@ -74,6 +74,7 @@ module stv_data
     output logic                          abort_valid_o,
     output abort_req_t                    abort_o,
     input  thread_state_t [  Threads-1:0] thread_state_i,
+    input  flash_t                        flash_i,
 
     // RAS
     input  ras_ctrl_t   ras_ctrl_i,
@@ -375,6 +376,7 @@ module stv_data
       .set_o          (scrub_set_o),
       .way_o          (scrub_way_o),
       .state_i        (scrub_state_i),
+      .flash_i        (flash_i),
       .thread_state_i (thread_state_i),
       .tag_valid_o    (scrub_tag_valid_o),
       .tag_ready_i    (scrub_tag_ready_i),

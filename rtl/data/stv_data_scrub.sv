@@ -12,8 +12,8 @@ module stv_data_scrub
     input logic clk_i,
     input logic rst_ni,
 
-    // Only the scrub fields of the control word and the valid, dirty and W
-    // bits of the line state are used
+    // Only the scrub fields of the control word, the valid, dirty and W
+    // bits of the line state and the commit bits of the flash are used
     // verilator lint_off UNUSEDSIGNAL
     input ras_ctrl_t ras_ctrl_i,
 
@@ -21,6 +21,7 @@ module stv_data_scrub
     output set_t                        set_o,
     output way_t                        way_o,
     input  line_state_t                 state_i,
+    input  flash_t                      flash_i,
     // verilator lint_on UNUSEDSIGNAL
     input  thread_state_t [Threads-1:0] thread_state_i,
 
@@ -206,8 +207,10 @@ module stv_data_scrub
   logic    plan_report;
   logic    plan_abort;
 
+  // A W bit seen in the owner's commit flash clears at this edge, so the
+  // line is handled as one outside write sets, with no abort.
   assign plan_report = state_q inside {ACT, ISSUE} && found && !written_now && !held_elsewhere;
-  assign plan_abort  = plan_report && uncorrectable && state_i.wr != '0;
+  assign plan_abort  = plan_report && uncorrectable && state_i.wr != '0 && !flash_i.commit[owner];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -228,11 +231,19 @@ module stv_data_scrub
     plan_seq_q   <= thread_state_i[owner].seq;
   end
 
+  // An abort issued in the owner's commit flash finds the transaction closed
+  // and is dropped. ISSUE is then held for one more cycle to act on the plan
+  // of this cycle, which already sees the flash, and the event is not sent
+  // again.
+  logic reported_q;
+  logic abort_missed;
+
   assign act_report = state_q == ISSUE && plan_report_q;
   assign act_abort = act_report && plan_abort_q;
   assign act_fix = act_report && plan_fix_q;
   assign act_invalidate = act_report && plan_invalidate_q;
-  assign act_done = !act_report || (event_ready_i && (!act_fix || wb_ready_i));
+  assign act_done = !act_report || ((reported_q || event_ready_i) && (!act_fix || wb_ready_i));
+  assign abort_missed = act_abort && act_done && flash_i.commit[plan_owner_q];
 
   assign rd_valid_o = state_q == READ;
   assign rd_bank_o = bank;
@@ -240,12 +251,12 @@ module stv_data_scrub
 
   assign tag_valid_o = state_q == TAG;
 
-  assign wb_valid_o = act_fix && event_ready_i;
+  assign wb_valid_o = act_fix && (reported_q || event_ready_i);
   assign wb_bank_o = bank;
   assign wb_row_o = row;
   assign wb_code_o = repair_code;
 
-  assign event_valid_o = act_report && (!act_fix || wb_ready_i);
+  assign event_valid_o = act_report && !reported_q && (!act_fix || wb_ready_i);
   always_comb begin
     event_o = '0;
     event_o.cls = corrected ? ERR_DATA_CE : ERR_DATA_UE;
@@ -328,6 +339,7 @@ module stv_data_scrub
       addr_q <= '0;
       count_q <= '0;
       invalidated_q <= 1'b0;
+      reported_q <= 1'b0;
     end else begin
       if (!ras_ctrl_i.scrub_enable) begin
         timer_q <= '0;
@@ -392,7 +404,8 @@ module stv_data_scrub
           state_q <= ISSUE;
         end
         ISSUE: begin
-          if (act_done && act_report) begin
+          reported_q <= abort_missed || (reported_q && !act_done);
+          if (act_done && act_report && !abort_missed) begin
             invalidated_q <= act_invalidate;
             count_q <= CountBits'(ReleaseCycles - 1);
             state_q <= RELEASE;
@@ -446,6 +459,23 @@ module stv_data_scrub
 
   a_poison_skipped :
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == ISSUE && act_report |-> !poison);
+
+  logic [Threads-1:0] commit_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_seen_q <= '0;
+    end else begin
+      commit_seen_q <= flash_i.commit;
+    end
+  end
+
+  a_abort_outside_commit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      abort_valid_o |-> !commit_seen_q[abort_o.thread]);
+
+  a_missed_abort_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reported_q |-> state_q == ISSUE && !plan_abort_q);
 
   a_decode_flags :
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == ACT && corrected |-> nonzero);

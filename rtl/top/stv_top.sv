@@ -440,6 +440,7 @@ module stv_top
       .abort_valid_o         (abort_valid[AbortData]),
       .abort_o               (abort_req[AbortData]),
       .thread_state_i        (thread_state),
+      .flash_i               (flash),
       .ras_ctrl_i            (ras_ctrl),
       .inject_valid_i        (inject_valid),
       .inject_i              (inject),

@@ -281,6 +281,7 @@ module tb_core
       .abort_valid_o         (data_abort_valid),
       .abort_o               (data_abort),
       .thread_state_i        (thread_state),
+      .flash_i               (flash),
       .ras_ctrl_i            (ras_ctrl),
       .inject_valid_i        (inject_valid),
       .inject_i              (inject),

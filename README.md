@@ -71,7 +71,7 @@ and `stv_wb`. `stv_rst_sync` drives the reset of every unit.
 | Unit | Sends (receiving units) |
 |---|---|
 | `stv_req` | TX operations and empty store queues (`stv_abt`), lookups of the load and store pipes (`stv_tag`, `stv_sig`), load bank reads and store data buffer reads and writes (`stv_data`), store data buffer slots (`stv_data`, `stv_tag`), misses and clean-copy requests (`stv_mshr`), accesses in flight (`stv_snp`) |
-| `stv_abt` | thread state (`stv_req`, `stv_data`, `stv_txs`, `stv_sig`, `stv_mshr`, `stv_snp`), commit and abort flashes (`stv_req`, `stv_txs`, `stv_sig`, `stv_mshr`, `stv_wb`, `stv_snp`), TX responses and store wakes (`stv_req`), token requests (`stv_fab`), transaction events (`stv_ras`) |
+| `stv_abt` | thread state (`stv_req`, `stv_data`, `stv_txs`, `stv_sig`, `stv_mshr`, `stv_snp`), commit and abort flashes (`stv_req`, `stv_data`, `stv_txs`, `stv_sig`, `stv_mshr`, `stv_wb`, `stv_snp`), TX responses and store wakes (`stv_req`), token requests (`stv_fab`), transaction events (`stv_ras`) |
 | `stv_tag` | lookup results (`stv_req`, `stv_mshr`, `stv_snp`), victim choices (`stv_mshr`), state-word reads, tag kills and located lines (`stv_txs`), answers to the scrubber's tag reads (`stv_data`) |
 | `stv_data` | ECC results, corrected words, buffer drains, bank steals and scrub wakes (`stv_req`), the scrubber's set and way (`stv_tag`, `stv_txs`), the scrubber's line lock (`stv_req`, `stv_sig`, `stv_snp`) |
 | `stv_txs` | state words (`stv_tag`), TXS_PARITY aborts (`stv_abt`), read-set inserts of invalidated lines (`stv_sig`), state-word error flushes (`stv_mshr`), line locate requests (`stv_tag`), the scrubbed line's state (`stv_data`) |

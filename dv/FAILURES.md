@@ -125,19 +125,3 @@ of every port event and every failure instead of the first.
    timer has expired counts as resent is not stated, and rule 12 of section
    7.5 forbids the home node to deliver that repeat, so this too could be
    stated as an obligation of the home node.
-
-9. A commit that meets the scrubber's ECC abort leaves an unpoisoned
-   uncorrectable word (retime_scrub_commit_meet).
-   Stimulus: word 3 of line X (set 1) holds a double-bit error written by
-   thread 0's tracked store, so X is in thread 0's write set, and the
-   scrubber runs at SCRUB_INTERVAL 2. Thread 0's TXEND is accepted at a
-   swept offset from the scrubber's DATA_UE report for X (irq_o with
-   IRQ_ENABLE.UE).
-   Expected: a TXEND that returns OK leaves X dirty outside every write
-   set, so the word is poisoned in place, a later load returns LD_POISON
-   and DATA_UE rises once. Otherwise thread 0 aborts with ECC (sections
-   6.4 and 9.2).
-   Seen: with the TXEND response 2 cycles before irq_o rises (and also 3
-   cycles before, once the scrubber acts a cycle after its decision) TXEND
-   returns OK with no ECC note, the scrubber has logged DATA_UE, and the
-   later load returns LD_POISON and counts DATA_UE again.
