@@ -895,8 +895,10 @@ failing case before it was fixed.
        fabric port stays offered through the 3-cycle hold of section 6.3 of
        the interface specification.
      - medium
-     - Not fixed. Listed in the README's known issues.
-     - ``stress_marked_copies`` (seed 15, a listed known failure)
+     - The writeback buffer withdraws an offered WB_KEEP_EXCL for the hold,
+       and the request stability assertions of the buffer and the fabric
+       port allow that withdrawal.
+     - ``stress_marked_copies`` (seed 15), ``stress_held_sets``
    * - 56
      - The corrected word of a load is registered before it is encoded, so
        its write-back reaches the slot one cycle later than before. A full
@@ -924,6 +926,7 @@ failing case before it was fixed.
        home node (rule 12 of section 7.5).
      - ``fabric_beyond_bound_before_resend``, and
        ``fabric_beyond_bound_resent_next`` (a listed known failure)
+   * - 58
      - With copy-waiting stores, the registered lookup copy of the state
        words replayed a rollback as invalidating every W line, while the
        flops kept a copy-pending line valid, so a lookup in the cycle after
@@ -932,7 +935,7 @@ failing case before it was fixed.
      - The copy-pending lines go to the lookup replay as well, registered with
        the flash they meet.
      - ``copy_wait_snoop``, ``copy_pending_abort``
-   * - 57
+   * - 59
      - The copy-pending mark first cleared when the copy had read the line.
        An abort after the read then invalidated the line as any W line, so a
        copy that waited for a writeback entry no longer left the line clean
@@ -941,14 +944,14 @@ failing case before it was fixed.
      - The mark clears once the copy has read the line and taken its
        writeback entry, and the waiting entries are released then.
      - ``copy_wait_abort``
-   * - 58
+   * - 60
      - The copy engine's interlock parked the owner's later stores to the
        copied line, so a thread still waited for a copy in its queue.
      - medium
      - Tracked stores of the owner to the line of the copy under way pass the
        engine's interlock and enter as copy-waiting entries.
      - ``perf_hit_throughput``, ``unit-core``
-   * - 59
+   * - 61
      - A store parked on an escalation hold or an interlock was run again only
        by wake events. When the hold or interlock ended in the store's own S1
        or S2 cycle, the only event that could wake it had already passed.
@@ -958,7 +961,7 @@ failing case before it was fixed.
        specification).
      - ``unit-core`` (escalation hold phase, the holder's commit only),
        ``escalation_sibling_held``, ``progress_one_line``
-   * - 60
+   * - 62
      - Thread 0's TXEND commits in the cycles in which the scrubber decides
        on an uncorrectable word of a line in thread 0's write set. The
        scrubber reads W of the owner from the line state, which still shows
@@ -971,11 +974,16 @@ failing case before it was fixed.
        that decides in ACT and acts in ISSUE also fails for one 3 cycles
        before, so the window is two cycles wide.
      - medium
-     - Open. The scrubber must see the owner's commit between its decision
-       and its action and then poison the word in place as for a dirty line
-       outside write sets, or the commit must lose to the pending ECC abort
-       as in interface section 6.4.
-     - ``retime_scrub_commit_meet`` (a listed known failure)
+     - The scrubber receives the commit flash. A decision made in the
+       owner's commit flash treats the line as outside write sets, so the
+       word is poisoned in place. An ECC abort issued in the owner's commit
+       flash is dropped by the abort unit, and the scrubber then holds its
+       action for one more cycle and poisons the word from a decision that
+       sees the flash, without a second DATA_UE event. An abort issued
+       earlier wins over the commit, which returns ABORTED (interface
+       section 6.4).
+     - ``retime_scrub_commit_meet``
+   * - 63
      - The signature insert is registered to keep the tag read of an
        eviction off the signature's parity update. A snoop looked up in the
        cycle of the insert is decided while the insert waits in that
@@ -987,6 +995,7 @@ failing case before it was fixed.
        inserted from the cycle after its insert arrives, as it did before the
        register.
      - ``unit-snp`` (``test_signature_held_insert``)
+   * - 64
      - A victim request is accepted in the cycle in which the MSHR port sets
        W on a way of its set, which blocks no way. A victim read registered
        in that cycle without the update sees the way untracked, so the W line
@@ -997,11 +1006,7 @@ failing case before it was fixed.
        that cycle are applied to the registered words, as for the lookups
        (section 3.6 of the microarchitecture document).
      - ``unit-txs-abt`` (``test_victim_meet``, set 10)
-     - The writeback buffer withdraws an offered WB_KEEP_EXCL for the hold,
-       and the request stability assertions of the buffer and the fabric
-       port allow that withdrawal.
-     - ``stress_marked_copies`` (seed 15), ``stress_held_sets``
-   * - 56
+   * - 65
      - In the same stress run, a line logged with STATE_PARITY never left
        poisoned. The upset had come with the state write of an SNP_INV that
        invalidated the line after reading its data, so the L1 held nothing of
@@ -1013,7 +1018,7 @@ failing case before it was fixed.
        flipped write, and the specification states it (section 9.2 of the
        interface specification).
      - ``stress_marked_copies`` (seed 14)
-   * - 57
+   * - 66
      - A line marked after its clean copy has let go sends the copy's REQ and
        beats unpoisoned until the flush's poisoned WB_FULL reaches the
        writeback buffer.

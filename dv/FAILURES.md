@@ -125,34 +125,3 @@ of every port event and every failure instead of the first.
    timer has expired counts as resent is not stated, and rule 12 of section
    7.5 forbids the home node to deliver that repeat, so this too could be
    stated as an obligation of the home node.
-
-9. A commit that meets the scrubber's ECC abort leaves an unpoisoned
-   uncorrectable word (retime_scrub_commit_meet).
-   Stimulus: word 3 of line X (set 1) holds a double-bit error written by
-   thread 0's tracked store, so X is in thread 0's write set, and the
-   scrubber runs at SCRUB_INTERVAL 2. Thread 0's TXEND is accepted at a
-   swept offset from the scrubber's DATA_UE report for X (irq_o with
-   IRQ_ENABLE.UE).
-   Expected: a TXEND that returns OK leaves X dirty outside every write
-   set, so the word is poisoned in place, a later load returns LD_POISON
-   and DATA_UE rises once. Otherwise thread 0 aborts with ECC (sections
-   6.4 and 9.2).
-   Seen: with the TXEND response 2 cycles before irq_o rises (and also 3
-   cycles before, once the scrubber acts a cycle after its decision) TXEND
-   returns OK with no ECC note, the scrubber has logged DATA_UE, and the
-   later load returns LD_POISON and counts DATA_UE again.
-3. The reference model orders a plain store after a later store of the
-   sibling (stress_marked_copies, seeds 18, 26 and 28).
-   Stimulus: thread 1's plain byte store to word 0x8181_6ab8 is accepted in
-   cycle 109,638 at seed 18, and thread 0's tracked full-word store to the
-   same word in 109,714, which commits in 109,834. Thread 1's next TX
-   response comes in 109,925.
-   Expected: the L1 performs a plain store when it enters the store data
-   buffer (section 4.5), so the word holds the store that the L1 performed
-   last, and a writeback carries that value.
-   Seen: the writeback of the line in cycle 116,599 carries thread 0's word.
-   The reference model performs thread 1's plain store only at its TX
-   response in 109,925, after thread 0's commit, and so expects thread 1's
-   byte on top. Seeds 26 (cycle 10,264, a tracked load) and 28 (cycle
-   49,949, a writeback) show the same order. In all three the L1's data
-   matches the order in which the two stores were accepted.
