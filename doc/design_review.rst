@@ -134,7 +134,7 @@ case. The results of those runs are given in the Measured results section of the
      - Copies use writeback buffer entries, not MSHRs. The throughput run
        states its stores per copied line and reports copies per store. The
        copy itself is required.
-     - ``perf_hit_throughput`` (a listed known failure)
+     - ``perf_hit_throughput``
    * - 12
      - Bank select, full SECDED correction, alignment and forwarding in T+2
        do not fit the 2.35 ns cycle together with the SRAM access.
@@ -168,7 +168,7 @@ case. The results of those runs are given in the Measured results section of the
      - medium
      - The buffer gets one read and one write per cycle on free banks, its own
        decoder and encoder, and combines stores to the same word.
-     - ``perf_hit_throughput`` (a listed known failure)
+     - ``perf_hit_throughput``
 
 2 Second review
 ===============

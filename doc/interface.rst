@@ -320,12 +320,23 @@ response, on the port that accepted it.
 
 A load returns the bytes it names in the low bits of ``data``, zero extended.
 It sees every store of its own thread accepted in an earlier cycle, and a store
-of its own thread accepted in the same cycle is ordered after it. It sees a
-store of the sibling thread once that store has been performed (section 4.5).
-A sibling store that enters the store pipe in the cycle it is accepted is
-ordered by acceptance, so a load accepted in any later cycle sees it and a
-load accepted in the same cycle does not (section 8). A store that waits in
-its queue is seen only by loads accepted after it has been performed.
+of its own thread accepted in the same cycle is ordered after it. A hit takes
+its bytes from the youngest such store that overlaps it, with no added
+latency, whether that store still waits in the store queue or has entered the
+store data buffer. A load sees a store of the sibling thread once that store
+has been performed (section 4.5). A sibling store that enters the store pipe
+in the cycle it is accepted is ordered by acceptance, so a load accepted in
+any later cycle sees it and a load accepted in the same cycle does not
+(section 8). A sibling store that waits in its queue is seen only by loads
+accepted after it has been performed.
+
+A load that takes a tracked store from the store queue is itself tracked in
+the transaction of that store, because a TX operation waits until the queue
+of its thread is empty and no store is accepted while a TX operation of its
+thread is pending. A queued store is dropped only when its transaction
+aborts, so its bytes have only reached loads of that transaction, and such a
+load that responds in or after the cycle of the abort notification returns
+LD_ABORTED (section 5.2).
 
 4.3 Misses
 ----------
@@ -393,9 +404,14 @@ A load returns LD_REPLAY in exactly these cases:
    target list is full.
 3. A tag copy read by the load fails parity. The entry is rewritten from a
    copy that passes (section 9.2).
-4. A store of the same thread in the store data buffer overlaps some but not
-   all bytes of the load, or a parked store of the same thread overlaps any
-   of its bytes.
+4. The youngest store of the same thread that has not been performed and
+   overlaps the load covers only some of its bytes. When no such store
+   overlaps the load, a store of the same thread in the store data buffer
+   overlaps some but not all of its bytes. A load that does not hit, and a
+   load issued again after its miss (section 4.3), replay when any store of
+   the same thread that has not been performed overlaps them, because a
+   queued store is forwarded only on a hit and the queue can hold stores
+   accepted after a missed load.
 5. The load found an uncorrectable error in a clean line, or is an untracked
    load that found one in a write-set line. The line is invalidated and will
    be fetched again.

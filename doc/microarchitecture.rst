@@ -57,8 +57,8 @@ following table.
 =====  ==============================================================================================
 Cycle  Work
 =====  ==============================================================================================
-T      request accepted, set index registered into the tag SRAM of the port, state words read
-T+1    tag compare, state words updated, victim buffer and store buffer search, cross-pipe compares, conflict rules, bank conflict with port 0, R set at the end, bank row launched
+T      request accepted, set index registered into the tag SRAM of the port, state words read, store queue of the thread searched and the youngest overlapping word registered
+T+1    tag compare, state words updated, victim buffer and store buffer search, cross-pipe compares, conflict rules, bank conflict with port 0, R set at the end, bank row launched, queued word aligned
 T+2    bank read, alignment, forwarded bytes merged, syndrome non-zero flag, response registered
 T+3    response valid, or correction of the raw word while the pipe holds
 T+4    corrected response valid, corrected word registered for write-back

@@ -127,7 +127,9 @@ module stv_req_load_pipe
     seq_t         seq;
     logic         error;
     logic         wake;
-    logic         queue_overlap;
+    logic         queue_replay;
+    logic         queue_forward;
+    word_t        queue_data;
     logic         dead;
     logic         live;
   } stage1_t;
@@ -148,6 +150,8 @@ module stv_req_load_pipe
     logic         victim_buffer;
     logic         read_set;
     logic         wake;
+    logic         queue_forward;
+    word_t        queue_data;
   } stage2_t;
 
   // ===========================================================================
@@ -228,6 +232,8 @@ module stv_req_load_pipe
   byte_mask_t                                        check_bytes;
   queue_view_t [QueueDepth-1:0]                      view;
   logic        [QueueDepth-1:0]                      queue_overlap;
+  logic                                              queue_covers;
+  word_t                                             queue_data;
 
   // A missed load remembers whether it was tracked, because an abort clears
   // the tracked flag of its MSHR target and the woken load must still answer
@@ -252,14 +258,28 @@ module stv_req_load_pipe
   );
   assign view = queue_view_i[check_thread];
 
-  // A store of the thread that is not yet performed and shares a byte with
-  // the load sends the load back to the core, woken or not.
+  // Youngest queued store of the thread that shares a byte with the load
   always_comb begin
-    s1_d = '0;
     for (int unsigned i = 0; i < QueueDepth; i++) begin
       queue_overlap[i] = view[i].valid && view[i].addr == word_of(check_addr) &&
           |(view[i].mask & check_bytes);
     end
+    queue_covers = 1'b0;
+    queue_data   = '0;
+    for (int unsigned i = 0; i < QueueDepth; i++) begin
+      if (queue_overlap[i]) begin
+        queue_covers = (check_bytes & ~view[i].mask) == '0;
+        queue_data   = view[i].data;
+      end
+    end
+  end
+
+  // A load takes its bytes from the youngest overlapping store of its thread
+  // that is not yet performed when that store covers it, and replays when it
+  // covers only part. A woken load always replays on an overlap, because the
+  // queue can hold stores accepted after the load.
+  always_comb begin
+    s1_d = '0;
     if (take_wake) begin
       s1_d.thread  = wake_q.thread;
       s1_d.id      = wake_q.id;
@@ -281,7 +301,9 @@ module stv_req_load_pipe
       s1_d.dead = s1_d.tracked && thread_state_i[core_req.thread].doomed;
       s1_d.live = seq_live(thread_state_i[core_req.thread], thread_state_i[core_req.thread].seq);
     end
-    s1_d.queue_overlap = queue_overlap != '0;
+    s1_d.queue_forward = !take_wake && queue_overlap != '0 && queue_covers;
+    s1_d.queue_replay = queue_overlap != '0 && !s1_d.queue_forward;
+    s1_d.queue_data = queue_data;
   end
 
   // A held T+1 load looks its line up again, so that its compare sees the
@@ -327,6 +349,7 @@ module stv_req_load_pipe
   logic                      bank_early;
   logic                      bank_ready;
   logic                      bank_read;
+  logic                      s1_replay;
   kind_e                     s1_kind;
   stage2_t                   s2_d;
   logic       [BankBits-1:0] s1_bank;
@@ -397,27 +420,33 @@ module stv_req_load_pipe
   assign sdb_early_query_o.word = s1_q.addr[5:3];
   assign sdb_early_query_o.thread = s1_q.thread;
   assign sdb_early_query_o.bytes = load_bytes(s1_q.addr, s1_q.size);
-  assign store_overlap = s1_q.queue_overlap
-                         || (hit && (sdb_early_forward_i.multiple || sdb_early_forward_i.own_partial
+  // A load served from the queue ignores older entries of the buffer, but a
+  // poisoned entry still replays it.
+  assign store_overlap = s1_q.queue_replay
+                         || (hit && (((sdb_early_forward_i.multiple || sdb_early_forward_i.own_partial)
+                                      && !s1_q.queue_forward)
                                      || (sdb_early_forward_i.hit && sdb_early_forward_i.poison)));
+
+  assign s1_replay = line_error || locked || conflict || bank_conflict || bank_stolen
+                     || store_overlap;
 
   always_comb begin
     if (s1_q.error) begin
       s1_kind = KIND_ERROR;
     end else if (s1_doomed) begin
       s1_kind = KIND_ABORTED;
-    end else if (line_error || locked || conflict || bank_conflict || bank_stolen
-                 || store_overlap) begin
+    end else if (s1_replay) begin
       s1_kind = KIND_REPLAY;
     end else if (!hit) begin
-      s1_kind = KIND_MISS;
+      // A queued store is forwarded only on a hit
+      s1_kind = s1_q.queue_forward ? KIND_REPLAY : KIND_MISS;
     end else begin
       s1_kind = KIND_DATA;
     end
   end
 
-  assign set_read = s1_valid_q && advance && s1_kind == KIND_DATA && s1_q.tracked
-                    && needs_read && !own_store_write;
+  assign set_read = s1_valid_q && advance && !s1_q.error && !s1_doomed && !s1_replay && hit
+                    && s1_q.tracked && needs_read && !own_store_write;
   // An interlocked line is not read, so that a load loop on it cannot keep
   // its bank from the drain or line read that the lock waits for.
   // The hits of both ports come from the tag answer late in T+1, so every
@@ -503,6 +532,8 @@ module stv_req_load_pipe
     s2_d.victim_buffer = own_victim;
     s2_d.read_set = set_read;
     s2_d.wake = s1_q.wake;
+    s2_d.queue_forward = s1_q.queue_forward;
+    s2_d.queue_data = align_load(s1_q.queue_data, s1_q.addr, s1_q.size);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -558,9 +589,9 @@ module stv_req_load_pipe
   // is replayed and its poison then read from the bank, so that it is
   // reported on one path only.
   assign forward_mask = forward.hit ? forward.mask : '0;
-  assign forward_replay = forward.multiple || forward.own_partial
+  assign forward_replay = ((forward.multiple || forward.own_partial) && !s2_q.queue_forward)
                           || (forward.hit && forward.poison);
-  assign forward_covers = (s2_bytes & ~forward_mask) == '0;
+  assign forward_covers = (s2_bytes & ~forward_mask) == '0 || s2_q.queue_forward;
 
   assign miss_valid_o = complete && s2_q.kind == KIND_MISS;
   assign miss_counted_o = miss_valid_o && miss_accept_i && !s2_q.wake;
@@ -599,6 +630,8 @@ module stv_req_load_pipe
       default: begin
         if (forward_replay) begin
           s2_status = LD_REPLAY;
+        end else if (s2_q.queue_forward) begin
+          s2_data = s2_q.queue_data;
         end else if (forward_covers) begin
           s2_data = align_load(forward.data, s2_q.addr, s2_q.size);
         end else if (s2_held_q && held_nz_q) begin

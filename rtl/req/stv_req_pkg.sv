@@ -63,6 +63,7 @@ package stv_req_pkg;
     logic       valid;
     word_addr_t addr;
     byte_mask_t mask;
+    word_t      data;
   } queue_view_t;
 
   // ===========================================================================

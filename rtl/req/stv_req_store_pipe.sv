@@ -952,6 +952,15 @@ module stv_req_store_pipe
   // A thread is held back only while its store in S2 parks
   a_hold_parks :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (hold & ~park & ~flush) == '0);
+
+  // Loads take queued stores of their own thread, so a queue that holds
+  // stores must share the tracking of the thread's loads
+  for (genvar t = 0; t < Threads; t++) begin : gen_queue_tracking
+    a_queue_tracking :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !queue_empty_o[t] |-> queue_tracked_q[t] == (thread_state_i[t].active
+                                                       && !thread_state_i[t].suspended));
+  end
   // verilator lint_on SYNCASYNCNET
 `endif
 

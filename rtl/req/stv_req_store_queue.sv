@@ -178,6 +178,7 @@ module stv_req_store_queue
       view_o[i].valid = count_t'(i) < count_q;
       view_o[i].addr  = word_of(entries_q[head_q+ptr_t'(i)].addr);
       view_o[i].mask  = entries_q[head_q+ptr_t'(i)].mask;
+      view_o[i].data  = entries_q[head_q+ptr_t'(i)].data;
     end
   end
 

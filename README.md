@@ -178,7 +178,7 @@ except where the row says otherwise.
 
 | Target | Requirement | Measured | Make target (test) |
 |---|---|---|---|
-| Hit throughput, random hits in transactions, 20,000 cycles, a load on both ports and a store offered in every cycle | at least 1.9 loads and 1 store per cycle | 1.890 loads, 1.000 stores per cycle with no idle store slot (160 clean copies, 0.008 per store); 2,200 load replays, 1,331 of them port-1 bank conflicts; loads miss (known issue 1). Measured on this branch with `./vstv --test perf_hit_throughput --seed 11` | `make test` (`perf_hit_throughput`) |
+| Hit throughput, random hits in transactions, 20,000 cycles, a load on both ports and a store offered in every cycle | at least 1.9 loads and 1 store per cycle | 1.933 loads, 1.000 stores per cycle with no idle store slot (160 clean copies, 0.008 per store); 1,333 load replays, 1,250 of them port-1 bank conflicts. Measured on this branch with `./vstv --test perf_hit_throughput --seed 11` | `make test` (`perf_hit_throughput`) |
 | Abort latency, snoop accept to abort note | 12 cycles or fewer at write sets of 1 and 400 lines | 5 and 5 cycles | `make test` (`perf_abort_latency_1`, `perf_abort_latency_400`) |
 | Error injection, one per 1,000 accesses over 200,000 accesses | no silent corruption, every single-bit error corrected | 200 injected, 200 handled as specified, none missed | `make test` (`inject_errors`) |
 | Progress, 8 agents on one line | every escalated constrained transaction commits within 5 attempts | worst 5 attempts (390 escalated L1 commits) | `make test` (`progress_one_line`) |
@@ -199,7 +199,7 @@ except where the row says otherwise.
 
 Each line is a failing test, a missed target or a feature not yet built, with its reason.
 
-1. `perf_hit_throughput` misses the load half of its target with a load offered on both load ports and a store on the store port in every cycle: 1.890 loads per cycle against 1.9. The store half is met (1.000 stores per cycle, no idle store slot), because a store that needs a clean copy now waits for it in the store data buffer. Of the 2,200 load replays, 1,331 are port-1 bank conflicts, which the specification requires (a bank row holds one word, so two ports on one bank and one row always read the same word), and most of the others are loads over a store of their own thread that is still in its store queue. The stream keeps both queues nearly full, so about one load in 50 meets such a store. Forwarding a queued full-word store to a later load of its thread would remove most of them. It reaches the load pipes and was not built. This target has had four rounds of work.
+1. A load covered only in part by the youngest store of its thread still in the store queue returns LD_REPLAY until that store is performed, and so does a load that misses or is issued again after its miss while such a store overlaps it. Only a queued store that covers every byte of a hit is forwarded. Merging a partial queued store with the word from the cache or the store data buffer was not built. With a load on both ports and a store offered in every cycle, 83 of the 1,333 load replays of `perf_hit_throughput` are not port-1 bank conflicts.
 2. `perf_miss_bandwidth` misses: 7.504 B per cycle against 8 at a 128-cycle fabric latency. 8 B per cycle needs every MSHR turned over in 128 cycles, which leaves nothing for the second beat or the L1 itself. A use takes 136.46 cycles, 129.33 from the REQ to the last RDAT beat and 7.13 in the L1 (allocation, the send from the MSHR flops, the registered REQ and RDAT ports, and about 3 cycles in which the MSHR waits for its install's victim way). The MSHR is kept until then so that an install refused a way can hand its line back (known issue 15), which cost 0.17 B per cycle against the 7.672 measured before that change. Asking for the victim way while the data beats arrive would win most of it back and was not built. The install path is not the limit (`perf_install_rate`).
 3. Full-size synthesis misses the clock. `make synth` finishes at 693,012 cells and 106 macros with setup slack, after pre-placement buffering, of -1,606.3 ps at WC and +388.2 ps at BC (-2,929.3 ps and -355.0 ps for the RTL before the last round of timing work, with the same script). The worst path runs from a load pipe's hold flop to the corrected-word writeback code in `u_data`. The worst WC slack per unit is -1,592 ps in `u_ras`, -1,486 ps in `u_sig`, -1,448 ps in `u_txs`, -1,312 ps in `u_mshr`, -1,074 ps in the store data buffer, -823 ps in `u_tag` and -615 ps in `u_abt`. The victim and scrub state reads are still combinational. The run was made before the `stv_txs` lookup read moved into its own module, which changed no logic. This target has had two rounds of work.
 4. Layout, unit by unit at the layout configuration (section 4 of `doc/synthesis.rst`): `stv_abt`, `stv_txs`, `stv_ras` and `stv_snp` pass on their current RTL, with `stv_snp` changed since only by an assertion, and so do the submodules `data_bank`, `data_fix`, `data_line_wr` and `req_miss_table`. `stv_tag` passes (+14.9 ps WC setup) on the RTL before the ways held by clean copies joined its blocked ways and before the RAM wrapper resets. The layouts of `stv_fab` and `stv_wb` on their current RTL were stopped in detailed routing for lack of time, at +18.0 ps and -2.5 ps WC setup after global routing (the `stv_wb` path runs from its buffer RAM through the SECDED decode to `snp_read_rsp_o`). `stv_mshr` has 45,496 cells after placement, above 40,000, so it must be laid out by submodule, which `syn/syn.mk` does not do yet. `stv_sig` and the submodules `data_line_rd`, `data_sched`, `data_scrub`, `req_load_pipe0`, `req_load_pipe1`, `req_sdb` and `req_store_pipe` have not been laid out. `stv_data` and `stv_req` are above 40,000 cells each, so they are laid out by submodule (`PNR_SUBUNITS`, `make pnr-subunits`), and the logic of the two unit tops is not laid out on its own.

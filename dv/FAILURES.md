@@ -5,18 +5,7 @@ rule of the specification (doc/interface.rst) by section. Reproduce with
 `./vstv --test NAME --seed 11`, and add `--verbose --keep-going` for a trace
 of every port event and every failure instead of the first.
 
-1. The hit-throughput target is missed (perf_hit_throughput).
-   Stimulus: both threads inside one long transaction each, a load offered on
-   both load ports and a store on the store port in every cycle, all hits,
-   over a 20,000-cycle window.
-   Expected: at least 1.9 loads and 1 store per cycle (the targets of the
-   requirements).
-   Seen: 1.890 loads and 1.000 stores per cycle, with no idle store slot.
-   Of 2,200 load replays, 1,331 are port-1 bank conflicts (section 4.4, case
-   1) and nearly all others are loads over a store of their own thread still
-   in its store queue (section 4.4, case 4), so the load target is missed.
-
-2. The miss bandwidth is below 8 B per cycle (perf_miss_bandwidth).
+1. The miss bandwidth is below 8 B per cycle (perf_miss_bandwidth).
    Stimulus: a stream of load misses with 16 MSHRs busy at a 128-cycle
    fabric latency.
    Expected: 8 B per cycle.
@@ -24,7 +13,7 @@ of every port event and every failure instead of the first.
    from the REQ to the last RDAT beat (section 7.1) and 7.13 in the L1,
    about 3 of which the MSHR waits for its install's victim way.
 
-3. A flash in the cycle after a state-word upset does not see it
+2. A flash in the cycle after a state-word upset does not see it
    (inject_flash_parity).
    Stimulus: thread 0 reads line A. Thread 1's tracked load writes A's
    state word with a flipped bit (injection registers) in cycle t, and
@@ -37,7 +26,7 @@ of every port event and every failure instead of the first.
    t + 1 keeps EXPLICIT, and a snoop abort flash keeps CONFLICT_EXT. The
    line is still written back once with every word poisoned.
 
-4. A line logged with a state-word parity error never leaves poisoned
+3. A line logged with a state-word parity error never leaves poisoned
    (stress_marked_copies, seed 14).
    Stimulus: random traffic with state-word parity injections on lines that
    are being copied. Line 0x81814a80 is snooped by SNP_INV in cycle
@@ -47,7 +36,7 @@ of every port event and every failure instead of the first.
    snoop data with every word poisoned (section 9.2).
    Seen: neither happens.
 
-5. An unmarked line is answered with poisoned snoop data
+4. An unmarked line is answered with poisoned snoop data
    (stress_marked_copies, seed 18).
    Stimulus: line 0x81800a80 is filled by RD_SHARED in cycle 90,756 into
    set 0x2a, where line 0x8180ea80 is marked. An SNP_INV in 90,841 is
@@ -58,7 +47,7 @@ of every port event and every failure instead of the first.
    a marked line, and section 9.2).
    Seen: the line ends poisoned in memory with no STATE_PARITY event for it.
 
-6. A WB_KEEP_EXCL leaves inside the rollback hold (stress_marked_copies,
+5. A WB_KEEP_EXCL leaves inside the rollback hold (stress_marked_copies,
    seed 15, and stress_held_sets at seed 11 before the writeback search
    fix).
    Stimulus: a tracked store to a dirty line starts a clean copy, and its
@@ -69,7 +58,7 @@ of every port event and every failure instead of the first.
    Seen: the REQ leaves 1 cycle after the abort note, because the
    writeback buffer keeps an offered request up until the port takes it.
 
-7. A repeated answer past the home node's bound is taken by the next
+6. A repeated answer past the home node's bound is taken by the next
    request on its id once that request has been resent
    (fabric_beyond_bound_resent_next).
    Stimulus: FAB_TIMEOUT is 100. The load miss of line P (0x80f80000) on id
