@@ -151,11 +151,8 @@ STV_TEST(copy_guard_commit) {
              end->done ? (end->tx_rsp.status ? "ABORTED" : "OK") : "never");
       env.wait_idle(10000);
 
-      // An abort before the copy has read Y may cancel the copy, so a round
-      // need not send one, but a copy that is sent is whole
       const WritebackLog::Entry* copy = log.first(REQ_WB_KEEP_EXCL, line_of(y), from);
-      EXPECT(env, !copy || copy->beats == 2, "%s: the WB_KEEP_EXCL of Y was not whole", what.c_str());
-      if (copy) ++copies;
+      EXPECT(env, copy && copy->beats == 2, "%s: no whole WB_KEEP_EXCL of Y was sent", what.c_str());
       if (copy)
         for (int w = 0; w < kLineWords; ++w)
           EXPECT(env, copy->data.word[w] == before.word[w],
