@@ -1023,3 +1023,18 @@ failing case before it was fixed.
        node. The specification states why this is correct (section 6.3 of
        the interface specification).
      - ``copy_marked_after_clean``
+   * - 61
+     - X is modified in the L1 and a transaction stores it, so its clean copy
+       leaves as WB_KEEP_EXCL, which the home node holds. The transaction
+       commits, an SNP_SHARED takes the committed line, and the L1 drops the
+       shared line. An SNP_INV while the copy is still held was answered with
+       the copy's pre-transaction data. The copy-waiting store had set W
+       before the copy's writeback entry existed, so the entry never recorded
+       the thread as a writer and the commit did not supersede it.
+     - high
+     - The store pipe names the thread of the copy under way to the writeback
+       buffer, and a WB_KEEP_EXCL entry takes it as a pending writer when it
+       is allocated, unless the thread rolls back in that cycle. The commit
+       then supersedes the entry (section 7.4 of the interface
+       specification).
+     - ``model_copy_superseded_snoop``

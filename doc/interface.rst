@@ -1002,11 +1002,13 @@ line not held, or only a superseded writeback entry        ACK             ACK
 
 A writeback buffer entry is superseded when its line is written again in the
 L1 after the entry was made, by a plain store or by a transactional store
-that commits. A superseded entry completes its writeback but never answers a
-snoop with data, because its data is older than the line's. Any entry of the
-line in flight, superseded or not, still counts for the row "L1 line clean
-while a writeback of the line is in flight", because the home node may hold
-that entry's data.
+that commits. The copy-waiting entries of a clean copy (section 6.3) reach
+the line after the copy's entry is made, so the commit of their transaction
+supersedes that entry. A superseded entry completes its writeback but never
+answers a snoop with data, because its data is older than the line's. Any
+entry of the line in flight, superseded or not, still counts for the row "L1
+line clean while a writeback of the line is in flight", because the home node
+may hold that entry's data.
 
 The data sent is that of the newest copy: the L1 line when it is valid and
 outside every write set, else a committed victim buffer entry, else a

@@ -155,12 +155,16 @@ the pipe sustains one snoop every two cycles. The interlock holds the line
 from P1 until the response, and its set from the plan stage until the response.
 
 A writeback buffer entry is superseded when its line is stored to again in the
-L1. It still completes its writeback but never answers a snoop with data. The
-plan learns from the writeback buffer whether an entry that still answers
-snoops holds the line, and whether any entry of the line is in flight. A valid
-line outside every write set answers with its own data whenever an entry of
-the line is in flight, because the home node may still hold that entry's
-older data.
+L1. It still completes its writeback but never answers a snoop with data.
+The stores that wait for a clean copy set W before the copy's entry exists,
+so the store pipe names the thread of the copy under way to the writeback
+buffer. A WB_KEEP_EXCL entry takes that thread as a pending writer when it
+is allocated, unless the thread rolls back in that cycle, and the thread's
+commit then supersedes the entry. The plan learns from the writeback buffer
+whether an entry that still answers snoops holds the line, and whether any
+entry of the line is in flight. A valid line outside every write set answers
+with its own data whenever an entry of the line is in flight, because the
+home node may still hold that entry's older data.
 
 3.4 Misses, install and eviction
 --------------------------------

@@ -68,6 +68,7 @@ module stv_req
     input  logic                           copy_ready_i,
     input  logic                           copy_done_i,
     output logic                           copy_live_o,
+    output logic       [      Threads-1:0] copy_owner_o,
     output copy_keep_t [CopyKeepSlots-1:0] copy_keep_o,
 
     // Interlocks
@@ -300,6 +301,7 @@ module stv_req
       .copy_ready_i      (copy_ready_i),
       .copy_done_i       (copy_done_i),
       .copy_live_o       (copy_live_o),
+      .copy_owner_o      (copy_owner_o),
       .copy_keep_o       (copy_keep_o),
       .mshr_lock_i       (mshr_lock_i),
       .snp_lock_i        (snp_lock_i),

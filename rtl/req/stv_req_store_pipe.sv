@@ -56,6 +56,7 @@ module stv_req_store_pipe
 
     // Copy-pending lines, kept valid by a rollback
     output copy_keep_t [CopyKeepSlots-1:0] copy_keep_o,
+    output logic       [      Threads-1:0] copy_owner_o,
 
     // Line of S2 against loads waiting for a wake
     output thread_t    pending_thread_o,
@@ -773,6 +774,11 @@ module stv_req_store_pipe
   assign copy_keep_o[CopyRequests].valid = copy_live_o;
   assign copy_keep_o[CopyRequests].set   = engine_q.set;
   assign copy_keep_o[CopyRequests].way   = engine_q.way;
+
+  always_comb begin
+    copy_owner_o                  = '0;
+    copy_owner_o[engine_thread_q] = copy_live_o;
+  end
 
   // Park causes and the wakes that end them
   logic copy_wait;

@@ -127,6 +127,7 @@ module stv_top
   logic                                            copy_ready;
   logic                                            copy_done;
   logic                                            copy_live;
+  logic             [Threads-1:0]                  copy_owner;
   copy_keep_t       [CopyKeepSlots-1:0]            copy_keep;
 
   line_lock_t       [LockSlots-1:0]                mshr_lock;
@@ -352,6 +353,7 @@ module stv_top
       .copy_ready_i          (copy_ready),
       .copy_done_i           (copy_done),
       .copy_live_o           (copy_live),
+      .copy_owner_o          (copy_owner),
       .copy_keep_o           (copy_keep),
       .mshr_lock_i           (mshr_lock),
       .snp_lock_i            (snp_lock),
@@ -698,6 +700,7 @@ module stv_top
       .alloc_valid_i       (wb_alloc_valid),
       .alloc_i             (wb_alloc),
       .alloc_ready_o       (wb_alloc_ready),
+      .copy_owner_i        (copy_owner),
       .search_addr_i       (wb_search_addr),
       .search_hit_o        (wb_buffer_hit),
       .snp_lookup_valid_i  (wb_lookup_valid),

@@ -16,6 +16,9 @@ module stv_wb
     input  wb_alloc_t [1:0] alloc_i,
     output logic      [1:0] alloc_ready_o,
 
+    // Thread whose stores wait for the clean copy under way
+    input logic [Threads-1:0] copy_owner_i,
+
     // Miss search
     input  line_addr_t search_addr_i,
     output logic       search_hit_o,
@@ -550,6 +553,14 @@ module stv_wb
     end
   end
 
+  // The stores that wait for a clean copy set W before its entry exists and
+  // reach the bank after it, so the copy's entry takes their thread as a
+  // writer when it is allocated. A rollback in that cycle has dropped them.
+  logic [Threads-1:0] copy_writer;
+
+  assign copy_writer = (alloc && alloc_sel.kind == WB_KIND_KEEP_EXCL) ?
+      copy_owner_i & ~flash_i.rollback : '0;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       superseded_q  <= '0;
@@ -576,7 +587,7 @@ module stv_wb
         end
         if ((alloc || absorb) && write_index == index_t'(e)) begin
           superseded_q[e]  <= 1'b0;
-          spec_writer_q[e] <= '0;
+          spec_writer_q[e] <= copy_writer;
         end
       end
     end
@@ -725,6 +736,11 @@ module stv_wb
   a_comp_for_live_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       comp |-> state_q[comp_index] != ENTRY_FREE);
+
+  // The waiting stores are still outside the bank, so their thread cannot
+  // commit as the copy takes its entry
+  a_copy_writer_not_committed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (copy_writer & flash_i.commit) == '0);
   // verilator lint_on SYNCASYNCNET
 `endif
 

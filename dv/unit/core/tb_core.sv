@@ -77,6 +77,7 @@ module tb_core
   copy_req_t                                                       copy;
   logic                                                            copy_done;
   logic                                                            copy_live;
+  logic            [               Threads-1:0]                    copy_owner;
   copy_keep_t      [         CopyKeepSlots-1:0]                    copy_keep;
   line_lock_t      [             LockSlots-1:0]                    no_lock;
   inflight_t       [         InflightSlots-1:0]                    inflight;
@@ -192,6 +193,7 @@ module tb_core
       .copy_ready_i          (copy_ready),
       .copy_done_i           (copy_done),
       .copy_live_o           (copy_live),
+      .copy_owner_o          (copy_owner),
       .copy_keep_o           (copy_keep),
       .mshr_lock_i           (core_lock),
       .snp_lock_i            (no_lock),

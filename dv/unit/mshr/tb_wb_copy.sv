@@ -116,6 +116,7 @@ module tb_wb_copy;
       .alloc_valid_i       (alloc_valid),
       .alloc_i             (alloc),
       .alloc_ready_o       (alloc_ready),
+      .copy_owner_i        ('0),
       .search_addr_i       ('0),
       .search_hit_o        (search_hit),
       .snp_lookup_valid_i  (1'b0),
