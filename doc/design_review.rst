@@ -1028,7 +1028,7 @@ failing case before it was fixed.
        node. The specification states why this is correct (section 6.3 of
        the interface specification).
      - ``copy_marked_after_clean``
-   * - 61
+   * - 67
      - X is modified in the L1 and a transaction stores it, so its clean copy
        leaves as WB_KEEP_EXCL, which the home node holds. The transaction
        commits, an SNP_SHARED takes the committed line, and the L1 drops the
