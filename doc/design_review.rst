@@ -1028,3 +1028,14 @@ failing case before it was fixed.
        node. The specification states why this is correct (section 6.3 of
        the interface specification).
      - ``copy_marked_after_clean``
+   * - 90
+     - The STATE target of the injection now reports its flip from a flop,
+       so INJ_DONE and the clearing of ARM come one cycle later than the
+       interface specification gave. The flash test took the flipped write to
+       be two cycles before irq_o rose and judged a commit flash that met the
+       upset in its first held cycle as a flash before the write.
+     - none
+     - No design change. The interface specification gives the new ARM
+       timing (section 9.6), and the tests take the write to be three cycles
+       before irq_o rises and read ARM back only after the access to A.
+     - ``inject_flash_parity``, ``stress_marked_copies``

@@ -1750,7 +1750,7 @@ An armed injection inverts chosen bits on the next write to a chosen array.
 Software writes INJ_POS and then INJ_CTRL with ARM set. On the next write to
 the target array, the bit at POS0 is inverted if FLIP[0] is set and the bit at
 POS1 if FLIP[1] is set (once if both name one bit). ARM clears in the next
-cycle for the DATA and STATE targets and one cycle later for the TAG, SIG and
+cycle for the DATA target and one cycle later for the STATE, TAG, SIG and
 VB targets, whose flips are reported from a flop. A write of INJ_CTRL with ARM clear disarms. When a write covers several
 words, the bits go into the lowest-numbered word written. A position beyond
 the width of the target word inverts nothing. The targets and their bit

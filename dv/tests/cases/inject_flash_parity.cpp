@@ -221,12 +221,16 @@ Seen FlashRounds::run(const Round& r) {
   if (!env.wait(end, 400)) return Seen();
   if (!seen_.flash) seen_.flash = end->done_cycle - 1;
   OpP reload = env.core.load(0, a);
+
+  // A sibling load swept past the flash can write A after the TXEND answer,
+  // and ARM clears two cycles after the flipped write
+  env.wait(access, 2000);
+  env.run(2);
   seen_.landed = !(read(env, reg::kInjCtrl) & reg::kInjArm);
   env.apb_write(reg::kInjCtrl, 0);
-  env.wait(access, 2000);
   seen_.access = access->accept_cycle;
   env.run_until([&] { return irq_rise_ != 0; }, 100, "irq_o for INJ_DONE");
-  seen_.write = irq_rise_ - 2;
+  seen_.write = irq_rise_ - 3;
   if (by_snoop(r.upset) && seen_.flash < seen_.write) {
     seen_.dropped = true;
     check_dropped(end, reload, a);
@@ -404,7 +408,7 @@ void FlashRounds::check_lines(uint64_t a, uint64_t b, uint64_t c, uint64_t from,
 // an SNP_INV of line Z, which thread 0 has read, is swept from 6 cycles
 // before thread 0's store to A to 2 cycles after it.
 //
-// The write is taken to be two cycles before irq_o rises for INJ_DONE, and
+// The write is taken to be three cycles before irq_o rises for INJ_DONE, and
 // the flash to be the cycle before the TXEND or TXABORT response, or before
 // the snoop's abort note. A flash after the write clears A while the flops
 // hold the upset, so both threads must abort with TXS_PARITY. The flash

@@ -58,7 +58,7 @@ class Monitor {
     const DutOutputs& out = env_.out_;
 
     if (out.abort_valid[0] || out.abort_valid[1]) notes_.push_back(c);
-    if (out.irq && !irq_high_) inject_writes.push_back(c - 2);
+    if (out.irq && !irq_high_) inject_writes.push_back(c - 3);
     irq_high_ = out.irq;
     while (!notes_.empty() && notes_.front() + kHoldWindow + 2 < c) notes_.pop_front();
 
@@ -150,7 +150,7 @@ class Monitor {
   uint64_t srsp[4] = {0, 0, 0, 0};
   std::multimap<uint64_t, uint64_t> grants_by_line;  // line -> cycle
   std::multimap<uint64_t, uint64_t> invalidated;     // line -> SRSP cycle of an SNP_INV
-  std::vector<uint64_t> inject_writes;  // cycle of each flipped write, two before irq_o rises for INJ_DONE
+  std::vector<uint64_t> inject_writes;  // cycle of each flipped write, three before irq_o rises for INJ_DONE
   int held_copy_faults = 0;
   std::string first_held_copy;
   uint64_t copies_near_rollback = 0;
@@ -543,7 +543,7 @@ STV_TEST(stress_held_sets) {
 // it may follow that WB_FULL before the line is filled again. A line whose
 // flipped write was the invalidation of an SNP_INV is only counted, because
 // the L1 then holds nothing of it to write back. That write is taken to be
-// two cycles before irq_o rises for INJ_DONE, and the snoop answers within
+// three cycles before irq_o rises for INJ_DONE, and the snoop answers within
 // two cycles of it. Poisoned words in memory at the end must belong to lines
 // found in error.
 STV_TEST(stress_marked_copies) {
