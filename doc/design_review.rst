@@ -1039,3 +1039,14 @@ failing case before it was fixed.
        timing (section 9.6), and the tests take the write to be three cycles
        before irq_o rises and read ARM back only after the access to A.
      - ``inject_flash_parity``, ``stress_marked_copies``
+   * - 91
+     - A store that waits for its clean copy in the store data buffer writes
+       W before the copy reads the line, and the copy sends no CLEAN update
+       while the store waits. A flip armed after the store therefore found no
+       later write of the line, so no round marked the line after its copy
+       had let it go.
+     - none
+     - No design change. The flip is now armed behind the store and lands on
+       a read of the line by the store's thread, a swept number of cycles
+       later.
+     - ``copy_marked_after_clean``

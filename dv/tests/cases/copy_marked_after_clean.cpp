@@ -15,15 +15,20 @@ constexpr uint64_t kBase = 0x80f00000ull;
 constexpr int kLastDelay = 16;
 constexpr uint64_t kMissBase = 0x81f00000ull;
 constexpr int kPasses = 2;
+constexpr uint64_t kStoreWritten = 3;
 
 uint32_t err_class(uint32_t status) { return (status >> 4) & 15; }
 bool err_addr_valid(uint32_t status) { return (status >> 2) & 1; }
 
+// Written before the store, so that arming takes a single write behind it
+void prepare_state(Env& env) {
+  env.apb_write(reg::kIrqStatus, reg::kIrqInjDone);
+  env.apb_write(reg::kInjPos, reg::inj_pos(8, 8));
+}
+
 // Armed in the middle of the copy, so the flip may land before INJ_CTRL is
 // read back
 void arm_state(Env& env) {
-  env.apb_write(reg::kIrqStatus, reg::kIrqInjDone);
-  env.apb_write(reg::kInjPos, reg::inj_pos(8, 8));
   env.apb_write(reg::kInjCtrl, reg::kInjArm | reg::inj_target(reg::kInjState) | reg::inj_flip(1));
 }
 
@@ -32,13 +37,14 @@ void arm_state(Env& env) {
 // =============================================================================
 // Mark after the copy's CLEAN
 // =============================================================================
-// Thread 1 reads dirty Y and stores to it in a transaction, so the store
-// needs a clean copy. A flipped parity bit is armed a swept number of cycles
-// after the store is accepted, so that it lands on the copy's CLEAN update,
-// on the store's own state write after it, or on no write of Y. Y's word
-// then fails in the cycle before the TXS_PARITY note, after the copy engine
-// has let the line go, and the copy's beats can leave before the flush
-// offers the poisoned WB_FULL. What leaves unpoisoned must be the committed
+// Thread 1 stores to dirty Y in a transaction, so the store needs a clean
+// copy. The store writes W1 before the copy reads the line, and the copy
+// leaves the state word alone while the store waits for it. A flipped parity
+// bit is therefore armed behind the store and lands on thread 1's read of Y,
+// presented a swept number of cycles later. Y's word then fails in the cycle
+// before the TXS_PARITY note, before or after the copy engine has let the
+// line go, and the copy's beats can leave before the flush offers the
+// poisoned WB_FULL. What leaves unpoisoned must be the committed
 // line, read and checked before the mark, and the poisoned WB_FULL must
 // follow it after its RSP_COMP, so that memory ends poisoned. In the second
 // pass four misses of thread 0 take every REQ credit and the credits are
@@ -71,7 +77,6 @@ STV_TEST(copy_marked_after_clean) {
       const uint32_t parity0 = read(env, reg::cnt_err(reg::kStateParity));
 
       env.do_tx(1, OP_TXBEGIN);
-      env.do_load(1, y);
       const uint64_t from = env.cycle();
 
       // Every REQ credit taken and none returned
@@ -83,11 +88,13 @@ STV_TEST(copy_marked_after_clean) {
         env.run(40);
       }
 
-      // The tracked store, then the flip
+      // The tracked store, then the flip on thread 1's next load of Y
+      prepare_state(env);
       OpP store = env.core.store(1, y, 0x5500000000000000ull | tag);
       env.run_until([&] { return store->accepted; }, 400, "the tracked store to Y");
-      env.run(uint64_t(delay));
+      env.run(kStoreWritten);
       arm_state(env);
+      env.core.load(1, y, SIZE_8, 0)->not_before = env.cycle() + uint64_t(delay);
       for (int wait = 0; wait < 200 && !env.ref.thread(1).doomed; ++wait) env.run(1);
       const bool doomed = env.ref.thread(1).doomed;
       const uint64_t failed = doomed ? env.ref.thread(1).doom_cycle - 1 : 0;
