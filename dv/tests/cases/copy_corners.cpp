@@ -16,6 +16,7 @@ constexpr uint64_t kMarkBase = 0x803e0000ull;
 constexpr uint64_t kWaitBase = 0x80400000ull;
 constexpr uint64_t kEvictBase = 0x80500000ull;
 constexpr int kPoisonWord = 3;
+constexpr uint64_t kStoreWritten = 3;
 constexpr int kAbortDelays[] = {0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 14, 16, 20, 24, 32, 48};
 constexpr int kWaitDelays[] = {0, 1, 2, 4, 8, 16, 40, 100};
 constexpr int kReleaseDelays[] = {0, 1, 2, 4, 8, 16, 32, 64, 128, 256};
@@ -275,9 +276,10 @@ STV_TEST(copy_data_error) {
 // =============================================================================
 // Thread 1 reads dirty Y and then stores to it, so the store needs a clean
 // copy. A flipped parity bit goes into Y's state word, either with the read's
-// R1 update or with the next update after it. A swept number of cycles after
-// the store, thread 1's TXABORT, or a snoop of line Z that it has read,
-// clears R1 on Y, so the flash finds the upset and marks Y. Once marked, Y
+// R1 update or, in the second pass, with a read of Y that follows the store
+// by a swept number of cycles. A swept number of cycles after the store,
+// thread 1's TXABORT, or a snoop of line Z that it has read, clears R1 on Y,
+// so the flash finds the upset and marks Y. Once marked, Y
 // must leave only as a WB_FULL with every word poisoned, and a copy sent
 // before the mark is a writeback of its own. The mark is taken to be the
 // cycle of the TXABORT response or of the abort note.
@@ -288,7 +290,7 @@ STV_TEST(copy_marked_line) {
   env.ref.provoked.parity = true;
   env.ref.provoked.poison = true;
   enum { kAtRead, kAtNext, kSnoop };
-  const char* kPass[] = {"flip at read", "flip at next", "snoop"};
+  const char* kPass[] = {"flip at read", "read after", "snoop"};
   int round = 0;
   int at_abort = 0;
   int under_way = 0;
@@ -310,14 +312,25 @@ STV_TEST(copy_marked_line) {
       env.do_tx(1, OP_TXBEGIN);
       if (pass == kSnoop) env.do_load(1, z);
       if (pass == kAtRead && !arm(env, reg::kInjState, 1, 8, 8)) return;
-      env.do_load(1, y);
-      if (pass != kAtRead && !arm(env, reg::kInjState, 1, 8, 8)) return;
+      if (pass != kAtNext) env.do_load(1, y);
+      if (pass == kSnoop && !arm(env, reg::kInjState, 1, 8, 8)) return;
       const uint64_t from = env.cycle();
 
       // Tracked store to Y, then the abort
       OpP store = env.core.store(1, y, 0x5500000000000000ull | tag);
       env.run_until([&] { return store->accepted; }, 200, "the tracked store to Y");
-      env.run(uint64_t(delay));
+      if (pass == kAtNext) {
+        // The store writes W1 before its copy reads the line and the copy
+        // leaves the state word alone, so the flip is armed behind the store
+        // and lands on thread 1's read of Y
+        env.run(kStoreWritten);
+        if (!arm(env, reg::kInjState, 1, 8, 8)) return;
+        OpP read_y = env.core.load(1, y);
+        read_y->not_before = env.cycle() + uint64_t(delay);
+        env.wait(read_y, 400);
+      } else {
+        env.run(uint64_t(delay));
+      }
       const bool doomed_first = env.ref.thread(1).doomed;
       uint64_t mark = doomed_first ? env.ref.thread(1).doom_cycle : 0;
       if (pass == kSnoop && !doomed_first) {
