@@ -1028,6 +1028,7 @@ failing case before it was fixed.
        node. The specification states why this is correct (section 6.3 of
        the interface specification).
      - ``copy_marked_after_clean``
+<<<<<<< HEAD
    * - 67
      - X is modified in the L1 and a transaction stores it, so its clean copy
        leaves as WB_KEEP_EXCL, which the home node holds. The transaction
@@ -1043,3 +1044,27 @@ failing case before it was fixed.
        then supersedes the entry (section 7.4 of the interface
        specification).
      - ``model_copy_superseded_snoop``
+=======
+   * - 68
+     - The STATE target of the injection now reports its flip from a flop,
+       so INJ_DONE and the clearing of ARM come one cycle later than the
+       interface specification gave. The flash test took the flipped write to
+       be two cycles before irq_o rose and judged a commit flash that met the
+       upset in its first held cycle as a flash before the write.
+     - none
+     - No design change. The interface specification gives the new ARM
+       timing (section 9.6), and the tests take the write to be three cycles
+       before irq_o rises and read ARM back only after the access to A.
+     - ``inject_flash_parity``, ``stress_marked_copies``
+   * - 69
+     - A store that waits for its clean copy in the store data buffer writes
+       W before the copy reads the line, and the copy sends no CLEAN update
+       while the store waits. A flip armed after the store therefore found no
+       later write of the line, so no round marked the line after its copy
+       had let it go.
+     - none
+     - No design change. The flip is now armed behind the store and lands on
+       a read of the line by the store's thread, a swept number of cycles
+       later.
+     - ``copy_marked_after_clean``
+>>>>>>> h-dbg3

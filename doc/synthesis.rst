@@ -1323,7 +1323,103 @@ The worst paths after ``repair_design`` are given in the following table.
 At the BC corner the worst path after ``repair_design`` is the second one,
 ending at ``fab_req_o[12]`` with −168.1 ps.
 
-7 Not run
+7 Units timed alone
+===================
+
+Each unit is synthesized and timed alone at the default configuration by
+``make synth-budget-NAME``, with the port budgets of section 6.1 of the
+microarchitecture document. An output to another unit is timed with a 70%
+output delay and an input with a 30% input delay, ports that ``stv_top``
+connects to its own ports keep 30% in and out, and the signals of
+``syn/budgets.tcl`` have their own split. An input-to-output path is
+therefore only met where a split names it. A unit passes when its setup
+slack after the pre-placement buffering is not negative at WC and BC. The
+report ``synth_timing.rpt`` gives the worst path from the inputs and to the
+outputs besides the figures of section 6.
+
+The results are given in the following table, in ps after buffering. The
+first column is of the RTL at the start of this round of timing work with
+the default 30/70 budgets. The second is of the RTL named in its note, with
+every split of ``syn/budgets.tcl``. No run was made on the final merged RTL
+of every unit, because a run of ``stv_txs`` takes 40 to 80 minutes on a
+shared machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 18 50
+
+   * - Unit
+     - Before, WC and BC
+     - After, WC and BC
+     - Worst path after, and note
+   * - ``stv_abt``
+     - −118.7, −84.3
+     - +116.6, +151.0 (pass)
+     - ``txop_i`` to ``txop_ready_o`` meets its named split. Unit branch.
+   * - ``stv_ras``
+     - +88.7, +507.1 (pass)
+     - unchanged RTL
+     - Events now arrive from flops in every sender.
+   * - ``stv_txs``
+     - −1,470.4, −409.8
+     - +80.3, +139.0 (pass)
+     - ``sig_insert_o`` under its 90/10 split. Unit branch.
+   * - ``stv_data``
+     - −1,008.9, −513.3
+     - −283.7, −48.5
+     - ``ld_bank_valid_i`` through the bank scheduler to ``sdb_rd_grant_o``.
+       The unit passed (+23.8, +304.2) before the load-hit splits gave the
+       bank request a 50% input delay. Run after the scrubber fix.
+   * - ``stv_tag``
+     - −1,086.2, −543.8
+     - −739.3, −378.3
+     - ``state_i`` to ``lookup_rsp_o``, and ``update_i`` to
+       ``kill_valid_o`` (−708). Unit branch.
+   * - ``stv_sig``
+     - −920.4, −472.9
+     - −904.4, −462.5
+     - Victim-buffer readies, search hit and drain valid, combinational
+       from the requests of other units. Unit branch.
+   * - ``stv_mshr``
+     - −1,523.1, −758.2
+     - −1,598.0, −790.3
+     - ``miss_i`` to ``miss_accept_o``, a same-cycle handshake with
+       ``stv_req``, then the lock interlock with ``stv_snp`` (−922) and
+       ``fab_req_o`` (−740). Merged RTL.
+   * - ``stv_wb``
+     - −1,177.0, −596.6
+     - −1,161.2, −593.2
+     - ``flash_i`` to ``alloc_ready_o``, a same-cycle handshake. Unit
+       branch.
+   * - ``stv_snp``
+     - not run
+     - −401.4, −219.3
+     - ``mshr_lock_i`` to ``wb_lookup_valid_o``, the lock interlock with
+       ``stv_mshr``. Unit branch.
+   * - ``stv_fab``
+     - −747.7, −392.5
+     - not rerun
+     - ``mshr_req_i`` to ``wb_req_ready_o``, the ready of the REQ
+       arbitration, and the answer filter from ``rsp_q`` to the completion
+       valids (−463).
+   * - ``stv_req``
+     - −1,282.4, −634.7
+     - −1,482.2, −863.1
+     - The load pipes' ``update_o`` and ``abort_o`` (R-bit update after the
+       tag answer at 40%). Merged RTL. ``req_sdb`` (−1,193.8, −599.7) and
+       ``req_store_pipe`` (−725.9, −375.2) fail on ``line_drain_i`` to the
+       write choice and on the S2 hold to the next lookup.
+
+"Unit branch" marks a run on the unit's own RTL before the merge, which
+does not see the splits that other units added later. The remaining
+failures are of three kinds: same-cycle handshakes between units (miss
+accept, writeback allocation, REQ arbitration, victim-buffer readies), the
+lock interlock between ``stv_mshr`` and ``stv_snp``, which is combinational
+in both directions, and the load hit path, whose splits leave the R-bit
+update of the load pipe and the store data buffer's bank grant too little of
+the cycle. Each needs a protocol change between two units.
+
+8 Not run
 =========
 
 The following were not run to the end, so no figure is given for them:
