@@ -1028,7 +1028,6 @@ failing case before it was fixed.
        node. The specification states why this is correct (section 6.3 of
        the interface specification).
      - ``copy_marked_after_clean``
-<<<<<<< HEAD
    * - 67
      - X is modified in the L1 and a transaction stores it, so its clean copy
        leaves as WB_KEEP_EXCL, which the home node holds. The transaction
@@ -1044,7 +1043,6 @@ failing case before it was fixed.
        then supersedes the entry (section 7.4 of the interface
        specification).
      - ``model_copy_superseded_snoop``
-=======
    * - 68
      - The STATE target of the injection now reports its flip from a flop,
        so INJ_DONE and the clearing of ARM come one cycle later than the
@@ -1067,4 +1065,12 @@ failing case before it was fixed.
        a read of the line by the store's thread, a swept number of cycles
        later.
      - ``copy_marked_after_clean``
->>>>>>> h-dbg3
+   * - 70
+     - A line marked for a state-word parity error after its clean copy has
+       sent every beat, with the copy's RSP_COMP still outstanding, never
+       leaves as the poisoned WB_FULL, and the next TXEND of the thread that
+       read the line is never answered.
+     - high
+     - Open. The flush of the marked line is not offered, perhaps because it
+       waits for idle install entries. Listed in the README's known issues.
+     - ``copy_marked_line`` (a listed known failure)
