@@ -1028,3 +1028,19 @@ failing case before it was fixed.
        node. The specification states why this is correct (section 6.3 of
        the interface specification).
      - ``copy_marked_after_clean``
+   * - 90
+     - A tracked store of a dirty line is performed as copy-waiting in S2 in
+       the cycle in which stv_tag answers a victim request that chose the
+       line's way. Its copy request appears a cycle later, after the answer's
+       address check, and the install locks and evicts the line. The copy
+       engine then finds the request stale and skips it, so the waiting
+       entries are never released and the store pipe keeps the copy under way
+       without its lock. The window opened when the answer moved to two
+       cycles after the request.
+     - high
+     - The install compares the victim way with every copy request and the
+       copy under way, as published for stv_txs, at the answer and in every
+       settle cycle after it. A match at the answer refuses the way, and a
+       match while settling drops the lock and asks for a victim again, when
+       the new store data buffer slots keep the way out of the choice.
+     - ``random_crowd``, ``stress_held_sets`` (seed 11)

@@ -205,7 +205,11 @@ in the cycle after that. stv_tag takes no other victim request while one is
 being chosen.
 When every way of the set is held, stv_tag gives no answer and the install
 asks again. A copy request that arrives after the victim request was taken is
-still caught by the address check on the answer. A clean victim is dropped, a
+still caught on the answer, where every copy request and the copy under way
+are compared with the chosen way. A store performed as copy-waiting in the
+cycle of the answer shows its request only in the next cycle, so the install
+compares them again while the locked line settles, and on a match it drops
+the lock and asks for a victim again. A clean victim is dropped, a
 dirty one goes to the writeback buffer (WB_KEEP_SHARED if it has R), a victim
 with R is inserted into the signatures, and a W victim moves to the victim
 buffer at the same clock edge that clears its valid bit. A line invalidated

@@ -32,11 +32,12 @@ module stv_mshr
     output line_addr_t       line_wake_addr_o,
 
     // Clean copy before speculation
-    input  logic      copy_valid_i,
-    input  copy_req_t copy_i,
-    output logic      copy_ready_o,
-    input  logic      copy_live_i,
-    output logic      copy_done_o,
+    input  logic                           copy_valid_i,
+    input  copy_req_t                      copy_i,
+    output logic                           copy_ready_o,
+    input  logic                           copy_live_i,
+    output logic                           copy_done_o,
+    input  copy_keep_t [CopyKeepSlots-1:0] copy_keep_i,
 
     // Interlocks
     output line_lock_t [LockSlots-1:0] lock_o,
@@ -426,6 +427,7 @@ module stv_mshr
       .copy_lock_way_i    (copy_lock_way),
       .copy_wait_i        (copy_wait),
       .copy_wait_way_i    (copy_i.way),
+      .copy_keep_i        (copy_keep_i),
       .snp_set_lock_i     (snp_set_lock_i),
       .ram_rd_o           (ram_rd),
       .ram_rd_slot_o      (ram_rd_slot),

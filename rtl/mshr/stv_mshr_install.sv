@@ -48,14 +48,15 @@ module stv_mshr_install
     output fab_id_t  [Installs-1:0] release_id_o,
 
     // Interlocks
-    output logic                       vb_busy_o,
-    output line_lock_t                 vb_lock_o,
-    output line_lock_t [ Installs-1:0] victim_lock_o,
-    input  line_lock_t                 copy_lock_i,
-    input  way_t                       copy_lock_way_i,
-    input  line_lock_t                 copy_wait_i,
-    input  way_t                       copy_wait_way_i,
-    input  set_lock_t  [LockSlots-1:0] snp_set_lock_i,
+    output logic                           vb_busy_o,
+    output line_lock_t                     vb_lock_o,
+    output line_lock_t [     Installs-1:0] victim_lock_o,
+    input  line_lock_t                     copy_lock_i,
+    input  way_t                           copy_lock_way_i,
+    input  line_lock_t                     copy_wait_i,
+    input  way_t                           copy_wait_way_i,
+    input  copy_keep_t [CopyKeepSlots-1:0] copy_keep_i,
+    input  set_lock_t  [    LockSlots-1:0] snp_set_lock_i,
 
     // Fill buffer
     output logic       ram_rd_o,
@@ -228,6 +229,7 @@ module stv_mshr_install
       .copy_lock_way_i    (copy_lock_way_i),
       .copy_wait_i        (copy_wait_i),
       .copy_wait_way_i    (copy_wait_way_i),
+      .copy_keep_i        (copy_keep_i),
       .snp_set_lock_i     (snp_set_lock_i),
       .ram_rd_o           (ram_rd_o),
       .ram_rd_slot_o      (ram_rd_slot_o),

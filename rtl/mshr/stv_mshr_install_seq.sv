@@ -41,12 +41,13 @@ module stv_mshr_install_seq
     output line_addr_t                                         evict_addr_o,
 
     // Interlocks
-    output line_lock_t [ Installs-1:0] victim_lock_o,
-    input  line_lock_t                 copy_lock_i,
-    input  way_t                       copy_lock_way_i,
-    input  line_lock_t                 copy_wait_i,
-    input  way_t                       copy_wait_way_i,
-    input  set_lock_t  [LockSlots-1:0] snp_set_lock_i,
+    output line_lock_t [     Installs-1:0] victim_lock_o,
+    input  line_lock_t                     copy_lock_i,
+    input  way_t                           copy_lock_way_i,
+    input  line_lock_t                     copy_wait_i,
+    input  way_t                           copy_wait_way_i,
+    input  copy_keep_t [CopyKeepSlots-1:0] copy_keep_i,
+    input  set_lock_t  [    LockSlots-1:0] snp_set_lock_i,
 
     // Fill buffer
     output logic       ram_rd_o,
@@ -414,9 +415,30 @@ module stv_mshr_install_seq
     end
   end
 
+  // A store performed as copy-waiting in the cycle of the choice or of the
+  // answer shows its copy request only after the answer, so the install gives
+  // the way up if a request names it at the answer or while the line settles.
+  logic [Contexts-1:0] copy_kept;
+  logic [Contexts-1:0] copy_claimed;
+
   always_comb begin
     for (int unsigned c = 0; c < Contexts; c++) begin
-      refused[c] = state_q[c] == I_VRSP && (!victim_rsp_valid_i || copy_conflict || fresh_victim);
+      copy_kept[c]    = 1'b0;
+      copy_claimed[c] = 1'b0;
+      for (int unsigned slot = 0; slot < CopyKeepSlots; slot++) begin
+        if (copy_keep_i[slot].valid && copy_keep_i[slot].set == cur_set[c]) begin
+          copy_kept[c]    = copy_kept[c] || copy_keep_i[slot].way == victim_rsp_i.way;
+          copy_claimed[c] = copy_claimed[c] || copy_keep_i[slot].way == victim_q[c].way;
+        end
+      end
+      copy_kept[c] = copy_kept[c] && !is_flush[c] && victim_rsp_i.state.valid;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned c = 0; c < Contexts; c++) begin
+      refused[c] = state_q[c] == I_VRSP &&
+          (!victim_rsp_valid_i || copy_conflict || fresh_victim || copy_kept[c]);
       if (is_flush[c]) begin
         yielding[c] = 1'b0;
       end else if (answering) begin
@@ -614,7 +636,10 @@ module stv_mshr_install_seq
 
           I_SETTLE: begin
             settle_q[c] <= settle_q[c] - 1'b1;
-            if (settle_q[c] == 2'd1) begin
+            if (copy_claimed[c]) begin
+              lock_valid_q[c] <= 1'b0;
+              state_q[c]      <= I_VREQ;
+            end else if (settle_q[c] == 2'd1) begin
               state_q[c] <= I_DECIDE;
             end
           end

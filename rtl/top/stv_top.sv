@@ -635,6 +635,7 @@ module stv_top
       .copy_ready_o       (copy_ready),
       .copy_live_i        (copy_live),
       .copy_done_o        (copy_done),
+      .copy_keep_i        (copy_keep),
       .lock_o             (mshr_unit_lock),
       .snp_set_lock_i     (snp_set_lock),
       .victim_valid_o     (victim_valid),

@@ -193,6 +193,7 @@ module tb_mshr;
       .copy_ready_o       (copy_ready),
       .copy_live_i        (1'b0),
       .copy_done_o        (),
+      .copy_keep_i        ('0),
       .lock_o             (mshr_lock),
       .snp_set_lock_i     (snp_set_lock),
       .victim_valid_o     (victim_valid),

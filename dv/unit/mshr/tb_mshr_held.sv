@@ -94,6 +94,7 @@ module tb_mshr_held;
       .copy_ready_o       (copy_ready),
       .copy_live_i        (1'b0),
       .copy_done_o        (),
+      .copy_keep_i        ('0),
       .lock_o             (lock),
       .snp_set_lock_i     ('0),
       .victim_valid_o     (victim_valid),
