@@ -1028,3 +1028,16 @@ failing case before it was fixed.
        node. The specification states why this is correct (section 6.3 of
        the interface specification).
      - ``copy_marked_after_clean``
+   * - 90
+     - A store parked on its own UPGRADE still left the park after the
+       64-cycle time-out, and every retried lookup hit its shared line and
+       made it most recently used. With the installs of one set now a few
+       cycles longer, because the victim answer comes two cycles after the
+       request, fewer than eight installs fell between two retries. The line
+       was then never evicted, and the UPGRADE that should have been lost was
+       granted.
+     - low
+     - The time-out no longer ends the park of a store whose miss was taken.
+       That store is run again only by its line's wake, or by the time-out
+       once the miss turns out to have been refused.
+     - ``store_wake_lineless``

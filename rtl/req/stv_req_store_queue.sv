@@ -155,9 +155,12 @@ module stv_req_store_queue
         line_mask_q <= 1'b0;
       end
       // A parked store also retries after a time-out, so that a wake event
-      // missed by a refused miss or copy cannot stall the thread.
+      // missed by a refused miss or copy cannot stall the thread. A store on
+      // its own taken miss waits for its line's wake instead, because each
+      // retried lookup would make the line most recently used and keep it
+      // from eviction while its UPGRADE is out.
       park_timer_q <= park_timer_q + 1'b1;
-      if (park_timer_q == 6'(ParkLimit)) begin
+      if (park_timer_q == 6'(ParkLimit) && !(line_mask_q && !refused_i)) begin
         parked_q <= 1'b0;
       end
     end
