@@ -1090,3 +1090,16 @@ failing case before it was fixed.
        match while settling drops the lock and asks for a victim again, when
        the new store data buffer slots keep the way out of the choice.
      - ``random_crowd``, ``stress_held_sets`` (seed 11)
+   * - 72
+     - A store parked on its own UPGRADE still left the park after the
+       64-cycle time-out, and every retried lookup hit its shared line and
+       made it most recently used. With the installs of one set now a few
+       cycles longer, because the victim answer comes two cycles after the
+       request, fewer than eight installs fell between two retries. The line
+       was then never evicted, and the UPGRADE that should have been lost was
+       granted.
+     - low
+     - The time-out no longer ends the park of a store whose miss was taken.
+       That store is run again only by its line's wake, or by the time-out
+       once the miss turns out to have been refused.
+     - ``store_wake_lineless``
