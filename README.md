@@ -122,6 +122,7 @@ random run of the harness is
 | `make mutants` | the 30 one-line deliberate test faults of `dv/mutants/mutants.tsv`, each on a copy of the tree |
 | `make model` | the Murphi models in rumur (outside CI; apt package `rumur`) |
 | `make synth`, `make synth-layout` | the OpenROAD flow's synthesis on ASAP7 at full size and at the layout configuration (outside CI; `doc/synthesis.rst`) |
+| `make synth-budget-NAME` | one unit alone at the default configuration, timed against the inter-unit port budgets (outside CI; `doc/synthesis.rst`) |
 | `make pnr`, `make pnr-NAME` | every unit, or one, at the layout configuration through routing (outside CI; `doc/synthesis.rst`) |
 | `make pnr-table` | the layout table of every laid-out unit, failing on any missing report |
 | `make gate` | the synthesized layout netlist in Icarus, from X through reset and a miss and a hit (outside CI) |
@@ -147,7 +148,7 @@ named beside it, which run under `make test`.
 | Stores parked on an interlock or an escalation hold run again when the cause ends, also in their own S1 or S2 cycle | `escalation_sibling_held`, `unit-core` |
 | The 32-line limit of constrained transactions | `constrained_33rd_line`, `constrained_32_lines_commit` |
 | Escalation through the token, with a 2,048-cycle RETRY window | `escalation_token`, `escalation_retry_window`, `escalation_sibling_held`, `progress_one_line` |
-| 16 MSHRs, each request at the port in the earliest cycle that the specification allows | `perf_miss_bandwidth` (known issue 2), `mshr_miss_request_latency` |
+| 16 MSHRs, each request at the port in the earliest cycle that the specification allows | `perf_miss_bandwidth` (known issue 1), `mshr_miss_request_latency` |
 | Misses to one line joined in one MSHR | `meet_two_misses_one_line`, `mshr_join_before_send`, `mshr_join_at_hand_over` |
 | UPGRADE of a shared line, completed without a line change when the line was lost meanwhile | `meet_upgrade_invalidated`, `upgrade_lost_evicted`, `upgrade_lost_invalidated`, `mshr_upgrade_invalidate_sweep` |
 | RETRY backoff | `meet_home_retry` |
@@ -170,6 +171,7 @@ named beside it, which run under `make test`.
 | A victim choice that passes over the lines held by clean copies | `copy_blocks_install` |
 | An answer to a resent request taken only by its own request, within the bound the specification sets for the home node | `fabric_late_repeat_read`, `fabric_late_repeat_writeback`, `fabric_late_repeat_token` |
 | Clean-copy requests dropped when a snoop locks their line or a state-word error flushes it | `copy_wait_snoop`, `copy_wait_flush` |
+| A queued store of the thread forwarded to a later load that it covers in full | `store_queue_forward`, `perf_hit_throughput` |
 
 ## Measured results
 
@@ -178,44 +180,42 @@ except where the row says otherwise.
 
 | Target | Requirement | Measured | Make target (test) |
 |---|---|---|---|
-| Hit throughput, random hits in transactions, 20,000 cycles, a load on both ports and a store offered in every cycle | at least 1.9 loads and 1 store per cycle | 1.933 loads, 1.000 stores per cycle with no idle store slot (160 clean copies, 0.008 per store); 1,333 load replays, 1,250 of them port-1 bank conflicts. Measured on this branch with `./vstv --test perf_hit_throughput --seed 11` | `make test` (`perf_hit_throughput`) |
+| Hit throughput, random hits in transactions, 20,000 cycles, a load on both ports and a store offered in every cycle | at least 1.9 loads and 1 store per cycle | 1.933 loads, 1.000 stores per cycle with no idle slot (160 clean copies, 0.008 per store); 1,333 load replays, 1,250 of them port-1 bank conflicts | `make test` (`perf_hit_throughput`) |
 | Abort latency, snoop accept to abort note | 12 cycles or fewer at write sets of 1 and 400 lines | 5 and 5 cycles | `make test` (`perf_abort_latency_1`, `perf_abort_latency_400`) |
 | Error injection, one per 1,000 accesses over 200,000 accesses | no silent corruption, every single-bit error corrected | 200 injected, 200 handled as specified, none missed | `make test` (`inject_errors`) |
-| Progress, 8 agents on one line | every escalated constrained transaction commits within 5 attempts | worst 5 attempts (390 escalated L1 commits) | `make test` (`progress_one_line`) |
-| Random run with 8 agents, conflicts and injection, with token and RETRY checks | serializable, pre-transaction image after every abort, exclusive token, bounded RETRY | passes: 1,178 and 1,239 L1 commits and 524 and 498 aborts of the two threads, 25 errors injected and handled, longest RETRY window 2,034 cycles, no token answer lost and 2 TOKEN_REL resends | `make test` (`random_agents8_inject`) |
-| Miss bandwidth, 16 MSHRs at a 128-cycle fabric latency | 8 B per cycle | 7.504 B per cycle (136.46 cycles per MSHR use, 7.13 of them in the L1); misses (known issue 2) | `make test` (`perf_miss_bandwidth`) |
-| Install rate at a 32-cycle fabric latency | not stated | 11.707 B per cycle (5.47 cycles per line) | `make test` (`perf_install_rate`) |
+| Progress, 8 agents on one line | every escalated constrained transaction commits within 5 attempts | worst 5 attempts (578 escalated L1 commits) | `make test` (`progress_one_line`) |
+| Random run with 8 agents, conflicts and injection, with token and RETRY checks | serializable, pre-transaction image after every abort, exclusive token, bounded RETRY | passes: 1,148 and 1,103 L1 commits and 456 and 525 aborts of the two threads, 23 errors injected and handled, longest RETRY window 2,034 cycles, no token answer lost and no TOKEN_REL resend | `make test` (`random_agents8_inject`) |
+| Miss bandwidth, 16 MSHRs at a 128-cycle fabric latency | 8 B per cycle | 7.453 B per cycle (137.44 cycles per MSHR use, 8.11 of them in the L1); misses (known issue 1) | `make test` (`perf_miss_bandwidth`) |
+| Install rate at a 32-cycle fabric latency | not stated | 9.968 B per cycle (6.42 cycles per line) | `make test` (`perf_install_rate`) |
 | Line and branch coverage of `rtl/` | 90% | 98.2% of 2,652 lines, 96.1% of 1,586 branch arms, no exclusions | `make coverage` |
 | Test-plan cover points | all hit | 13 of 13 | `make coverage` |
 | Mutants, 30 one-line faults across the units | every one killed, proved equivalent or waived (at most two) | 28 killed, 2 proved equivalent by eqy (rows 13 and 27), none waived | `make mutants` |
 | Commit atomicity, 2 sets and 2 ways | proved | proved unbounded (abc pdr) | `make formal` (`formal-abt`) |
 | No two MSHRs for one line, 2 sets and 2 ways | proved | proved unbounded (k-induction, depth 4) | `make formal` (`formal-mshr`) |
-| Protocol models | escalation and RETRY checked at three caches by two lines | every run of `make model` ends as expected; at three caches by two lines the escalation model runs without the token holder's clean copies and dirty evictions (`retry_without_writebacks`, 383,590 states), which `retry_one_line` checks at three caches by one line (known issue 6) | `make model` |
-| Synthesis at full size, ASAP7 at 425 MHz (2.353 ns) | synthesized and timed, no negative slack | finishes at 693,012 cells, 106 macros; setup slack after pre-placement buffering -1,606.3 ps at WC and +388.2 ps at BC, against -2,929.3 ps and -355.0 ps for the RTL before the last round of timing work (known issue 3). Run on the RTL of an earlier round and not repeated since | `make synth` |
-| Layout, unit by unit at the layout configuration | every net routed, no DRC violation, no negative setup or hold slack at both corners | pass on the current RTL: `stv_abt` (+352.0 ps WC setup), `stv_txs` (+157.6 ps), `stv_ras` (+5.2 ps) and `stv_snp` (+49.2 ps, changed since only by an assertion), and the submodules `data_bank`, `data_fix`, `data_line_wr` and `req_miss_table`; `stv_tag` passes on earlier RTL (+14.9 ps); the other units and submodules have no finished layout (known issue 4) | `make pnr-NAME`, `make pnr-table` |
-| Gate-level check | the netlist leaves reset from X with every control output known, and passes one top-level test | the layout netlist leaves reset with every control output known and serves a miss and a hit (Icarus); `commit_basic`, `abort_restores_image` and `requirement_example` pass on the netlist flattened to Liberty cell functions (known issue 5). Measured on the RTL named in section 5.1 of `doc/synthesis.rst`, before the latest RTL changes | `make gate`, `make gate-harness` |
+| Protocol models | escalation and RETRY checked at three caches by two lines | every run of `make model` ends as expected; at three caches by two lines the escalation model runs without the token holder's clean copies and dirty evictions (`retry_without_writebacks`, 383,590 states), which `retry_one_line` checks at three caches by one line (known issue 5) | `make model` |
+| Each unit alone at the default configuration, against the inter-unit port budgets | no negative setup slack at WC and BC | `stv_abt`, `stv_ras` and `stv_txs` pass; the other units fail, worst `stv_mshr` at -1,598.0 ps WC (known issue 2, section 7 of `doc/synthesis.rst`) | `make synth-budget-NAME` |
+| Synthesis at full size, ASAP7 at 425 MHz (2.353 ns) | synthesized and timed, no negative slack | finishes at 693,012 cells, 106 macros; setup slack after pre-placement buffering -1,606.3 ps at WC and +388.2 ps at BC, against -2,929.3 ps and -355.0 ps for the RTL before the last round of timing work (known issue 2). Run on the RTL of an earlier round and not repeated since | `make synth` |
+| Layout, unit by unit at the layout configuration | every net routed, no DRC violation, no negative setup or hold slack at both corners | `stv_ras` passes on its current RTL (+5.2 ps WC setup). Every other unit changed in this round after its last layout, so their figures in section 4 of `doc/synthesis.rst` are of earlier RTL (known issue 3) | `make pnr-NAME`, `make pnr-table` |
+| Gate-level check | the netlist leaves reset from X with every control output known, and passes one top-level test | on the RTL of an earlier round, named in section 5.1 of `doc/synthesis.rst`, the layout netlist left reset with every control output known and served a miss and a hit (Icarus), and `commit_basic`, `abort_restores_image` and `requirement_example` passed on the netlist flattened to Liberty cell functions (known issue 4). Not repeated on the RTL of this round | `make gate`, `make gate-harness` |
 
 ## Known issues
 
 Each line is a failing test, a missed target or a feature not yet built, with its reason.
 
-1. A load covered only in part by the youngest store of its thread still in the store queue returns LD_REPLAY until that store is performed, and so does a load that misses or is issued again after its miss while such a store overlaps it. Only a queued store that covers every byte of a hit is forwarded. Merging a partial queued store with the word from the cache or the store data buffer was not built. With a load on both ports and a store offered in every cycle, 83 of the 1,333 load replays of `perf_hit_throughput` are not port-1 bank conflicts.
-2. `perf_miss_bandwidth` misses: 7.504 B per cycle against 8 at a 128-cycle fabric latency. 8 B per cycle needs every MSHR turned over in 128 cycles, which leaves nothing for the second beat or the L1 itself. A use takes 136.46 cycles, 129.33 from the REQ to the last RDAT beat and 7.13 in the L1 (allocation, the send from the MSHR flops, the registered REQ and RDAT ports, and about 3 cycles in which the MSHR waits for its install's victim way). The MSHR is kept until then so that an install refused a way can hand its line back (known issue 15), which cost 0.17 B per cycle against the 7.672 measured before that change. Asking for the victim way while the data beats arrive would win most of it back and was not built. The install path is not the limit (`perf_install_rate`).
-3. Full-size synthesis misses the clock. `make synth` finishes at 693,012 cells and 106 macros with setup slack, after pre-placement buffering, of -1,606.3 ps at WC and +388.2 ps at BC (-2,929.3 ps and -355.0 ps for the RTL before the last round of timing work, with the same script). The worst path runs from a load pipe's hold flop to the corrected-word writeback code in `u_data`. The worst WC slack per unit is -1,592 ps in `u_ras`, -1,486 ps in `u_sig`, -1,448 ps in `u_txs`, -1,312 ps in `u_mshr`, -1,074 ps in the store data buffer, -823 ps in `u_tag` and -615 ps in `u_abt`. The victim and scrub state reads are still combinational. The run was made before the `stv_txs` lookup read moved into its own module, which changed no logic. This target has had two rounds of work.
-4. Layout, unit by unit at the layout configuration (section 4 of `doc/synthesis.rst`): `stv_abt`, `stv_txs`, `stv_ras` and `stv_snp` pass on their current RTL, with `stv_snp` changed since only by an assertion, and so do the submodules `data_bank`, `data_fix`, `data_line_wr` and `req_miss_table`. `stv_tag` passes (+14.9 ps WC setup) on the RTL before the ways held by clean copies joined its blocked ways and before the RAM wrapper resets. The layouts of `stv_fab` and `stv_wb` on their current RTL were stopped in detailed routing for lack of time, at +18.0 ps and -2.5 ps WC setup after global routing (the `stv_wb` path runs from its buffer RAM through the SECDED decode to `snp_read_rsp_o`). `stv_mshr` has 45,496 cells after placement, above 40,000, so it must be laid out by submodule, which `syn/syn.mk` does not do yet. `stv_sig` and the submodules `data_line_rd`, `data_sched`, `data_scrub`, `req_load_pipe0`, `req_load_pipe1`, `req_sdb` and `req_store_pipe` have not been laid out. `stv_data` and `stv_req` are above 40,000 cells each, so they are laid out by submodule (`PNR_SUBUNITS`, `make pnr-subunits`), and the logic of the two unit tops is not laid out on its own.
-5. The harness runs on the synthesized layout netlist only with its cells replaced by their Liberty functions (`make gate-harness`), because Verilator did not finish building the netlist with the ASAP7 Verilog cell models in 35 minutes. That run is two-state, so unknown values at the outputs are checked only by `make gate` in Icarus. The harness has the default geometry built in, so only tests valid at the layout configuration run on the netlist.
-6. The escalation and RETRY model with every part enabled does not fit the 300 s limit at three caches by two lines (21,555,720 states, explored in about 2,875 s in one run outside `make model`, liveness not finished). `make model` checks that size without the token holder's clean copies and dirty evictions (`retry_without_writebacks`, 383,590 states). Those writebacks are checked at three caches by one line (`retry_one_line`), and lost and repeated RETRY answers at two caches by one line (`retry_lost`). The `pipeline` run took 237 s on a loaded machine, close to the limit.
-7. A poisoned word with one more flipped bit decodes as corrected on 16 of its 72 bit positions, a limit of the code (see the SECDED section of `doc/ras_codes.rst`).
-8. Snoop data reads are not overlapped with each other, because the snoop unit has one line buffer. Planning overlaps answering, so the pipe sustains one snoop every two cycles without data.
-9. The line-state array decodes only the update kinds that each update port is specified to send. A kind outside that table is caught by an assertion in simulation and ignored in silicon.
-10. The registered lookup copies of the state words and their correction flops carry no parity, so an upset of the state planes during S1 is seen one cycle later, through the both-thread TXS_PARITY abort of the next flash.
-11. A state-word parity error waits for a read of the snoop tag copy before it is logged, so its log entry and counter can wait while snoop lookups keep that copy busy, and more than 7 such errors waiting at once saturate the queue (an assertion in simulation). The abort is not delayed. The error counters lag the error log by one cycle, as the specification states.
-12. A line marked for a state-word parity error after the copy engine has let go of its clean copy (after the copy's CLEAN update and outside the rollback hold of section 6.3 of the specification) is acted on only when the flush's poisoned WB_FULL reaches the writeback buffer. Until then the copy's REQ and beats leave unpoisoned, with the ECC-checked data read before the mark. A line that the flush does not yet name because another marked line comes first, and a mark made by a commit flash, are met the same way. These were found by reasoning and have no test.
-13. A store parked on an interlock or an escalation hold is now run again only when that cause ends. A store whose miss was refused is still run again by every MSHR store wake, which is the event that can free an MSHR for it, and its next pass may find every MSHR busy again. `store_parked_many_misses` does not count store pipe passes, which are not visible at the ports, so this cost was not measured.
-14. The L1 relies on the home node for late answers to resent requests. Rule 12 of section 7.5 of the specification makes it an obligation of the home node that every answer to a resent request arrives within FAB_TIMEOUT cycles of the resend or never, and within that bound no answer is taken by a request it does not answer (`fabric_late_repeat_read`, `fabric_late_repeat_writeback`, `fabric_late_repeat_token`). A repeat delivered past the bound is taken by the next request on its id once that request has itself been resent, because both carry the same id and generation, and the load of the next request's line then returns the earlier line's data. `fabric_beyond_bound_resent_next` reaches this case with a home node that breaks the rule, and is a known failure. A repeat that arrives while the next request's resend still waits for a credit is dropped (`fabric_beyond_bound_before_resend`).
-15. An install that waits for a writeback entry while it holds the single victim read-out buffer, next to an install of another set that waits for that buffer, takes both install entries, so a fill of a third set waits until a writeback is answered. The wait is bounded by the home node's answers and FAB_TIMEOUT (section 4.3 of the specification). Victim-buffer swap-back installs never give their entry back. Both were found by reasoning and have no test.
-16. Model case PM4 (a resent TOKEN_REL acted on twice by the home node) cannot be reached at the ports, because the L1 has one token id that rests after a resend. Its test fails only with that rest also removed (section 10.1 of `doc/protocol_model.rst`). Every other model case has a test that fails on a copy without its rule, or, for PP2, PP5 and PP7, without the rule and the logic that also covers it.
-17. A state word written with an injected upset is checked 2 cycles after the write. A flash in the cycle after the write, which a sibling load or a snoop abort can reach (a thread's own TX operations wait for its earlier accesses), acts on the word as its writer sent it. A commit then completes, a rollback keeps its own cause, and only the sibling aborts with TXS_PARITY, one cycle later, where the section 8 row on an upset W bit during a flash requires both threads to abort. The line is still written back once with every word poisoned, so no unpoisoned data leaves. `inject_flash_parity` fails on this case and is a known failure. Holding flashes for two cycles after a write that carries injected flips was tried and not taken, because it adds a path from the update ports into the abort unit and covers only injected upsets.
-18. `stress_marked_copies`, a random stress test of state-word parity upsets on lines under clean copy, fails at seeds 14, 15 and 18 and is a known failure. At seed 14 a line logged with STATE_PARITY never leaves poisoned, and at seed 18 a line with no logged error is answered to a snoop with every word poisoned. Neither has been root-caused. Seed 15 is known issue 19. The test found a hang at seeds 18 and 19 (an MSHR waiting for a writeback was never given the writeback search back while misses kept coming), which is fixed.
-19. A clean copy's WB_KEEP_EXCL can leave inside the 3-cycle hold after a rollback of section 6.3 of the specification, because the writeback buffer keeps an offered request up until the fabric port takes it (`stress_marked_copies` at seed 15, and `stress_held_sets` at seed 11, a known failure since stores wait for their copies in the store data buffer). Withdrawing the offer needs the request-stability assertions of `stv_fab` and `stv_wb` to exempt WB_KEEP_EXCL, and was not built.
-20. `copy_marked_line` fails on its coverage condition and is a known failure. It needs a round in which the abort flash marks the line after the copy has read it and before the copy's data has left, but the store is now performed at once as a copy-waiting entry, so the armed upset lands on the store's own SET_WRITE and is found before the copy starts. Every mark in the test is still handled as the specification requires. Arming the upset on a later update of the line would restore the condition and was not done.
+1. `perf_miss_bandwidth` misses: 7.453 B per cycle against 8 at a 128-cycle fabric latency. 8 B per cycle needs every MSHR turned over in 128 cycles, which leaves nothing for the second beat or the L1 itself. A use takes 137.44 cycles, 129.33 from the REQ to the last RDAT beat and 8.11 in the L1 (allocation, the send from the MSHR flops, the registered REQ and RDAT ports, and the wait for the install's victim way, which stv_tag now answers from flops two cycles after the request). The best figure was 7.672 B per cycle, before the MSHR was kept until its install had a victim way. Asking for the victim way while the data beats arrive would win most of the L1 cycles back and was not built. The same victim answer slowed installs of one set, so `perf_install_rate` fell from 11.707 to 9.968 B per cycle.
+2. The units do not yet meet their inter-unit timing budgets (section 6.1 of `doc/microarchitecture.rst`, `make synth-budget-NAME`, section 7 of `doc/synthesis.rst`). `stv_abt`, `stv_ras` and `stv_txs` pass. The worst WC slack after buffering of the others is -1,598.0 ps in `stv_mshr` (`miss_i` to `miss_accept_o`), -1,482.2 ps in `stv_req` (the load pipes' R-bit update), -1,193.8 ps in `stv_req_sdb` (`line_drain_i` to the bank write), -1,161.2 ps in `stv_wb` (`flash_i` to `alloc_ready_o`), -904.4 ps in `stv_sig` (victim-buffer readies), -747.7 ps in `stv_fab` (the REQ arbitration ready), -739.3 ps in `stv_tag` (`state_i` to `lookup_rsp_o`), -725.9 ps in `stv_req_store_pipe`, -402.9 ps in `stv_snp` (the lock interlock with `stv_mshr`) and -283.7 ps in `stv_data` (the bank grant under the load-hit splits). Most are same-cycle handshakes or interlocks between two units, which need a protocol change. `make synth` at full size was last run to the end on the RTL of an earlier round (693,012 cells, -1,606.3 ps at WC and +388.2 ps at BC after buffering), so the block as a whole still misses 425 MHz.
+3. Layout, unit by unit at the layout configuration (section 4 of `doc/synthesis.rst`): no layout was finished on the RTL of this round, and every unit except `stv_ras` changed in it. `stv_ras` passes on its current RTL (+5.2 ps WC setup). `stv_abt`, `stv_txs`, `stv_snp` and `stv_tag` and the submodules `data_bank`, `data_fix`, `data_line_wr` and `req_miss_table` passed on earlier RTL, and `stv_fab` and `stv_wb` reached detailed routing on earlier RTL at +18.0 ps and -2.5 ps WC after global routing. `stv_data`, `stv_req` and `stv_mshr` are above 40,000 cells and are laid out by submodule (`PNR_SUBUNITS`, `make pnr-subunits`), without the glue logic of the unit tops and, for `stv_mshr`, without its fill buffer and clean-copy engine. `stv_sig`, the `stv_mshr` submodules and the submodules `data_line_rd`, `data_sched`, `data_scrub`, `req_load_pipe0`, `req_load_pipe1`, `req_sdb` and `req_store_pipe` have never been laid out to the end.
+4. The harness runs on the synthesized layout netlist only with its cells replaced by their Liberty functions (`make gate-harness`), because Verilator did not finish building the netlist with the ASAP7 Verilog cell models in 35 minutes. That run is two-state, so unknown values at the outputs are checked only by `make gate` in Icarus. The harness has the default geometry built in, so only tests valid at the layout configuration run on the netlist.
+5. The escalation and RETRY model with every part enabled does not fit the 300 s limit at three caches by two lines (21,555,720 states, explored in about 2,875 s in one run outside `make model`, liveness not finished). `make model` checks that size without the token holder's clean copies and dirty evictions (`retry_without_writebacks`, 383,590 states). Those writebacks are checked at three caches by one line (`retry_one_line`), and lost and repeated RETRY answers at two caches by one line (`retry_lost`). The `pipeline` run took 237 s on a loaded machine, close to the limit.
+6. A poisoned word with one more flipped bit decodes as corrected on 16 of its 72 bit positions, a limit of the code (see the SECDED section of `doc/ras_codes.rst`).
+7. Snoop data reads are not overlapped with each other, because the snoop unit has one line buffer. Planning overlaps answering, so the pipe sustains one snoop every two cycles without data.
+8. The line-state array decodes only the update kinds that each update port is specified to send. A kind outside that table is caught by an assertion in simulation and ignored in silicon.
+9. The registered lookup copies of the state words and their correction flops carry no parity, so an upset of the state planes during S1 is seen one cycle later, through the both-thread TXS_PARITY abort of the next flash.
+10. A state-word parity error waits for a read of the snoop tag copy before it is logged, so its log entry and counter can wait while snoop lookups keep that copy busy, and more than 7 such errors waiting at once saturate the queue (an assertion in simulation). The abort is not delayed. The error counters lag the error log by one cycle, as the specification states.
+11. A store whose miss was refused is run again by every MSHR store wake, which is the event that can free an MSHR for it, and its next pass may find every MSHR busy again. A store parked on an interlock or an escalation hold is run again only when that cause ends, and a store on its own taken miss only by its line's wake. `store_parked_many_misses` does not count store pipe passes, which are not visible at the ports, so the cost of the refused-miss wakes was not measured.
+12. The L1 relies on the home node for late answers to resent requests. Rule 12 of section 7.5 of the specification makes it an obligation of the home node that every answer to a resent request arrives within FAB_TIMEOUT cycles of the resend or never, and within that bound no answer is taken by a request it does not answer (`fabric_late_repeat_read`, `fabric_late_repeat_writeback`, `fabric_late_repeat_token`). A repeat delivered past the bound is taken by the next request on its id once that request has itself been resent, because both carry the same id and generation, and the load of the next request's line then returns the earlier line's data. `fabric_beyond_bound_resent_next` reaches this case with a home node that breaks the rule, and is a known failure. A repeat that arrives while the next request's resend still waits for a credit is dropped (`fabric_beyond_bound_before_resend`).
+13. An install that waits for a writeback entry while it holds the single victim read-out buffer, next to an install of another set that waits for that buffer, takes both install entries, so a fill of a third set waits until a writeback is answered. The wait is bounded by the home node's answers and FAB_TIMEOUT (section 4.3 of the specification). Victim-buffer swap-back installs never give their entry back. `install_swap_back_wait` and `install_swap_back_lost` put swap-backs in both entries beside a fill of a third set and reach no hang.
+14. Model case PM4 (a resent TOKEN_REL acted on twice by the home node) cannot be reached at the ports, because the L1 has one token id that rests after a resend. Its test fails only with that rest also removed (section 10.1 of `doc/protocol_model.rst`). Every other model case has a test that fails on a copy without its rule, or, for PP2, PP5 and PP7, without the rule and the logic that also covers it.
+15. A state word is checked for a flash as it is written at the edge that starts the flash's cycle. An upset that strikes a state flop during the cycle of a commit flash, which a real upset can do and an injection cannot, marks its line, which is then flushed poisoned, but the commit goes ahead, and only a transaction still open aborts with TXS_PARITY, one cycle later. Closing that window would put the parity check of every state word in front of the flash outputs of `stv_abt` in the same cycle. No test reaches it, because the harness can flip state bits only through the injection registers.
+16. `stress_marked_copies`, a random stress test of state-word upsets on lines under clean copy, passes at seed 11, which `make test` runs, and is a listed known failure for other seeds. At seeds 18, 26 and 28, on the RTL before the last merges, the reference model performed a plain store only at its thread's next TX response and so ordered it after a sibling store to the same word, while the L1's data matched the order in which the stores were accepted. A run of seed 14 on the merged RTL showed a writeback word that differs from the serial image, which was not analysed, so it is not known whether that is the same limit of the model or a data fault.
+17. A line marked for a state-word parity error after its clean copy has sent every beat, while the copy's RSP_COMP is outstanding, never leaves as the poisoned WB_FULL, and the next TXEND of the thread that read the line is never answered (a hang). `copy_marked_line` reaches it at seed 11 and is a known failure. The flush of the marked line appears not to be offered, possibly because it waits for idle install entries. It was found at the end of this round and is not fixed.
