@@ -1340,9 +1340,13 @@ outputs besides the figures of section 6.
 The results are given in the following table, in ps after buffering. The
 first column is of the RTL at the start of this round of timing work with
 the default 30/70 budgets. The second is of the RTL named in its note, with
-every split of ``syn/budgets.tcl``. No run was made on the final merged RTL
-of every unit, because a run of ``stv_txs`` takes 40 to 80 minutes on a
-shared machine.
+every split of ``syn/budgets.tcl``. "Merged RTL" is the block after the
+merge of every unit's timing work, before the last fixes of this round to
+the scrubber, the copy engine's victim check, the store queue's park
+time-out and the writeback buffer's superseded copies. "Unit branch" is the
+unit's own RTL before that merge, which does not see the splits that other
+units added later. A run of ``stv_txs`` takes 40 to 80 minutes on a shared
+machine.
 
 .. list-table::
    :header-rows: 1
@@ -1369,17 +1373,18 @@ shared machine.
      - −283.7, −48.5
      - ``ld_bank_valid_i`` through the bank scheduler to ``sdb_rd_grant_o``.
        The unit passed (+23.8, +304.2) before the load-hit splits gave the
-       bank request a 50% input delay. Run after the scrubber fix.
+       bank request a 50% input delay. Merged RTL, and the same figure after
+       the scrubber fix.
    * - ``stv_tag``
      - −1,086.2, −543.8
-     - −739.3, −378.3
+     - −729.1, −619.4
      - ``state_i`` to ``lookup_rsp_o``, and ``update_i`` to
-       ``kill_valid_o`` (−708). Unit branch.
+       ``kill_valid_o``. Merged RTL (−739.3, −378.3 on the unit branch).
    * - ``stv_sig``
      - −920.4, −472.9
-     - −904.4, −462.5
+     - −883.3, −448.5
      - Victim-buffer readies, search hit and drain valid, combinational
-       from the requests of other units. Unit branch.
+       from the requests of other units. Merged RTL.
    * - ``stv_mshr``
      - −1,523.1, −758.2
      - −1,598.0, −790.3
@@ -1393,13 +1398,13 @@ shared machine.
        branch.
    * - ``stv_snp``
      - not run
-     - −401.4, −219.3
+     - −402.9, −220.2
      - ``mshr_lock_i`` to ``wb_lookup_valid_o``, the lock interlock with
-       ``stv_mshr``. Unit branch.
+       ``stv_mshr``. Merged RTL.
    * - ``stv_fab``
      - −747.7, −392.5
-     - not rerun
-     - ``mshr_req_i`` to ``wb_req_ready_o``, the ready of the REQ
+     - −747.7, −392.5
+     - Merged RTL. ``mshr_req_i`` to ``wb_req_ready_o``, the ready of the REQ
        arbitration, and the answer filter from ``rsp_q`` to the completion
        valids (−463).
    * - ``stv_req``
@@ -1410,8 +1415,7 @@ shared machine.
        ``req_store_pipe`` (−725.9, −375.2) fail on ``line_drain_i`` to the
        write choice and on the S2 hold to the next lookup.
 
-"Unit branch" marks a run on the unit's own RTL before the merge, which
-does not see the splits that other units added later. The remaining
+The remaining
 failures are of three kinds: same-cycle handshakes between units (miss
 accept, writeback allocation, REQ arbitration, victim-buffer readies), the
 lock interlock between ``stv_mshr`` and ``stv_snp``, which is combinational
