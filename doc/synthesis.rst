@@ -1428,18 +1428,20 @@ the cycle. Each needs a protocol change between two units.
 
 The following were not run to the end, so no figure is given for them:
 
-* Layout of ``stv_wb`` and ``stv_fab`` on their current RTL (``make
-  pnr-NAME``), stopped in detailed routing for lack of time. Section 4.1
-  gives their global-routing figures.
-* Layout of ``stv_mshr`` by submodule, and of ``stv_sig``.
-* Layout of ``stv_tag`` on its current RTL. Section 4.1 gives its run on
-  the RTL before the copy-held ways and the RAM wrapper resets.
+* Layout of any unit on the RTL of the latest round. Every unit except
+  ``stv_ras`` changed in it, so every row of section 4.1 except that of
+  ``stv_ras`` is of earlier RTL. A layout of ``stv_fab`` on the RTL at the
+  start of the round, and of ``data_line_rd`` and ``data_scrub`` after the
+  merge of the data unit's timing work, were stopped in routing when their
+  RTL changed again.
+* Layout of ``stv_mshr`` by submodule (``mshr_file``, ``mshr_install``), and
+  of ``stv_sig``.
 * Layout of the submodules ``data_line_rd``, ``data_sched``, ``data_scrub``,
   ``req_load_pipe0``, ``req_load_pipe1``, ``req_sdb`` and
   ``req_store_pipe``. Section 4.3 gives their synthesis figures.
-* The figures of section 3 from the current RTL. ``make synth-layout`` was
-  run again for the netlist of section 5, but section 3 still gives the
-  earlier run.
+* ``make synth-budget-NAME`` of ``stv_txs`` and ``stv_wb`` on the merged
+  RTL, and of every unit on the final RTL (section 7).
+* The figures of section 3 from the current RTL.
 * ``make synth-layout``, ``make gate`` and ``make gate-harness`` on the
   current RTL. Section 5 names the RTL of their runs.
 * Harness tests on the netlist with the ASAP7 Verilog cell models, which
