@@ -1090,3 +1090,20 @@ failing case before it was fixed.
        match while settling drops the lock and asks for a victim again, when
        the new store data buffer slots keep the way out of the choice.
      - ``random_crowd``, ``stress_held_sets`` (seed 11)
+   * - 90
+     - A plain store of one thread and a transactional store of the other
+       wait for the same fill. The plain store is performed first, the
+       transactional store then takes a clean copy (WB_KEEP_EXCL) of the
+       dirty line, and the transaction commits before the copy's last data
+       beat is sent. The reference model took the copy's data, which holds the
+       plain store over the pre-transaction image, as proof that the plain
+       store was performed at that beat, and so ordered it after the commit.
+       A later tracked load of the committed data was then reported as a
+       wrong value.
+     - none
+     - No design change. The data of a writeback is read from the line before
+       its REQ is sent, and a superseded entry holds data older than the line
+       (section 7.4 of the interface specification). The model now orders
+       pending plain stores seen in writeback data before a commit that wrote
+       the word after the REQ.
+     - ``stress_held_sets`` (seed 11)

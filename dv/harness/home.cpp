@@ -713,6 +713,7 @@ void HomeNode::l1_request(const FabReq& q, uint64_t sent, uint64_t cycle) {
     r.gen = q.gen;
     r.line = q.line;
     r.ready = cycle + uint64_t(latency() / 2);
+    r.sent = sent;
     if (is_read(q.op) && cfg_.mute_l1_reads > 0) {
       // Never answered: the L1 must time out twice and fail the request
       --cfg_.mute_l1_reads;
@@ -972,17 +973,20 @@ void HomeNode::check_l1_wdat(const FabWdat& w, uint64_t cycle) {
     }
   }
   uint64_t line = 0;
-  if (w.snoop)
+  uint64_t fixed = ~uint64_t(0);
+  if (w.snoop) {
     line = l1_snoops_[w.id].snp.line;
-  else if (held_requests(w.id) > 0)
+  } else if (held_requests(w.id) > 0) {
     line = held_requests_[w.id].back().first.line;
-  else
+  } else {
     line = wb_pending_[w.id].line;
+    fixed = wb_pending_[w.id].sent;
+  }
   for (int i = 0; i < 4; ++i) {
     if ((w.data.poison >> i) & 1) continue;
     uint64_t waddr = (line << kOffsetBits) + 8 * (4 * w.beat + i);
     std::string why;
-    if (!serial_.check_outgoing(waddr, w.data.word[i], cycle, why))
+    if (!serial_.check_outgoing(waddr, w.data.word[i], cycle, why, fixed))
       STV_FAIL(cycle, "fabric: %s data: %s", w.snoop ? "snoop" : "writeback", why.c_str());
   }
 }

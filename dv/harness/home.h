@@ -135,6 +135,7 @@ class HomeNode {
     int gen = 0;
     uint64_t line = 0;
     uint64_t ready = 0;  // cycle from which it may be processed
+    uint64_t sent = 0;   // cycle of the L1's REQ
     bool data_done = false;
     LineData data;
     int beats = 0;

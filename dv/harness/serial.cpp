@@ -45,8 +45,13 @@ void Serial::perform_prefix(Word& w, size_t count, uint64_t cycle) {
 // Index of the pending-store prefix that explains `seen`, or -1. The
 // observer sees exactly its own stores accepted before t0.
 int Serial::match_prefix(const Word& w, const WordRef& seen, int observer, uint64_t t0) const {
+  return match_prefix(w, w.value, seen, observer, t0);
+}
+
+int Serial::match_prefix(const Word& w, uint64_t base, const WordRef& seen, int observer,
+                         uint64_t t0) const {
   uint64_t m = byte_mask64(seen.mask);
-  uint64_t value = w.value;
+  uint64_t value = base;
   size_t need = 0;       // prefix must cover the observer's older stores
   size_t limit = w.pending.size();  // and stop before its newer ones
   for (size_t k = 0; k < w.pending.size(); ++k) {
@@ -86,7 +91,12 @@ bool Serial::commit(int writer, uint64_t cycle, const std::vector<WordRef>& read
   for (const auto& wr : writes) {
     speculative_.erase(wr.value);
     Word& w = word(wr.waddr);
+    w.commit_cycle = cycle;
+    w.before_commit = w.value;
+    w.commit_data = wr.value;
+    w.commit_mask = wr.mask;
     set_value(w, merge_bytes(w.value, wr.value, wr.mask), cycle);
+    w.after_commit = w.value;
     speculative_.erase(w.value);
   }
   return ok;
@@ -147,9 +157,32 @@ bool Serial::observe(int observer, const WordRef& seen, uint64_t t0, uint64_t cy
   return false;
 }
 
-bool Serial::check_outgoing(uint64_t waddr, uint64_t value, uint64_t cycle, std::string& why) {
+bool Serial::check_outgoing(uint64_t waddr, uint64_t value, uint64_t cycle, std::string& why,
+                            uint64_t fixed) {
   WordRef seen{waddr, 0xff, value};
   Word& w = word(waddr);
+
+  // A writeback read before a commit that wrote the word shows pending plain
+  // stores applied to the older image, so they are ordered before the commit
+  // rather than after it.
+  if (w.commit_cycle > fixed && w.value == w.after_commit && !w.history.empty() &&
+      w.history.back().first == w.commit_cycle) {
+    int early = match_prefix(w, w.before_commit, seen, -1, 0);
+    if (early > 0) {
+      uint64_t image = w.before_commit;
+      for (int i = 0; i < early; ++i) {
+        image = merge_bytes(image, w.pending.front().data, w.pending.front().mask);
+        w.pending.pop_front();
+      }
+      image = merge_bytes(image, w.commit_data, w.commit_mask);
+      if (image != w.value) {
+        set_value(w, image, cycle);
+        w.after_commit = w.value;
+      }
+      return true;
+    }
+  }
+
   int k = match_prefix(w, seen, -1, 0);
   if (k > 0) perform_prefix(w, size_t(k), cycle);
   if (k >= 0) return true;

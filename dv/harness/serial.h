@@ -41,8 +41,11 @@ class Serial {
   // A value seen outside a transaction between t0 and now
   bool observe(int observer, const WordRef& seen, uint64_t t0, uint64_t cycle, std::string& why);
 
-  // Data leaving the L1 on the fabric (writebacks and snoop data)
-  bool check_outgoing(uint64_t waddr, uint64_t value, uint64_t cycle, std::string& why);
+  // Data leaving the L1 on the fabric (writebacks and snoop data). A
+  // writeback's data was read from the line before its REQ was sent, at
+  // cycle `fixed`.
+  bool check_outgoing(uint64_t waddr, uint64_t value, uint64_t cycle, std::string& why,
+                      uint64_t fixed = ~uint64_t(0));
 
   // Speculative values, unique per store, to name a leak when one is seen
   void note_speculative(uint64_t value) { speculative_.insert(value); }
@@ -65,11 +68,18 @@ class Serial {
     uint64_t value = 0;
     std::deque<std::pair<uint64_t, uint64_t>> history;  // (from cycle, value)
     std::deque<Pending> pending;
+    // Last commit that wrote the word
+    uint64_t commit_cycle = 0;
+    uint64_t before_commit = 0;
+    uint64_t after_commit = 0;
+    uint64_t commit_data = 0;
+    uint8_t commit_mask = 0;
   };
   Word& word(uint64_t waddr);
   void set_value(Word& w, uint64_t value, uint64_t cycle);
   void perform_prefix(Word& w, size_t count, uint64_t cycle);
   int match_prefix(const Word& w, const WordRef& seen, int observer, uint64_t t0) const;
+  int match_prefix(const Word& w, uint64_t base, const WordRef& seen, int observer, uint64_t t0) const;
 
   uint64_t seed_;
   std::unordered_map<uint64_t, Word> words_;
