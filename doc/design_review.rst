@@ -1103,3 +1103,20 @@ failing case before it was fixed.
        That store is run again only by its line's wake, or by the time-out
        once the miss turns out to have been refused.
      - ``store_wake_lineless``
+   * - 73
+     - A plain store of one thread and a transactional store of the other
+       wait for the same fill. The plain store is performed first, the
+       transactional store then takes a clean copy (WB_KEEP_EXCL) of the
+       dirty line, and the transaction commits before the copy's last data
+       beat is sent. The reference model took the copy's data, which holds the
+       plain store over the pre-transaction image, as proof that the plain
+       store was performed at that beat, and so ordered it after the commit.
+       A later tracked load of the committed data was then reported as a
+       wrong value.
+     - none
+     - No design change. The data of a writeback is read from the line before
+       its REQ is sent, and a superseded entry holds data older than the line
+       (section 7.4 of the interface specification). The model now orders
+       pending plain stores seen in writeback data before a commit that wrote
+       the word after the REQ.
+     - ``stress_held_sets`` (seed 11)
