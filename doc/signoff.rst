@@ -36,35 +36,39 @@ where each entry carries its reason. The file has no entries.
 -----------
 
 The figures below were measured by ``make coverage SEED=11 COV_JOBS=4`` on
-the 188 tests of the test list, in one run of ``.ci/run`` on a clean clone.
-Three runs (``perf_hit_throughput``, ``perf_miss_bandwidth`` and
-``inject_flash_parity``, all listed known failures) printed FAIL and
-contributed their data. The target counts a run as clean when it ends on its
-own and leaves its data file, and the tests' own verdicts are counted by
-``make test``.
+the 220 tests of the test list, in one run of ``.ci/run`` on a clean clone of
+main before the last three RTL fixes of the latest round (the copy engine's
+victim check, the store queue's park time-out and the stimulus of three
+state-word tests). Eight runs printed FAIL and contributed their data:
+``perf_miss_bandwidth``, ``copy_marked_line``,
+``fabric_beyond_bound_resent_next`` (listed known failures),
+``inject_flash_parity``, ``copy_marked_after_clean``, ``random_crowd``,
+``store_wake_lineless`` and ``stress_held_sets``, which those fixes make
+pass. The target counts a run as clean when it ends on its own and leaves
+its data file, and the tests' own verdicts are counted by ``make test``.
 
 ========  ================  =======  ================  =======
 Unit      Lines             %        Branches          %
 ========  ================  =======  ================  =======
-abt       123 / 131         93.9     91 / 92           98.9
+abt       123 / 131         93.9     93 / 100          93.0
 common    25 / 25           100.0    18 / 18           100.0
-data      312 / 312         100.0    165 / 174         94.8
-fab       111 / 114         97.4     127 / 128         99.2
-mshr      698 / 715         97.6     400 / 420         95.2
+data      333 / 333         100.0    177 / 186         95.2
+fab       110 / 113         97.3     127 / 128         99.2
+mshr      717 / 738         97.2     408 / 432         94.4
 ras       107 / 107         100.0    49 / 52           94.2
-req       460 / 465         98.9     231 / 236         97.9
-sig       164 / 164         100.0    95 / 98           96.9
-snp       106 / 114         93.0     111 / 120         92.5
-tag       182 / 183         99.5     90 / 92           97.8
+req       526 / 532         98.9     253 / 258         98.1
+sig       202 / 202         100.0    107 / 112         95.5
+snp       107 / 115         93.0     113 / 122         92.6
+tag       204 / 205         99.5     106 / 108         98.1
 top       3 / 3             100.0    0 / 0             n/a
-txs       209 / 211         99.1     68 / 70           97.1
-wb        105 / 108         97.2     79 / 86           91.9
-total     2605 / 2652       98.2     1524 / 1586       96.1
+txs       214 / 216         99.1     84 / 86           97.7
+wb        105 / 108         97.2     81 / 88           92.0
+total     2776 / 2828       98.2     1616 / 1690       95.6
 ========  ================  =======  ================  =======
 
 Line and branch coverage both meet the target, and all 13 cover properties of
-the test plan in the testbench top were hit. The 188 runs took 157 s with four
-jobs, on a machine shared with other work.
+the test plan in the testbench top were hit. The 220 runs took 322 s with
+four jobs, on a machine shared with other work.
 
 2 Mutants
 =========
