@@ -189,10 +189,14 @@ text before the run. None of the rows is waived.
 3 Run times
 ===========
 
-One run of ``.ci/run`` on a clean clone took 45 minutes (2,684 s) on an
-8-core machine, shared for its first minutes with one unit layout, with lint
-and elab, ``make test`` (188 tests and 7 unit runs), ``make coverage`` with
-four jobs (188 runs in 157 s after its build), ``make formal``, and
-``make mutants`` with four rows at a time (1,581 s for 30 rows, baselines
-included). It ended 228 passed, 0 failed, with 3 known failures of
-``make test`` listed.
+One run of ``.ci/run`` on a clean clone of main before the last three RTL
+fixes of the latest round took 72 minutes (from 12:19 to 13:31 of its
+day) on an 8-core machine shared with a full-size synthesis, unit timing
+runs and simulation builds. It ran lint and elab, ``make test`` (220 tests
+and 7 unit runs), ``make coverage`` with four jobs (220 runs in 322 s after
+its build), ``make formal``, and ``make mutants`` with four rows at a time
+(2,185 s for 30 rows, baselines included, 28 killed and 2 proved
+equivalent). It ended 255 passed, 3 failed. The three failures were
+``random_crowd``, ``store_wake_lineless`` and ``copy_marked_after_clean``,
+which the last fixes make pass, as ``make test`` on the final RTL showed
+(224 passed, 0 failed, 3 listed known failures).
