@@ -190,8 +190,8 @@ text before the run. None of the rows is waived.
 ===========
 
 One run of ``.ci/run`` on a clean clone of main before the last three RTL
-fixes of the latest round took 72 minutes (from 12:19 to 13:31 of its
-day) on an 8-core machine shared with a full-size synthesis, unit timing
+fixes of the latest round took 72 minutes on an 8-core machine shared
+with a full-size synthesis, unit timing
 runs and simulation builds. It ran lint and elab, ``make test`` (220 tests
 and 7 unit runs), ``make coverage`` with four jobs (220 runs in 322 s after
 its build), ``make formal``, and ``make mutants`` with four rows at a time
