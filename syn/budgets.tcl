@@ -61,6 +61,9 @@ set stv_budget_splits {
 
   {stv_txs           parity_error_o     0.90}
   {stv_abt           txs_parity_error_i 0.10}
+
+  {stv_wb            fab_req_valid_o    0.60}
+  {stv_fab           wb_req_valid_i     0.40}
 }
 
 # -----------------------------------------------------------------------------

@@ -106,49 +106,99 @@ module stv_wb
   // Allocation
   // ===========================================================================
 
-  logic   [1:0] alloc_line_busy;
-  logic   [1:0] alloc_candidate;
-  logic         alloc_port;
-  logic         alloc_turn_q;
-  logic         alloc;
-  logic         free_any;
-  index_t       free_index;
-  logic         absorb;
-  index_t       absorb_index;
-  index_t       write_index;
+  // A request is judged in the cycle it is offered and taken in the next one
+  // from the ready flops, so each port takes at most one line every two
+  // cycles. The free entry and the absorbing entry are chosen in the judging
+  // cycle, and the entries that this cycle's allocation and completions change
+  // are counted as they will be.
+  logic      [        1:0] alloc_line_busy;
+  logic      [        1:0] alloc_candidate;
+  logic      [        1:0] alloc_taken;
+  logic                    alloc_port;
+  logic                    alloc_turn_q;
+  logic                    alloc;
+  logic                    absorb;
+  index_t                  write_index;
+  logic      [Entries-1:0] alloc_onehot;
+  logic      [Entries-1:0] leaving;
+  logic      [Entries-1:0] free_next;
+  logic                    free_next_any;
+  index_t                  free_next_index;
+  logic                    absorb_next;
+  index_t                  absorb_next_index;
+  logic                    next_port;
+  wb_alloc_t               alloc_sel;
+
+  logic      [        1:0] ready_q;
+  logic                    absorb_q;
+  index_t                  absorb_index_q;
+  index_t                  free_index_q;
+
+  assign alloc_ready_o = ready_q;
+  assign alloc_taken   = alloc_valid_i & ready_q;
+  assign absorb        = alloc_taken[0] && absorb_q;
+  assign alloc         = |alloc_taken && !absorb;
+  assign alloc_port    = alloc_taken[1];
+  assign write_index   = absorb ? absorb_index_q : free_index_q;
+  assign alloc_sel     = alloc_i[alloc_port];
 
   always_comb begin
-    free_any   = 1'b0;
-    free_index = '0;
+    alloc_onehot = '0;
+    if (alloc) begin
+      alloc_onehot[free_index_q] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    free_next_any   = 1'b0;
+    free_next_index = '0;
     for (int e = Entries - 1; e >= 0; e--) begin
-      if (!valid[e]) begin
-        free_any   = 1'b1;
-        free_index = index_t'(e);
+      free_next[e] = !valid[e] && !alloc_onehot[e];
+      if (free_next[e]) begin
+        free_next_any   = 1'b1;
+        free_next_index = index_t'(e);
       end
     end
   end
 
+  // A line allocated in this cycle is busy for the next judgement
   always_comb begin
     for (int unsigned port = 0; port < 2; port++) begin
-      alloc_line_busy[port] = |match(alloc_i[port].addr, valid, addr_q);
-      alloc_candidate[port] = alloc_valid_i[port] && !alloc_line_busy[port];
+      alloc_line_busy[port] = |match(alloc_i[port].addr, valid, addr_q) ||
+          (alloc && alloc_sel.addr == alloc_i[port].addr);
+      alloc_candidate[port] = alloc_valid_i[port] && !alloc_taken[port] && !alloc_line_busy[port];
     end
   end
 
   // Ports take turns when both can go
-  assign alloc_port = (alloc_candidate == 2'b11) ? alloc_turn_q : alloc_candidate[1];
-  assign alloc = |alloc_candidate && free_any && !absorb;
-
   always_comb begin
-    alloc_ready_o = '0;
-    alloc_ready_o[alloc_port] = alloc;
-    alloc_ready_o[0] = alloc_ready_o[0] || absorb;
+    next_port = (alloc_candidate == 2'b11) ? alloc_turn_q : alloc_candidate[1];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      ready_q        <= '0;
+      absorb_q       <= 1'b0;
+      absorb_index_q <= '0;
+      free_index_q   <= '0;
+    end else begin
+      ready_q        <= '0;
+      absorb_q       <= absorb_next;
+      absorb_index_q <= absorb_next_index;
+      free_index_q   <= free_next_index;
+      if (absorb_next) begin
+        ready_q[0] <= 1'b1;
+      end else if (|alloc_candidate && free_next_any) begin
+        ready_q[next_port] <= 1'b1;
+      end
+    end
+  end
+
+  // The requester passed over at a meeting goes first at the next one
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       alloc_turn_q <= 1'b0;
-    end else if (alloc && alloc_candidate == 2'b11) begin
+    end else if (|alloc_taken && alloc_valid_i[!alloc_port]) begin
       alloc_turn_q <= !alloc_port;
     end
   end
@@ -157,14 +207,11 @@ module stv_wb
   // Data storage
   // ===========================================================================
 
-  wb_alloc_t                  alloc_sel;
-  logic      [StoredBits-1:0] ram_wdata;
-  logic                       ram_rd;
-  index_t                     ram_rd_index;
-  logic      [StoredBits-1:0] ram_rdata;
+  logic   [StoredBits-1:0] ram_wdata;
+  logic                    ram_rd;
+  index_t                  ram_rd_index;
+  logic   [StoredBits-1:0] ram_rdata;
 
-  assign alloc_sel   = absorb ? alloc_i[0] : alloc_i[alloc_port];
-  assign write_index = absorb ? absorb_index : free_index;
 
   for (genvar word = 0; word < LineWords; word++) begin : gen_encode
     stv_secded_enc u_enc (
@@ -217,16 +264,13 @@ module stv_wb
   // Requests
   // ===========================================================================
 
-  logic   req_hold_q;
-  index_t req_hold_index_q;
-  logic   req_any;
-  index_t req_index;
-
   // A rollback checks the state word of every line it clears, and an upset
   // written in its cycle is found one cycle later. A clean copy's REQ waits
   // until the flush of such a mark has reached the copy engine, so that a
   // copy of a marked line can still be turned into its poisoned WB_FULL. A
-  // copy's REQ offered and not yet taken is withdrawn for that time.
+  // copy's REQ offered and not yet taken is withdrawn for that time. The
+  // withdrawal in the rollback cycle itself masks the valid flop, which is
+  // the one path from an input to the REQ.
   localparam int unsigned MarkWait = 3;
 
   logic [1:0] rollback_wait_q;
@@ -244,21 +288,6 @@ module stv_wb
     end
   end
 
-  always_comb begin
-    req_any   = 1'b0;
-    req_index = '0;
-    for (int e = Entries - 1; e >= 0; e--) begin
-      if (state_q[e] == ENTRY_REQ && !(kind_q[e] == WB_KIND_KEEP_EXCL && mark_wait)) begin
-        req_any   = 1'b1;
-        req_index = index_t'(e);
-      end
-    end
-    if (req_hold_q && !(kind_q[req_hold_index_q] == WB_KIND_KEEP_EXCL && mark_wait)) begin
-      req_any   = 1'b1;
-      req_index = req_hold_index_q;
-    end
-  end
-
   function automatic fab_req_op_e kind_op(wb_kind_e kind);
     unique case (kind)
       WB_KIND_KEEP_EXCL:   return REQ_WB_KEEP_EXCL;
@@ -267,24 +296,73 @@ module stv_wb
     endcase
   endfunction
 
+  // The REQ leaves a flop and is held until stv_fab takes it. The next one is
+  // chosen while the current one is taken or withdrawn, and a line allocated
+  // in that cycle can be chosen straight from its request.
+  logic                   mark_offer;
+  logic     [Entries-1:0] mark_hit;
+  logic     [Entries-1:0] req_blocked;
+  logic                   req_valid_q;
+  index_t                 req_index_q;
+  fab_req_t               req_q;
+  logic                   req_taken;
+  logic                   req_withdraw;
+  logic                   req_load;
+  logic                   req_pick;
+  index_t                 req_pick_index;
+  fab_req_t               req_pick_req;
+
+  assign mark_offer = alloc_valid_i[0] && alloc_i[0].kind == WB_KIND_FULL && &alloc_i[0].poison;
+  assign mark_hit = match(alloc_i[0].addr, valid, addr_q);
+
+  assign req_taken = fab_req_valid_o && fab_req_ready_i;
+  assign req_withdraw = req_valid_q && !req_taken && req_q.op == REQ_WB_KEEP_EXCL && mark_wait;
+  assign req_load = !req_valid_q || req_taken || req_withdraw;
+
+  // A copy that a mark offer may take over is not chosen
   always_comb begin
-    fab_req_o      = '0;
-    fab_req_o.op   = kind_op(kind_q[req_index]);
-    fab_req_o.id   = fab_id_t'(FabIdWbBase + int'(req_index));
-    fab_req_o.addr = addr_q[req_index];
+    for (int unsigned e = 0; e < Entries; e++) begin
+      req_blocked[e] = kind_q[e] == WB_KIND_KEEP_EXCL && (mark_wait || (mark_offer && mark_hit[e]));
+    end
   end
 
-  assign fab_req_valid_o = req_any;
+  always_comb begin
+    req_pick       = 1'b0;
+    req_pick_index = '0;
+    for (int e = Entries - 1; e >= 0; e--) begin
+      if (state_q[e] == ENTRY_REQ && !req_blocked[e] &&
+          !(req_valid_q && req_index_q == index_t'(e))) begin
+        req_pick       = 1'b1;
+        req_pick_index = index_t'(e);
+      end
+    end
+    req_pick_req      = '0;
+    req_pick_req.op   = kind_op(kind_q[req_pick_index]);
+    req_pick_req.id   = fab_id_t'(FabIdWbBase + int'(req_pick_index));
+    req_pick_req.addr = addr_q[req_pick_index];
+    if (!req_pick && alloc && !(alloc_sel.kind == WB_KIND_KEEP_EXCL && mark_wait)) begin
+      req_pick          = 1'b1;
+      req_pick_index    = free_index_q;
+      req_pick_req.op   = kind_op(alloc_sel.kind);
+      req_pick_req.id   = fab_id_t'(FabIdWbBase + int'(free_index_q));
+      req_pick_req.addr = alloc_sel.addr;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      req_hold_q       <= 1'b0;
-      req_hold_index_q <= '0;
-    end else begin
-      req_hold_q       <= req_any && !fab_req_ready_i;
-      req_hold_index_q <= req_index;
+      req_valid_q <= 1'b0;
+      req_index_q <= '0;
+      req_q       <= '0;
+    end else if (req_load) begin
+      req_valid_q <= req_pick;
+      req_index_q <= req_pick_index;
+      req_q       <= req_pick_req;
     end
   end
+
+  assign fab_req_valid_o = req_valid_q && !(req_q.op == REQ_WB_KEEP_EXCL && |flash_i.rollback);
+  assign fab_req_o       = req_q;
 
   // ===========================================================================
   // Marked lines
@@ -294,26 +372,23 @@ module stv_wb
   // copy. A copy whose REQ has not been offered becomes that WB_FULL. One
   // whose REQ has been offered has its beats still to come poisoned and is
   // sent again as the WB_FULL after its RSP_COMP, so only one writeback of
-  // the line is ever in flight.
-  logic               mark_offer;
-  logic [Entries-1:0] mark_hit;
+  // the line is ever in flight. The entry is chosen in the judging cycle and
+  // must not free at its end.
   logic [Entries-1:0] absorbable;
 
-  assign mark_offer = alloc_valid_i[0] && alloc_i[0].kind == WB_KIND_FULL && &alloc_i[0].poison;
-  assign mark_hit   = match(alloc_i[0].addr, valid, addr_q);
-
   always_comb begin
-    absorb_index = '0;
+    absorb_next_index = '0;
     for (int e = Entries - 1; e >= 0; e--) begin
-      absorbable[e] = mark_hit[e] && (marked_q[e] || (kind_q[e] == WB_KIND_KEEP_EXCL &&
-                                                      !(req_any && req_index == index_t'(e))));
+      absorbable[e] = mark_hit[e] && !leaving[e] &&
+          (marked_q[e] || (kind_q[e] == WB_KIND_KEEP_EXCL &&
+                           !(req_valid_q && !req_taken && req_index_q == index_t'(e))));
       if (absorbable[e]) begin
-        absorb_index = index_t'(e);
+        absorb_next_index = index_t'(e);
       end
     end
   end
 
-  assign absorb = mark_offer && |absorbable;
+  assign absorb_next = mark_offer && !alloc_taken[0] && |absorbable;
 
   // ===========================================================================
   // Data reads: snoop reads first, then outgoing lines
@@ -410,12 +485,14 @@ module stv_wb
     end
   end
 
-  // A beat not yet offered is poisoned once its line is marked
+  // A beat not yet offered is poisoned once its line is marked, from the
+  // cycle in which the mark offer is judged
   logic [Entries-1:0] mark_now;
 
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) begin
-      mark_now[e] = marked_q[e] || (absorb && absorb_index == index_t'(e));
+      mark_now[e] = marked_q[e] || (absorb && absorb_index_q == index_t'(e)) ||
+          (absorb_next && absorb_next_index == index_t'(e));
     end
   end
 
@@ -468,6 +545,17 @@ module stv_wb
     end
   end
 
+  // Entries that free at this edge
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (last_beat && buffer_index_q == index_t'(e)) begin
+        leaving[e] = (comp_q[e] || done_now[e]) && !again_q[e];
+      end else begin
+        leaving[e] = done_now[e] && state_q[e] == ENTRY_COMP && !again_q[e];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q  <= '{default: ENTRY_FREE};
@@ -478,22 +566,22 @@ module stv_wb
       again_q  <= '0;
     end else begin
       if (alloc) begin
-        state_q[free_index]  <= ENTRY_REQ;
-        kind_q[free_index]   <= alloc_sel.kind;
-        addr_q[free_index]   <= alloc_sel.addr;
-        comp_q[free_index]   <= 1'b0;
-        marked_q[free_index] <= 1'b0;
-        again_q[free_index]  <= 1'b0;
+        state_q[free_index_q]  <= ENTRY_REQ;
+        kind_q[free_index_q]   <= alloc_sel.kind;
+        addr_q[free_index_q]   <= alloc_sel.addr;
+        comp_q[free_index_q]   <= 1'b0;
+        marked_q[free_index_q] <= 1'b0;
+        again_q[free_index_q]  <= 1'b0;
       end
 
-      if (absorb && !marked_q[absorb_index]) begin
-        kind_q[absorb_index]   <= WB_KIND_FULL;
-        marked_q[absorb_index] <= 1'b1;
-        again_q[absorb_index]  <= state_q[absorb_index] != ENTRY_REQ;
+      if (absorb && !marked_q[absorb_index_q]) begin
+        kind_q[absorb_index_q]   <= WB_KIND_FULL;
+        marked_q[absorb_index_q] <= 1'b1;
+        again_q[absorb_index_q]  <= state_q[absorb_index_q] != ENTRY_REQ;
       end
 
-      if (fab_req_valid_o && fab_req_ready_i) begin
-        state_q[req_index] <= ENTRY_DATA;
+      if (req_taken) begin
+        state_q[req_index_q] <= ENTRY_DATA;
       end
 
       if (send_read) begin
@@ -703,6 +791,13 @@ module stv_wb
       fab_req_o.op
   ) == REQ_WB_KEEP_EXCL && mark_wait));
 
+  a_req_live_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fab_req_valid_o |-> state_q[req_index_q] == ENTRY_REQ &&
+      fab_req_o.op == kind_op(
+      kind_q[req_index_q]
+  ) && fab_req_o.addr == addr_q[req_index_q]);
+
   a_copy_held_after_rollback :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       mark_wait |-> !(fab_req_valid_o && fab_req_o.op == REQ_WB_KEEP_EXCL));
@@ -727,11 +822,38 @@ module stv_wb
   a_alloc_one_port :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(alloc_ready_o));
 
+  // The ready answers the request of the cycle before, so a request that
+  // stays offered keeps its payload
   a_alloc_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       alloc_valid_i[0] && !alloc_ready_o[0] |=> alloc_valid_i[0] && $stable(
       alloc_i[0]
   ));
+
+  a_drain_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_valid_i[1] && !alloc_ready_o[1] |=> !alloc_valid_i[1] || $stable(
+      alloc_i[1]
+  ));
+
+  for (genvar port = 0; port < 2; port++) begin : gen_ready_judged
+    a_ready_judged :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_ready_o[port] |-> $past(
+        alloc_valid_i[port] && !alloc_ready_o[port]
+    ));
+  end
+
+  a_alloc_free_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc |-> !valid[free_index_q]);
+
+  a_alloc_line_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc |-> !(|match(
+      alloc_sel.addr, valid, addr_q
+  )));
+
+  a_absorb_live_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      absorb |-> valid[absorb_index_q] && addr_q[absorb_index_q] == alloc_i[0].addr);
 
   a_comp_for_live_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -281,6 +281,10 @@ STV_TEST(meet_store_during_copy) {
     EXPECT(env, abort->tx_rsp.status == TX_ABORTED, "round %d: TXABORT answered %d", round, abort->tx_rsp.status);
     env.do_tx(1, OP_TXSTAT);
     env.wait_idle();
+    // A copy REQ offered in the abort's cycle is withdrawn over the rollback
+    // wait and sent after it, when the fabric may already look idle
+    env.run(8);
+    env.wait_idle();
     copied += env.home.stats().l1_reqs[REQ_WB_KEEP_EXCL] > copies0;
     copies += int(env.home.stats().l1_reqs[REQ_WB_KEEP_EXCL] - copies0);
 

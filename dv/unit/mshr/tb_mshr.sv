@@ -2625,12 +2625,17 @@ module tb_mshr;
     fair_comp_id = '0;
   end
 
-  // Both ports ask with lines of their own, so every cycle in which both
-  // are valid is a contested allocation
+  // Both ports ask with lines of their own. The buffer judges a line in the
+  // cycle before it takes it, so an allocation is contested when the other
+  // port was offering in that cycle too. A waiting port sees at most one
+  // allocation of the other before its own.
   logic [1:0] fair_taken;
+  logic [1:0] fair_judged;
+  int         fair_passed [2];
 
   always @(negedge clk) begin
     if (fair_on) begin
+      fair_judged = fair_valid & ~fair_taken;
       fair_valid = fair_valid & ~fair_taken;
       fair_comp_valid = 1'b0;
       foreach (fair_comp_due[id]) begin
@@ -2655,7 +2660,15 @@ module tb_mshr;
       if (fair_taken == 2'b11) fail("both writeback ports allocated in one cycle");
       for (int port = 0; port < 2; port++) begin
         if (fair_taken[port]) begin
+          fair_passed[port] = 0;
           if (fair_valid[1-port]) begin
+            fair_passed[1-port]++;
+            if (fair_passed[1-port] > 1) begin
+              fail($sformatf("writeback port %0d waited through two allocations of port %0d",
+                             1 - port, port));
+            end
+          end
+          if (fair_valid[1-port] && fair_judged[1-port]) begin
             if (fair_last_contested == port) begin
               fail($sformatf(
                    "writeback port %0d allocated twice in a row while port %0d waited",
@@ -2666,9 +2679,9 @@ module tb_mshr;
             if (fair_last_contested < 0 && port != 0) begin
               fail("the victim-buffer port went first at the first meeting after reset");
             end
-            fair_last_contested = port;
             fair_contested++;
           end
+          if (fair_valid[1-port]) fair_last_contested = port;
           fair_grants[port]++;
         end
       end
@@ -2681,6 +2694,8 @@ module tb_mshr;
   task automatic test_wb_fair();
     fair_last_contested = -1;
     fair_contested = 0;
+    fair_passed = '{0, 0};
+    fair_taken = '0;
     fair_grants = '{0, 0};
     fair_next_line = 0;
     fair_on = 1'b1;
