@@ -648,6 +648,16 @@ and the MSHRs go first at the first meeting after reset. A requester that
 waits for an entry therefore sees at most one allocation of the other
 requester before its own.
 
+The writeback buffer judges a line in the cycle it is offered and takes it in
+the next cycle, so a requester holds its line until it is taken, and each
+requester hands over at most one line every two cycles. The turn passes to
+the other requester whenever a line is taken while the other one offers a
+line. The REQ of a taken line leaves the writeback buffer in the next cycle at
+the earliest. The victim buffer answers an entry read in the cycle after it
+is offered, so the MSHRs and the snoop engine hold a read until it is
+answered. A snoop read that is not answered in that cycle has found no entry,
+and the snoop is looked up again.
+
 5.6 Constrained transactions and capacity
 -----------------------------------------
 

@@ -226,6 +226,27 @@ writes the signature and its parity. A store or snoop test answered in that
 cycle also compares the hash positions of the held insert, so a line counts
 as inserted from the cycle after its insert arrives.
 
+The victim buffer answers from flops. A read (swap-back or snoop) is compared
+with the entries as they will be after the edge of its first cycle, and the
+ready of the next cycle takes it, the snoop read first. The insert ready is
+high when an entry is free after the edge and no read is answered in the
+next cycle, so a read never waits for an insert. The drain valid leaves a
+flop, and the line lock, a read of the drained entry and a load or store
+lookup that hits it each hold the drain back from the next cycle. A lookup
+hit also holds it for three more cycles, so a swap-back taken from that
+lookup has raised its lock before the drain can hand the line over.
+
+The writeback buffer judges an allocation in the cycle it is offered,
+against its entries, the line allocated in that cycle and the entries that
+free at its edge, and gives the ready of the next cycle from flops. The free
+entry, or for a mark offer the entry it takes over, is chosen in the judging
+cycle, and a mark offer poisons the beats of that entry from the judging
+cycle on. The REQ to stv_fab leaves a flop and is held until taken, and a
+line taken in a cycle with no other REQ waiting goes straight into that
+flop. A WB_KEEP_EXCL in the flop is withdrawn over the rollback wait, in the
+rollback cycle by a mask on the valid and from the next cycle by clearing
+the flop.
+
 3.5 Commit and abort
 --------------------
 
@@ -440,3 +461,10 @@ ports.
        which the flops hold it into a rollback, so ``stv_abt`` passes it on
        to ``flash_o`` within the cycle. The signal leaves ``stv_txs`` flops
        through one gate.
+   * - ``stv_wb`` ``fab_req_valid_o``
+     - ``stv_fab`` ``wb_req_valid_i``
+     - 60%
+     - 40%
+     - The REQ valid leaves a flop, and a rollback in its cycle masks it when
+       it offers a WB_KEEP_EXCL, so that no clean copy is taken in the cycle
+       that may mark its line.

@@ -396,12 +396,13 @@ module stv_sig_signature
 
   // A late insert matched in the answer cycle is not in test_hit_q, so it is
   // added here. The match runs from the stv_txs insert port to the answer
-  // under the split of that port.
+  // under the split of that port. A flash in the answer cycle does not mask
+  // it, as it does not mask test_hit_q, so no flash reaches the output.
   always_comb begin
     for (int unsigned port = 0; port < TestPorts; port++) begin
       for (int unsigned thread = 0; thread < Threads; thread++) begin
         test_hit_o[port][thread] = test_hit_q[port][thread] ||
-            (test_valid_q[port] && test_arriving[port][thread] && !flash[thread]);
+            (test_valid_q[port] && test_arriving[port][thread]);
       end
     end
   end

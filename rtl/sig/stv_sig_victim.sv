@@ -126,15 +126,23 @@ module stv_sig_victim
   // ===========================================================================
 
   // One RAM access per cycle: snoop read, swap-back read, insert, drain read.
+  // A read is judged in the cycle it is offered and answered from flops in
+  // the next one, and the insert ready is given only for a cycle that no
+  // answered read takes.
   entry_mask_t [VbReadPorts-1:0] read_match;
-  logic        [VbReadPorts-1:0] read_present;
+  entry_mask_t [VbReadPorts-1:0] read_match_next;
+  logic        [VbReadPorts-1:0] read_pending;
+  index_t      [VbReadPorts-1:0] read_pending_index;
+  logic        [VbReadPorts-1:0] read_pending_q;
+  index_t      [VbReadPorts-1:0] read_index_q;
   logic        [VbReadPorts-1:0] read_accept;
-  index_t      [VbReadPorts-1:0] read_index;
   logic                          read_any;
   index_t                        read_any_index;
+  logic                          insert_ready_q;
   logic                          insert_accept;
   logic                          insert_drop;
   logic                          insert_commit;
+  logic                          insert_store;
   logic                          drain_start;
   index_t                        drain_start_index;
 
@@ -142,49 +150,96 @@ module stv_sig_victim
   index_t                        drain_index_q;
   line_addr_t                    drain_addr_q;
   logic                          drain_cancel;
+  logic                          drain_done;
+  entry_mask_t                   rollback_mask;
+  entry_mask_t                   insert_onehot;
+  entry_mask_t                   leave_mask;
+  entry_mask_t                   valid_next;
 
-  for (genvar port = 0; port < VbReadPorts; port++) begin : gen_read_match
-    always_comb begin
-      for (int unsigned entry = 0; entry < Entries; entry++) begin
-        read_match[port][entry] = valid_q[entry] && addr_q[entry] == read_addr_i[port];
-      end
-    end
-    assign read_present[port] = |read_match[port];
-    assign read_index[port]   = index_of(read_match[port]);
-  end
-
-  assign read_accept[VbReadSnp] = read_valid_i[VbReadSnp] && read_present[VbReadSnp];
-  assign read_accept[VbReadMshr] = read_valid_i[VbReadMshr] && read_present[VbReadMshr] &&
-      !read_valid_i[VbReadSnp];
-  assign read_ready_o = read_accept;
+  assign read_ready_o[VbReadSnp] = read_pending_q[VbReadSnp];
+  assign read_ready_o[VbReadMshr] = read_pending_q[VbReadMshr] && !read_pending_q[VbReadSnp];
+  assign read_accept = read_valid_i & read_ready_o;
   assign read_any = |read_accept;
-  assign read_any_index = read_accept[VbReadSnp] ? read_index[VbReadSnp] : read_index[VbReadMshr];
+  assign read_any_index = read_accept[VbReadSnp] ? read_index_q[VbReadSnp] :
+                                                   read_index_q[VbReadMshr];
 
   // An insert whose owner rolls back at this edge is taken and dropped. One
   // whose owner commits at this edge is stored committed.
-  assign insert_ready_o = any_free && !read_valid_i[VbReadSnp] && !read_accept[VbReadMshr];
-  assign insert_accept = insert_valid_i && insert_ready_o;
+  assign insert_ready_o = insert_ready_q;
+  assign insert_accept = insert_valid_i && insert_ready_q;
   assign insert_drop = flash_i.rollback[insert_i.owner];
   assign insert_commit = flash_i.commit[insert_i.owner];
+  assign insert_store = insert_accept && !insert_drop;
 
-  assign drain_start = !drain_busy_q && any_committed && !read_valid_i[VbReadSnp] &&
-      !read_accept[VbReadMshr] && !(insert_accept && !insert_drop);
+  assign drain_start = !drain_busy_q && any_committed && !read_any && !insert_store;
   assign drain_start_index = index_of(committed_mask);
 
   // A read of the entry being drained takes the line, and the drain gives up
   assign drain_cancel = drain_busy_q && read_any && read_any_index == drain_index_q;
 
+  always_comb begin
+    insert_onehot = '0;
+    if (insert_store) begin
+      insert_onehot[alloc_index] = 1'b1;
+    end
+    leave_mask = rollback_mask;
+    if (read_any) begin
+      leave_mask[read_any_index] = 1'b1;
+    end
+    if (drain_done) begin
+      leave_mask[drain_index_q] = 1'b1;
+    end
+    valid_next = (valid_q & ~leave_mask) | insert_onehot;
+  end
+
+  // The entries are compared as they will be after this edge
+  for (genvar port = 0; port < VbReadPorts; port++) begin : gen_read_match
+    always_comb begin
+      for (int unsigned entry = 0; entry < Entries; entry++) begin
+        read_match[port][entry] = valid_q[entry] && addr_q[entry] == read_addr_i[port];
+        read_match_next[port][entry] = valid_next[entry] &&
+            (insert_onehot[entry] ? insert_i.addr : addr_q[entry]) == read_addr_i[port];
+      end
+    end
+    assign read_pending[port] = read_valid_i[port] && |read_match_next[port];
+    assign read_pending_index[port] = index_of(read_match_next[port]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_pending_q <= '0;
+      read_index_q   <= '0;
+      insert_ready_q <= 1'b0;
+    end else begin
+      read_pending_q <= read_pending;
+      read_index_q   <= read_pending_index;
+      insert_ready_q <= |(~valid_next) && !(|read_pending);
+    end
+  end
+
   // A committed entry can still be claimed by a swap-back that the MSHR took
   // while it was speculative. The drain holds the line back while the MSHR
   // lock names it, and the swap-back read then cancels the drain. The lock
   // is up in the cycle after the MSHR takes the miss, before a drain started
-  // at the commit can hand the line over.
-  logic drain_locked;
+  // at the commit can hand the line over. The drain valid leaves a flop, so
+  // the lock, a read and a pipe lookup that hits the entry each hold it back
+  // from the next cycle, and the lookup does so for HoldCycles more cycles
+  // while its miss takes an MSHR and raises the lock.
+  localparam int unsigned HoldCycles = 3;
+
+  logic                                  drain_locked;
+  logic                                  drain_blocked;
+  logic                                  drain_looked;
+  logic                                  drain_load;
+  logic                                  drain_full_next;
+  line_addr_t                            drain_addr_next;
+  logic       [$clog2(HoldCycles+1)-1:0] drain_hold_q;
+  logic                                  drain_valid_q;
 
   always_comb begin
     drain_locked = 1'b0;
     for (int unsigned slot = 0; slot < LockSlots; slot++) begin
-      if (mshr_lock_i[slot].valid && mshr_lock_i[slot].addr == drain_addr_q) begin
+      if (mshr_lock_i[slot].valid && mshr_lock_i[slot].addr == drain_addr_next) begin
         drain_locked = 1'b1;
       end
     end
@@ -194,9 +249,7 @@ module stv_sig_victim
   // Entry updates
   // ===========================================================================
 
-  logic        drain_done;
   entry_mask_t commit_mask;
-  entry_mask_t rollback_mask;
 
   always_comb begin
     commit_mask   = '0;
@@ -226,7 +279,7 @@ module stv_sig_victim
       if (drain_done) begin
         valid_q[drain_index_q] <= 1'b0;
       end
-      if (insert_accept && !insert_drop) begin
+      if (insert_store) begin
         valid_q[alloc_index]     <= 1'b1;
         committed_q[alloc_index] <= insert_commit;
         owner_q[alloc_index]     <= insert_i.owner;
@@ -235,7 +288,7 @@ module stv_sig_victim
   end
 
   always_ff @(posedge clk_i) begin
-    if (insert_accept && !insert_drop) begin
+    if (insert_store) begin
       addr_q[alloc_index] <= insert_i.addr;
     end
   end
@@ -249,14 +302,7 @@ module stv_sig_victim
   entry_mask_t [LookupPorts-1:0] lookup_match;
   entry_mask_t [LookupPorts-1:0] lookup_match_q;
   logic        [LookupPorts-1:0] lookup_valid_q;
-  entry_mask_t                   insert_onehot;
-
-  always_comb begin
-    insert_onehot = '0;
-    if (insert_accept && !insert_drop) begin
-      insert_onehot[alloc_index] = 1'b1;
-    end
-  end
+  entry_mask_t [LookupPorts-1:0] lookup_hit;
 
   for (genvar port = 0; port < LookupPorts; port++) begin : gen_lookup
     entry_mask_t hit_mask;
@@ -271,6 +317,7 @@ module stv_sig_victim
     end
 
     assign hit_mask = lookup_match_q[port] & valid_q;
+    assign lookup_hit[port] = lookup_valid_q[port] ? hit_mask : '0;
     assign lookup_rsp_o[port].hit = lookup_valid_q[port] && |hit_mask;
     assign lookup_rsp_o[port].owner = |(hit_mask & owner_q);
     assign lookup_rsp_o[port].committed = |(hit_mask & committed_q);
@@ -305,9 +352,8 @@ module stv_sig_victim
     end
   end
 
-  assign search_insert = insert_accept && !insert_drop && insert_commit &&
-      insert_i.addr == search_addr_i;
-  assign search_hit_o = |search_match || search_insert;
+  assign search_insert = insert_store && insert_commit && insert_i.addr == search_addr_i;
+  assign search_hit_o  = |search_match || search_insert;
 
   // ===========================================================================
   // Data RAM
@@ -326,8 +372,7 @@ module stv_sig_victim
   // must not land a second time.
   logic                  inject_done_q;
 
-  assign inject = inject_valid_i && inject_i.target == INJ_VB && insert_accept && !insert_drop &&
-      !inject_done_q;
+  assign inject = inject_valid_i && inject_i.target == INJ_VB && insert_store && !inject_done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -362,8 +407,8 @@ module stv_sig_victim
     end
   end
 
-  assign ram_req  = read_any || (insert_accept && !insert_drop) || drain_start;
-  assign ram_we   = !read_any && insert_accept && !insert_drop;
+  assign ram_req  = read_any || insert_store || drain_start;
+  assign ram_we   = !read_any && insert_store;
   assign ram_addr = read_any ? read_any_index : (ram_we ? alloc_index : drain_start_index);
 
   stv_ram_1rw #(
@@ -503,12 +548,34 @@ module stv_sig_victim
   line_data_t drain_data_q;
   line_mask_t drain_poison_q;
 
-  assign drain_valid_o = drain_full_q && !drain_cancel && !drain_locked;
   assign drain_o.kind = WB_KIND_FULL;
   assign drain_o.addr = drain_addr_q;
   assign drain_o.data = drain_data_q;
   assign drain_o.poison = drain_poison_q;
-  assign drain_done = drain_valid_o && drain_ready_i;
+  assign drain_valid_o = drain_valid_q;
+  assign drain_done = drain_valid_q && drain_ready_i;
+
+  assign drain_load = read2_valid_q && read2_dest_q == DEST_DRAIN && drain_busy_q && !drain_cancel;
+  assign drain_full_next = (drain_full_q || drain_load) && !drain_done && !drain_cancel;
+  assign drain_addr_next = drain_load ? read2_addr_q : drain_addr_q;
+
+  always_comb begin
+    drain_looked = 1'b0;
+    for (int unsigned port = 0; port < LookupPorts; port++) begin
+      if (port != LookupSnp && lookup_hit[port][drain_index_q]) begin
+        drain_looked = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    drain_blocked = drain_locked || drain_looked || drain_hold_q != '0;
+    for (int unsigned port = 0; port < VbReadPorts; port++) begin
+      if (read_valid_i[port] && read_match[port][drain_index_q]) begin
+        drain_blocked = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -516,18 +583,23 @@ module stv_sig_victim
       drain_index_q <= '0;
       drain_full_q  <= 1'b0;
       drain_addr_q  <= '0;
+      drain_valid_q <= 1'b0;
+      drain_hold_q  <= '0;
     end else begin
+      drain_full_q  <= drain_full_next;
+      drain_addr_q  <= drain_addr_next;
+      drain_valid_q <= drain_full_next && !drain_blocked;
       if (drain_start) begin
         drain_busy_q  <= 1'b1;
         drain_index_q <= drain_start_index;
       end
-      if (read2_valid_q && read2_dest_q == DEST_DRAIN && drain_busy_q && !drain_cancel) begin
-        drain_full_q <= 1'b1;
-        drain_addr_q <= read2_addr_q;
-      end
       if (drain_done || drain_cancel) begin
         drain_busy_q <= 1'b0;
-        drain_full_q <= 1'b0;
+      end
+      if (drain_busy_q && drain_looked) begin
+        drain_hold_q <= ($clog2(HoldCycles + 1))'(HoldCycles);
+      end else if (drain_hold_q != '0) begin
+        drain_hold_q <= drain_hold_q - 1'b1;
       end
     end
   end
@@ -602,8 +674,7 @@ module stv_sig_victim
 
   // Checked at every insert, this keeps at most one entry per line
   a_one_entry_per_line :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      insert_accept && !insert_drop |-> insert_match == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) insert_store |-> insert_match == '0);
 
   a_drain_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -630,8 +701,30 @@ module stv_sig_victim
 
   a_ram_one_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {read_any, insert_accept && !insert_drop, drain_start}
+      {read_any, insert_store, drain_start}
   ));
+
+  // The readies answer the requests of the cycle before
+  for (genvar port = 0; port < VbReadPorts; port++) begin : gen_read_answer
+    a_read_ready_asked :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) read_ready_o[port] |-> $past(
+        read_valid_i[port]
+    ));
+
+    a_read_ready_present :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        read_accept[port] |-> valid_q[read_index_q[port]] &&
+        addr_q[read_index_q[port]] == read_addr_i[port]);
+  end
+
+  a_insert_ready_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) insert_ready_o |-> any_free && !read_any);
+
+  a_drain_valid_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_valid_o |-> drain_full_q);
+
+  a_drain_not_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_done |-> !drain_cancel);
 
   // verilator lint_on SYNCASYNCNET
 `endif

@@ -578,8 +578,20 @@ module stv_snp
   assign head_quick = head_planned && (entry_retry_q[head_q] || head_source == SRC_NONE);
 
   // A committed entry taken by its drain between plan and read is looked up
-  // again, and then found in the writeback buffer.
-  assign vb_read_lost = answer_state_q == ANS_READ && head_source == SRC_VB && !vb_read_ready_i;
+  // again, and then found in the writeback buffer. The victim buffer answers
+  // a read in the cycle after it is offered.
+  logic vb_read_asked_q;
+
+  assign vb_read_lost = answer_state_q == ANS_READ && head_source == SRC_VB && vb_read_asked_q &&
+      !vb_read_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vb_read_asked_q <= 1'b0;
+    end else begin
+      vb_read_asked_q <= vb_read_valid_o && !vb_read_ready_i && !vb_read_lost;
+    end
+  end
 
   always_comb begin
     answer_state_d = answer_state_q;
@@ -592,7 +604,13 @@ module stv_snp
       ANS_READ: begin
         unique case (head_source)
           SRC_L1:  answer_state_d = line_rd_ready_i ? ANS_DATA : ANS_READ;
-          SRC_VB:  answer_state_d = vb_read_ready_i ? ANS_DATA : ANS_IDLE;
+          SRC_VB: begin
+            if (vb_read_ready_i) begin
+              answer_state_d = ANS_DATA;
+            end else if (vb_read_asked_q) begin
+              answer_state_d = ANS_IDLE;
+            end
+          end
           default: answer_state_d = ANS_DATA;
         endcase
       end
