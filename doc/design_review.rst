@@ -1120,3 +1120,18 @@ failing case before it was fixed.
        pending plain stores seen in writeback data before a commit that wrote
        the word after the REQ.
      - ``stress_held_sets`` (seed 11)
+   * - 74
+     - The victim buffer's drain valid leaves a flop, so it is set from the
+       line locks of the cycle before. A load that hits a committed entry
+       whose drain is ready takes an MSHR for a swap-back, and the MSHR's
+       lock rises in the cycle after. The drain could hand the line to the
+       writeback buffer in that cycle, and the swap-back read would then find
+       no entry.
+     - high
+     - A load or store lookup that hits the drained entry holds the drain
+       back from the next cycle and for three cycles more, which covers the
+       miss, the allocation and the lock. The lock and a read of the entry
+       hold it back from the next cycle. The assertion that no drain hands
+       over a locked line runs in every simulation.
+     - ``pipe_committed_victim_drain_load``, ``vb_committed_miss``,
+       ``random_agents8``

@@ -261,8 +261,10 @@ STV_TEST(meet_a_snoop_marked) {
         EXPECT(env, trace.read_sent != 0,
                "delay %d %s: the line answered with poison and no flush is still held in the L1", delay, name);
       } else {
+        // The writeback buffer takes the flush's line a cycle after it is
+        // offered, so its REQ can leave in the cycle of the snoop answer
         ++from_buffer;
-        EXPECT(env, trace.wb_count == 1 && trace.wb_sent < trace.snoop_answered,
+        EXPECT(env, trace.wb_count == 1 && trace.wb_sent <= trace.snoop_answered,
                "delay %d %s: %d WB_FULL, the first in cycle %llu, and the snoop answered in cycle %llu", delay,
                name, trace.wb_count, (unsigned long long)trace.wb_sent, (unsigned long long)trace.snoop_answered);
       }
