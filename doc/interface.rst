@@ -1634,8 +1634,10 @@ Fabric timeout                                  resent once and logged as FAB_TI
 ==============================================  ==========================================================================================
 
 An abort for TXS_PARITY applies to each thread that is in a transaction. A
-load that finds an uncorrectable error in a write-set line returns LD_ABORTED
-if it is a tracked load of the owner and LD_REPLAY otherwise. A single-bit
+load that finds an uncorrectable error in a write-set line returns LD_REPLAY.
+The load requests the owner's abort in the cycle of its response, so the
+abort notification is valid one cycle after the response, and the same holds
+for the ECC abort of a tracked reader of poison. A single-bit
 error found again before its corrected word is written back is counted
 again. A flash checks the state-word parity of every line it clears
 (section 8).

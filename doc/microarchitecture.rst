@@ -58,10 +58,10 @@ following table.
 Cycle  Work
 =====  ==============================================================================================
 T      request accepted, set index registered into the tag SRAM of the port, state words read, store queue of the thread searched and the youngest overlapping word registered
-T+1    tag compare, state words updated, victim buffer and store buffer search, cross-pipe compares, conflict rules, bank conflict with port 0, R set at the end, bank row launched, queued word aligned
-T+2    bank read, alignment, forwarded bytes merged, syndrome non-zero flag, response registered
+T+1    tag compare, state words updated, victim buffer and store buffer search, cross-pipe compares, conflict rules, bank conflict with port 0, R update and sibling abort registered, bank row launched, queued word aligned
+T+2    bank read, alignment, forwarded bytes merged, syndrome non-zero flag, response registered, R update and sibling abort sent
 T+3    response valid, or correction of the raw word while the pipe holds
-T+4    corrected response valid, corrected word registered for write-back
+T+4    corrected response valid, corrected word registered for write-back, error policy update and abort sent
 T+5    corrected word encoded and queued for write-back
 =====  ==============================================================================================
 
@@ -74,6 +74,22 @@ registered before it is encoded, and its write-back is cancelled by any other
 write to its bank row from the read up to its own write, including the T+4
 cycle. A load that misses is passed to stv_mshr in T+1 and
 returns later through the same pipe, which then takes the port's T slot.
+
+The R update and the sibling abort decided in T+1 leave the load pipe from
+flops in T+2, because the tag answer arrives too late in T+1 for an input of
+another unit. The R bit therefore reaches the state flops at the end of T+2,
+and the lookups that read the state before then check the registers instead.
+The store pipe compares its S1 line with the registered updates and counts a
+match as an R bit already set. A tracked store of the load's own thread can
+then be performed in the cycle in which the R update goes out, and
+``stv_txs`` takes both updates of the line together and counts the line once
+for a constrained transaction. A snoop counts the load in T+2 as in flight. An update of a
+thread that is flashed in T+1 is dropped, as the flash would have cleared the
+bit. The victim choice of stv_tag in T+1 does not see the R bit, but the
+install follows every update of its victim from the answer on, so the bit
+still goes with the line. The update and abort of the error policy leave the
+same way one cycle after the hold, and a load in T+1, or a store in S1 or
+S2, that meets such an invalidate of its line replays or runs again.
 
 3.2 Store pipe and store data buffer
 ------------------------------------

@@ -200,6 +200,7 @@ module stv_req
         .wake_i             (wake_i[p]),
         .wake_ready_o       (wake_ready_o[p]),
         .thread_state_i     (thread_state_i),
+        .flash_i            (flash_i),
         .lookup_valid_o     (lookup_valid_o[p]),
         .lookup_req_o       (lookup_req_o[p]),
         .lookup_rsp_i       (lookup_rsp_i[p]),
@@ -208,6 +209,8 @@ module stv_req
         .update_o           (update_o[p]),
         .abort_valid_o      (abort_valid_o[p]),
         .abort_o            (abort_o[p]),
+        .peer_update_valid_i(update_valid_o[1-p]),
+        .peer_update_i      (update_o[1-p]),
         .miss_valid_o       (miss_valid_o[p]),
         .miss_counted_o     (miss_counted[p]),
         .wake_done_o        (wake_done[p]),
@@ -308,6 +311,8 @@ module stv_req
       .load_t1_i         (probe_t1),
       .load_t2_i         (probe_t2),
       .load_late_i       (probe_late),
+      .ld_update_valid_i (update_valid_o[UpdateLd1:UpdateLd0]),
+      .ld_update_i       (update_o[UpdateLd1:UpdateLd0]),
       .store_probe_o     (store_probe),
       .queue_view_o      (queue_view),
       .queue_empty_o     (queue_empty),
@@ -420,14 +425,18 @@ module stv_req
       |-> ld_row_o[0] == ld_row_o[1]);
 
   // Two ports of this unit never update one line in a cycle, except two
-  // SET_READs from the load ports
+  // SET_READs from the load ports, or a load's SET_READ with the SET_WRITE of
+  // a tracked store of its thread
   for (genvar a = 0; a < 3; a++) begin : gen_assert_update
     for (genvar b = a + 1; b < 3; b++) begin : gen_pair
       a_one_update_per_line :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           update_valid_o[a] && update_valid_o[b]
           && update_o[a].set == update_o[b].set && update_o[a].way == update_o[b].way
-          |-> update_o[a].kind == UPD_SET_READ && update_o[b].kind == UPD_SET_READ);
+          |-> update_o[a].kind == UPD_SET_READ
+              && (update_o[b].kind == UPD_SET_READ
+                  || (b == UpdateSt && update_o[b].kind == UPD_SET_WRITE
+                      && update_o[b].wr == update_o[a].rd)));
     end
   end
 

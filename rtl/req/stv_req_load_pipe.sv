@@ -27,6 +27,7 @@ module stv_req_load_pipe
     output logic       wake_ready_o,
 
     input thread_state_t [Threads-1:0] thread_state_i,
+    input flash_t                      flash_i,
 
     // Lookup, update and abort
     output logic           lookup_valid_o,
@@ -37,6 +38,11 @@ module stv_req_load_pipe
     output line_update_t   update_o,
     output logic           abort_valid_o,
     output abort_req_t     abort_o,
+    // Only an invalidate of the other pipe matters here
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic           peer_update_valid_i,
+    input  line_update_t   peer_update_i,
+    // verilator lint_on UNUSEDSIGNAL
 
     // Miss
     output logic      miss_valid_o,
@@ -349,6 +355,7 @@ module stv_req_load_pipe
   logic                      bank_early;
   logic                      bank_ready;
   logic                      bank_read;
+  logic                      line_dropped;
   logic                      s1_replay;
   kind_e                     s1_kind;
   stage2_t                   s2_d;
@@ -427,8 +434,14 @@ module stv_req_load_pipe
                                       && !s1_q.queue_forward)
                                      || (sdb_early_forward_i.hit && sdb_early_forward_i.poison)));
 
+  // An invalidate of this cycle is not in the lookup answer yet
+  assign line_dropped = (update_valid_o && update_o.kind == UPD_INVALIDATE
+                         && update_o.addr == s1_line)
+                        || (peer_update_valid_i && peer_update_i.kind == UPD_INVALIDATE
+                            && peer_update_i.addr == s1_line);
+
   assign s1_replay = line_error || locked || conflict || bank_conflict || bank_stolen
-                     || store_overlap;
+                     || store_overlap || line_dropped;
 
   always_comb begin
     if (s1_q.error) begin
@@ -457,33 +470,59 @@ module stv_req_load_pipe
 
   // R bit of a tracked hit, and the abort of a sibling that holds the line.
   // In a hold cycle the ports carry the error policy of the held response.
+  logic         update_valid_d;
+  line_update_t update_d;
+  logic         abort_valid_d;
+  abort_req_t   abort_d;
+  logic         read_flashed;
+
   always_comb begin
-    update_valid_o = 1'b0;
-    update_o = '0;
-    abort_valid_o = 1'b0;
-    abort_o = '0;
+    update_valid_d = 1'b0;
+    update_d = '0;
+    abort_valid_d = 1'b0;
+    abort_d = '0;
     if (set_read) begin
-      update_valid_o = 1'b1;
-      update_o.kind = UPD_SET_READ;
-      update_o.set = s1_set;
-      update_o.way = lookup_rsp_i.way;
-      update_o.thread = s1_q.thread;
-      update_o.addr = s1_line;
-      update_o.rd = Threads'(1) << s1_q.thread;
+      update_valid_d = 1'b1;
+      update_d.kind = UPD_SET_READ;
+      update_d.set = s1_set;
+      update_d.way = lookup_rsp_i.way;
+      update_d.thread = s1_q.thread;
+      update_d.addr = s1_line;
+      update_d.rd = Threads'(1) << s1_q.thread;
     end
     if (s1_valid_q && advance && conflict) begin
-      abort_valid_o = 1'b1;
-      abort_o.thread = sibling;
-      abort_o.seq = thread_state_i[sibling].seq;
-      abort_o.cause = CAUSE_CONFLICT_SIB;
-      abort_o.addr_valid = 1'b1;
-      abort_o.addr = s1_line;
+      abort_valid_d = 1'b1;
+      abort_d.thread = sibling;
+      abort_d.seq = thread_state_i[sibling].seq;
+      abort_d.cause = CAUSE_CONFLICT_SIB;
+      abort_d.addr_valid = 1'b1;
+      abort_d.addr = s1_line;
     end
     if (hold_q) begin
-      update_valid_o = fix_update_valid;
-      update_o = fix_update;
-      abort_valid_o = fix_abort_valid;
-      abort_o = fix_abort;
+      update_valid_d = fix_update_valid;
+      update_d = fix_update;
+      abort_valid_d = fix_abort_valid;
+      abort_d = fix_abort;
+    end
+  end
+
+  // The update and abort leave flops in the next cycle, because the tag
+  // answer arrives too late for another unit's input. A flash in this cycle
+  // would have cleared the R bit, so the update of a flashed thread is dropped.
+  assign read_flashed = update_d.kind == UPD_SET_READ
+                        && (flash_i.rollback[update_d.thread] || flash_i.commit[update_d.thread]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      update_valid_o <= 1'b0;
+      update_o <= '0;
+      abort_valid_o <= 1'b0;
+      abort_o <= '0;
+    end else begin
+      update_valid_o <= update_valid_d && !read_flashed;
+      update_o <= update_d;
+      abort_valid_o <= abort_valid_d;
+      abort_o <= abort_d;
     end
   end
 
@@ -694,7 +733,8 @@ module stv_req_load_pipe
   // ===========================================================================
 
   // When another port touches the line in this cycle, the invalidate is
-  // skipped and the error is found again on the replay.
+  // skipped and the error is found again on the replay. The invalidate itself
+  // goes out in the next cycle, and a store that reaches S2 then gives way.
   assign fix_collision = (peer_probe_i.valid && peer_probe_i.addr == line_of(
       rsp_ctx_q.addr
   )) || (store_probe_i.valid && store_probe_i.perform && store_probe_i.addr == line_of(

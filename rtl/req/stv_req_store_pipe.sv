@@ -23,10 +23,7 @@ module stv_req_store_pipe
     input  logic                        txop_ready_i,
     input  logic          [Threads-1:0] txop_done_i,
     input  thread_state_t [Threads-1:0] thread_state_i,
-    // Commit flashes need no action here
-    // verilator lint_off UNUSEDSIGNAL
     input  flash_t                      flash_i,
-    // verilator lint_on UNUSEDSIGNAL
 
     // Lookup, update and abort
     output logic                         lookup_valid_o,
@@ -69,6 +66,10 @@ module stv_req_store_pipe
     input  load_probe_t  [          1:0]                          load_t1_i,
     input  load_probe_t  [          1:0]                          load_t2_i,
     input  load_probe_t  [          1:0]                          load_late_i,
+    // Registered line updates of the load pipes, which reach the flops an
+    // edge later
+    input  logic         [          1:0]                          ld_update_valid_i,
+    input  line_update_t [          1:0]                          ld_update_i,
     output store_probe_t                                          store_probe_o,
     output queue_view_t  [  Threads-1:0][Cfg.StoreQueueDepth-1:0] queue_view_o,
     output logic         [  Threads-1:0]                          queue_empty_o,
@@ -107,6 +108,8 @@ module stv_req_store_pipe
     logic               stop;
     logic               copy;
     logic               installed;
+    logic [Threads-1:0] read;
+    logic               dropped;
   } stage2_t;
 
   typedef struct packed {
@@ -324,9 +327,10 @@ module stv_req_store_pipe
   store_entry_t               s0_entry;
   logic         [Threads-1:0] kill;
 
-  // A thread whose store S2 parks issues nothing in that cycle. The store
+  // A thread whose store S2 may park issues nothing in that cycle. The store
   // it would issue stays queued instead of being killed, and the other
-  // thread gets the lookup.
+  // thread gets the lookup. The hold is taken from S2 flops only, so it also
+  // holds a store that S2 drops or runs again.
   assign issue_open = issue_valid & ~hold;
 
   always_comb begin
@@ -408,6 +412,25 @@ module stv_req_store_pipe
   assign s1_copy = s1_clear && s1_q.entry.tracked && lookup_rsp_i.state.dirty
                    && !lookup_rsp_i.state.wr[s1_q.thread];
 
+  // Load updates of this cycle are missing from the lookup answer. An R bit
+  // counts unless a flash of its thread clears it at this edge.
+  logic [Threads-1:0] s1_read;
+  logic               s1_dropped;
+
+  always_comb begin
+    s1_read = '0;
+    s1_dropped = 1'b0;
+    for (int unsigned p = 0; p < 2; p++) begin
+      if (ld_update_valid_i[p] && ld_update_i[p].addr == s1_line) begin
+        if (ld_update_i[p].kind == UPD_SET_READ) begin
+          s1_read = s1_read | (ld_update_i[p].rd & ~(flash_i.rollback | flash_i.commit));
+        end else begin
+          s1_dropped = 1'b1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_valid_q <= 1'b0;
@@ -430,6 +453,8 @@ module stv_req_store_pipe
       s2_q.stop <= s1_stop;
       s2_q.copy <= s1_copy;
       s2_q.installed <= line_wake_valid_i && line_wake_addr_i == s1_line;
+      s2_q.read <= s1_read;
+      s2_q.dropped <= s1_dropped;
     end
   end
 
@@ -494,12 +519,18 @@ module stv_req_store_pipe
     end
   end
 
-  // Loads whose R bit and stores whose W bit were written after our lookup
+  // Loads whose R bit and stores whose W bit were written after our lookup.
+  // An invalidate of the line in a load pipe's register reaches the flops at
+  // this edge, so the store gives way to it and runs again.
   always_comb begin
-    sibling_load = 1'b0;
-    own_load = 1'b0;
-    yield = 1'b0;
+    sibling_load = s2_q.read[sibling];
+    own_load = s2_q.read[thread];
+    yield = s2_q.dropped;
     for (int unsigned p = 0; p < 2; p++) begin
+      if (ld_update_valid_i[p] && ld_update_i[p].kind == UPD_INVALIDATE
+          && ld_update_i[p].addr == line) begin
+        yield = 1'b1;
+      end
       if (load_t2_i[p].valid && load_t2_i[p].read_set && load_t2_i[p].addr == line) begin
         if (load_t2_i[p].thread == sibling) begin
           sibling_load = 1'b1;
@@ -507,15 +538,17 @@ module stv_req_store_pipe
           own_load = 1'b1;
         end
       end
-      // A tracked load in T+1 sets R in this cycle through its own port. The
-      // store gives way and runs again, so that one line never takes two
-      // updates in a cycle.
+      // A tracked load in T+1 sets R in the next cycle. The store gives way
+      // and runs again, so that the load is ordered first and the store then
+      // meets its R bit. The load's own R flag is not checked, to keep its
+      // tag answer off this path. A load that already has R is a conflict
+      // that this store sees in its lookup or in the load updates, and the
+      // conflict comes first.
       if (load_late_i[p].valid && load_late_i[p].thread == thread
           && load_late_i[p].addr == line) begin
         yield = 1'b1;
       end
-      if (load_t1_i[p].valid && load_t1_i[p].tracked && load_t1_i[p].read_set
-          && load_t1_i[p].addr == line
+      if (load_t1_i[p].valid && load_t1_i[p].tracked && load_t1_i[p].addr == line
           && !(load_t1_i[p].thread == thread && s2_q.entry.tracked)) begin
         yield = 1'b1;
       end
@@ -579,9 +612,7 @@ module stv_req_store_pipe
   for (genvar t = 0; t < Threads; t++) begin : gen_outcome
     logic mine;
     assign mine = s2_valid_q && thread == thread_t'(t);
-    assign hold[t] = mine && (s2_q.stop || (s2_q.copy && !copy_free))
-                     && (!s2_q.entry.tracked || live) && !sibling_conflict && !self_conflict
-                     && !yield && !last_line;
+    assign hold[t] = mine && (s2_q.stop || (s2_q.copy && !copy_free)) && !last_line;
     assign pop[t] = mine && (outcome == OUT_DROP || outcome == OUT_PERFORM);
     assign rewind[t] = mine && outcome == OUT_REWIND;
     assign park[t] = mine && outcome == OUT_PARK;
@@ -955,9 +986,9 @@ module stv_req_store_pipe
   a_one_update :
   assert property (@(posedge clk_i) disable iff (!rst_ni) update_valid_o |-> sdb_push_valid_o);
 
-  // A thread is held back only while its store in S2 parks
-  a_hold_parks :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (hold & ~park & ~flush) == '0);
+  // A thread is held back only while its store in S2 does not perform
+  a_hold_no_perform :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold != '0 |-> !sdb_push_valid_o);
 
   // Loads take queued stores of their own thread, so a queue that holds
   // stores must share the tracking of the thread's loads

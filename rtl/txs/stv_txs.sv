@@ -204,8 +204,8 @@ module stv_txs
   endfunction
 
   // Each update becomes set and clear requests on the planes of its line.
-  // Only the two load ports may meet on a line, both with SET_READ, so their
-  // requests simply combine.
+  // Only the load ports may meet on a line, both with SET_READ or one of them
+  // with the store's SET_WRITE, so their requests simply combine.
   logic [UpdatePorts-1:0]              port_fresh;
   logic [UpdatePorts-1:0]              port_clean;
   logic [UpdatePorts-1:0]              port_downgrade;
@@ -797,6 +797,14 @@ module stv_txs
         assert property (@(posedge clk_i) disable iff (!rst_ni)
             (hit[first] & hit[second]) != '0 |->
             update_i[UpdateMshr].kind == UPD_UPGRADE && update_i[Other].kind == UPD_INVALIDATE);
+      end else if (first <= UpdateLd1 && second == UpdateSt) begin : gen_load_store
+        // A load's registered R update can meet the W update of a tracked
+        // store of its thread
+        a_read_meets_own_write :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            (hit[first] & hit[second]) != '0 |->
+            update_i[first].kind == UPD_SET_READ && update_i[second].kind == UPD_SET_WRITE &&
+            update_i[first].rd == update_i[second].wr);
       end else begin : gen_others
         a_one_port_per_line :
         assert property (@(posedge clk_i) disable iff (!rst_ni) (hit[first] & hit[second]) == '0);

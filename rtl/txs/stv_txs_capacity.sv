@@ -49,15 +49,22 @@ module stv_txs_capacity
     return sets && (kind == UPD_INSTALL || !(old_rd || old_wr));
   endfunction
 
-  logic same_line;
+  logic       same_line;
+  logic [1:0] store_line;
 
   assign same_line = update_i[UpdateLd0].set == update_i[UpdateLd1].set &&
       update_i[UpdateLd0].way == update_i[UpdateLd1].way;
+
+  for (genvar port = UpdateLd0; port <= UpdateLd1; port++) begin : gen_store_line
+    assign store_line[port] = update_i[port].set == update_i[UpdateSt].set &&
+        update_i[port].way == update_i[UpdateSt].way;
+  end
 
   for (genvar thread = 0; thread < Threads; thread++) begin : gen_thread
     logic        [UpdatePorts-1:0] new_line;
     logic                          tracking;
     logic                          shared;
+    logic                          store_shared;
     logic                          full;
     int unsigned                   total;
     int unsigned                   room;
@@ -80,11 +87,14 @@ module stv_txs_capacity
     assign full = total > Limit;
     assign room = full ? 0 : Limit - total;
 
-    // Both load pipes setting R on one line count it once
+    // Both load pipes setting R on one line count it once, and so does a
+    // load's R update that meets the store's W update on the line
     assign shared = new_line[UpdateLd0] && new_line[UpdateLd1] && same_line;
+    assign store_shared = new_line[UpdateSt] && ((new_line[UpdateLd0] && store_line[0]) ||
+        (new_line[UpdateLd1] && store_line[1]));
     assign tracking = thread_state_i[thread].active && thread_state_i[thread].constrained &&
         !thread_state_i[thread].doomed;
-    assign step = $countones(new_line) - int'(shared);
+    assign step = $countones(new_line) - int'(shared) - int'(store_shared);
 
     assign capacity_o[thread] = tracking && !full && step > room;
 
