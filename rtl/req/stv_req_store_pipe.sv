@@ -621,36 +621,51 @@ module stv_req_store_pipe
 
   // Abort requests. An ECC abort from the store buffer takes the port in a
   // cycle that S2 leaves free.
+  logic       abort_valid_d;
+  abort_req_t abort_d;
+
   always_comb begin
-    abort_valid_o = 1'b0;
-    abort_o = '0;
-    abort_o.addr_valid = 1'b1;
-    abort_o.addr = line;
+    abort_valid_d = 1'b0;
+    abort_d = '0;
+    abort_d.addr_valid = 1'b1;
+    abort_d.addr = line;
     if (ecc_abort_valid_i) begin
-      abort_valid_o = 1'b1;
-      abort_o.thread = ecc_abort_thread_i;
-      abort_o.seq = thread_state_i[ecc_abort_thread_i].seq;
-      abort_o.cause = CAUSE_ECC;
-      abort_o.addr = ecc_abort_line_i;
+      abort_valid_d = 1'b1;
+      abort_d.thread = ecc_abort_thread_i;
+      abort_d.seq = thread_state_i[ecc_abort_thread_i].seq;
+      abort_d.cause = CAUSE_ECC;
+      abort_d.addr = ecc_abort_line_i;
     end
     if (s2_valid_q && outcome inside {OUT_REWIND, OUT_PARK}
         && (sibling_conflict || self_conflict)) begin
-      abort_o.addr = line;
+      abort_d.addr = line;
       if (sibling_conflict) begin
-        abort_valid_o = 1'b1;
-        abort_o.thread = sibling;
-        abort_o.seq = thread_state_i[sibling].seq;
-        abort_o.cause = CAUSE_CONFLICT_SIB;
-        abort_o.signature = s2_q.sig[sibling]
+        abort_valid_d = 1'b1;
+        abort_d.thread = sibling;
+        abort_d.seq = thread_state_i[sibling].seq;
+        abort_d.cause = CAUSE_CONFLICT_SIB;
+        abort_d.signature = s2_q.sig[sibling]
             && !(s2_q.hit && (s2_q.state.rd[sibling] || s2_q.state.wr[sibling]));
       end else if (self_conflict) begin
-        abort_valid_o = 1'b1;
-        abort_o.thread = thread;
-        abort_o.seq = thread_state_i[thread].seq;
-        abort_o.cause = CAUSE_CONFLICT_SELF;
-        abort_o.signature = s2_q.sig[thread]
+        abort_valid_d = 1'b1;
+        abort_d.thread = thread;
+        abort_d.seq = thread_state_i[thread].seq;
+        abort_d.cause = CAUSE_CONFLICT_SELF;
+        abort_d.signature = s2_q.sig[thread]
             && !(s2_q.hit && (s2_q.state.rd[thread] || s2_q.state.wr[thread]));
       end
+    end
+  end
+
+  // The request leaves flops in the next cycle, to keep the S2 outcome off
+  // the input of stv_abt
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_valid_o <= 1'b0;
+      abort_o <= '0;
+    end else begin
+      abort_valid_o <= abort_valid_d;
+      abort_o <= abort_d;
     end
   end
 
