@@ -91,11 +91,18 @@ still goes with the line. The update and abort of the error policy leave the
 same way one cycle after the hold, and a load in T+1, or a store in S1 or
 S2, that meets such an invalidate of its line replays or runs again.
 
+The interlock check that stops the bank read of T+1 is made on the line
+looked up in T and registered, so the lock compare stays off the bank port.
+A load whose line is locked in T or in T+1 replays.
+
 3.2 Store pipe and store data buffer
 ------------------------------------
 
 The store pipe has its own tag copy and runs S0 (tag read), S1 (compare,
-hazards and conflicts) and S2 (perform or park). A performed store enters the
+hazards and conflicts) and S2 (perform or park). The abort requests of S2
+leave a register in the next cycle. A thread whose store in S2 could park
+issues nothing into S0 in that cycle, which is judged from the S2 flops
+alone so that the next lookup does not wait for the S2 outcome. A performed store enters the
 8-entry store data buffer, which issues at most one bank read and one bank
 write per cycle, each to a bank the load pipes leave free. A full-word store
 writes without a read. A partial store reads its word, and a two-stage merge

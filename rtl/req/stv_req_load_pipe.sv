@@ -317,11 +317,29 @@ module stv_req_load_pipe
   assign lookup_valid_o = advance ? accept : s1_valid_q;
   assign lookup_req_o.addr = advance ? line_of(s1_d.addr) : line_of(s1_q.addr);
 
+  // Interlocks of the line looked up, for the bank read of the next cycle
+  logic lookup_locked;
+  logic locked_q;
+
+  always_comb begin
+    lookup_locked = 1'b0;
+    for (int unsigned i = 0; i < LockSlots; i++) begin
+      if ((mshr_lock_i[i].valid && mshr_lock_i[i].addr == lookup_req_o.addr)
+          || (snp_lock_i[i].valid && snp_lock_i[i].addr == lookup_req_o.addr)) begin
+        lookup_locked = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
-    end else if (advance) begin
-      s1_valid_q <= accept;
+      locked_q   <= 1'b0;
+    end else begin
+      if (advance) begin
+        s1_valid_q <= accept;
+      end
+      locked_q <= lookup_locked;
     end
   end
 
@@ -440,7 +458,7 @@ module stv_req_load_pipe
                         || (peer_update_valid_i && peer_update_i.kind == UPD_INVALIDATE
                             && peer_update_i.addr == s1_line);
 
-  assign s1_replay = line_error || locked || conflict || bank_conflict || bank_stolen
+  assign s1_replay = line_error || locked || locked_q || conflict || bank_conflict || bank_stolen
                      || store_overlap || line_dropped;
 
   always_comb begin
@@ -461,11 +479,13 @@ module stv_req_load_pipe
   assign set_read = s1_valid_q && advance && !s1_q.error && !s1_doomed && !s1_replay && hit
                     && s1_q.tracked && needs_read && !own_store_write;
   // An interlocked line is not read, so that a load loop on it cannot keep
-  // its bank from the drain or line read that the lock waits for.
+  // its bank from the drain or line read that the lock waits for. The lock
+  // is taken from the lookup cycle to keep the lock compare off the bank
+  // port, and a load whose line is locked in either cycle replays.
   // The hits of both ports come from the tag answer late in T+1, so every
   // other term is gathered first
   assign bank_early = s1_valid_q && advance && !s1_q.error && !s1_doomed && !bank_steal_i[s1_bank];
-  assign bank_ready = bank_early && !locked;
+  assign bank_ready = bank_early && !locked_q;
   assign bank_read = bank_ready && hit && !bank_conflict;
 
   // R bit of a tracked hit, and the abort of a sibling that holds the line.
@@ -536,7 +556,7 @@ module stv_req_load_pipe
   assign early_bank_o = s1_bank;
   assign claim_valid_o = bank_early;
   assign claim_hit_o = hit;
-  assign claim_locked_o = locked;
+  assign claim_locked_o = locked_q;
   assign claim_bank_o = s1_bank;
   assign claim_addr_o = word_of(s1_q.addr);
 

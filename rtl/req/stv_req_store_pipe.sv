@@ -344,9 +344,11 @@ module stv_req_store_pipe
   // A store whose thread has nothing waiting looks its line up in the cycle
   // it is accepted, so that it meets a load of the same cycle at the miss
   // port. Queued stores go first.
+  logic [Threads-1:0] bypass_open;
+
   assign issue_any = |issue_open;
-  assign bypass = accept && st_req_i.op == OP_ST && !issue_any && caught_up[st_req_i.thread]
-                  && !hold[st_req_i.thread];
+  assign bypass_open = ~queue_full & ~txop_pending_q & caught_up & ~hold & {Threads{!issue_any}};
+  assign bypass = st_req_valid_i && st_req_i.op == OP_ST && bypass_open[st_req_i.thread];
   assign s0_valid = issue_any || bypass;
   assign s0_thread = issue_any ? pick : st_req_i.thread;
   assign s0_entry = issue_any ? issue_entry[pick] : push_entry;
