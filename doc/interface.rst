@@ -373,8 +373,10 @@ an entry is freed when its writeback is answered or when the resend of an
 unanswered writeback reaches FAB_TIMEOUT (section 7.6).
 
 For a load or store accepted in cycle T that misses, the REQ of the miss is
-presented in T+4 at the earliest, one cycle of which is the REQ output flop
-of section 7.1. It is later while the L1 holds no REQ
+presented in T+5 at the earliest. One of these cycles is the REQ output flop of
+section 7.1, and one is the miss unit's registered placement of the miss,
+which keeps the writeback search and the request off the paths of the pipes.
+It is later while the L1 holds no REQ
 credit, while a COMP_ACK or the request of another miss goes first, and while
 the line has a writeback in flight (section 8). While another MSHR waits for a
 writeback, a new miss can also wait for its turn to look up the writeback

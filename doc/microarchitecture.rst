@@ -74,6 +74,13 @@ registered before it is encoded, and its write-back is cancelled by any other
 write to its bank row from the read up to its own write, including the T+4
 cycle. A load that misses is passed to stv_mshr in T+1 and
 returns later through the same pipe, which then takes the port's T slot.
+stv_mshr answers the miss from a flop in the next cycle. The load's response
+slot of that cycle holds LD_REPLAY, which is sent when the miss is refused and
+dropped when it is taken, so the answer reaches the core port through one gate.
+The miss table learns of a taken miss in the same cycle, and a store that
+meets a miss of its thread and line still waiting for its answer parks as if
+the miss were taken. A refused miss counts as a release of the table, which
+runs such a store again.
 
 3.2 Store pipe and store data buffer
 ------------------------------------
@@ -169,14 +176,28 @@ home node may still hold that entry's older data.
 3.4 Misses, install and eviction
 --------------------------------
 
-A miss allocates an MSHR, and the MSHR sends its request from its own flops in
-a later cycle, the next one at the earliest. In the allocation cycle the line
-of the first miss is searched in the writeback buffer and among the committed
-victim-buffer entries. An MSHR whose line was found there, or that was
-allocated for a miss other than the first of its cycle, waits. A waiting MSHR
-is searched again in a cycle without a miss, with every MSHR busy or after
-a miss took the search from it, in rotating order, and its request waits for
-the writeback's RSP_COMP. The line moves to the 2-line install buffer when the
+A pipe presents a miss to stv_mshr for one cycle, and stv_mshr decides in that
+cycle whether the miss joins an MSHR or install entry of its line, takes a new
+MSHR, or is refused. The decision is registered. The pipe reads the answer from
+the accept flops in the next cycle, and the entries take the placement in
+that cycle. Every decision counts the placements of the previous cycle as
+made, so their new MSHRs match their lines and are not free, their loads take
+target room, and a swap-back among them holds the victim buffer and its lock.
+A join that meets a hand-over or give-back of its line in the cycle it was
+decided follows the line into its install entry or back to its MSHR. A store
+joining an MSHR placed in the previous cycle does not turn its RD_SHARED into
+RD_UNIQUE, because that request may already be leaving, and it is upgraded
+after the install as for a sent one.
+
+In the cycle after the decision the line of the first new MSHR is searched in
+the writeback buffer and among the committed victim-buffer entries. An MSHR
+whose line was found there, or that was placed for a miss other than the first
+of its cycle, waits. An MSHR whose search finds nothing enters the REQ register
+of stv_mshr at once when no older request waits, and its REQ leaves that
+register two cycles after the miss. A waiting MSHR is searched again in a cycle
+without a new MSHR, or after a new one took the search from it, in rotating
+order picked one cycle ahead, and its request waits for the writeback's
+RSP_COMP. The line moves to the 2-line install buffer when the
 last data beat lands. The MSHR of
 a fill stays busy until its install has a victim way, so an install refused a
 way can hand the line back to it while another line waits for the buffer. An MSHR
@@ -432,6 +453,13 @@ ports.
        a flop in the cycle after the invalidation, and a signature test
        answered in that cycle compares its address with the registered
        test address.
+   * - ``stv_mshr`` ``miss_accept_o``
+     - ``stv_req`` ``miss_accept_i``
+     - 85%
+     - 15%
+     - The accept leaves a flop in the cycle after the miss, and a refused
+       load answers LD_REPLAY in that cycle, so the accept reaches the core's
+       load response port through one gate.
    * - ``stv_txs`` ``parity_error_o``
      - ``stv_abt`` ``txs_parity_error_i``
      - 90%

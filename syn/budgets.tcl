@@ -61,6 +61,11 @@ set stv_budget_splits {
 
   {stv_txs           parity_error_o     0.90}
   {stv_abt           txs_parity_error_i 0.10}
+
+  {stv_mshr           miss_accept_o 0.85}
+  {stv_req            miss_accept_i 0.15}
+  {stv_req_load_pipe  miss_accept_i 0.15}
+  {stv_req_store_pipe miss_accept_i 0.15}
 }
 
 # -----------------------------------------------------------------------------

@@ -200,12 +200,6 @@ module stv_mshr
   line_lock_t                                      copy_wait;
   logic                                            store_retry;
 
-  always_comb begin
-    for (int unsigned p = 0; p < 3; p++) begin
-      join_store[p] = miss_i[p].store;
-    end
-  end
-
   stv_mshr_file #(
       .Cfg(Cfg)
   ) u_file (
@@ -224,6 +218,7 @@ module stv_mshr
       .inst_join_o        (inst_join),
       .inst_join_index_o  (inst_join_index),
       .join_target_o      (join_target),
+      .join_store_o       (join_store),
       .move_ready_i       (move_ready),
       .move_spare_slot_i  (move_spare_slot),
       .move_valid_o       (move_valid),

@@ -30,6 +30,7 @@ module stv_mshr_file
     output logic       [         2:0]                       inst_join_o,
     output logic       [         2:0][InstallIndexBits-1:0] inst_join_index_o,
     output target_t    [         2:0]                       join_target_o,
+    output logic       [         2:0]                       join_store_o,
 
     // Hand-over to the install buffer
     input  logic                           move_ready_i,
@@ -160,6 +161,12 @@ module stv_mshr_file
   logic          [Mshrs-1:0]                  free;
   logic          [Mshrs-1:0]                  vb_active;
 
+  // Oldest MSHR waiting to send, and the line moving to the install buffer
+  logic                                       pending_any;
+  index_t                                     pending_index;
+  logic                                       move;
+  index_t                                     move_index;
+
   // An MSHR whose id still rests after a resend is not allocated, so that a
   // new miss never waits behind the rest. A moved fill is found through its
   // install entry, so its MSHR is neither matched nor allocated.
@@ -173,81 +180,308 @@ module stv_mshr_file
   end
 
   // ===========================================================================
-  // Allocation
+  // Placement decision
   // ===========================================================================
 
-  line_addr_t [      2:0] line;
-  logic       [      2:0] swap_back;
-  logic       [      2:0] new_alloc;
-  index_t     [      2:0] new_index;
-  logic       [      2:0] group_store;
-  logic       [Mshrs-1:0] to_unique;
-  logic                   vb_busy;
+  // A miss is placed in the cycle it is presented, from the entry flops and
+  // the placements of the previous cycle, and the decision is registered.
+  // The entries take it one cycle later, and the pipe learns the answer from
+  // the accept flops in that cycle.
+  logic           [      2:0] accept;
+  line_addr_t     [      2:0] line;
+  logic           [      2:0] swap_back;
+  logic           [      2:0] new_alloc;
+  logic           [      2:0] join_mshr;
+  index_t         [      2:0] place_index;
+  logic           [      2:0] inst_join;
+  install_index_t [      2:0] inst_index;
+  logic           [      2:0] group_store;
+  logic           [Mshrs-1:0] to_unique;
 
-  // Oldest request waiting to be sent
-  logic                   pending_any;
-  index_t                 pending_index;
+  // Placements of the previous cycle
+  logic           [      2:0] accept_q;
+  logic           [      2:0] app_new_q;
+  logic           [      2:0] app_join_q;
+  index_t         [      2:0] app_index_q;
+  logic           [      2:0] app_inst_q;
+  install_index_t [      2:0] app_inst_index_q;
+  logic           [      2:0] app_group_store_q;
+  logic           [      2:0] app_swap_q;
+  logic           [Mshrs-1:0] app_to_unique_q;
+  line_addr_t     [      2:0] app_line_q;
+  logic           [      2:0] app_store_q;
+  logic           [      2:0] app_upgrade_q;
+  thread_t        [      2:0] app_thread_q;
+  target_t        [      2:0] app_target_q;
+  logic           [      2:0] app_owner_write_q;
+  way_t                       app_way_q;
 
-  // Held request, kept stable until the fabric takes it
-  logic                   hold_q;
-  logic                   hold_ack_q;
-  index_t                 hold_index_q;
-  fab_req_t               hold_req_q;
+  // Hand-over and give-back of the previous cycle, which a placement of
+  // that cycle follows
+  logic                       moved_q;
+  index_t                     moved_index_q;
+  install_index_t             moved_entry_q;
+  logic                       yielded_q;
+  index_t                     yielded_index_q;
+  install_index_t             yielded_entry_q;
 
-  assign vb_busy = |vb_active || vb_install_busy_i;
+  logic           [      2:0] app_mshr;
+  index_t         [      2:0] app_mshr_index;
+  logic           [      2:0] app_inst;
+  install_index_t [      2:0] app_inst_index;
 
-  // MSHRs whose RD_SHARED has not left, which a store can still make unique
-  logic [Mshrs-1:0] unsent_shared;
-  logic [Mshrs-1:0] kept;
+  // The install buffer takes a hand-over into its lowest free entry, and only
+  // an entry still waiting for its install gives its line back
+  install_index_t             move_entry;
+  install_index_t             back_entry;
 
+  always_comb begin
+    move_entry = '0;
+    back_entry = '0;
+    for (int e = Installs - 1; e >= 0; e--) begin
+      if (!inst_valid_i[e]) begin
+        move_entry = install_index_t'(e);
+      end
+      if (inst_open_i[e] && inst_addr_i[e] == back_i.addr) begin
+        back_entry = install_index_t'(e);
+      end
+    end
+  end
+
+  // A join to an MSHR that handed its line over follows the line into its
+  // install entry, and a join to an entry that gave its line back follows it
+  // to the MSHR
+  always_comb begin
+    for (int unsigned p = 0; p < 3; p++) begin
+      logic to_inst;
+      logic to_mshr;
+      to_inst           = app_join_q[p] && moved_q && moved_index_q == app_index_q[p];
+      to_mshr           = app_inst_q[p] && yielded_q && yielded_entry_q == app_inst_index_q[p];
+      app_mshr[p]       = app_new_q[p] || (app_join_q[p] && !to_inst) || to_mshr;
+      app_mshr_index[p] = to_mshr ? yielded_index_q : app_index_q[p];
+      app_inst[p]       = (app_inst_q[p] && !to_mshr) || to_inst;
+      app_inst_index[p] = to_inst ? moved_entry_q : app_inst_index_q[p];
+    end
+  end
+
+  // Entries as the decision sees them
+  logic       [   Mshrs-1:0]      app_alloc;
+  line_addr_t [   Mshrs-1:0]      eff_addr;
+  logic       [   Mshrs-1:0]      eff_valid;
+  logic       [   Mshrs-1:0]      eff_free;
+  logic       [   Mshrs-1:0]      eff_unsent;
+  logic       [   Mshrs-1:0]      kept;
+  logic       [   Mshrs-1:0][2:0] room;
+  logic       [Installs-1:0][2:0] inst_room;
+  logic                           vb_busy;
+  logic       [   Mshrs-1:0]      unsent_shared;
+
+  // The MSHR picked for the REQ register in this cycle is no longer unsent.
+  // One placed in the previous cycle may leave at once, so it is not
+  // turned unique either.
   always_comb begin
     for (int unsigned m = 0; m < Mshrs; m++) begin
       unsent_shared[m] = op_q[m] == REQ_RD_SHARED && state_q[m] inside {M_WAIT_WB, M_SEND} &&
-          !(hold_q && !hold_ack_q && hold_index_q == index_t'(m)) &&
           !(pending_any && pending_index == index_t'(m)) && !retried_q[m];
       kept[m] = state_q[m] == M_KEEP;
     end
   end
 
-  logic    [Mshrs-1:0][Targets-1:0] target_valid_d;
-  target_t [Mshrs-1:0][Targets-1:0] target_d;
-  logic    [Mshrs-1:0]              store_d;
+  always_comb begin
+    app_alloc = '0;
+    eff_addr  = addr_q;
+    vb_busy   = |vb_active || vb_install_busy_i;
+    for (int unsigned p = 0; p < 3; p++) begin
+      if (app_new_q[p]) begin
+        app_alloc[app_index_q[p]] = 1'b1;
+        eff_addr[app_index_q[p]]  = app_line_q[p];
+        vb_busy |= app_swap_q[p];
+      end
+    end
+    eff_valid  = valid | app_alloc;
+    eff_free   = free & ~app_alloc;
+    eff_unsent = unsent_shared & ~app_alloc;
+  end
+
+  always_comb begin
+    for (int unsigned m = 0; m < Mshrs; m++) begin
+      int unsigned count;
+      count = 0;
+      for (int unsigned t = 0; t < Targets; t++) begin
+        count += int'(target_valid_q[m][t]);
+      end
+      for (int unsigned p = 0; p < 3; p++) begin
+        if (app_mshr[p] && !app_store_q[p] && app_mshr_index[p] == index_t'(m)) begin
+          count++;
+        end
+      end
+      for (int unsigned k = 0; k < 3; k++) begin
+        room[m][k] = count + k < Targets;
+      end
+    end
+    for (int unsigned e = 0; e < Installs; e++) begin
+      int unsigned count;
+      count = 0;
+      for (int unsigned t = 0; t < Targets; t++) begin
+        count += int'(inst_target_valid_i[e][t]);
+      end
+      for (int unsigned p = 0; p < 3; p++) begin
+        if (app_inst[p] && !app_store_q[p] && app_inst_index[p] == install_index_t'(e)) begin
+          count++;
+        end
+      end
+      for (int unsigned k = 0; k < 3; k++) begin
+        inst_room[e][k] = count + k < Targets;
+      end
+    end
+  end
 
   stv_mshr_alloc #(
       .Cfg(Cfg)
   ) u_alloc (
-      .miss_valid_i       (miss_valid_i),
-      .miss_i             (miss_i),
-      .miss_accept_o      (miss_accept_o),
-      .vb_committed_i     (vb_committed_i),
-      .valid_i            (valid),
-      .free_i             (free),
-      .addr_i             (addr_q),
-      .unsent_shared_i    (unsent_shared),
-      .kept_i             (kept),
-      .vb_busy_i          (vb_busy),
-      .target_valid_i     (target_valid_q),
-      .target_i           (target_q),
-      .store_i            (store_q),
-      .inst_valid_i       (inst_valid_i),
-      .inst_open_i        (inst_open_i),
-      .inst_addr_i        (inst_addr_i),
-      .inst_target_valid_i(inst_target_valid_i),
-      .inst_join_o        (inst_join_o),
-      .inst_join_index_o  (inst_join_index_o),
-      .join_target_o      (join_target_o),
-      .line_o             (line),
-      .swap_back_o        (swap_back),
-      .new_alloc_o        (new_alloc),
-      .new_index_o        (new_index),
-      .group_store_o      (group_store),
-      .to_unique_o        (to_unique),
-      .target_valid_next_o(target_valid_d),
-      .target_next_o      (target_d),
-      .store_next_o       (store_d),
-      .thread_state_i     (thread_state_i),
-      .flash_i            (flash_i)
+      .miss_valid_i   (miss_valid_i),
+      .miss_i         (miss_i),
+      .accept_o       (accept),
+      .vb_committed_i (vb_committed_i),
+      .valid_i        (eff_valid),
+      .free_i         (eff_free),
+      .addr_i         (eff_addr),
+      .unsent_shared_i(eff_unsent),
+      .kept_i         (kept),
+      .room_i         (room),
+      .vb_busy_i      (vb_busy),
+      .inst_valid_i   (inst_valid_i),
+      .inst_open_i    (inst_open_i),
+      .inst_addr_i    (inst_addr_i),
+      .inst_room_i    (inst_room),
+      .line_o         (line),
+      .swap_back_o    (swap_back),
+      .new_alloc_o    (new_alloc),
+      .join_mshr_o    (join_mshr),
+      .index_o        (place_index),
+      .inst_join_o    (inst_join),
+      .inst_index_o   (inst_index),
+      .group_store_o  (group_store),
+      .to_unique_o    (to_unique),
+      .thread_state_i (thread_state_i),
+      .flash_i        (flash_i)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accept_q          <= '0;
+      app_new_q         <= '0;
+      app_join_q        <= '0;
+      app_inst_q        <= '0;
+      app_swap_q        <= '0;
+      app_to_unique_q   <= '0;
+      app_store_q       <= '0;
+      app_index_q       <= '0;
+      app_inst_index_q  <= '0;
+      app_group_store_q <= '0;
+      app_line_q        <= '0;
+      app_upgrade_q     <= '0;
+      app_thread_q      <= '0;
+      app_target_q      <= '0;
+      app_owner_write_q <= '0;
+      app_way_q         <= '0;
+      moved_q           <= 1'b0;
+      moved_index_q     <= '0;
+      moved_entry_q     <= '0;
+      yielded_q         <= 1'b0;
+      yielded_index_q   <= '0;
+      yielded_entry_q   <= '0;
+    end else begin
+      accept_q          <= accept;
+      app_new_q         <= new_alloc;
+      app_join_q        <= join_mshr;
+      app_inst_q        <= inst_join;
+      app_swap_q        <= swap_back & new_alloc;
+      app_to_unique_q   <= to_unique;
+      app_index_q       <= place_index;
+      app_inst_index_q  <= inst_index;
+      app_group_store_q <= group_store;
+      app_line_q        <= line;
+      app_way_q         <= st_way_i;
+      for (int unsigned p = 0; p < 3; p++) begin
+        app_store_q[p] <= miss_i[p].store;
+        app_upgrade_q[p] <= miss_i[p].upgrade && miss_i[p].store;
+        app_thread_q[p] <= miss_i[p].thread;
+        app_target_q[p] <= miss_target(miss_i[p]);
+        app_owner_write_q[p] <= !vb_committed_i[p] && thread_state_i[miss_i[p].thread].active &&
+            !flash_i.commit[miss_i[p].thread];
+        if (flash_i.rollback[miss_i[p].thread]) begin
+          app_target_q[p].tracked <= 1'b0;
+        end
+      end
+      moved_q         <= move;
+      moved_index_q   <= move_index;
+      moved_entry_q   <= move_entry;
+      yielded_q       <= back_valid_i;
+      yielded_index_q <= index_t'(back_i.id);
+      yielded_entry_q <= back_entry;
+    end
+  end
+
+  assign miss_accept_o = accept_q;
+
+  // Joins of install entries take effect with the other placements
+  always_comb begin
+    for (int unsigned p = 0; p < 3; p++) begin
+      inst_join_o[p]       = app_inst[p];
+      inst_join_index_o[p] = app_inst_index[p];
+      join_target_o[p]     = app_target_q[p];
+      join_store_o[p]      = app_store_q[p];
+    end
+  end
+
+  // ===========================================================================
+  // Targets, with the placements and this cycle's rollbacks applied
+  // ===========================================================================
+
+  logic    [Mshrs-1:0][Targets-1:0] target_valid_d;
+  target_t [Mshrs-1:0][Targets-1:0] target_d;
+  logic    [Mshrs-1:0]              store_d;
+
+  always_comb begin
+    target_valid_d = target_valid_q;
+    target_d       = target_q;
+    store_d        = store_q;
+
+    for (int unsigned m = 0; m < Mshrs; m++) begin
+      if (!valid[m]) begin
+        target_valid_d[m] = '0;
+        store_d[m]        = 1'b0;
+      end
+      for (int unsigned t = 0; t < Targets; t++) begin
+        if (flash_i.rollback[target_q[m][t].thread]) begin
+          target_d[m][t].tracked = 1'b0;
+        end
+      end
+    end
+
+    for (int unsigned p = 0; p < 3; p++) begin
+      logic placed;
+      placed = 1'b0;
+      if (app_mshr[p]) begin
+        if (app_store_q[p]) begin
+          store_d[app_mshr_index[p]] = 1'b1;
+        end else begin
+          for (int unsigned t = 0; t < Targets; t++) begin
+            if (!placed && !target_valid_d[app_mshr_index[p]][t]) begin
+              placed                               = 1'b1;
+              target_valid_d[app_mshr_index[p]][t] = 1'b1;
+              target_d[app_mshr_index[p]][t]       = app_target_q[p];
+              if (flash_i.rollback[app_target_q[p].thread]) begin
+                target_d[app_mshr_index[p]][t].tracked = 1'b0;
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
   // ===========================================================================
   // Retry of refused stores
   // ===========================================================================
@@ -256,12 +490,12 @@ module stv_mshr_file
   // once an MSHR is free again.
   logic store_refused_q;
 
-  assign store_retry_o = store_refused_q && |free && !vb_busy;
+  assign store_retry_o = store_refused_q && |eff_free && !vb_busy;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       store_refused_q <= 1'b0;
-    end else if (miss_valid_i[2] && miss_i[2].store && !miss_accept_o[2]) begin
+    end else if (miss_valid_i[2] && miss_i[2].store && !accept[2]) begin
       store_refused_q <= 1'b1;
     end else if (store_retry_o) begin
       store_refused_q <= 1'b0;
@@ -269,25 +503,36 @@ module stv_mshr_file
   end
 
   // ===========================================================================
-  // Writeback search: the first miss of the cycle, else a waiting MSHR
+  // Writeback search: a line placed in the previous cycle, else a waiting MSHR
   // ===========================================================================
 
-  logic               search_for_miss;
-  logic   [      1:0] search_port;
-  logic               search_clear;
-  logic               poll;
-  index_t             poll_index;
-  index_t             poll_ptr_q;
-  logic   [Mshrs-1:0] waiting;
-  logic               poll_owed_q;
+  logic                   search_any;
+  logic                   search_for_miss;
+  logic       [      1:0] search_port;
+  logic                   search_clear;
+  logic                   poll;
+  logic                   poll_found;
+  index_t                 poll_pick;
+  index_t                 poll_index_q;
+  logic                   poll_valid_q;
+  line_addr_t             poll_addr_q;
+  index_t                 poll_ptr_q;
+  logic       [Mshrs-1:0] waiting;
+  logic       [Mshrs-1:0] still_waiting;
+  logic                   poll_owed_q;
 
-  // A miss can take an MSHR only while one is free, so with every MSHR busy
-  // the search polls a waiting MSHR instead. A miss refused by a full MSHR is
-  // offered again every cycle, so the poll gets the search back in the cycle
-  // after a miss took it. A miss in that cycle waits and is polled in turn.
+  // The poll gets the search back in the cycle after a new MSHR took it, so
+  // a stream of misses cannot keep a waiting MSHR from its turn.
   always_comb begin
-    search_for_miss = |miss_valid_i && |free && !(poll_owed_q && |waiting);
-    search_port = miss_valid_i[0] ? 2'd0 : (miss_valid_i[1] ? 2'd1 : 2'd2);
+    search_any  = 1'b0;
+    search_port = '0;
+    for (int p = 2; p >= 0; p--) begin
+      if (app_new_q[p] && !app_swap_q[p]) begin
+        search_any  = 1'b1;
+        search_port = 2'(p);
+      end
+    end
+    search_for_miss = search_any && !(poll_owed_q && |waiting);
   end
 
   always_comb begin
@@ -296,32 +541,58 @@ module stv_mshr_file
     end
   end
 
-  // Rotating pick, so that one long wait does not block the others
+  // The MSHR to poll is picked one cycle ahead, in rotating order so that one
+  // long wait does not block the others, and its line leaves a flop. The
+  // MSHR polled in this cycle is left out of the next pick.
+  assign poll = poll_valid_q && waiting[poll_index_q] && !search_for_miss;
+
   always_comb begin
-    poll       = 1'b0;
-    poll_index = '0;
+    still_waiting = waiting;
+    if (poll) begin
+      still_waiting[poll_index_q] = 1'b0;
+    end
+    poll_found = 1'b0;
+    poll_pick  = '0;
     for (int unsigned step = 0; step < Mshrs; step++) begin
       index_t candidate;
       candidate = index_t'(int'(poll_ptr_q) + step);
-      if (!poll && waiting[candidate]) begin
-        poll       = 1'b1;
-        poll_index = candidate;
+      if (!poll_found && still_waiting[candidate]) begin
+        poll_found = 1'b1;
+        poll_pick  = candidate;
       end
     end
-    poll = poll && !search_for_miss;
   end
 
-  assign wb_search_addr_o = search_for_miss ? line[search_port] : addr_q[poll_index];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      poll_valid_q <= 1'b0;
+      poll_index_q <= '0;
+      poll_addr_q  <= '0;
+    end else begin
+      poll_valid_q <= poll_found;
+      poll_index_q <= poll_pick;
+      poll_addr_q  <= addr_q[poll_pick];
+    end
+  end
+
+  assign wb_search_addr_o = search_for_miss ? app_line_q[search_port] : poll_addr_q;
   assign search_clear = !wb_search_hit_i;
 
   // ===========================================================================
   // Fabric requests
   // ===========================================================================
 
-  fab_req_t pending_req;
-  logic     pick_ack;
-  logic     pick_pending;
-  logic     req_accept;
+  // Requests leave from a register that is loaded when it is empty or taken.
+  // A new MSHR whose search finds no writeback goes straight into it when
+  // nothing older waits, and otherwise waits in M_SEND for its turn.
+  fab_req_t    pending_req;
+  logic        req_valid_q;
+  fab_req_t    req_q;
+  logic        req_load;
+  logic        pick_ack;
+  logic        pick_pending;
+  logic        bypass;
+  fab_req_op_e bypass_op;
 
   function automatic fab_req_t mshr_req(fab_req_op_e op, int unsigned index, line_addr_t addr);
     fab_req_t req;
@@ -332,73 +603,64 @@ module stv_mshr_file
     return req;
   endfunction
 
-  // Requests leave only from the entry flops, so a new MSHR sends one cycle
-  // after its allocation at the earliest. This keeps the pipes' lookup and
-  // the writeback match off the path to the fabric port.
   always_comb begin
     pending_any   = 1'b0;
     pending_index = '0;
     // A RETRY on a resting id waits out the rest without taking the port
     for (int m = Mshrs - 1; m >= 0; m--) begin
-      if (state_q[m] == M_SEND && !id_busy_i[m] &&
-          !(hold_q && !hold_ack_q && hold_index_q == index_t'(m))) begin
+      if (state_q[m] == M_SEND && !id_busy_i[m]) begin
         pending_any   = 1'b1;
         pending_index = index_t'(m);
       end
     end
-    pending_req = mshr_req(op_q[pending_index], int'(pending_index), addr_q[pending_index]);
+    // A store that joined in the previous cycle has made the line unique
+    pending_req = mshr_req(
+      app_to_unique_q[pending_index] ? REQ_RD_UNIQUE : op_q[pending_index],
+      int'(pending_index),
+      addr_q[pending_index]
+    );
   end
 
   always_comb begin
-    pick_ack     = 1'b0;
-    pick_pending = 1'b0;
-    if (!hold_q) begin
-      if (ack_valid_i) begin
-        pick_ack = 1'b1;
-      end else if (pending_any) begin
-        pick_pending = 1'b1;
+    if (app_store_q[search_port] || app_group_store_q[search_port]) begin
+      bypass_op = app_upgrade_q[search_port] ? REQ_UPGRADE : REQ_RD_UNIQUE;
+    end else begin
+      bypass_op = REQ_RD_SHARED;
+    end
+  end
+
+  assign req_load = !req_valid_q || fab_req_ready_i;
+  assign pick_ack = req_load && ack_valid_i;
+  assign pick_pending = req_load && !ack_valid_i && pending_any;
+  assign bypass       = req_load && !ack_valid_i && !pending_any && search_for_miss && search_clear &&
+                        !id_busy_i[app_index_q[search_port]];
+  assign ack_ready_o = pick_ack;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+      req_q       <= '0;
+    end else if (req_load) begin
+      req_valid_q <= pick_ack || pick_pending || bypass;
+      if (pick_ack) begin
+        req_q <= ack_i;
+      end else if (pick_pending) begin
+        req_q <= pending_req;
+      end else begin
+        req_q <= mshr_req(bypass_op, int'(app_index_q[search_port]), app_line_q[search_port]);
       end
     end
   end
 
-  always_comb begin
-    fab_req_valid_o = hold_q || pick_ack || pick_pending;
-    if (hold_q) begin
-      fab_req_o = hold_req_q;
-    end else if (pick_ack) begin
-      fab_req_o = ack_i;
-    end else begin
-      fab_req_o = pending_req;
-    end
-  end
+  assign fab_req_valid_o = req_valid_q;
+  assign fab_req_o       = req_q;
 
-  assign req_accept  = fab_req_valid_o && fab_req_ready_i;
-  assign ack_ready_o = req_accept && (hold_q ? hold_ack_q : pick_ack);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_q       <= 1'b0;
-      hold_ack_q   <= 1'b0;
-      hold_index_q <= '0;
-      hold_req_q   <= '0;
-    end else if (fab_req_valid_o && !fab_req_ready_i && !hold_q) begin
-      hold_q       <= 1'b1;
-      hold_ack_q   <= pick_ack;
-      hold_index_q <= pending_index;
-      hold_req_q   <= fab_req_o;
-    end else if (req_accept) begin
-      hold_q <= 1'b0;
-    end
-  end
-
-  // MSHR whose request left in this cycle
+  // MSHR whose request entered the register in this cycle
   logic   sent;
   index_t sent_index;
 
-  always_comb begin
-    sent       = req_accept && !(hold_q ? hold_ack_q : pick_ack);
-    sent_index = hold_q ? hold_index_q : pending_index;
-  end
+  assign sent       = pick_pending;
+  assign sent_index = pending_index;
 
   // ===========================================================================
   // Answers
@@ -428,8 +690,6 @@ module stv_mshr_file
   logic   ready_any;
   index_t ready_index;
   logic   move_bypass;
-  index_t move_index;
-  logic   move;
   logic   move_keep;
 
   // Ready lines take turns from a rotating start, so that no MSHR waits
@@ -474,14 +734,14 @@ module stv_mshr_file
     end
   end
 
-  // Lines dropped in the previous cycle. A store's lookup read the line as
-  // shared before such a drop was written, so an UPGRADE allocated now must
-  // start lost, as must one whose line is dropped in its allocation cycle.
+  // Lines dropped in the two cycles before. A store's lookup read the line as
+  // shared before such a drop was written, so an UPGRADE placed then must
+  // start lost, as must one whose line is dropped while it is placed.
   localparam int unsigned DropSlots = UpdatePorts + 1;
 
-  logic       [DropSlots-1:0] drop_valid_q;
-  line_addr_t [DropSlots-1:0] drop_addr_q;
-  logic       [          2:0] alloc_dropped;
+  logic       [1:0][DropSlots-1:0] drop_valid_q;
+  line_addr_t [1:0][DropSlots-1:0] drop_addr_q;
+  logic       [2:0]                alloc_dropped;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -489,20 +749,25 @@ module stv_mshr_file
       drop_addr_q  <= '0;
     end else begin
       for (int unsigned port = 0; port < UpdatePorts; port++) begin
-        drop_valid_q[port] <= update_all_valid_i[port] && update_all_i[port].kind == UPD_INVALIDATE;
-        drop_addr_q[port] <= update_all_i[port].addr;
+        drop_valid_q[0][port] <= update_all_valid_i[port] &&
+                                 update_all_i[port].kind == UPD_INVALIDATE;
+        drop_addr_q[0][port] <= update_all_i[port].addr;
       end
-      drop_valid_q[UpdatePorts] <= evict_i;
-      drop_addr_q[UpdatePorts]  <= evict_addr_i;
+      drop_valid_q[0][UpdatePorts] <= evict_i;
+      drop_addr_q[0][UpdatePorts]  <= evict_addr_i;
+      drop_valid_q[1]              <= drop_valid_q[0];
+      drop_addr_q[1]               <= drop_addr_q[0];
     end
   end
 
   always_comb begin
     for (int unsigned p = 0; p < 3; p++) begin
-      alloc_dropped[p] = (evict_i && evict_addr_i == line[p]) ||
-          line_dropped(line[p], update_all_valid_i, update_all_i);
-      for (int unsigned slot = 0; slot < DropSlots; slot++) begin
-        alloc_dropped[p] |= drop_valid_q[slot] && drop_addr_q[slot] == line[p];
+      alloc_dropped[p] = (evict_i && evict_addr_i == app_line_q[p]) ||
+          line_dropped(app_line_q[p], update_all_valid_i, update_all_i);
+      for (int unsigned age = 0; age < 2; age++) begin
+        for (int unsigned slot = 0; slot < DropSlots; slot++) begin
+          alloc_dropped[p] |= drop_valid_q[age][slot] && drop_addr_q[age][slot] == app_line_q[p];
+        end
       end
     end
   end
@@ -568,8 +833,8 @@ module stv_mshr_file
       vb_addr_q <= '0;
     end else begin
       for (int unsigned p = 0; p < 3; p++) begin
-        if (new_alloc[p] && swap_back[p]) begin
-          vb_addr_q <= line[p];
+        if (app_swap_q[p]) begin
+          vb_addr_q <= app_line_q[p];
         end
       end
     end
@@ -585,8 +850,22 @@ module stv_mshr_file
   // The lock stays up while the line waits in M_READY for the install buffer,
   // because the install entry's own lock rises only after the move and a
   // snoop planned in between would find the line nowhere
-  assign vb_lock_o.valid = vb_lock_any;
-  assign vb_lock_o.addr = vb_addr_q;
+  // A swap-back placed in the previous cycle holds the lock already, so that
+  // it rises in the cycle after the miss as before the placement was
+  // registered
+  line_addr_t vb_app_line;
+
+  always_comb begin
+    vb_app_line = vb_addr_q;
+    for (int unsigned p = 0; p < 3; p++) begin
+      if (app_swap_q[p]) begin
+        vb_app_line = app_line_q[p];
+      end
+    end
+  end
+
+  assign vb_lock_o.valid = vb_lock_any || |app_swap_q;
+  assign vb_lock_o.addr  = vb_app_line;
 
   // ===========================================================================
   // State
@@ -624,49 +903,56 @@ module stv_mshr_file
       store_q        <= store_d;
 
       if (poll) begin
-        poll_ptr_q <= (int'(poll_index) == Mshrs - 1) ? '0 : poll_index + 1'b1;
+        poll_ptr_q <= (int'(poll_index_q) == Mshrs - 1) ? '0 : poll_index_q + 1'b1;
       end
       poll_owed_q <= search_for_miss && |waiting;
 
       // New MSHRs
       for (int unsigned p = 0; p < 3; p++) begin
-        if (new_alloc[p]) begin
-          addr_q[new_index[p]] <= line[p];
-          lost_q[new_index[p]] <= miss_i[p].upgrade && miss_i[p].store && alloc_dropped[p];
-          beats_q[new_index[p]] <= '0;
-          cancel_q[new_index[p]] <= 1'b0;
-          retried_q[new_index[p]] <= 1'b0;
-          error_q[new_index[p]] <= 1'b0;
-          vb_q[new_index[p]] <= swap_back[p];
-          owner_q[new_index[p]] <= miss_i[p].thread;
-          way_q[new_index[p]] <= st_way_i;
-          owner_write_q[new_index[p]] <= !vb_committed_i[p] &&
-              thread_state_i[miss_i[p].thread].active && !flash_i.commit[miss_i[p].thread];
-          if (miss_i[p].store || group_store[p]) begin
-            op_q[new_index[p]] <= (miss_i[p].upgrade && miss_i[p].store) ? REQ_UPGRADE :
-                                                                          REQ_RD_UNIQUE;
+        if (app_new_q[p]) begin
+          index_t  m;
+          thread_t owner;
+          m     = app_index_q[p];
+          owner = app_thread_q[p];
+          addr_q[m] <= app_line_q[p];
+          lost_q[m] <= app_upgrade_q[p] && alloc_dropped[p];
+          beats_q[m] <= '0;
+          cancel_q[m] <= 1'b0;
+          retried_q[m] <= 1'b0;
+          error_q[m] <= 1'b0;
+          vb_q[m] <= app_swap_q[p];
+          owner_q[m] <= owner;
+          way_q[m] <= app_way_q;
+          owner_write_q[m] <= app_owner_write_q[p] && !flash_i.commit[owner] &&
+              !flash_i.rollback[owner];
+          if (app_store_q[p] || app_group_store_q[p]) begin
+            op_q[m] <= app_upgrade_q[p] ? REQ_UPGRADE : REQ_RD_UNIQUE;
           end else begin
-            op_q[new_index[p]] <= REQ_RD_SHARED;
+            op_q[m] <= REQ_RD_SHARED;
           end
-          if (swap_back[p]) begin
-            state_q[new_index[p]] <= M_VB_READ;
+          // A rollback in this cycle ends a swap-back as it would a started one
+          if (app_swap_q[p] && flash_i.rollback[owner]) begin
+            state_q[m] <= M_READY;
+            kind_q[m]  <= INSTALL_DROP;
+          end else if (app_swap_q[p]) begin
+            state_q[m] <= M_VB_READ;
           end else if (search_for_miss && p == int'(search_port) && search_clear) begin
-            state_q[new_index[p]] <= M_SEND;
+            state_q[m] <= bypass ? M_OUT : M_SEND;
           end else begin
-            state_q[new_index[p]] <= M_WAIT_WB;
+            state_q[m] <= M_WAIT_WB;
           end
         end
       end
 
       for (int unsigned m = 0; m < Mshrs; m++) begin
-        if (to_unique[m]) begin
+        if (app_to_unique_q[m]) begin
           op_q[m] <= REQ_RD_UNIQUE;
         end
       end
 
       // Writeback wait over
       if (poll && search_clear) begin
-        state_q[poll_index] <= M_SEND;
+        state_q[poll_index_q] <= M_SEND;
       end
 
       // Request sent
@@ -851,7 +1137,27 @@ module stv_mshr_file
   ));
 
   a_alloc_on_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) new_alloc[0] |-> !valid[new_index[0]]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) app_new_q[0] |-> !valid[app_index_q[0]]);
+
+  // Every answer belongs to a miss presented in the cycle before
+  for (genvar p = 0; p < 3; p++) begin : gen_assert_miss
+    a_accept_answers_miss :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) miss_accept_o[p] |-> $past(
+        miss_valid_i[p]
+    ));
+  end
+
+  a_placed_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(app_mshr[0] && app_inst[0]) && !(app_mshr[1] && app_inst[1]) &&
+      !(app_mshr[2] && app_inst[2]));
+
+  a_join_live_mshr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      app_mshr[0] |-> valid[app_mshr_index[0]] || app_alloc[app_mshr_index[0]]);
+
+  a_bypass_free_register :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bypass |-> !pick_ack && !pick_pending);
 
   a_answer_for_live_mshr :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

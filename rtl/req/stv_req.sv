@@ -142,6 +142,8 @@ module stv_req
   logic         [        1:0]                          wake_done;
   thread_t      [        1:0]                          miss_thread;
   line_addr_t   [        1:0]                          miss_line;
+  logic         [        1:0]                          miss_wait;
+  logic         [        1:0]                          miss_refused;
   thread_t                                             pending_thread;
   line_addr_t                                          pending_line;
   logic                                                pending_load;
@@ -211,6 +213,10 @@ module stv_req
         .miss_valid_o       (miss_valid_o[p]),
         .miss_counted_o     (miss_counted[p]),
         .wake_done_o        (wake_done[p]),
+        .miss_wait_o        (miss_wait[p]),
+        .miss_refused_o     (miss_refused[p]),
+        .miss_thread_o      (miss_thread[p]),
+        .miss_line_o        (miss_line[p]),
         .miss_o             (miss_o[p]),
         .miss_accept_i      (miss_accept_i[p]),
         .mshr_lock_i        (mshr_lock_i),
@@ -342,11 +348,6 @@ module stv_req
   // Loads waiting for a wake
   // ===========================================================================
 
-  for (genvar p = 0; p < 2; p++) begin : gen_miss_line
-    assign miss_thread[p] = miss_o[p].thread;
-    assign miss_line[p]   = miss_o[p].addr[PaddrBits-1:OffsetBits];
-  end
-
   stv_req_miss_table #(
       .Entries(Cfg.Mshrs + Cfg.InstallEntries + 2)
   ) u_miss_table (
@@ -356,6 +357,8 @@ module stv_req
       .done_i        (wake_done),
       .thread_i      (miss_thread),
       .line_i        (miss_line),
+      .wait_i        (miss_wait),
+      .refused_i     (miss_refused),
       .query_thread_i(pending_thread),
       .query_line_i  (pending_line),
       .query_hit_o   (pending_load),

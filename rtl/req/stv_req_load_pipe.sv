@@ -38,13 +38,18 @@ module stv_req_load_pipe
     output logic           abort_valid_o,
     output abort_req_t     abort_o,
 
-    // Miss
-    output logic      miss_valid_o,
-    // Load misses taken and woken loads that have read their word
-    output logic      miss_counted_o,
-    output logic      wake_done_o,
-    output miss_req_t miss_o,
-    input  logic      miss_accept_i,
+    // Miss, answered in the next cycle
+    output logic       miss_valid_o,
+    output miss_req_t  miss_o,
+    input  logic       miss_accept_i,
+    // Load misses taken and woken loads that have read their word, a miss
+    // that waits for its answer, and a refused one
+    output logic       miss_counted_o,
+    output logic       wake_done_o,
+    output logic       miss_wait_o,
+    output logic       miss_refused_o,
+    output thread_t    miss_thread_o,
+    output line_addr_t miss_line_o,
 
     // Interlocks and cross-pipe state
     input  line_lock_t   [LockSlots-1:0]                          mshr_lock_i,
@@ -244,7 +249,7 @@ module stv_req_load_pipe
     if (!rst_ni) begin
       miss_tracked_q <= '0;
     end else if (miss_counted_o) begin
-      miss_tracked_q[s2_q.thread][s2_q.id] <= s2_q.tracked;
+      miss_tracked_q[rsp_ctx_q.thread][rsp_ctx_q.id] <= rsp_ctx_q.tracked;
     end
   end
 
@@ -567,7 +572,6 @@ module stv_req_load_pipe
   logic         complete;
   load_status_e s2_status;
   word_t        s2_data;
-  logic         s2_respond;
 
   // A load held in T+2 keeps the forwarding answer of its hold cycle, so
   // that a store performed during the hold, and ordered after the load,
@@ -594,8 +598,6 @@ module stv_req_load_pipe
   assign forward_covers = (s2_bytes & ~forward_mask) == '0 || s2_q.queue_forward;
 
   assign miss_valid_o = complete && s2_q.kind == KIND_MISS;
-  assign miss_counted_o = miss_valid_o && miss_accept_i && !s2_q.wake;
-  assign wake_done_o = complete && s2_q.wake && !(miss_valid_o && miss_accept_i);
 
   always_comb begin
     miss_o = '0;
@@ -617,16 +619,12 @@ module stv_req_load_pipe
 
   always_comb begin
     s2_status = LD_OK;
-    s2_data = '0;
-    s2_respond = 1'b1;
+    s2_data   = '0;
     unique case (s2_q.kind)
       KIND_ERROR:   s2_status = LD_ERROR;
       KIND_ABORTED: s2_status = LD_ABORTED;
       KIND_REPLAY:  s2_status = LD_REPLAY;
-      KIND_MISS: begin
-        s2_status  = LD_REPLAY;
-        s2_respond = !miss_accept_i;
-      end
+      KIND_MISS:    s2_status = LD_REPLAY;
       default: begin
         if (forward_replay) begin
           s2_status = LD_REPLAY;
@@ -755,7 +753,7 @@ module stv_req_load_pipe
     end else if (hold_q) begin
       rsp_pending_q <= 1'b0;
     end else begin
-      rsp_valid_q   <= complete && s2_respond;
+      rsp_valid_q   <= complete;
       rsp_pending_q <= hold_d;
     end
   end
@@ -780,7 +778,31 @@ module stv_req_load_pipe
       thread_state_i[rsp_ctx_q.thread], rsp_ctx_q.seq
   );
 
-  assign ld_rsp_valid_o = rsp_valid_q && !rsp_pending_q;
+  // A miss holds its response slot with LD_REPLAY until the MSHR answers in
+  // the next cycle, and an accept empties the slot
+  logic rsp_miss_q;
+  logic rsp_done_q;
+  logic rsp_taken;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_miss_q <= 1'b0;
+      rsp_done_q <= 1'b0;
+    end else begin
+      rsp_miss_q <= miss_valid_o;
+      rsp_done_q <= complete;
+    end
+  end
+
+  assign rsp_taken      = rsp_miss_q && miss_accept_i;
+  assign miss_counted_o = rsp_taken && !rsp_ctx_q.wake;
+  assign wake_done_o    = rsp_done_q && rsp_ctx_q.wake && !rsp_taken;
+  assign miss_wait_o    = rsp_miss_q && !rsp_ctx_q.wake;
+  assign miss_refused_o = rsp_miss_q && !miss_accept_i;
+  assign miss_thread_o  = rsp_ctx_q.thread;
+  assign miss_line_o    = line_of(rsp_ctx_q.addr);
+
+  assign ld_rsp_valid_o = rsp_valid_q && !rsp_pending_q && !rsp_taken;
   always_comb begin
     ld_rsp_o = '0;
     ld_rsp_o.thread = rsp_ctx_q.thread;
@@ -819,10 +841,20 @@ module stv_req_load_pipe
   a_miss_only_on_complete :
   assert property (@(posedge clk_i) disable iff (!rst_ni) miss_valid_o |-> advance);
 
-  // Every load that is not taken by an MSHR answers within two cycles of T+2
+  // Every load that is not a miss answers within two cycles of T+2
   a_hit_responds :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      complete && s2_respond |=> ##[0:1] ld_rsp_valid_o);
+      complete && s2_q.kind != KIND_MISS |=> ##[0:1] ld_rsp_valid_o);
+
+  // A miss waits in the response slot for its answer, and a refused one
+  // answers there
+  a_miss_waits_answer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      miss_valid_o |=> rsp_miss_q && rsp_valid_q && !rsp_pending_q && !hold_q);
+
+  a_refused_miss_responds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_miss_q && !miss_accept_i |-> ld_rsp_valid_o && rsp_status_q == LD_REPLAY);
 
   a_response_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ld_rsp_valid_o |-> !$isunknown(ld_rsp_o));

@@ -15,6 +15,10 @@ module stv_req_miss_table
     input logic       [1:0] done_i,
     input thread_t    [1:0] thread_i,
     input line_addr_t [1:0] line_i,
+    // A miss of that line and thread waiting for the MSHR's answer, and a
+    // refused one
+    input logic       [1:0] wait_i,
+    input logic       [1:0] refused_i,
 
     // The store in S2 waits while an older load of its thread is pending
     input  thread_t    query_thread_i,
@@ -178,7 +182,7 @@ module stv_req_miss_table
         end
       end
       count_q <= count_next;
-      released_q <= release_mask != '0 || overflow_done != '0;
+      released_q <= release_mask != '0 || overflow_done != '0 || refused_i != '0;
     end
   end
 
@@ -195,10 +199,17 @@ module stv_req_miss_table
 
   // The release is registered to keep the MSHR's accept off the store wake
   // path. A store that parks in the release cycle is woken one cycle later.
+  // A refused miss counts as a release, because a store can have parked on
+  // it while it waited for its answer.
   assign released_o = released_q;
 
   always_comb begin
     query_hit_o = overflow_q[query_thread_i] != '0;
+    for (int unsigned p = 0; p < 2; p++) begin
+      if (wait_i[p] && thread_i[p] == query_thread_i && line_i[p] == query_line_i) begin
+        query_hit_o = 1'b1;
+      end
+    end
     for (int unsigned e = 0; e < Entries; e++) begin
       if (valid_q[e] && thread_q[e] == query_thread_i && line_q[e] == query_line_i) begin
         query_hit_o = 1'b1;

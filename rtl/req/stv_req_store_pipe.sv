@@ -136,7 +136,8 @@ module stv_req_store_pipe
   logic                       park_line;
   logic                       park_level;
   logic         [Threads-1:0] level_clear;
-  logic                       refused_q;
+  logic                       miss_sent_q;
+  logic                       refused;
   thread_t                    refused_thread_q;
   logic         [Threads-1:0] flush;
   logic         [Threads-1:0] queue_tracked_q;
@@ -198,7 +199,7 @@ module stv_req_store_pipe
         .park_line_i      (park_line),
         .park_level_i     (park_level),
         .level_clear_i    (level_clear[t]),
-        .refused_i        (refused_q && refused_thread_q == thread_t'(t)),
+        .refused_i        (refused && refused_thread_q == thread_t'(t)),
         .line_wake_valid_i(mshr_line_valid_i),
         .line_wake_addr_i (mshr_line_addr_i),
         .view_o           (queue_view_o[t])
@@ -819,9 +820,9 @@ module stv_req_store_pipe
   // lost UPGRADE alike. If the line was installed after the lookup, or its
   // wake comes in the park cycle, the store is run again at once, because
   // nothing else would wake it. A refused miss waits for an MSHR to come
-  // free. The queue learns of the refusal one cycle after the park, to keep
-  // the MSHR's accept off the park path, and the MSHR's retry comes one
-  // cycle later at the earliest.
+  // free. The MSHR answers in the cycle after the park, so the queue learns
+  // of the refusal then, and the MSHR's retry comes one cycle later at the
+  // earliest.
   always_comb begin
     park_wake  = '1;
     park_woken = store_wake_i != '0;
@@ -844,13 +845,15 @@ module stv_req_store_pipe
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      refused_q <= 1'b0;
+      miss_sent_q <= 1'b0;
       refused_thread_q <= '0;
     end else begin
-      refused_q <= miss_valid_o && !miss_accept_i;
+      miss_sent_q <= miss_valid_o;
       refused_thread_q <= thread;
     end
   end
+
+  assign refused = miss_sent_q && !miss_accept_i;
 
   // Perform
   assign sdb_push_valid_o = s2_valid_q && outcome == OUT_PERFORM;

@@ -127,7 +127,7 @@ STV_TEST(mshr_join_at_hand_over) {
 
 // With REQ credits held, no COMP_ACK or other miss waiting and no writeback
 // of the line, a load miss and a store miss accepted in cycle T must present
-// their request in T+4, the earliest cycle that the misses section of the
+// their request in T+5, the earliest cycle that the misses section of the
 // interface specification allows.
 STV_TEST(mshr_miss_request_latency) {
   bring_up(env);
@@ -147,7 +147,7 @@ STV_TEST(mshr_miss_request_latency) {
     const long long after = (long long)sent.cycle - (long long)miss->first_accept;
     printf("mshr_miss_request_latency: %s miss accepted in T, %s in T+%lld\n", store ? "store" : "load",
            req_name(sent.req.op), after);
-    EXPECT(env, after == 4, "the %s miss presented its %s in T+%lld, T+4 expected", store ? "store" : "load",
+    EXPECT(env, after == 5, "the %s miss presented its %s in T+%lld, T+5 expected", store ? "store" : "load",
            req_name(sent.req.op), after);
   }
   env.per_cycle = nullptr;

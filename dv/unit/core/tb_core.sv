@@ -457,11 +457,20 @@ module tb_core
   end
   assign miss_accept = {3{!miss_refuse_q}};
 
+  // The accept answers the miss of the cycle before
+  logic      [2:0] miss_valid_q;
+  miss_req_t [2:0] miss_q;
+
+  always @(posedge clk) begin
+    miss_valid_q <= rst_n ? miss_valid : '0;
+    miss_q       <= miss;
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       for (int unsigned p = 0; p < 3; p++) begin
-        if (miss_valid[p] && miss_accept[p]) begin
-          miss_queue.push_back(miss[p]);
+        if (miss_valid_q[p] && miss_accept[p]) begin
+          miss_queue.push_back(miss_q[p]);
           miss_count++;
         end
       end
@@ -1139,14 +1148,14 @@ module tb_core
         end
         miss_parked[thread] = 1'b0;
       end
-      if (wake_check && miss_valid[LookupSt] && miss_accept[LookupSt]) begin
+      if (wake_check && miss_valid_q[LookupSt] && miss_accept[LookupSt]) begin
         line_addr_t line;
-        line = miss[LookupSt].addr[PaddrBits-1:OffsetBits];
+        line = miss_q[LookupSt].addr[PaddrBits-1:OffsetBits];
         store_misses++;
-        if (!(install_cycle.exists(line) && cycle - install_cycle[line] <= 3)) begin
-          miss_parked[miss[LookupSt].thread] = 1'b1;
-          miss_line_q[miss[LookupSt].thread] = line;
-          miss_park_cycle[miss[LookupSt].thread] = cycle;
+        if (!(install_cycle.exists(line) && cycle - 1 - install_cycle[line] <= 3)) begin
+          miss_parked[miss_q[LookupSt].thread] = 1'b1;
+          miss_line_q[miss_q[LookupSt].thread] = line;
+          miss_park_cycle[miss_q[LookupSt].thread] = cycle - 1;
         end
       end
     end

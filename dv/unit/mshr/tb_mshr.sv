@@ -617,6 +617,13 @@ module tb_mshr;
   plan_t plan_next[3];
   plan_t plan_stage[3];
   plan_t plan[3];
+  // The miss of the previous cycle, and the one that the accept answers
+  plan_t plan_prev[3];
+  logic      [2:0] miss_valid_prev;
+  miss_req_t [2:0] miss_prev;
+  plan_t plan_answered[3];
+  logic      [2:0] miss_valid_answered;
+  miss_req_t [2:0] miss_answered;
   int    victim_rsp_due;
   int    victim_accept_cycle;
   victim_rsp_t victim_rsp_next;
@@ -965,14 +972,14 @@ module tb_mshr;
     if (fab_rsp_valid && u_fab.u_track.addr_q[fab_rsp.id] == debug_line)
       $display("%0d RSP op %0d id %0d", cycle, fab_rsp.op, fab_rsp.id);
     for (int p = 0; p < 3; p++)
-    if (miss_valid[p] && miss[p].addr[PaddrBits-1:OffsetBits] == debug_line)
+    if (miss_valid_answered[p] && miss_answered[p].addr[PaddrBits-1:OffsetBits] == debug_line)
       $display(
           "%0d MISS port %0d thread %0d id %0d store %0d accept %0d",
-          cycle,
+          cycle - 1,
           p,
-          miss[p].thread,
-          miss[p].id,
-          miss[p].store,
+          miss_answered[p].thread,
+          miss_answered[p].id,
+          miss_answered[p].store,
           miss_accept[p]
       );
     for (int p = 0; p < 2; p++)
@@ -1147,18 +1154,18 @@ module tb_mshr;
       fatal_seen++;
     end
 
-    // Misses
+    // Misses, answered one cycle after they are presented
     for (int unsigned p = 0; p < 3; p++) begin
-      if (miss_valid[p] && miss_accept[p] && !miss[p].store) begin
+      if (miss_valid_answered[p] && miss_accept[p] && !miss_answered[p].store) begin
         pending_load_t load;
-        int key = int'({miss[p].thread, miss[p].id});
+        int key = int'({miss_answered[p].thread, miss_answered[p].id});
         if (loads.exists(key)) fail($sformatf("load id %0d reused while waiting", key));
-        load.line         = miss[p].addr[PaddrBits-1:OffsetBits];
-        load.offset       = miss[p].addr[OffsetBits-1:0];
-        load.size         = miss[p].size;
+        load.line         = miss_answered[p].addr[PaddrBits-1:OffsetBits];
+        load.offset       = miss_answered[p].addr[OffsetBits-1:0];
+        load.size         = miss_answered[p].size;
         load.port         = p == 1;
-        load.tracked      = miss[p].tracked;
-        load.seq          = miss[p].seq;
+        load.tracked      = miss_answered[p].tracked;
+        load.seq          = miss_answered[p].seq;
         load.accepted     = cycle;
         load.error        = 1'b0;
         load.cached       = find_way(load.line) >= 0;
@@ -1166,12 +1173,12 @@ module tb_mshr;
         load.last_install = install_cycle.exists(load.line) ? install_cycle[load.line] : -1;
         loads[key]        = load;
         loads_accepted++;
-      end else if (miss_valid[p] && miss_accept[p]) begin
+      end else if (miss_valid_answered[p] && miss_accept[p]) begin
         parked_store_t store;
-        store.thread  = miss[p].thread;
-        store.line    = miss[p].addr[PaddrBits-1:OffsetBits];
-        store.tracked = miss[p].tracked;
-        store.seq     = miss[p].seq;
+        store.thread  = miss_answered[p].thread;
+        store.line    = miss_answered[p].addr[PaddrBits-1:OffsetBits];
+        store.tracked = miss_answered[p].tracked;
+        store.seq     = miss_answered[p].seq;
         parked.push_back(store);
       end
     end
@@ -1844,6 +1851,9 @@ module tb_mshr;
   line_addr_t meet_line;
 
   function automatic void cycle_check();
+    plan_answered       = plan_prev;
+    miss_valid_answered = miss_valid_prev;
+    miss_answered       = miss_prev;
     sample_cycle();
     if (meet_armed && update_valid && update.kind == UPD_UPGRADE && update.addr == meet_line) begin
       int unsigned set = int'(update.set);
@@ -1855,10 +1865,13 @@ module tb_mshr;
       meet_armed            = 1'b0;
     end
     for (int unsigned p = 0; p < 3; p++) begin
-      if (plan[p].valid && plan[p].req.store && !miss_accept[p]) begin
-        parked.push_back(store_of(plan[p].req));
+      if (plan_answered[p].valid && plan_answered[p].req.store && !miss_accept[p]) begin
+        parked.push_back(store_of(plan_answered[p].req));
       end
     end
+    plan_prev       = plan;
+    miss_valid_prev = miss_valid;
+    miss_prev       = miss;
     if (store_wake || line_wake_valid) retry_stores();
     check_id_rest();
     apply_flash();
@@ -1874,8 +1887,10 @@ module tb_mshr;
     return store;
   endfunction
 
-  // A directed miss is presented two cycles after it is planned
+  // A directed miss is presented two cycles after it is planned and answered
+  // one cycle later
   task automatic issue();
+    one_cycle();
     one_cycle();
     one_cycle();
   endtask
@@ -2062,6 +2077,7 @@ module tb_mshr;
     // A snoop takes the shared line after the store's lookup, before the
     // home takes the upgrade
     cache[line[1:0]][way].valid = 1'b0;
+    one_cycle();
     one_cycle();
     if (!miss_accept[2]) fail("upgrade refused");
     wait_idle(5000);
@@ -2321,7 +2337,8 @@ module tb_mshr;
       plan_load(0, 0, line, 1'b0);
       plan_load(1, 1, line, 1'b0);
       one_cycle();
-      if (miss_valid[0] && miss_accept[0] && miss[0].addr[PaddrBits-1:OffsetBits] == line) begin
+      if (miss_valid_answered[0] && miss_accept[0] &&
+          miss_answered[0].addr[PaddrBits-1:OffsetBits] == line) begin
         fail("wb_poll_busy: fifth load to one line accepted");
       end
       if (mshr_req_valid && mshr_req_ready && mshr_req.addr == line) begin
@@ -2529,7 +2546,8 @@ module tb_mshr;
     reset_release = cycle + 1;
     credit_hold = cycle + 12;
     one_cycle();
-    accepted_first = miss_valid[0] && miss_accept[0];
+    one_cycle();
+    accepted_first = miss_valid_answered[0] && miss_accept[0];
     if (!accepted_first) fail("miss in the first cycle after reset refused");
     run_cycles(8);
     if (snoop_credits != int'(Cfg.SnoopQueueDepth)) begin

@@ -296,8 +296,9 @@ module tb_mshr_held;
     miss[0].addr  <= {line_of_load[id], OffsetBits'(0)};
     miss[0].size  <= SIZE_8;
     @(posedge clk);
-    if (!miss_accept[0]) fail($sformatf("load %0d not accepted", id));
     miss_valid <= '0;
+    @(negedge clk);
+    if (!miss_accept[0]) fail($sformatf("load %0d not accepted", id));
   endtask
 
   // ===========================================================================

@@ -9,8 +9,8 @@ of every port event and every failure instead of the first.
    Stimulus: a stream of load misses with 16 MSHRs busy at a 128-cycle
    fabric latency.
    Expected: 8 B per cycle.
-   Seen: 7.453 B per cycle. Each MSHR use takes 137.44 cycles, 129.33 of them
-   from the REQ to the last RDAT beat (section 7.1) and 8.11 in the L1,
+   Seen: 7.392 B per cycle. Each MSHR use takes 138.48 cycles, 129.33 of them
+   from the REQ to the last RDAT beat (section 7.1) and 9.15 in the L1,
    part of which the MSHR waits for its install's victim way.
 
 2. A repeated answer past the home node's bound is taken by the next
