@@ -583,7 +583,8 @@ failing case before it was fixed.
      - The RTL behaves as both designs intend, so the misses section of the
        interface specification was changed to give T+4. The miss bandwidth
        was measured again with the extra cycle.
-     - ``mshr_miss_request_latency``, which expects T+4
+     - ``mshr_miss_request_latency``, which expects T+5 since the miss
+       placement was registered
    * - 30
      - A second access to a missing line, a load of the other thread or a
        store of the same thread, is accepted 0 to 5 cycles after the first,
@@ -1120,3 +1121,36 @@ failing case before it was fixed.
        pending plain stores seen in writeback data before a commit that wrote
        the word after the REQ.
      - ``stress_held_sets`` (seed 11)
+   * - 74
+     - stv_mshr answered a miss in the cycle the pipe presented it, and the
+       accept, the new MSHR, the target lists, the install entries and the
+       writeback search all followed the miss address within that cycle.
+       With the miss arriving at 30% of the cycle, the accept left the unit
+       1,598 ps late against its budget at WC and the install's abort flags
+       945 ps late. Registering the decision alone would have let a miss of
+       the next cycle miss the line of a new MSHR, overfill a target list,
+       or join an MSHR whose line was handed to the install buffer in
+       between, and the victim buffer could have drained a line whose
+       swap-back was already placed.
+     - medium
+     - The placement is decided from flops and the miss and registered, and
+       the entries take it in the next cycle, when the pipe reads the answer.
+       Every decision counts the registered placements as made, a join
+       follows its line across a hand-over or give-back of that cycle, and a
+       placed swap-back holds the victim buffer lock from the cycle after
+       the miss. A refused load answers LD_REPLAY in its usual response slot.
+       The REQ leaves a register, so a miss presents its REQ in T+5.
+     - ``mshr_join_at_hand_over``, ``meet_two_misses_one_line``,
+       ``mshr_join_before_send``, ``mshr_miss_request_latency``,
+       ``unit-mshr`` (``random_vb``)
+   * - 75
+     - An install waits for a victim in a set whose eight ways take partial
+       stores in turn, while loads hold the stores' bank. A refused install
+       asked again at a fixed interval of three cycles. With the miss REQ
+       one cycle later, every request of the install fell in a cycle in
+       which all eight ways were held, and the install waited 20,096 cycles,
+       until the stores stopped.
+     - medium
+     - A refused install asks again after three and four cycles in turn, so
+       its requests move through every phase of such a pattern.
+     - ``install_held_ways``

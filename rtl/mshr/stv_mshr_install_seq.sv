@@ -287,6 +287,7 @@ module stv_mshr_install_seq
 
   logic     [Contexts-1:0] victim_want;
   logic     [Contexts-1:0] victim_grant;
+  logic     [Contexts-1:0] retry_wait_q;
   context_t                victim_index;
 
   always_comb begin
@@ -296,7 +297,7 @@ module stv_mshr_install_seq
     end
   end
 
-  assign victim_grant   = pick(victim_want, older_i);
+  assign victim_grant   = pick(victim_want & ~retry_wait_q, older_i);
   assign victim_index   = index_of(victim_grant);
   assign victim_valid_o = |victim_want;
 
@@ -446,6 +447,21 @@ module stv_mshr_install_seq
       end else begin
         yielding[c] = state_q[c] == I_VREQ && set_held[c] && yield_i[entry_t'(c)];
       end
+    end
+  end
+
+  // A refused install asks again after two or three cycles in turn, so that
+  // its samples of the held ways cannot stay in step with a periodic store
+  // stream and miss every cycle in which a way is free
+  logic [Contexts-1:0] retry_skew_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retry_skew_q <= '0;
+      retry_wait_q <= '0;
+    end else begin
+      retry_wait_q <= refused & retry_skew_q;
+      retry_skew_q <= retry_skew_q ^ refused;
     end
   end
 
