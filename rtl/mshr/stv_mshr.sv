@@ -382,6 +382,8 @@ module stv_mshr
   line_addr_t     install_store_line;
   logic           install_err_valid;
   err_event_t     install_err;
+  logic           install_abort_valid;
+  abort_req_t     install_abort;
 
   stv_mshr_install #(
       .Cfg(Cfg)
@@ -467,8 +469,8 @@ module stv_mshr
       .store_line_o       (install_store_line),
       .thread_state_i     (thread_state_i),
       .flash_i            (flash_i),
-      .abort_valid_o      (abort_valid_o),
-      .abort_o            (abort_o),
+      .abort_valid_o      (install_abort_valid),
+      .abort_o            (install_abort),
       .err_valid_o        (install_err_valid),
       .err_o              (install_err)
   );
@@ -653,6 +655,27 @@ module stv_mshr
 
   assign err_valid_o = err_valid_q;
   assign err_o       = err_q;
+
+  // Abort requests leave from flops too. The sequence number is taken in the
+  // cycle of the error, so a request that arrives after its transaction has
+  // ended is dropped as stale.
+  logic       abort_valid_q;
+  abort_req_t abort_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_valid_q <= 1'b0;
+      abort_q       <= '0;
+    end else begin
+      abort_valid_q <= install_abort_valid;
+      if (install_abort_valid) begin
+        abort_q <= install_abort;
+      end
+    end
+  end
+
+  assign abort_valid_o = abort_valid_q;
+  assign abort_o       = abort_q;
 
   // Interlocks. The second install takes slot 3.
   always_comb begin
