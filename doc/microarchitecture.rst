@@ -213,7 +213,9 @@ writes the line into its 8 banks in free bank cycles (taking from the loads,
 after 8 cycles, the banks it still lacks), writes the tag into all
 four copies and sets R or W for the current undoomed transaction of each
 tracked target. COMP_ACK follows, and the load targets are issued again
-through their pipes. The install's writes and updates do not depend on the
+through their pipes. The abort requests of the miss unit (an ECC error in a
+victim read out for an install, a second fabric timeout of a tracked miss)
+leave a register one cycle after the error. The install's writes and updates do not depend on the
 pipes' decisions of the same cycle. An UPGRADE whose line another port
 invalidates in the same cycle is still sent, and stv_txs lets the invalidate
 win.
