@@ -64,6 +64,11 @@ set stv_budget_splits {
 
   {stv_wb            fab_req_valid_o    0.60}
   {stv_fab           wb_req_valid_i     0.40}
+
+  {stv_mshr           miss_accept_o     0.85}
+  {stv_req            miss_accept_i     0.15}
+  {stv_req_load_pipe  miss_accept_i     0.15}
+  {stv_req_store_pipe miss_accept_i     0.15}
 }
 
 # -----------------------------------------------------------------------------
