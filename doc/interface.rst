@@ -421,10 +421,9 @@ A load returns LD_REPLAY in exactly these cases:
 8. The load conflicts with the sibling while the sibling holds the escalation
    token inside its RETRY window (section 5.7).
 9. The load hits, and its bank is taken in that cycle for a whole-line read
-   or an install that has waited, for the store data buffer drain before a
-   whole-line read, or for a store data buffer read or write, a corrected-word
-   write-back or a scrub read that has been refused 8 cycles in a row
-   (section 8).
+   or an install that has waited, for a store data buffer read or write that
+   a load displaced in the cycle before, or for a corrected-word write-back
+   or a scrub read that has been refused 8 cycles in a row (section 8).
 
 A replayed load sets no R bit and adds no line to the constrained count,
 except in case 5, where an R bit set by the load moves into the signatures
@@ -1182,16 +1181,18 @@ it.
      - ``sibling_same_cycle``, ``pipe_sibling_store_forward``,
        ``pipe_plain_store_abort_load``
    * - A store data buffer write and loads on its bank
-     - Loads go first. A refused bank read or write of a store data buffer
-       entry is requested again in every following cycle. After 8 refused
-       cycles in a row it takes its bank from the loads in the next cycle,
-       and a load hit on that bank in that cycle returns LD_REPLAY. A
-       whole-line read that takes the same bank, and the buffer's read of
-       it, go first. With two loads per cycle on the bank and no other
-       requester of it, the read of a partial word and the write of a merged
-       word are each granted within 9 cycles of their first refusal. While a
-       whole-line read drains the buffer, the entries of its line go ahead
-       of a refused entry of another line.
+     - Loads go first. The buffer's bank read or write is granted without
+       regard to the loads of its cycle. When a load reads the bank in that
+       cycle, the data unit keeps the access and performs it in the next
+       cycle on that bank, taken from the loads, and a load hit on that bank
+       in that cycle returns LD_REPLAY. A posted read returns its word two
+       cycles after its grant instead of one, and the buffer's next read is
+       refused in the cycle of the post. A written entry stays in the buffer,
+       and keeps forwarding, until the cycle after its grant. Only other
+       requesters refuse the buffer, and a refused read or write is requested
+       again with the same bank and row until it is granted. While a
+       whole-line read drains the buffer, the entries of its line are chosen
+       ahead of the others from the cycle after the drain starts.
      - ``store_drain_busy_banks``, ``unit-core`` (buffer writes
        under loads phase)
    * - A whole-line read and loads on its banks
@@ -1201,12 +1202,9 @@ it.
        and a load hit on one of them in that cycle returns LD_REPLAY. Every
        word of the line is therefore read within 16 cycles of the first
        request, even with two loads per cycle on its banks. The drain of the
-       line's store data buffer entries comes before the first request. A
-       drain that has not ended 8 cycles after it starts takes, in the next
-       cycle, the bank of every buffer read or write of the line that was
-       refused, and a load hit on that bank returns LD_REPLAY. A drain then
-       ends within 48 cycles of its start (8 cycles, then at most 5 for each
-       of the 8 buffer entries) while the other whole-line read engine is not
+       line's store data buffer entries comes before the first request.
+       Because the loads never refuse the buffer, a drain ends within 48
+       cycles of its start while the other whole-line read engine is not
        draining. The snoop engine's drain can also wait for the MSHR
        engine's drain and read.
      - ``line_read_bank_steal``, ``store_drain_busy_banks``

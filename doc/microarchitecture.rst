@@ -81,22 +81,29 @@ returns later through the same pipe, which then takes the port's T slot.
 The store pipe has its own tag copy and runs S0 (tag read), S1 (compare,
 hazards and conflicts) and S2 (perform or park). A performed store enters the
 8-entry store data buffer, which issues at most one bank read and one bank
-write per cycle, each to a bank the load pipes leave free. A full-word store
-writes without a read. A partial store reads its word, and a two-stage merge
-corrects, merges and re-encodes it. Stores to one word combine in the buffer.
+write per cycle, preferring banks that the T+1 loads leave free. A full-word
+store writes without a read. A partial store reads its word, and a two-stage
+merge corrects, merges and re-encodes it. Stores to one word combine in the
+buffer. The read and the write are chosen one cycle ahead and leave the
+buffer from flops. Each choice is formed both as if the current request is
+granted and as if it is refused, and the grant only selects one of the two.
 Every entry keeps the check bits of its word, computed as the word enters the
-entry, so no encoder lies between the write choice and the bank. The write
-choice is formed for every possible read choice of the same cycle, and the
-read then selects one of them.
+entry, so the write data is a select of entry flops.
 Any whole-line read (clean copy, eviction, snoop data, move to the victim
 buffer) first waits until no buffer entry matches the line, except the
 copy-waiting entries described below, and matching entries drain ahead of
 others. A way with a pending entry is never a victim,
 and neither is a way whose line the copy engine holds (section 3.4).
-A bank read or write that the scheduler refuses is requested again until it
-is granted, and after 8 refusals in a row the scheduler takes the bank from
-the loads for one cycle. Corrected-word write-backs and scrub reads are
-bounded the same way. The scheduler arbitrates the other requesters as if the
+The scheduler grants the buffer's read and write without regard to the loads
+of the cycle. When a load takes the bank, stv_data posts the access and
+performs it in the next cycle on the same bank, which it takes from the loads,
+so a load hit on it replays. A written entry is released in the cycle after
+its grant, which covers a posted write, and a store that combines into it in
+either cycle keeps it for a second write. A posted read returns its word one
+cycle later, with the data unit's valid flag, and the next read is refused in
+that cycle. A request that the scheduler refuses is held until it is granted.
+Corrected-word write-backs and scrub reads that are refused 8 times in a row
+take their bank from the loads for one cycle. The scheduler arbitrates the other requesters as if the
 loads were absent, in an order that depends only on flops, and then removes
 the banks that the loads hold, so a load request only selects the row at a
 bank port.

@@ -34,6 +34,7 @@ module stv_data
     input  logic       [              BankBits-1:0] sdb_rd_bank_i,
     input  logic       [         row_bits(Cfg)-1:0] sdb_rd_row_i,
     output logic                                    sdb_rd_grant_o,
+    output logic                                    sdb_rd_code_valid_o,
     output code_t                                   sdb_rd_code_o,
     input  logic                                    sdb_wr_valid_i,
     input  logic       [              BankBits-1:0] sdb_wr_bank_i,
@@ -150,9 +151,8 @@ module stv_data
   logic  [     BankBits-1:0]                scrub_rd_bank;
   row_t                                     scrub_rd_row;
   logic                                     scrub_rd_grant;
-  logic  [LineReadPorts-1:0]                drain_valid;
-  logic  [LineReadPorts-1:0]                drain_half;
-  row_t  [LineReadPorts-1:0]                drain_row;
+  logic                                     sdb_read;
+  logic  [     BankBits-1:0]                sdb_read_bank;
 
   stv_data_sched #(
       .Cfg     (Cfg),
@@ -173,9 +173,8 @@ module stv_data
       .sdb_wr_row_i   (sdb_wr_row_i),
       .sdb_wr_code_i  (sdb_wr_code_i),
       .sdb_wr_grant_o (sdb_wr_grant_o),
-      .drain_valid_i  (drain_valid),
-      .drain_half_i   (drain_half),
-      .drain_row_i    (drain_row),
+      .sdb_read_o     (sdb_read),
+      .sdb_read_bank_o(sdb_read_bank),
       .line_rd_words_i(line_rd_words),
       .line_rd_half_i (line_rd_half),
       .line_rd_row_i  (line_rd_row),
@@ -200,15 +199,20 @@ module stv_data
       .bank_wdata_o   (bank_wdata)
   );
 
-  // Store data buffer read data, the cycle after its grant
+  // Store data buffer read data, the cycle after the bank read. A posted
+  // read reaches its bank one cycle after its grant, with the line kept.
   logic       [BankBits-1:0] sdb_rd_bank_q;
   line_addr_t                sdb_rd_line_q;
+  line_addr_t                sdb_rd_granted_line_q;
   logic                      sdb_rd_valid_q;
 
   always_ff @(posedge clk_i) begin
     if (sdb_rd_valid_i && sdb_rd_grant_o) begin
-      sdb_rd_bank_q <= sdb_rd_bank_i;
-      sdb_rd_line_q <= sdb_rd_line_i;
+      sdb_rd_granted_line_q <= sdb_rd_line_i;
+    end
+    if (sdb_read) begin
+      sdb_rd_bank_q <= sdb_read_bank;
+      sdb_rd_line_q <= sdb_rd_valid_i && sdb_rd_grant_o ? sdb_rd_line_i : sdb_rd_granted_line_q;
     end
   end
 
@@ -216,11 +220,12 @@ module stv_data
     if (!rst_ni) begin
       sdb_rd_valid_q <= 1'b0;
     end else begin
-      sdb_rd_valid_q <= sdb_rd_valid_i && sdb_rd_grant_o;
+      sdb_rd_valid_q <= sdb_read;
     end
   end
 
   assign sdb_rd_code_o = bank_rdata[sdb_rd_bank_q];
+  assign sdb_rd_code_valid_o = sdb_rd_valid_q;
 
   // ===========================================================================
   // Load correction stages
@@ -335,13 +340,6 @@ module stv_data
 
   // The MSHR's read goes first when both wait on the buffer
   assign line_drain_o = drain[LineReadMshr].valid ? drain[LineReadMshr] : drain[LineReadSnp];
-
-  // Rows of the drained lines, for the scheduler's drain bound
-  for (genvar e = 0; e < LineReadPorts; e++) begin : gen_drain_row
-    assign drain_valid[e] = drain[e].valid;
-    assign drain_half[e]  = drain[e].set[0];
-    assign drain_row[e]   = row_t'(((32'(drain[e].set) >> 1) << way_bits(Cfg)) | 32'(drain[e].way));
-  end
 
   stv_data_line_wr #(
       .Cfg             (Cfg),

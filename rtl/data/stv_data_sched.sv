@@ -27,11 +27,8 @@ module stv_data_sched
     input  logic  [row_bits(Cfg)-1:0] sdb_wr_row_i,
     input  code_t                     sdb_wr_code_i,
     output logic                      sdb_wr_grant_o,
-
-    // Lines whose store data buffer entries a line read waits for
-    input logic [LineReadPorts-1:0]                    drain_valid_i,
-    input logic [LineReadPorts-1:0]                    drain_half_i,
-    input logic [LineReadPorts-1:0][row_bits(Cfg)-1:0] drain_row_i,
+    output logic                      sdb_read_o,
+    output logic  [     BankBits-1:0] sdb_read_bank_o,
 
     // Whole-line reads, one word mask per engine
     input  logic [LineReadPorts-1:0][    LineWords-1:0] line_rd_words_i,
@@ -86,16 +83,8 @@ module stv_data_sched
   // takes their banks from the loads in the next cycle
   localparam int unsigned StealAge = 8;
 
-  // A drain this old takes the banks of its line's buffer entries the same
-  // way, so that loads cannot hold a line read off for ever
-  localparam int unsigned DrainAge = 8;
-
-  // A store data buffer read or write refused this many cycles in a row
-  // takes its bank from the loads in the next cycle
-  localparam int unsigned SdbAge = 8;
-
   // The install, the correction write-backs and the scrub read take their
-  // banks the same way, after the line read and buffer steals
+  // banks the same way, after the buffer posts and the line read steals
   localparam int unsigned InstallAge = 8;
   localparam int unsigned FixAge = 8;
   localparam int unsigned Takers = Requesters - ReqLineWr;
@@ -119,13 +108,14 @@ module stv_data_sched
   row_t       [Requesters-1:0] request_row;
   logic       [Requesters-1:0] request_write;
   bank_mask_t                  load_busy;
+  logic                        post_rd_q;
 
   always_comb begin
     request = '0;
     request_row = '0;
     request_write = '0;
 
-    request[ReqSdbRd] = sdb_rd_valid_i ? bank_onehot(sdb_rd_bank_i) : '0;
+    request[ReqSdbRd] = sdb_rd_valid_i && !post_rd_q ? bank_onehot(sdb_rd_bank_i) : '0;
     request_row[ReqSdbRd] = sdb_rd_row_i;
 
     request[ReqSdbWr] = sdb_wr_valid_i ? bank_onehot(sdb_wr_bank_i) : '0;
@@ -180,45 +170,11 @@ module stv_data_sched
   bank_mask_t [LineReadPorts-1:0]               steal_d;
   bank_mask_t                                   stolen;
 
-  // Drain and store data buffer starvation
-  logic       [LineReadPorts-1:0][WaitBits-1:0] drain_age_q;
-  logic       [              1:0]               sdb_late;
-  bank_mask_t [              1:0]               sdb_steal_q;
-  bank_mask_t [              1:0]               sdb_steal_d;
-
-  function automatic logic drain_row_match(
-      logic [BankBits-1:0] bank, row_t row, logic [LineReadPorts-1:0] late,
-      logic [LineReadPorts-1:0] half, row_t [LineReadPorts-1:0] drain_row);
-    logic match;
-    match = 1'b0;
-    for (int unsigned e = 0; e < LineReadPorts; e++) begin
-      if (late[e] && drain_row[e] == row && half[e] == bank[BankBits-1]) begin
-        match = 1'b1;
-      end
-    end
-    return match;
-  endfunction
-
-  always_comb begin
-    logic [LineReadPorts-1:0] late;
-    logic [              1:0] refused;
-    logic [              1:0] drained;
-    for (int unsigned e = 0; e < LineReadPorts; e++) begin
-      late[e] = drain_valid_i[e] && drain_age_q[e] >= WaitBits'(DrainAge - 1);
-    end
-    refused[0]  = wait_q[ReqSdbRd] >= WaitBits'(SdbAge - 1);
-    refused[1]  = wait_q[ReqSdbWr] >= WaitBits'(SdbAge - 1);
-    drained[0]  = drain_row_match(sdb_rd_bank_i, sdb_rd_row_i, late, drain_half_i, drain_row_i);
-    drained[1]  = drain_row_match(sdb_wr_bank_i, sdb_wr_row_i, late, drain_half_i, drain_row_i);
-    sdb_late[0] = sdb_rd_valid_i && (refused[0] || drained[0]);
-    sdb_late[1] = sdb_wr_valid_i && (refused[1] || drained[1]);
-  end
-
   // Install, correction and scrub starvation, indexed from ReqLineWr
-  logic       [WaitBits-1:0] install_age_q;
-  logic       [  Takers-1:0] taker_late;
-  bank_mask_t [  Takers-1:0] taker_steal_q;
-  bank_mask_t [  Takers-1:0] taker_steal_d;
+  logic       [     WaitBits-1:0]               install_age_q;
+  logic       [       Takers-1:0]               taker_late;
+  bank_mask_t [       Takers-1:0]               taker_steal_q;
+  bank_mask_t [       Takers-1:0]               taker_steal_d;
 
   always_comb begin
     taker_late[0] = install_age_q >= WaitBits'(InstallAge - 1);
@@ -227,8 +183,30 @@ module stv_data_sched
     end
   end
 
+  // Store data buffer posts
+  //
+  // The buffer's grant does not wait for the loads of its cycle. A read or
+  // write whose bank a load takes is kept here and done in the next cycle,
+  // on its bank taken from the loads. A posted read holds off the next read
+  // so that one word comes back per cycle.
+  logic                      post_wr_q;
+  logic       [BankBits-1:0] post_rd_bank_q;
+  logic       [BankBits-1:0] post_wr_bank_q;
+  row_t                      post_rd_row_q;
+  row_t                      post_wr_row_q;
+  code_t                     post_wr_code_q;
+  bank_mask_t                post_mask;
+  logic                      post_rd_d;
+  logic                      post_wr_d;
+
+  assign post_mask = (post_rd_q ? bank_onehot(
+      post_rd_bank_q
+  ) : '0) | (post_wr_q ? bank_onehot(
+      post_wr_bank_q
+  ) : '0);
+
   always_comb begin
-    stolen = sdb_steal_q[0] | sdb_steal_q[1];
+    stolen = post_mask;
     for (int unsigned e = 0; e < LineReadPorts; e++) begin
       stolen = stolen | steal_q[e];
     end
@@ -240,7 +218,8 @@ module stv_data_sched
   assign ld_steal_o = stolen;
 
   // The loads own their banks outright, so the arbitration below runs as if
-  // they were absent and its grants are masked afterwards. Each grant is
+  // they were absent and its grants are masked afterwards. The buffer's
+  // grants are not masked, and a load on the bank posts the access. Each grant is
   // also flattened against a precedence matrix built from flops, so no
   // priority chain lies between the request ports and the bank ports.
   bank_mask_t                                  load_owned;
@@ -257,8 +236,6 @@ module stv_data_sched
     for (int unsigned e = 0; e < LineReadPorts; e++) begin
       steal_mask[ReqLineRd+e] = steal_q[e];
     end
-    steal_mask[ReqSdbRd] = sdb_steal_q[0];
-    steal_mask[ReqSdbWr] = sdb_steal_q[1];
     for (int unsigned t = 0; t < Takers; t++) begin
       steal_mask[ReqLineWr+t] = taker_steal_q[t];
     end
@@ -273,7 +250,7 @@ module stv_data_sched
     end
   end
 
-  // Steals go to the line reads, the buffer and then the other takers. The
+  // Steals go to the line reads and then the other takers. The
   // masks are disjoint out of reset, but the order keeps one grant per bank
   // in any state.
   function automatic int unsigned steal_rank(int unsigned r);
@@ -293,7 +270,7 @@ module stv_data_sched
           ahead = ahead | (request[q] & steal_mask[q]);
         end
       end
-      steal_grant[r] = request[r] & steal_mask[r] & ~ahead;
+      steal_grant[r] = request[r] & steal_mask[r] & ~ahead & ~post_mask;
       steal_taken = steal_taken | (request[r] & steal_mask[r]);
     end
   end
@@ -301,7 +278,7 @@ module stv_data_sched
   always_comb begin
     for (int unsigned r = 0; r < Requesters; r++) begin
       bank_mask_t blocked;
-      blocked = steal_taken;
+      blocked = steal_taken | post_mask;
       for (int unsigned q = 0; q < Requesters; q++) begin
         if (precede[q][r]) begin
           blocked = blocked | request[q];
@@ -315,9 +292,12 @@ module stv_data_sched
     assign grant[r] = grant_free[r] & ~load_owned;
   end
 
+  assign post_rd_d = (grant_free[ReqSdbRd] & load_owned) != '0;
+  assign post_wr_d = (grant_free[ReqSdbWr] & load_owned) != '0;
+
   always_comb begin
     bank_mask_t taken;
-    taken   = '0;
+    taken   = (post_rd_d ? request[ReqSdbRd] : '0) | (post_wr_d ? request[ReqSdbWr] : '0);
     steal_d = '0;
     for (int unsigned e = 0; e < LineReadPorts; e++) begin
       if (line_age_q[e] >= WaitBits'(StealAge - 1)) begin
@@ -325,10 +305,6 @@ module stv_data_sched
         taken = taken | steal_d[e];
       end
     end
-    sdb_steal_d[0] = sdb_late[0] ? request[ReqSdbRd] & ~grant[ReqSdbRd] & ~taken : '0;
-    taken = taken | sdb_steal_d[0];
-    sdb_steal_d[1] = sdb_late[1] ? request[ReqSdbWr] & ~grant[ReqSdbWr] & ~taken : '0;
-    taken = taken | sdb_steal_d[1];
     for (int unsigned t = 0; t < Takers; t++) begin
       taker_steal_d[t] = '0;
       if (taker_late[t]) begin
@@ -343,13 +319,13 @@ module stv_data_sched
       wait_q <= '0;
       line_age_q <= '0;
       steal_q <= '0;
-      drain_age_q <= '0;
-      sdb_steal_q <= '0;
+      post_rd_q <= 1'b0;
+      post_wr_q <= 1'b0;
       install_age_q <= '0;
       taker_steal_q <= '0;
     end else begin
       for (int unsigned r = 0; r < Requesters; r++) begin
-        if (request[r] == '0 || grant[r] != '0) begin
+        if (request[r] == '0 || (r <= ReqSdbWr && grant_free[r] != '0) || grant[r] != '0) begin
           wait_q[r] <= '0;
         end else if (!(&wait_q[r])) begin
           wait_q[r] <= wait_q[r] + 1'b1;
@@ -362,15 +338,9 @@ module stv_data_sched
           line_age_q[e] <= line_age_q[e] + 1'b1;
         end
       end
-      steal_q <= steal_d;
-      for (int unsigned e = 0; e < LineReadPorts; e++) begin
-        if (!drain_valid_i[e]) begin
-          drain_age_q[e] <= '0;
-        end else if (!(&drain_age_q[e])) begin
-          drain_age_q[e] <= drain_age_q[e] + 1'b1;
-        end
-      end
-      sdb_steal_q <= sdb_steal_d;
+      steal_q   <= steal_d;
+      post_rd_q <= post_rd_d;
+      post_wr_q <= post_wr_d;
       if ((request[ReqLineWr] & ~grant[ReqLineWr]) == '0) begin
         install_age_q <= '0;
       end else if (!(&install_age_q)) begin
@@ -380,8 +350,22 @@ module stv_data_sched
     end
   end
 
-  assign sdb_rd_grant_o = grant[ReqSdbRd] != '0;
-  assign sdb_wr_grant_o = grant[ReqSdbWr] != '0;
+  always_ff @(posedge clk_i) begin
+    if (post_rd_d) begin
+      post_rd_bank_q <= sdb_rd_bank_i;
+      post_rd_row_q  <= sdb_rd_row_i;
+    end
+    if (post_wr_d) begin
+      post_wr_bank_q <= sdb_wr_bank_i;
+      post_wr_row_q  <= sdb_wr_row_i;
+      post_wr_code_q <= sdb_wr_code_i;
+    end
+  end
+
+  assign sdb_rd_grant_o = grant_free[ReqSdbRd] != '0;
+  assign sdb_wr_grant_o = grant_free[ReqSdbWr] != '0;
+  assign sdb_read_o = (sdb_rd_grant_o && !post_rd_d) || post_rd_q;
+  assign sdb_read_bank_o = post_rd_q ? post_rd_bank_q : sdb_rd_bank_i;
   for (genvar e = 0; e < LineReadPorts; e++) begin : gen_line_rd_grant
     assign line_rd_grant_o[e] = line_rd_half_i[e] ? grant[ReqLineRd+e][Banks-1:HalfWords]
                                                    : grant[ReqLineRd+e][HalfWords-1:0];
@@ -414,7 +398,13 @@ module stv_data_sched
         free_we[b]  = free_we[b] | (grant_free[r][b] & request_write[r]);
         free_row[b] = free_row[b] | (grant_free[r][b] ? request_row[r] : '0);
       end
+      if (post_mask[b]) begin
+        free_req[b] = 1'b1;
+        free_we[b]  = post_wr_q && post_wr_bank_q == BankBits'(b);
+        free_row[b] = post_wr_q && post_wr_bank_q == BankBits'(b) ? post_wr_row_q : post_rd_row_q;
+      end
       bank_wdata_o[b] = (grant_free[ReqSdbWr][b] ? sdb_wr_code_i : '0) |
+          (post_wr_q && post_wr_bank_q == BankBits'(b) ? post_wr_code_q : '0) |
           (grant_free[ReqLineWr][b] ? line_wr_code_i[b%HalfWords] : '0);
       for (int unsigned f = 0; f < FixSlots; f++) begin
         bank_wdata_o[b] = bank_wdata_o[b] | (grant_free[ReqFix+f][b] ? fix_code_i[f] : '0);
@@ -456,6 +446,17 @@ module stv_data_sched
       seen = seen | grant[r];
     end
   end
+
+  // A posted access always gets its bank
+  a_post_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(post_rd_q && post_wr_q && post_rd_bank_q == post_wr_bank_q));
+
+  a_post_no_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (post_mask & load_busy) == '0);
+
+  a_post_read_holds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) post_rd_q |-> request[ReqSdbRd] == '0);
 
   // The load pipes keep off the banks taken for a line read
   a_steal_kept :

@@ -34,6 +34,7 @@ module stv_req_sdb
     output logic       [     BankBits-1:0] rd_bank_o,
     output logic       [row_bits(Cfg)-1:0] rd_row_o,
     input  logic                           rd_grant_i,
+    input  logic                           rd_code_valid_i,
     input  code_t                          rd_code_i,
     output logic                           wr_valid_o,
     output logic       [     BankBits-1:0] wr_bank_o,
@@ -175,30 +176,52 @@ module stv_req_sdb
   assign ready_o = |free;
 
   // ===========================================================================
-  // Bank read for partial words
+  // Bank requests, picked a cycle ahead
   // ===========================================================================
 
+  // The read and write requests leave from flops. Each cycle the next pick
+  // is formed twice, once as if this cycle's request is granted and once as
+  // if it is refused, and the grant only selects between the two.
   entry_mask_t draining;
   entry_mask_t blocked;
-  entry_mask_t read_eligible;
-  entry_mask_t write_eligible;
-  entry_mask_t read_pick;
-  entry_mask_t write_pick;
+  entry_mask_t read_base;
+  entry_mask_t write_base;
+  entry_mask_t read_issue_q;
+  entry_mask_t write_issue_q;
+  entry_mask_t written_q;
   index_t      read_index;
   index_t      write_index;
-  logic        merge_valid_q;
+  logic        read_done;
+  logic        write_done;
+  logic        merge_valid;
   index_t      merge_index_q;
+  logic        drain_valid_q;
+  set_t        drain_set_q;
+  way_t        drain_way_q;
+
+  // The drain only steers the next pick, so it is taken from a flop
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_valid_q <= 1'b0;
+      drain_set_q   <= '0;
+      drain_way_q   <= '0;
+    end else begin
+      drain_valid_q <= line_drain_i.valid;
+      drain_set_q   <= line_drain_i.set;
+      drain_way_q   <= line_drain_i.way;
+    end
+  end
 
   always_comb begin
     for (int unsigned i = 0; i < Entries; i++) begin
-      draining[i] = line_drain_i.valid && entries_q[i].set == line_drain_i.set
-                    && entries_q[i].way == line_drain_i.way;
+      draining[i] = drain_valid_q && entries_q[i].set == drain_set_q
+                    && entries_q[i].way == drain_way_q;
       blocked[i] = (older_q[i] & valid_q) != '0;
     end
   end
 
-  assign read_eligible  = valid_q & ~merged_q & ~reading_q & ~blocked & ~dropped;
-  assign write_eligible = valid_q & merged_q & ~waiting_q & ~blocked & ~dropped;
+  assign read_base  = valid_q & ~merged_q & ~reading_q & ~blocked & ~dropped & ~written_q;
+  assign write_base = valid_q & merged_q & ~waiting & ~blocked & ~dropped & ~written_q;
 
   // Preference: entries a whole-line reader waits for, then entries whose
   // bank the loads leave free, each round-robin from the last pick.
@@ -239,120 +262,100 @@ module stv_req_sdb
     return index;
   endfunction
 
-  entry_mask_t read_bank_free;
+  function automatic index_t after(index_t index);
+    return index == index_t'(Entries - 1) ? '0 : index + 1'b1;
+  endfunction
+
+  entry_mask_t bank_free;
   index_t      read_start_q;
   index_t      write_start_q;
 
   always_comb begin
     for (int unsigned i = 0; i < Entries; i++) begin
-      read_bank_free[i] = !load_banks_i[bank_of(entries_q[i])];
+      bank_free[i] = !load_banks_i[bank_of(entries_q[i])];
     end
   end
 
-  // Refused picks
-  //
-  // A refused read or write is asked for again until granted, because the
-  // scheduler takes the bank from the loads only after a run of refusals.
-  // Entries drained for a whole-line read still go ahead of a held entry.
-  logic   read_hold_q;
-  index_t read_hold_index_q;
-  logic   write_hold_q;
-  index_t write_hold_index_q;
-  logic   read_held;
-  logic   write_held;
+  assign read_index  = index_of(read_issue_q);
+  assign write_index = index_of(write_issue_q);
+  assign read_done   = rd_valid_o && rd_grant_i;
+  assign write_done  = wr_valid_o && wr_grant_i;
 
-  assign read_held = read_hold_q && read_eligible[read_hold_index_q]
-                     && (draining[read_hold_index_q] || (read_eligible & draining) == '0);
-  assign write_held = write_hold_q && write_eligible[write_hold_index_q]
-                      && (draining[write_hold_index_q] || (write_eligible & draining) == '0);
+  // Next picks. A refused request is kept while its entry stays eligible.
+  entry_mask_t read_next_granted;
+  entry_mask_t read_next_refused;
+  entry_mask_t write_next_granted;
+  entry_mask_t write_next_refused;
+
+  always_comb begin
+    read_next_granted =
+        pick_first(read_base & ~read_issue_q, draining, bank_free, after(read_index));
+    if ((read_issue_q & read_base) != '0) begin
+      read_next_refused = read_issue_q;
+    end else begin
+      read_next_refused = pick_first(read_base, draining, bank_free, read_start_q);
+    end
+    write_next_granted =
+        pick_first(write_base & ~write_issue_q, draining, bank_free, after(write_index));
+    if ((write_issue_q & write_base) != '0) begin
+      write_next_refused = write_issue_q;
+    end else begin
+      write_next_refused = pick_first(write_base, draining, bank_free, write_start_q);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_hold_q        <= 1'b0;
-      read_hold_index_q  <= '0;
-      write_hold_q       <= 1'b0;
-      write_hold_index_q <= '0;
-    end else begin
-      read_hold_q        <= rd_valid_o && !rd_grant_i;
-      read_hold_index_q  <= read_index;
-      write_hold_q       <= wr_valid_o && !wr_grant_i;
-      write_hold_index_q <= write_index;
-    end
-  end
-
-  always_comb begin
-    if (read_held) begin
-      read_pick = entry_mask_t'(1) << read_hold_index_q;
-    end else begin
-      read_pick = pick_first(read_eligible, draining, read_bank_free, read_start_q);
-    end
-  end
-
-  assign read_index = index_of(read_pick);
-
-  // The write also keeps off the bank of this cycle's read. A write pick is
-  // formed for every possible read pick and the read then selects one, so
-  // that the two arbiters run side by side rather than in series.
-  entry_mask_t same_bank       [  Entries];
-  entry_mask_t write_bank_free [Entries+1];
-  entry_mask_t write_pick_after[Entries+1];
-
-  always_comb begin
-    for (int unsigned i = 0; i < Entries; i++) begin
-      for (int unsigned j = 0; j < Entries; j++) begin
-        same_bank[i][j] = bank_of(entries_q[i]) == bank_of(entries_q[j]);
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned k = 0; k <= Entries; k++) begin
-      write_bank_free[k] = k < Entries ? read_bank_free & ~same_bank[k] : read_bank_free;
-      if (write_held) begin
-        write_pick_after[k] = entry_mask_t'(1) << write_hold_index_q;
-      end else begin
-        write_pick_after[k] =
-            pick_first(write_eligible, draining, write_bank_free[k], write_start_q);
-      end
-    end
-  end
-
-  always_comb begin
-    write_pick = read_pick == '0 ? write_pick_after[Entries] : '0;
-    for (int unsigned k = 0; k < Entries; k++) begin
-      if (read_pick[k]) begin
-        write_pick = write_pick | write_pick_after[k];
-      end
-    end
-  end
-
-  assign write_index = index_of(write_pick);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+      read_issue_q  <= '0;
+      write_issue_q <= '0;
       read_start_q  <= '0;
       write_start_q <= '0;
     end else begin
-      if (rd_valid_o && rd_grant_i) begin
-        read_start_q <= read_index == index_t'(Entries - 1) ? '0 : read_index + 1'b1;
+      read_issue_q  <= read_done ? read_next_granted : read_next_refused;
+      write_issue_q <= write_done ? write_next_granted : write_next_refused;
+      if (read_done) begin
+        read_start_q <= after(read_index);
       end
-      if (wr_valid_o && wr_grant_i) begin
-        write_start_q <= write_index == index_t'(Entries - 1) ? '0 : write_index + 1'b1;
+      if (write_done) begin
+        write_start_q <= after(write_index);
       end
     end
   end
 
-  assign rd_valid_o = read_pick != '0;
-  assign rd_line_o  = entries_q[read_index].line;
-  assign rd_bank_o  = bank_of(entries_q[read_index]);
-  assign rd_row_o   = row_of(entries_q[read_index]);
+  // The check bits are kept with each entry, so no encoder sits between the
+  // flops and the port.
+  always_comb begin
+    rd_line_o = '0;
+    rd_bank_o = '0;
+    rd_row_o  = '0;
+    wr_bank_o = '0;
+    wr_row_o  = '0;
+    wr_code_o = '0;
+    for (int unsigned i = 0; i < Entries; i++) begin
+      if (read_issue_q[i]) begin
+        rd_line_o = rd_line_o | entries_q[i].line;
+        rd_bank_o = rd_bank_o | bank_of(entries_q[i]);
+        rd_row_o  = rd_row_o | row_of(entries_q[i]);
+      end
+      if (write_issue_q[i]) begin
+        wr_bank_o = wr_bank_o | bank_of(entries_q[i]);
+        wr_row_o  = wr_row_o | row_of(entries_q[i]);
+        wr_code_o = wr_code_o | {check_q[i], entries_q[i].data};
+      end
+    end
+  end
+
+  assign rd_valid_o  = read_issue_q != '0;
+  assign wr_valid_o  = write_issue_q != '0;
+
+  // The read word comes back when the data unit flags it, one cycle after
+  // the grant or two when a load took the bank in the grant cycle.
+  assign merge_valid = rd_code_valid_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      merge_valid_q <= 1'b0;
       merge_index_q <= '0;
-    end else begin
-      merge_valid_q <= rd_valid_o && rd_grant_i;
+    end else if (read_done) begin
       merge_index_q <= read_index;
     end
   end
@@ -380,7 +383,7 @@ module stv_req_sdb
 
   // The merge only lands on the entry that issued the read, which is still
   // marked reading unless a rollback dropped it.
-  assign merge_live = merge_valid_q && valid_q[merge_index_q] && reading_q[merge_index_q]
+  assign merge_live = merge_valid && valid_q[merge_index_q] && reading_q[merge_index_q]
                       && !dropped[merge_index_q];
 
   // The line of a tracked store is in its write set, so an uncorrectable
@@ -418,42 +421,20 @@ module stv_req_sdb
   assign ecc_abort_line_o   = ecc_line_q;
 
   // ===========================================================================
-  // Write
-  // ===========================================================================
-
-  logic write_done;
-
-  // The check bits are kept with each entry, so no encoder sits between the
-  // pick and the port.
-  always_comb begin
-    wr_bank_o = '0;
-    wr_row_o  = '0;
-    wr_code_o = '0;
-    for (int unsigned i = 0; i < Entries; i++) begin
-      if (write_pick[i]) begin
-        wr_bank_o = wr_bank_o | bank_of(entries_q[i]);
-        wr_row_o  = wr_row_o | row_of(entries_q[i]);
-        wr_code_o = wr_code_o | {check_q[i], entries_q[i].data};
-      end
-    end
-  end
-
-  assign wr_valid_o = write_pick != '0;
-  assign write_done = wr_valid_o && wr_grant_i;
-
-  // ===========================================================================
   // Entry update
   // ===========================================================================
 
   entry_mask_t release_mask;
+  entry_mask_t combined;
 
-  // A store that combines into the entry being written keeps it valid for a
-  // second write with the new bytes.
+  // A written entry is released one cycle after its grant, because the data
+  // unit may put the write off by a cycle when a load takes the bank. A store
+  // that combines into it in either cycle keeps it valid for a second write.
   always_comb begin
-    release_mask = dropped;
-    if (write_done && !(push_valid_i && push_combine[write_index])) begin
-      release_mask[write_index] = 1'b1;
+    for (int unsigned i = 0; i < Entries; i++) begin
+      combined[i] = push_valid_i && push_combine[i];
     end
+    release_mask = dropped | (written_q & ~combined);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -462,6 +443,7 @@ module stv_req_sdb
       waiting_q <= '0;
       merged_q  <= '0;
       reading_q <= '0;
+      written_q <= '0;
       for (int unsigned i = 0; i < Entries; i++) begin
         older_q[i] <= '0;
       end
@@ -471,15 +453,18 @@ module stv_req_sdb
           valid_q[i]   <= 1'b0;
           waiting_q[i] <= 1'b0;
           reading_q[i] <= 1'b0;
+          written_q[i] <= 1'b0;
         end else if (alloc[i]) begin
           valid_q[i]   <= 1'b1;
           waiting_q[i] <= push_waiting;
           merged_q[i]  <= push_i.mask == 8'hFF;
           reading_q[i] <= 1'b0;
+          written_q[i] <= 1'b0;
           older_q[i]   <= push_match & ~release_mask;
         end else begin
           waiting_q[i] <= waiting[i];
-          if (rd_valid_o && rd_grant_i && read_index == index_t'(i)) begin
+          written_q[i] <= write_done && write_issue_q[i] && !combined[i];
+          if (read_done && read_issue_q[i]) begin
             reading_q[i] <= 1'b1;
           end
           if (merge_live && merge_index_q == index_t'(i)) begin
@@ -637,13 +622,55 @@ module stv_req_sdb
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       wr_valid_o |-> merged_q[write_index] && valid_q[write_index]);
 
-  a_read_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      read_held |-> rd_valid_o && read_index == read_hold_index_q);
+  a_issue_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      read_issue_q
+  ) && $onehot0(
+      write_issue_q
+  ));
 
-  a_write_held :
+  a_issue_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      write_held |-> wr_valid_o && write_index == write_hold_index_q);
+      (read_issue_q & ~valid_q) == '0 && (write_issue_q & ~valid_q) == '0);
+
+  // A refused request is held with its bank and row until granted
+  a_read_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_valid_o && !rd_grant_i && read_base[read_index]
+      |=> rd_valid_o && $stable(
+      rd_bank_o
+  ) && $stable(
+      rd_row_o
+  ));
+
+  a_write_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_valid_o && !wr_grant_i && !dropped[write_index]
+      |=> wr_valid_o && $stable(
+      wr_bank_o
+  ) && $stable(
+      wr_row_o
+  ));
+
+  // A read word only comes back for a granted read
+  logic read_outstanding_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_outstanding_q <= 1'b0;
+    end else if (read_done) begin
+      read_outstanding_q <= 1'b1;
+    end else if (merge_valid) begin
+      read_outstanding_q <= 1'b0;
+    end
+  end
+
+  a_merge_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) merge_valid |-> read_outstanding_q);
+
+  a_read_single :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_done |-> !read_outstanding_q || merge_valid);
 
   // Two entries of one word never drain out of age order
   a_write_oldest :
@@ -666,7 +693,7 @@ module stv_req_sdb
       merge_live && merge_corrected |-> merge_nonzero);
 
   a_rd_stable_data :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) merge_valid_q |-> !$isunknown(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) merge_valid |-> !$isunknown(
       rd_code_i
   ) || !merge_live);
   // verilator lint_on SYNCASYNCNET

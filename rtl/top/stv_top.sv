@@ -159,6 +159,7 @@ module stv_top
   logic             [BankBits-1:0]                 sdb_rd_bank;
   logic             [row_bits(Cfg)-1:0]            sdb_rd_row;
   logic                                            sdb_rd_grant;
+  logic                                            sdb_rd_code_valid;
   code_t                                           sdb_rd_code;
   logic                                            sdb_wr_valid;
   logic             [BankBits-1:0]                 sdb_wr_bank;
@@ -377,6 +378,7 @@ module stv_top
       .sdb_rd_bank_o         (sdb_rd_bank),
       .sdb_rd_row_o          (sdb_rd_row),
       .sdb_rd_grant_i        (sdb_rd_grant),
+      .sdb_rd_code_valid_i   (sdb_rd_code_valid),
       .sdb_rd_code_i         (sdb_rd_code),
       .sdb_wr_valid_o        (sdb_wr_valid),
       .sdb_wr_bank_o         (sdb_wr_bank),
@@ -409,6 +411,7 @@ module stv_top
       .sdb_rd_bank_i         (sdb_rd_bank),
       .sdb_rd_row_i          (sdb_rd_row),
       .sdb_rd_grant_o        (sdb_rd_grant),
+      .sdb_rd_code_valid_o   (sdb_rd_code_valid),
       .sdb_rd_code_o         (sdb_rd_code),
       .sdb_wr_valid_i        (sdb_wr_valid),
       .sdb_wr_bank_i         (sdb_wr_bank),
