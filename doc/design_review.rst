@@ -443,9 +443,10 @@ failing case before it was fixed.
        drain never ends, and the clean copy, eviction or snoop behind it
        waits forever.
      - high
-     - A drain that has not ended 8 cycles after it starts takes the bank of
-       each refused buffer read or write of its line in the next cycle, as
-       a starved line read does. The drain ends within 48 cycles.
+     - Loads no longer refuse a buffer read or write. An access whose bank
+       a load takes in the cycle of its grant is performed in the next
+       cycle on that bank, taken from the loads. The drain ends within 48
+       cycles.
      - ``unit-core`` (drain)
    * - 19
      - A sibling's untracked store is performed on a clean line in the S1

@@ -369,7 +369,7 @@ The signals with a split other than 30/70 are given in the following table,
 with the external delay that each side is timed with. The first five are the
 steps of the 3-cycle load hit, which crosses units in every cycle. The load pipe
 submodule ``stv_req_load_pipe`` is timed with the same splits on its matching
-ports.
+ports, and so is ``stv_req_sdb`` on its grant inputs.
 
 .. list-table::
    :header-rows: 1
@@ -414,8 +414,9 @@ ports.
      - ``stv_req`` ``sdb_rd_grant_i``, ``sdb_wr_grant_i``
      - 40%
      - 60%
-     - The store data buffer's bank read and write are granted in the cycle
-       of their request, after the load pipes have taken their banks.
+     - The store data buffer's bank read and write leave its flops and are
+       granted in the same cycle against the other requesters. The loads of
+       that cycle do not reach the grant.
    * - ``stv_wb`` ``snp_read_rsp_o``
      - ``stv_snp`` ``wb_read_rsp_i``
      - 45%

@@ -15,6 +15,8 @@ set stv_budget_splits {
   {stv_req           sdb_rd_grant_i   0.60}
   {stv_data          sdb_wr_grant_o   0.40}
   {stv_req           sdb_wr_grant_i   0.60}
+  {stv_req_sdb       rd_grant_i       0.60}
+  {stv_req_sdb       wr_grant_i       0.60}
 
   {stv_wb            snp_read_rsp_o   0.45}
   {stv_snp           wb_read_rsp_i    0.55}

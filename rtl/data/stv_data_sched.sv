@@ -189,9 +189,9 @@ module stv_data_sched
   // write whose bank a load takes is kept here and done in the next cycle,
   // on its bank taken from the loads. A posted read holds off the next read
   // so that one word comes back per cycle.
-  logic                      post_wr_q;
+  bank_mask_t                post_rd_mask_q;
+  bank_mask_t                post_wr_mask_q;
   logic       [BankBits-1:0] post_rd_bank_q;
-  logic       [BankBits-1:0] post_wr_bank_q;
   row_t                      post_rd_row_q;
   row_t                      post_wr_row_q;
   code_t                     post_wr_code_q;
@@ -199,11 +199,9 @@ module stv_data_sched
   logic                      post_rd_d;
   logic                      post_wr_d;
 
-  assign post_mask = (post_rd_q ? bank_onehot(
-      post_rd_bank_q
-  ) : '0) | (post_wr_q ? bank_onehot(
-      post_wr_bank_q
-  ) : '0);
+  // The banks of the posts come from their own flops, so that no input of
+  // this cycle shares logic with the steal mask sent to the load pipes.
+  assign post_mask = post_rd_mask_q | post_wr_mask_q;
 
   always_comb begin
     stolen = post_mask;
@@ -320,7 +318,8 @@ module stv_data_sched
       line_age_q <= '0;
       steal_q <= '0;
       post_rd_q <= 1'b0;
-      post_wr_q <= 1'b0;
+      post_rd_mask_q <= '0;
+      post_wr_mask_q <= '0;
       install_age_q <= '0;
       taker_steal_q <= '0;
     end else begin
@@ -338,9 +337,10 @@ module stv_data_sched
           line_age_q[e] <= line_age_q[e] + 1'b1;
         end
       end
-      steal_q   <= steal_d;
+      steal_q <= steal_d;
       post_rd_q <= post_rd_d;
-      post_wr_q <= post_wr_d;
+      post_rd_mask_q <= post_rd_d ? request[ReqSdbRd] : '0;
+      post_wr_mask_q <= post_wr_d ? request[ReqSdbWr] : '0;
       if ((request[ReqLineWr] & ~grant[ReqLineWr]) == '0) begin
         install_age_q <= '0;
       end else if (!(&install_age_q)) begin
@@ -356,7 +356,6 @@ module stv_data_sched
       post_rd_row_q  <= sdb_rd_row_i;
     end
     if (post_wr_d) begin
-      post_wr_bank_q <= sdb_wr_bank_i;
       post_wr_row_q  <= sdb_wr_row_i;
       post_wr_code_q <= sdb_wr_code_i;
     end
@@ -400,11 +399,11 @@ module stv_data_sched
       end
       if (post_mask[b]) begin
         free_req[b] = 1'b1;
-        free_we[b]  = post_wr_q && post_wr_bank_q == BankBits'(b);
-        free_row[b] = post_wr_q && post_wr_bank_q == BankBits'(b) ? post_wr_row_q : post_rd_row_q;
+        free_we[b]  = post_wr_mask_q[b];
+        free_row[b] = post_wr_mask_q[b] ? post_wr_row_q : post_rd_row_q;
       end
       bank_wdata_o[b] = (grant_free[ReqSdbWr][b] ? sdb_wr_code_i : '0) |
-          (post_wr_q && post_wr_bank_q == BankBits'(b) ? post_wr_code_q : '0) |
+          (post_wr_mask_q[b] ? post_wr_code_q : '0) |
           (grant_free[ReqLineWr][b] ? line_wr_code_i[b%HalfWords] : '0);
       for (int unsigned f = 0; f < FixSlots; f++) begin
         bank_wdata_o[b] = bank_wdata_o[b] | (grant_free[ReqFix+f][b] ? fix_code_i[f] : '0);
@@ -449,8 +448,13 @@ module stv_data_sched
 
   // A posted access always gets its bank
   a_post_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (post_rd_mask_q & post_wr_mask_q) == '0);
+
+  a_post_read_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(post_rd_q && post_wr_q && post_rd_bank_q == post_wr_bank_q));
+      post_rd_q |-> post_rd_mask_q == bank_onehot(
+      post_rd_bank_q
+  ));
 
   a_post_no_load :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (post_mask & load_busy) == '0);

@@ -247,10 +247,6 @@ module stv_req_sdb
     return pick;
   endfunction
 
-  function automatic logic single(entry_mask_t mask);
-    return mask != '0 && (mask & (mask - 1'b1)) == '0;
-  endfunction
-
   function automatic index_t index_of(entry_mask_t onehot);
     index_t index;
     index = '0;
@@ -544,9 +540,15 @@ module stv_req_sdb
   // Forwarding
   // ===========================================================================
 
+  // The answer is an OR over the matching entries. With several matches it
+  // is a mix of them, which the load pipes never use because hit is low.
   for (genvar q = 0; q < 4; q++) begin : gen_forward
     entry_mask_t match;
-    index_t      match_index;
+    logic        several;
+    logic        owner;
+    logic        poison;
+    byte_mask_t  mask;
+    word_t       data;
 
     always_comb begin
       for (int unsigned i = 0; i < Entries; i++) begin
@@ -557,16 +559,32 @@ module stv_req_sdb
       end
     end
 
-    assign match_index = index_of(match);
-    assign forward_o[q].hit = single(match);
-    assign forward_o[q].multiple = match != '0 && !single(match);
-    assign forward_o[q].own_partial = single(
-        match
-    ) && entries_q[match_index].owners[query_i[q].thread] &&
-        (query_i[q].bytes & ~entries_q[match_index].mask) != '0;
-    assign forward_o[q].poison = entries_q[match_index].poison;
-    assign forward_o[q].mask = entries_q[match_index].mask;
-    assign forward_o[q].data = entries_q[match_index].data;
+    always_comb begin
+      several = 1'b0;
+      owner   = 1'b0;
+      poison  = 1'b0;
+      mask    = '0;
+      data    = '0;
+      for (int unsigned i = 0; i < Entries; i++) begin
+        for (int unsigned j = i + 1; j < Entries; j++) begin
+          several = several | (match[i] & match[j]);
+        end
+        if (match[i]) begin
+          owner  = owner | entries_q[i].owners[query_i[q].thread];
+          poison = poison | entries_q[i].poison;
+          mask   = mask | entries_q[i].mask;
+          data   = data | entries_q[i].data;
+        end
+      end
+    end
+
+    assign forward_o[q].hit = match != '0 && !several;
+    assign forward_o[q].multiple = several;
+    assign forward_o[q].own_partial = match != '0 && !several && owner
+                                      && (query_i[q].bytes & ~mask) != '0;
+    assign forward_o[q].poison = poison;
+    assign forward_o[q].mask = mask;
+    assign forward_o[q].data = data;
   end
 
   // ===========================================================================

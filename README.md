@@ -180,7 +180,7 @@ except where the row says otherwise.
 
 | Target | Requirement | Measured | Make target (test) |
 |---|---|---|---|
-| Hit throughput, random hits in transactions, 20,000 cycles, a load on both ports and a store offered in every cycle | at least 1.9 loads and 1 store per cycle | 1.933 loads, 1.000 stores per cycle with no idle slot (160 clean copies, 0.008 per store); 1,333 load replays, 1,250 of them port-1 bank conflicts | `make test` (`perf_hit_throughput`) |
+| Hit throughput, random hits in transactions, 20,000 cycles, a load on both ports and a store offered in every cycle | at least 1.9 loads and 1 store per cycle | 1.924 loads, 1.000 stores per cycle with no idle slot (160 clean copies, 0.008 per store); 1,525 load replays, 1,187 of them port-1 bank conflicts | `make test` (`perf_hit_throughput`) |
 | Abort latency, snoop accept to abort note | 12 cycles or fewer at write sets of 1 and 400 lines | 5 and 5 cycles | `make test` (`perf_abort_latency_1`, `perf_abort_latency_400`) |
 | Error injection, one per 1,000 accesses over 200,000 accesses | no silent corruption, every single-bit error corrected | 200 injected, 200 handled as specified, none missed | `make test` (`inject_errors`) |
 | Progress, 8 agents on one line | every escalated constrained transaction commits within 5 attempts | worst 5 attempts (542 escalated L1 commits) | `make test` (`progress_one_line`) |
