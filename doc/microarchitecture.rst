@@ -369,7 +369,9 @@ The signals with a split other than 30/70 are given in the following table,
 with the external delay that each side is timed with. The first five are the
 steps of the 3-cycle load hit, which crosses units in every cycle. The load pipe
 submodule ``stv_req_load_pipe`` is timed with the same splits on its matching
-ports, and so is ``stv_req_sdb`` on its grant inputs.
+ports, and so is ``stv_req_sdb`` on its grant inputs. The four forwarding
+rows join two submodules of ``stv_req`` and only apply when those submodules
+are timed alone.
 
 .. list-table::
    :header-rows: 1
@@ -417,6 +419,30 @@ ports, and so is ``stv_req_sdb`` on its grant inputs.
      - The store data buffer's bank read and write leave its flops and are
        granted in the same cycle against the other requesters. The loads of
        that cycle do not reach the grant.
+   * - ``stv_req_load_pipe`` ``sdb_query_o``
+     - ``stv_req_sdb`` ``query_i``
+     - 80%
+     - 20%
+     - The T+2 forwarding query leaves the S2 flops and is compared with
+       every buffer entry in the same cycle.
+   * - ``stv_req_sdb`` ``forward_o``
+     - ``stv_req_load_pipe`` ``sdb_forward_i``
+     - 50%
+     - 50%
+     - The forwarded bytes are merged with the T+2 bank word, which arrives
+       at the same point of the cycle.
+   * - ``stv_req_load_pipe`` ``sdb_early_query_o``
+     - ``stv_req_sdb`` ``early_query_i``
+     - 55%
+     - 45%
+     - The T+1 check takes its way from the tag compare of the same cycle.
+   * - ``stv_req_sdb`` ``early_forward_o``
+     - ``stv_req_load_pipe`` ``sdb_early_forward_i``
+     - 25%
+     - 75%
+     - The T+1 check only flags a load for replay, from the match of that
+       cycle. The load pipe's path from these flags to its T+1 line state
+       update does not meet this budget.
    * - ``stv_wb`` ``snp_read_rsp_o``
      - ``stv_snp`` ``wb_read_rsp_i``
      - 45%

@@ -18,6 +18,15 @@ set stv_budget_splits {
   {stv_req_sdb       rd_grant_i       0.60}
   {stv_req_sdb       wr_grant_i       0.60}
 
+  {stv_req_load_pipe sdb_query_o         0.80}
+  {stv_req_sdb       query_i             0.20}
+  {stv_req_sdb       forward_o           0.50}
+  {stv_req_load_pipe sdb_forward_i       0.50}
+  {stv_req_load_pipe sdb_early_query_o   0.55}
+  {stv_req_sdb       early_query_i       0.45}
+  {stv_req_sdb       early_forward_o     0.25}
+  {stv_req_load_pipe sdb_early_forward_i 0.75}
+
   {stv_wb            snp_read_rsp_o   0.45}
   {stv_snp           wb_read_rsp_i    0.55}
 

@@ -23,9 +23,11 @@ module stv_req_sdb
     // verilator lint_on UNUSEDSIGNAL
     output logic   [Threads-1:0] thread_pending_o,
 
-    // Forwarding, the T+2 queries of both pipes then their T+1 checks
-    input  sdb_query_t [3:0] query_i,
-    output forward_t   [3:0] forward_o,
+    // Forwarding, the T+2 queries of both pipes and their T+1 checks
+    input  sdb_query_t [1:0] query_i,
+    output forward_t   [1:0] forward_o,
+    input  sdb_query_t [1:0] early_query_i,
+    output forward_t   [1:0] early_forward_o,
 
     // Bank access, away from the banks the T+1 loads may read
     input  logic       [        Banks-1:0] load_banks_i,
@@ -542,6 +544,13 @@ module stv_req_sdb
 
   // The answer is an OR over the matching entries. With several matches it
   // is a mix of them, which the load pipes never use because hit is low.
+  sdb_query_t [3:0] queries;
+  forward_t   [3:0] answers;
+
+  assign queries = {early_query_i, query_i};
+  assign forward_o = answers[1:0];
+  assign early_forward_o = answers[3:2];
+
   for (genvar q = 0; q < 4; q++) begin : gen_forward
     entry_mask_t match;
     logic        several;
@@ -553,9 +562,9 @@ module stv_req_sdb
     always_comb begin
       for (int unsigned i = 0; i < Entries; i++) begin
         match[i] = valid_q[i] &&
-            same_word(entries_q[i], query_i[q].set, query_i[q].way, query_i[q].word) &&
-            (!entries_q[i].tracked || entries_q[i].thread == query_i[q].thread) &&
-            |(entries_q[i].mask & query_i[q].bytes);
+            same_word(entries_q[i], queries[q].set, queries[q].way, queries[q].word) &&
+            (!entries_q[i].tracked || entries_q[i].thread == queries[q].thread) &&
+            |(entries_q[i].mask & queries[q].bytes);
       end
     end
 
@@ -570,7 +579,7 @@ module stv_req_sdb
           several = several | (match[i] & match[j]);
         end
         if (match[i]) begin
-          owner  = owner | entries_q[i].owners[query_i[q].thread];
+          owner  = owner | entries_q[i].owners[queries[q].thread];
           poison = poison | entries_q[i].poison;
           mask   = mask | entries_q[i].mask;
           data   = data | entries_q[i].data;
@@ -578,13 +587,13 @@ module stv_req_sdb
       end
     end
 
-    assign forward_o[q].hit = match != '0 && !several;
-    assign forward_o[q].multiple = several;
-    assign forward_o[q].own_partial = match != '0 && !several && owner
-                                      && (query_i[q].bytes & ~mask) != '0;
-    assign forward_o[q].poison = poison;
-    assign forward_o[q].mask = mask;
-    assign forward_o[q].data = data;
+    assign answers[q].hit = match != '0 && !several;
+    assign answers[q].multiple = several;
+    assign answers[q].own_partial = match != '0 && !several && owner
+                                      && (queries[q].bytes & ~mask) != '0;
+    assign answers[q].poison = poison;
+    assign answers[q].mask = mask;
+    assign answers[q].data = data;
   end
 
   // ===========================================================================
