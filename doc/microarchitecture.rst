@@ -81,10 +81,10 @@ returns later through the same pipe, which then takes the port's T slot.
 The store pipe has its own tag copy and runs S0 (tag read), S1 (compare,
 hazards and conflicts) and S2 (perform or park). A performed store enters the
 8-entry store data buffer, which issues at most one bank read and one bank
-write per cycle, preferring banks that the T+1 loads leave free. A full-word
-store writes without a read. A partial store reads its word, and a two-stage
-merge corrects, merges and re-encodes it. Stores to one word combine in the
-buffer. The read and the write are chosen one cycle ahead and leave the
+write per cycle, preferring banks away from the T+1 loads of the cycle in
+which the choice is made. A full-word store writes without a read. A partial
+store reads its word, and a two-stage merge corrects, merges and re-encodes
+it. Stores to one word combine in the buffer. The read and the write are chosen one cycle ahead and leave the
 buffer from flops. Each choice is formed both as if the current request is
 granted and as if it is refused, and the grant only selects one of the two.
 Every entry keeps the check bits of its word, computed as the word enters the
