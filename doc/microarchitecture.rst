@@ -111,22 +111,29 @@ leave a register in the next cycle. A thread whose store in S2 could park
 issues nothing into S0 in that cycle, which is judged from the S2 flops
 alone so that the next lookup does not wait for the S2 outcome. A performed store enters the
 8-entry store data buffer, which issues at most one bank read and one bank
-write per cycle, each to a bank the load pipes leave free. A full-word store
-writes without a read. A partial store reads its word, and a two-stage merge
-corrects, merges and re-encodes it. Stores to one word combine in the buffer.
+write per cycle, preferring banks away from the T+1 loads of the cycle in
+which the choice is made. A full-word store writes without a read. A partial
+store reads its word, and a two-stage merge corrects, merges and re-encodes
+it. Stores to one word combine in the buffer. The read and the write are chosen one cycle ahead and leave the
+buffer from flops. Each choice is formed both as if the current request is
+granted and as if it is refused, and the grant only selects one of the two.
 Every entry keeps the check bits of its word, computed as the word enters the
-entry, so no encoder lies between the write choice and the bank. The write
-choice is formed for every possible read choice of the same cycle, and the
-read then selects one of them.
+entry, so the write data is a select of entry flops.
 Any whole-line read (clean copy, eviction, snoop data, move to the victim
 buffer) first waits until no buffer entry matches the line, except the
 copy-waiting entries described below, and matching entries drain ahead of
 others. A way with a pending entry is never a victim,
 and neither is a way whose line the copy engine holds (section 3.4).
-A bank read or write that the scheduler refuses is requested again until it
-is granted, and after 8 refusals in a row the scheduler takes the bank from
-the loads for one cycle. Corrected-word write-backs and scrub reads are
-bounded the same way. The scheduler arbitrates the other requesters as if the
+The scheduler grants the buffer's read and write without regard to the loads
+of the cycle. When a load takes the bank, stv_data posts the access and
+performs it in the next cycle on the same bank, which it takes from the loads,
+so a load hit on it replays. A written entry is released in the cycle after
+its grant, which covers a posted write, and a store that combines into it in
+either cycle keeps it for a second write. A posted read returns its word one
+cycle later, with the data unit's valid flag, and the next read is refused in
+that cycle. A request that the scheduler refuses is held until it is granted.
+Corrected-word write-backs and scrub reads that are refused 8 times in a row
+take their bank from the loads for one cycle. The scheduler arbitrates the other requesters as if the
 loads were absent, in an order that depends only on flops, and then removes
 the banks that the loads hold, so a load request only selects the row at a
 bank port.
@@ -429,7 +436,9 @@ The signals with a split other than 30/70 are given in the following table,
 with the external delay that each side is timed with. The first five are the
 steps of the 3-cycle load hit, which crosses units in every cycle. The load pipe
 submodule ``stv_req_load_pipe`` is timed with the same splits on its matching
-ports.
+ports, and so is ``stv_req_sdb`` on its grant inputs. The four forwarding
+rows join two submodules of ``stv_req`` and only apply when those submodules
+are timed alone.
 
 .. list-table::
    :header-rows: 1
@@ -474,8 +483,33 @@ ports.
      - ``stv_req`` ``sdb_rd_grant_i``, ``sdb_wr_grant_i``
      - 40%
      - 60%
-     - The store data buffer's bank read and write are granted in the cycle
-       of their request, after the load pipes have taken their banks.
+     - The store data buffer's bank read and write leave its flops and are
+       granted in the same cycle against the other requesters. The loads of
+       that cycle do not reach the grant.
+   * - ``stv_req_load_pipe`` ``sdb_query_o``
+     - ``stv_req_sdb`` ``query_i``
+     - 80%
+     - 20%
+     - The T+2 forwarding query leaves the S2 flops and is compared with
+       every buffer entry in the same cycle.
+   * - ``stv_req_sdb`` ``forward_o``
+     - ``stv_req_load_pipe`` ``sdb_forward_i``
+     - 50%
+     - 50%
+     - The forwarded bytes are merged with the T+2 bank word, which arrives
+       at the same point of the cycle.
+   * - ``stv_req_load_pipe`` ``sdb_early_query_o``
+     - ``stv_req_sdb`` ``early_query_i``
+     - 55%
+     - 45%
+     - The T+1 check takes its way from the tag compare of the same cycle.
+   * - ``stv_req_sdb`` ``early_forward_o``
+     - ``stv_req_load_pipe`` ``sdb_early_forward_i``
+     - 25%
+     - 75%
+     - The T+1 check only flags a load for replay, from the match of that
+       cycle. The load pipe's path from these flags to its T+1 line state
+       update does not meet this budget.
    * - ``stv_wb`` ``snp_read_rsp_o``
      - ``stv_snp`` ``wb_read_rsp_i``
      - 45%
