@@ -154,6 +154,23 @@ module stv_mshr
   end
 
   // ===========================================================================
+  // Snoop set locks
+  // ===========================================================================
+
+  // The snoop unit raises each set lock one cycle ahead of the cycles it
+  // covers, so the victim requests, installs and copy cleans judged from this
+  // register still never take a held set.
+  set_lock_t [LockSlots-1:0] snp_set_lock_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snp_set_lock_q <= '0;
+    end else begin
+      snp_set_lock_q <= snp_set_lock_i;
+    end
+  end
+
+  // ===========================================================================
   // MSHRs
   // ===========================================================================
 
@@ -428,7 +445,7 @@ module stv_mshr
       .copy_wait_i        (copy_wait),
       .copy_wait_way_i    (copy_i.way),
       .copy_keep_i        (copy_keep_i),
-      .snp_set_lock_i     (snp_set_lock_i),
+      .snp_set_lock_i     (snp_set_lock_q),
       .ram_rd_o           (ram_rd),
       .ram_rd_slot_o      (ram_rd_slot),
       .ram_rd_data_i      (ram_rd_data),
@@ -541,7 +558,7 @@ module stv_mshr
       .copy_done_o        (copy_done_o),
       .lock_o             (copy_lock),
       .lock_way_o         (copy_lock_way),
-      .snp_set_lock_i     (snp_set_lock_i),
+      .snp_set_lock_i     (snp_set_lock_q),
       .flush_valid_i      (flush_valid_i),
       .flush_set_i        (flush_set_i),
       .flush_way_i        (flush_way_i),
@@ -719,6 +736,28 @@ module stv_mshr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(copy_lock.valid && victim_lock[Installs-1].valid &&
         copy_lock.addr == victim_lock[Installs-1].addr));
+
+  // No victim request, install or clean in a set that a snoop held in the
+  // previous cycle
+  function automatic logic snoop_holds(set_t set);
+    logic hit;
+    hit = 1'b0;
+    for (int unsigned slot = 0; slot < LockSlots; slot++) begin
+      hit |= snp_set_lock_q[slot].valid && snp_set_lock_q[slot].set == set;
+    end
+    return hit;
+  endfunction
+
+  a_victim_outside_snoop_set :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) victim_valid_o |-> !snoop_holds(
+      victim_o.set
+  ));
+
+  a_update_outside_snoop_set :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      update_valid_o && update_o.kind inside {UPD_INSTALL, UPD_CLEAN} |-> !snoop_holds(
+      update_o.set
+  ));
   // verilator lint_on SYNCASYNCNET
 `endif
 

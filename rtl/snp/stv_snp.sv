@@ -117,6 +117,15 @@ module stv_snp
     return (ptr == LastSlot) ? '0 : ptr + 1'b1;
   endfunction
 
+  function automatic logic line_locked(line_lock_t [LockSlots-1:0] locks, line_addr_t addr);
+    logic hit;
+    hit = 1'b0;
+    for (int unsigned slot = 0; slot < LockSlots; slot++) begin
+      hit |= locks[slot].valid && locks[slot].addr == addr;
+    end
+    return hit;
+  endfunction
+
   // ===========================================================================
   // Snoop queue
   // ===========================================================================
@@ -191,14 +200,18 @@ module stv_snp
 
   // Planning walks the queue in order from the head. Snoops that are planned
   // or answered RETRY are skipped, and the walk stops at one not yet decided.
-  // A snoop can be planned in its decision cycle, and that plan is dropped
-  // if the decision asks for an abort or answers RETRY.
+  // A snoop can be planned in its decision cycle when that decision asks for
+  // nothing. The snoop whose plan answers in this cycle is skipped as if it
+  // were planned, and a plan made behind it is dropped at its own answer if
+  // an older snoop is still unplanned then.
   logic       plan_valid;
   ptr_t       plan_index;
   slot_mask_t plan_older;
   line_addr_t plan_addr;
   logic       plan_same_line;
   logic       plan_mshr_locked;
+  logic       plan_rsp_q;
+  ptr_t       plan_rsp_index_q;
 
   always_comb begin
     ptr_t slot;
@@ -210,7 +223,8 @@ module stv_snp
     slot       = head_q;
     for (int unsigned step = 0; step < Depth; step++) begin
       if (!found && entry_valid_q[slot]) begin
-        if (!entry_planned_q[slot] && !entry_retry_q[slot]) begin
+        if (!entry_planned_q[slot] && !entry_retry_q[slot] &&
+            !(plan_rsp_q && plan_rsp_index_q == slot)) begin
           found      = 1'b1;
           plan_valid = entry_decided_q[slot] || (look_rsp_q && look_rsp_index_q == slot);
           plan_index = slot;
@@ -234,42 +248,46 @@ module stv_snp
     end
   end
 
-  always_comb begin
-    plan_mshr_locked = 1'b0;
-    for (int unsigned slot = 0; slot < LockSlots; slot++) begin
-      if (mshr_lock_i[slot].valid && mshr_lock_i[slot].addr == plan_addr) begin
-        plan_mshr_locked = 1'b1;
-      end
-    end
-  end
+  assign plan_mshr_locked = line_locked(mshr_lock_i, plan_addr);
 
   // ===========================================================================
   // Lookup
   // ===========================================================================
 
-  logic                     plan_lookup_want;
-  logic                     plan_lookup;
-  line_addr_t               look_addr;
+  // The lookup leaves flops. A snoop is looked up in the cycle after it is
+  // pushed, and a plan lookup is chosen one cycle ahead in a cycle without a
+  // push, so it never meets a first lookup on the port.
+  logic                     plan_go;
+  logic                     lookup_valid_q;
+  line_addr_t               lookup_addr_q;
+  logic                     plan_lookup_q;
+  ptr_t                     plan_lookup_index_q;
   logic       [Threads-1:0] inflight_read;
   logic       [Threads-1:0] inflight_write;
 
-  logic                     plan_rsp_q;
-  ptr_t                     plan_rsp_index_q;
-  logic                     plan_early_q;
-  logic                     decide_asked_q;
   logic       [Threads-1:0] inflight_read_q;
   logic       [Threads-1:0] inflight_write_q;
 
-  assign look_addr = entry_addr_q[look_q];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_issue        <= 1'b0;
+      lookup_valid_q      <= 1'b0;
+      lookup_addr_q       <= '0;
+      plan_lookup_q       <= 1'b0;
+      plan_lookup_index_q <= '0;
+    end else begin
+      lookup_issue        <= push;
+      lookup_valid_q      <= push || plan_go;
+      lookup_addr_q       <= push ? snp_i.addr : plan_addr;
+      plan_lookup_q       <= plan_go;
+      plan_lookup_index_q <= plan_index;
+    end
+  end
 
-  // Waiting snoops take the port first, so their decision never slips
-  assign lookup_issue = entry_valid_q[look_q] && !entry_looked_q[look_q];
-  assign plan_lookup = plan_lookup_want && !lookup_issue;
-
-  assign lookup_valid_o = lookup_issue || plan_lookup;
-  assign lookup_req_o.addr = lookup_issue ? look_addr : plan_addr;
-  assign wb_lookup_valid_o = lookup_valid_o;
-  assign wb_lookup_addr_o = lookup_req_o.addr;
+  assign lookup_valid_o    = lookup_valid_q;
+  assign lookup_req_o.addr = lookup_addr_q;
+  assign wb_lookup_valid_o = lookup_valid_q;
+  assign wb_lookup_addr_o  = lookup_addr_q;
 
   // Core accesses between lookup and flop write count as R or W
   always_comb begin
@@ -277,7 +295,7 @@ module stv_snp
     inflight_write = '0;
     for (int unsigned slot = 0; slot < InflightSlots; slot++) begin
       if (inflight_i[slot].valid && inflight_i[slot].tracked &&
-          inflight_i[slot].addr == look_addr) begin
+          inflight_i[slot].addr == lookup_addr_q) begin
         if (inflight_i[slot].store) begin
           inflight_write[inflight_i[slot].thread] = 1'b1;
         end else begin
@@ -293,17 +311,13 @@ module stv_snp
       look_rsp_index_q <= '0;
       plan_rsp_q       <= 1'b0;
       plan_rsp_index_q <= '0;
-      plan_early_q     <= 1'b0;
-      decide_asked_q   <= 1'b0;
       inflight_read_q  <= '0;
       inflight_write_q <= '0;
     end else begin
       look_rsp_q       <= lookup_issue;
       look_rsp_index_q <= look_q;
-      plan_rsp_q       <= plan_lookup;
-      plan_rsp_index_q <= plan_index;
-      plan_early_q     <= plan_lookup && !entry_decided_q[plan_index];
-      decide_asked_q   <= decide && decide_request != '0;
+      plan_rsp_q       <= plan_lookup_q;
+      plan_rsp_index_q <= plan_lookup_index_q;
       inflight_read_q  <= lookup_issue ? inflight_read : '0;
       inflight_write_q <= lookup_issue ? inflight_write : '0;
     end
@@ -440,15 +454,57 @@ module stv_snp
   // for a copy, eviction or swap-back of the line to settle, and for older
   // snoops of the line to change its flops. Its answer plans the action, and
   // the next snoop can be planned while this one is answered.
-  logic         line_present;
-  logic         line_copy;
-  logic         line_poisoned;
-  data_source_e check_source;
-  logic         check_plan;
-  logic         check_retry;
+  logic                         line_present;
+  logic                         line_copy;
+  logic                         line_poisoned;
+  data_source_e                 check_source;
+  logic                         check_plan;
+  logic                         check_retry;
+  line_lock_t   [LockSlots-1:0] mshr_lock_q;
+  line_addr_t                   rsp_plan_addr;
+  logic                         rsp_mshr_locked;
+  logic                         rsp_in_order;
 
-  assign plan_lookup_want = plan_valid && !plan_rsp_q && abort_quiet && !plan_mshr_locked &&
-      !plan_same_line;
+  // A plan lookup is chosen only while no abort is pending or being asked
+  // for, so the lookup cycle itself sees no abort request.
+  assign plan_go = plan_valid && !plan_lookup_q && !push && abort_quiet && new_request == '0 &&
+      !plan_mshr_locked && !plan_same_line;
+
+  // An MSHR lock that rises in the lookup cycle is seen only from its
+  // register, so the answer checks the locks of both its cycles.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mshr_lock_q <= '0;
+    end else begin
+      mshr_lock_q <= mshr_lock_i;
+    end
+  end
+
+  assign rsp_plan_addr = entry_addr_q[plan_rsp_index_q];
+
+  assign rsp_mshr_locked = line_locked(
+      mshr_lock_q, rsp_plan_addr
+  ) || line_locked(
+      mshr_lock_i, rsp_plan_addr
+  );
+
+  // Every older snoop must be planned or answered RETRY by the answer
+  always_comb begin
+    ptr_t slot;
+    logic reached;
+    rsp_in_order = 1'b1;
+    reached      = 1'b0;
+    slot         = head_q;
+    for (int unsigned step = 0; step < Depth; step++) begin
+      if (slot == plan_rsp_index_q) begin
+        reached = 1'b1;
+      end
+      if (!reached && entry_valid_q[slot] && !entry_planned_q[slot] && !entry_retry_q[slot]) begin
+        rsp_in_order = 1'b0;
+      end
+      slot = next_ptr(slot);
+    end
+  end
 
   // What the line holds after any abort
   assign line_present = lookup_rsp_i.hit && lookup_rsp_i.state.valid;
@@ -477,11 +533,11 @@ module stv_snp
     end
   end
 
-  // A plan made in the decision cycle is dropped when that decision asked
-  // for an abort or RETRY. A conflict found again waits for its abort and
-  // looks once more.
+  // A plan that met an MSHR lock of its line, or that overtook an older
+  // snoop, is dropped. A conflict found again waits for its abort and looks
+  // once more.
   assign check_valid = plan_rsp_q && !lookup_rsp_i.tag_error && !lookup_rsp_i.state_error &&
-      !line_flashed && !(plan_early_q && decide_asked_q);
+      !line_flashed && !rsp_mshr_locked && rsp_in_order;
   assign check_plan = check_valid && !check_conflict;
   assign check_retry = check_valid && check_conflict && |hold;
 
@@ -503,7 +559,58 @@ module stv_snp
   // Entry flags
   // ===========================================================================
 
-  logic vb_read_lost;
+  logic       vb_read_lost;
+  slot_mask_t entry_valid_d;
+  slot_mask_t entry_looked_d;
+  slot_mask_t entry_decided_d;
+  slot_mask_t entry_retry_d;
+  slot_mask_t entry_planned_d;
+  slot_mask_t entry_released_d;
+  slot_mask_t entry_responded_d;
+
+  always_comb begin
+    entry_valid_d     = entry_valid_q;
+    entry_looked_d    = entry_looked_q;
+    entry_decided_d   = entry_decided_q;
+    entry_retry_d     = entry_retry_q;
+    entry_planned_d   = entry_planned_q;
+    entry_released_d  = entry_released_q;
+    entry_responded_d = entry_responded_q;
+    if (push) begin
+      entry_valid_d[tail_q]     = 1'b1;
+      entry_looked_d[tail_q]    = 1'b0;
+      entry_decided_d[tail_q]   = 1'b0;
+      entry_retry_d[tail_q]     = 1'b0;
+      entry_planned_d[tail_q]   = 1'b0;
+      entry_released_d[tail_q]  = 1'b0;
+      entry_responded_d[tail_q] = 1'b0;
+    end
+    if (lookup_issue) begin
+      entry_looked_d[look_q] = 1'b1;
+    end
+    if (decide) begin
+      entry_decided_d[look_rsp_index_q] = 1'b1;
+      entry_retry_d[look_rsp_index_q]   = decide_retry;
+    end
+    if (check_plan) begin
+      entry_planned_d[plan_rsp_index_q] = 1'b1;
+    end
+    if (check_retry) begin
+      entry_retry_d[plan_rsp_index_q] = 1'b1;
+    end
+    if (vb_read_lost) begin
+      entry_planned_d[head_q] = 1'b0;
+    end
+    if (release_lock) begin
+      entry_released_d[head_q] = 1'b1;
+    end
+    if (respond) begin
+      entry_responded_d[head_q] = 1'b1;
+    end
+    if (free_head) begin
+      entry_valid_d[head_q] = 1'b0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -515,40 +622,13 @@ module stv_snp
       entry_released_q  <= '0;
       entry_responded_q <= '0;
     end else begin
-      if (push) begin
-        entry_valid_q[tail_q]     <= 1'b1;
-        entry_looked_q[tail_q]    <= 1'b0;
-        entry_decided_q[tail_q]   <= 1'b0;
-        entry_retry_q[tail_q]     <= 1'b0;
-        entry_planned_q[tail_q]   <= 1'b0;
-        entry_released_q[tail_q]  <= 1'b0;
-        entry_responded_q[tail_q] <= 1'b0;
-      end
-      if (lookup_issue) begin
-        entry_looked_q[look_q] <= 1'b1;
-      end
-      if (decide) begin
-        entry_decided_q[look_rsp_index_q] <= 1'b1;
-        entry_retry_q[look_rsp_index_q]   <= decide_retry;
-      end
-      if (check_plan) begin
-        entry_planned_q[plan_rsp_index_q] <= 1'b1;
-      end
-      if (check_retry) begin
-        entry_retry_q[plan_rsp_index_q] <= 1'b1;
-      end
-      if (vb_read_lost) begin
-        entry_planned_q[head_q] <= 1'b0;
-      end
-      if (release_lock) begin
-        entry_released_q[head_q] <= 1'b1;
-      end
-      if (respond) begin
-        entry_responded_q[head_q] <= 1'b1;
-      end
-      if (free_head) begin
-        entry_valid_q[head_q] <= 1'b0;
-      end
+      entry_valid_q     <= entry_valid_d;
+      entry_looked_q    <= entry_looked_d;
+      entry_decided_q   <= entry_decided_d;
+      entry_retry_q     <= entry_retry_d;
+      entry_planned_q   <= entry_planned_d;
+      entry_released_q  <= entry_released_d;
+      entry_responded_q <= entry_responded_d;
     end
   end
 
@@ -680,19 +760,31 @@ module stv_snp
 
   // Data reads
   assign line_rd_valid_o = answer_state_q == ANS_READ && head_source == SRC_L1;
-  assign line_rd_o.kind = LINE_RD_SNOOP;
-  assign line_rd_o.set = set_t'(head_addr[SetBits-1:0]);
-  assign line_rd_o.way = entry_way_q[head_q];
-  assign line_rd_o.addr = head_addr;
+  assign line_rd_o.kind  = LINE_RD_SNOOP;
+  assign line_rd_o.set   = set_t'(head_addr[SetBits-1:0]);
+  assign line_rd_o.way   = entry_way_q[head_q];
+  assign line_rd_o.addr  = head_addr;
 
   assign vb_read_valid_o = answer_state_q == ANS_READ && head_source == SRC_VB;
-  assign vb_read_addr_o = head_addr;
+  assign vb_read_addr_o  = head_addr;
 
   assign wb_read_valid_o = answer_state_q == ANS_READ && head_source == SRC_WB;
-  assign wb_read_addr_o = head_addr;
+  assign wb_read_addr_o  = head_addr;
 
-  // State change, in the cycle the response leaves
-  assign update_valid_o = respond && entry_update_q[head_q] && !entry_retry_q[head_q];
+  // State change, in the first cycle the response is offered. The line lock
+  // stays up until the response leaves, so no reader meets the early change.
+  logic update_sent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      update_sent_q <= 1'b0;
+    end else begin
+      update_sent_q <= (update_sent_q || update_valid_o) && !respond;
+    end
+  end
+
+  assign update_valid_o = srsp_valid_o && !update_sent_q && entry_update_q[head_q] &&
+      !entry_retry_q[head_q];
   assign update_o.kind = (head_op == SNP_INV || entry_poison_q[head_q]) ? UPD_INVALIDATE :
       UPD_DOWNGRADE;
   assign update_o.set = set_t'(head_addr[SetBits-1:0]);
@@ -742,33 +834,56 @@ module stv_snp
   // A copy, eviction or swap-back that already holds its line lock changes
   // its flops only outside a set lock, and the action of a snoop to that line
   // waits for it. The set lock therefore yields to an MSHR lock in its set,
-  // except for a snoop between its second lookup and its state change.
+  // except for a snoop between its plan lookup and its state change.
+  //
+  // The set lock leaves flops and stv_mshr registers it once more, so it is
+  // raised from the lookup cycle of the snoop and from the plan lookup cycle,
+  // one cycle ahead of the cycles it covers. It yields one cycle after an
+  // MSHR lock of its set rises and returns one cycle after the last one drops.
   slot_mask_t mshr_in_set;
-  slot_mask_t acting;
+  slot_mask_t acting_d;
+  slot_mask_t set_claim_d;
+  set_lock_t [LockSlots-1:0] set_lock_q;
 
   always_comb begin
     mshr_in_set = '0;
-    acting      = '0;
+    acting_d    = '0;
+    set_claim_d = '0;
     for (int unsigned slot = 0; slot < Depth; slot++) begin
+      set_t slot_set;
+      slot_set = (push && tail_q == ptr_t'(slot)) ? set_t'(snp_i.addr[SetBits-1:0]) :
+          set_t'(entry_addr_q[slot][SetBits-1:0]);
       for (int unsigned lock = 0; lock < LockSlots; lock++) begin
-        if (mshr_lock_i[lock].valid &&
-            mshr_lock_i[lock].addr[SetBits-1:0] == entry_addr_q[slot][SetBits-1:0]) begin
+        if (mshr_lock_i[lock].valid && set_t'(mshr_lock_i[lock].addr[SetBits-1:0]) == slot_set) begin
           mshr_in_set[slot] = 1'b1;
         end
       end
-      acting[slot] = (plan_rsp_q && ptr_t'(slot) == plan_rsp_index_q) ||
-          (entry_planned_q[slot] && !entry_retry_q[slot] && !entry_released_q[slot]);
+      acting_d[slot] = (plan_go && plan_index == ptr_t'(slot)) ||
+          (plan_lookup_q && plan_lookup_index_q == ptr_t'(slot)) ||
+          (entry_planned_d[slot] && !entry_retry_d[slot] && !entry_released_d[slot]);
+      set_claim_d[slot] = entry_valid_d[slot] && !entry_released_d[slot] &&
+          (entry_looked_d[slot] || (push && tail_q == ptr_t'(slot)));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      set_lock_q <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < Depth; slot++) begin
+        set_lock_q[slot].valid <= set_claim_d[slot] && (acting_d[slot] || !mshr_in_set[slot]);
+        set_lock_q[slot].set <= (push && tail_q == ptr_t'(slot)) ?
+            set_t'(snp_i.addr[SetBits-1:0]) : set_t'(entry_addr_q[slot][SetBits-1:0]);
+      end
     end
   end
 
   always_comb begin
     lock_o     = '0;
-    set_lock_o = '0;
+    set_lock_o = set_lock_q;
     for (int unsigned slot = 0; slot < Depth; slot++) begin
       lock_o[slot].valid = entry_valid_q[slot] && entry_looked_q[slot] && !entry_released_q[slot];
-      lock_o[slot].addr = entry_addr_q[slot];
-      set_lock_o[slot].valid = lock_o[slot].valid && (acting[slot] || !mshr_in_set[slot]);
-      set_lock_o[slot].set = set_t'(entry_addr_q[slot][SetBits-1:0]);
+      lock_o[slot].addr  = entry_addr_q[slot];
     end
   end
 
@@ -788,8 +903,8 @@ module stv_snp
 
   a_lookup_never_stalls :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      entry_valid_q[look_q] && !entry_looked_q[look_q] |-> lookup_valid_o &&
-      lookup_req_o.addr == look_addr);
+      entry_valid_q[look_q] && !entry_looked_q[look_q] |-> lookup_issue && lookup_valid_o &&
+      lookup_req_o.addr == entry_addr_q[look_q]);
 
   a_decision_follows_lookup :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -797,12 +912,29 @@ module stv_snp
 
   a_plan_after_decision :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      plan_lookup |-> entry_valid_q[plan_index] && (entry_decided_q[plan_index] ||
+      plan_go |-> entry_valid_q[plan_index] && (entry_decided_q[plan_index] ||
       decide && look_rsp_index_q == plan_index) && !entry_planned_q[plan_index] &&
       !entry_retry_q[plan_index]);
 
   a_plan_line_in_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) plan_lookup |-> !plan_same_line);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) plan_go |-> !plan_same_line);
+
+  a_plan_lookup_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      plan_lookup_q |-> lookup_valid_o && !lookup_issue &&
+      lookup_req_o.addr == entry_addr_q[plan_lookup_index_q]);
+
+  a_plan_lookup_no_abort :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) plan_lookup_q |-> abort_quiet);
+
+  // A plan is taken only if no MSHR lock covered its line in its lookup cycle
+  // or in its answer cycle
+  a_plan_outside_mshr_lock :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) check_plan |-> !line_locked(
+      $past(mshr_lock_i), rsp_plan_addr
+  ) && !line_locked(
+      mshr_lock_i, rsp_plan_addr
+  ));
 
   a_one_response_per_snoop :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -818,7 +950,12 @@ module stv_snp
 
   a_one_action_per_snoop :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      update_valid_o |-> respond && !entry_retry_q[head_q]);
+      update_valid_o |-> srsp_valid_o && !entry_retry_q[head_q] && !update_sent_q);
+
+  a_update_before_response :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      respond && entry_update_q[head_q] && !entry_retry_q[head_q] |-> update_valid_o ||
+      update_sent_q);
 
   a_lock_held_to_action :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -836,6 +973,10 @@ module stv_snp
   a_set_lock_while_planning :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       plan_rsp_q |-> set_lock_o[plan_rsp_index_q].valid);
+
+  a_set_lock_at_plan_lookup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      plan_lookup_q |-> set_lock_o[plan_lookup_index_q].valid);
 
   a_retry_changes_nothing :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -560,6 +560,7 @@ module tb_mshr;
   int               snoop_beats;
   int               snoop_set_hold;
   int               snoop_set;
+  set_lock_t        snoop_set_lock_last;
   line_mask_t       fill_poison            [line_addr_t];
   int               p_fill_poison;
 
@@ -643,7 +644,9 @@ module tb_mshr;
     wake_ready[1] = chance(p_ready);
     copy_valid    = copy_pending && !copy_busy;
     copy          = copy_next;
-    // A snoop holds one set now and then
+    // A snoop holds one set now and then. The MSHR unit honours the lock from
+    // the cycle after it is raised.
+    snoop_set_lock_last = snp_set_lock[0];
     snp_set_lock  = '0;
     if (snoop_set_hold > 0) begin
       snoop_set_hold--;
@@ -1383,8 +1386,8 @@ module tb_mshr;
     int unsigned set = int'(upd.set);
     int unsigned way = int'(upd.way);
     cache_line_t old = cache[set][way];
-    if ((upd.kind == UPD_INSTALL || upd.kind == UPD_CLEAN) && snp_set_lock[0].valid &&
-        snp_set_lock[0].set == upd.set) begin
+    if ((upd.kind == UPD_INSTALL || upd.kind == UPD_CLEAN) && snoop_set_lock_last.valid &&
+        snoop_set_lock_last.set == upd.set) begin
       fail($sformatf("line %h changed in a set held by a snoop", upd.addr));
     end
     unique case (upd.kind)
@@ -1895,6 +1898,7 @@ module tb_mshr;
     copy_valid        = 1'b0;
     copy              = '0;
     snp_set_lock      = '0;
+    snoop_set_lock_last = '0;
     victim_ready      = 1'b0;
     victim_rsp_valid  = 1'b0;
     victim_rsp        = '0;

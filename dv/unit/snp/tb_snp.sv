@@ -518,22 +518,28 @@ module tb_snp;
     end
   end
 
-  // Every lock release wakes parked stores, and the set lock follows the lock
+  // Every lock release wakes parked stores, and the set lock follows the lock.
+  // The set lock rises from the snoop's lookup cycle and judges the MSHR locks
+  // of the cycle before.
   int wakes;
+  line_lock_t [LockSlots-1:0] mshr_lock_last;
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (store_wake) wakes++;
       for (int slot = 0; slot < LockSlots; slot++) begin
         bit mshr_in_set;
+        bit looking;
         mshr_in_set = 1'b0;
         for (int lock = 0; lock < LockSlots; lock++) begin
-          if (mshr_lock[lock].valid &&
-              mshr_lock[lock].addr[SetBits-1:0] == snp_lock[slot].addr[SetBits-1:0]) begin
+          if (mshr_lock_last[lock].valid &&
+              mshr_lock_last[lock].addr[SetBits-1:0] == snp_set_lock[slot].set) begin
             mshr_in_set = 1'b1;
           end
         end
-        if ((snp_set_lock[slot].valid && !snp_lock[slot].valid) ||
+        looking = lookup_valid[LookupSnp] &&
+            lookup_req[LookupSnp].addr[SetBits-1:0] == snp_set_lock[slot].set;
+        if ((snp_set_lock[slot].valid && !snp_lock[slot].valid && !looking) ||
             (snp_lock[slot].valid && !mshr_in_set && !snp_set_lock[slot].valid) ||
             (snp_lock[slot].valid &&
              snp_set_lock[slot].set != set_t'(snp_lock[slot].addr[SetBits-1:0]))) begin
@@ -542,6 +548,7 @@ module tb_snp;
         end
       end
     end
+    mshr_lock_last <= mshr_lock;
   end
 
   // Lines handed to the writeback buffer by the drain
@@ -1108,6 +1115,103 @@ module tb_snp;
     expect_answer("mshr lock other line", id, SRSP_ACK_DATA, lines[9].data);
     @(negedge clk);
     mshr_lock[1] = '0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Lock edges
+  // ---------------------------------------------------------------------------
+
+  // An MSHR lock on slot 3, held from edge_from to edge_to (exclusive), on
+  // the line edge_line, and the snoop lookups of that line
+  bit         edge_on;
+  int         edge_from;
+  int         edge_to;
+  line_addr_t edge_line;
+  int         edge_last_lookup;
+  int         edge_set_lookup;
+
+  function automatic bit edge_locked(int at);
+    return edge_on && at >= edge_from && at < edge_to;
+  endfunction
+
+  always @(negedge clk) begin
+    if (edge_on) begin
+      mshr_lock[3] = edge_locked(cycle) ? '{valid: 1'b1, addr: edge_line} : '0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && edge_on) begin
+      if (lookup_valid[LookupSnp] && lookup_req[LookupSnp].addr == line_of(AddrA)) begin
+        edge_last_lookup = cycle;
+      end
+      // The set lock rises in the first lookup cycle
+      if (edge_set_lookup == cycle) begin
+        bit held;
+        held = 1'b0;
+        for (int slot = 0; slot < LockSlots; slot++) begin
+          held |= snp_set_lock[slot].valid &&
+              snp_set_lock[slot].set == set_t'(line_of(AddrA) & ((1 << SetBits) - 1));
+        end
+        if (!held && !edge_locked(cycle - 1)) begin
+          $error("lock edges: no set lock in the lookup cycle %0d", cycle);
+          errors++;
+        end
+      end
+      // The plan lookup and its answer cycle see no lock on the line
+      if (srsp_valid && srsp_ready && srsp.op != SRSP_RETRY && edge_line == line_of(
+              AddrA
+          ) && (edge_locked(
+              edge_last_lookup
+          ) || edge_locked(
+              edge_last_lookup + 1
+          ))) begin
+        $error("lock edges: plan lookup in cycle %0d met the MSHR lock of %0d to %0d",
+               edge_last_lookup, edge_from, edge_to);
+        errors++;
+      end
+    end
+  end
+
+  // A snoop arrives in the cycle the lock rises, in the cycles around it and
+  // in the cycle the lock drops. The lock is on the snooped line, or on
+  // another line of its set.
+  task automatic test_mshr_lock_edges();
+    int id;
+    int arrival;
+    clear_model();
+    for (int same = 1; same >= 0; same--) begin
+      for (int rise = -2; rise <= 7; rise++) begin
+        for (int hold = 1; hold <= 6; hold += (hold == 1) ? 1 : 4) begin
+          add_line(9, AddrA, 1'b1, 1'b1, 1'b1, 2'b00, 2'b00);
+          idle(2);
+          @(negedge clk);
+          // send_snoop presents the snoop from the next negedge
+          arrival          = cycle + 1;
+          edge_line        = same ? line_of(AddrA) : line_of(AddrA) ^ (38'd1 << SetBits);
+          edge_from        = arrival + rise;
+          edge_to          = arrival + rise + hold;
+          edge_last_lookup = -10;
+          edge_set_lookup  = arrival + 1;
+          edge_on          = 1'b1;
+          send_snoop(SNP_INV, AddrA, id);
+          wait_answer(id);
+          if (same && rise <= 4 && hold > 0 && answers[id].answered &&
+              edge_last_lookup < edge_to) begin
+            $error("lock edges: rise %0d hold %0d planned in cycle %0d, before the release in %0d",
+                   rise, hold, edge_last_lookup, edge_to);
+            errors++;
+          end
+          expect_answer($sformatf("lock edges same %0d rise %0d hold %0d", same, rise, hold), id,
+                        SRSP_ACK_DATA, lines[9].data);
+          expect_line("lock edges", 9, 1'b0, 1'b0, 1'b0);
+          while (edge_locked(cycle)) @(negedge clk);
+          @(negedge clk);
+          edge_on      = 1'b0;
+          mshr_lock[3] = '0;
+        end
+      end
+    end
   endtask
 
   // Four snoops back to back, each conflicting with a one-line write set
@@ -1827,6 +1931,7 @@ module tb_snp;
       test_both_threads();
       test_commit_race();
       test_mshr_lock();
+      test_mshr_lock_edges();
       test_burst();
       test_signature_parity();
       test_victim_ecc(1'b0);
