@@ -1120,3 +1120,17 @@ failing case before it was fixed.
        pending plain stores seen in writeback data before a commit that wrote
        the word after the REQ.
      - ``stress_held_sets`` (seed 11)
+   * - 74
+     - The set locks of stv_snp were made from the MSHR line locks of the
+       same cycle, and stv_mshr gated its victim requests, install updates
+       and copy cleans with those set locks in the same cycle, so both units
+       had an input-to-output path through the interlock. The plan lookup of
+       stv_snp was also chosen from the MSHR locks of its own cycle.
+     - low
+     - The set locks and both snoop lookups leave flops, and stv_mshr
+       registers the set locks. A set lock is raised in the first lookup
+       cycle and in the plan lookup cycle, one cycle ahead of the cycles it
+       covers. The plan lookup is chosen one cycle ahead, and its answer is
+       discarded when an MSHR lock of the line was up in the lookup cycle or
+       in the answer cycle.
+     - ``unit-snp`` (test_mshr_lock_edges), ``snoop_install_set_edges``

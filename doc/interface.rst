@@ -1340,6 +1340,22 @@ it.
      - The install waits until the snoop's action is done. The snoop acts on
        the set as it found it at lookup.
      - ``review_two_installs_w_victim_snoop``, ``unit-snp`` (test_mshr_lock)
+   * - A snoop and an MSHR or scrubber line lock on its line or in its set
+     - The snoop unit holds a set lock for each snoop from its first lookup
+       cycle until its response, and ``stv_mshr`` makes no victim request,
+       install update or copy clean in a set that was locked in the previous
+       cycle. A snoop that waits gives its set lock up from the
+       cycle after an MSHR or scrubber lock in its set was seen, and takes it
+       back in the cycle after the last one has dropped. From its plan lookup
+       until its response it keeps the set lock. The plan lookup is chosen in
+       the cycle before it from the locks of that cycle, and its answer is
+       discarded when a lock of the line was up in the lookup cycle or in the
+       answer cycle. A snoop is therefore never planned on a line whose
+       install, eviction, copy, swap-back or scrub is under way, and the
+       plan of a snoop that arrives in the cycle a lock rises, in the cycle
+       after, or in the cycle it drops waits until the cycle after the drop.
+     - ``unit-snp`` (test_mshr_lock_edges), ``unit-mshr`` (set lock check on
+       every install and clean)
    * - An eviction and a snoop of the victim line
      - The snoop's action waits until the install has moved the line out, and
        then answers from where the line went (section 7.4). A dirty victim

@@ -154,6 +154,24 @@ leave straight from the plan stage. Each snoop uses the snoop tag copy twice, so
 the pipe sustains one snoop every two cycles. The interlock holds the line
 from P1 until the response, and its set from the plan stage until the response.
 
+Both lookups leave flops. The first lookup goes in the cycle after the snoop
+is pushed, and a plan lookup is chosen one cycle ahead in a cycle without a
+push, while no abort is pending or being asked for and no MSHR lock covers
+the line. The answer of the plan lookup is discarded when an MSHR lock of the
+line was up in the lookup cycle (from a register) or in the answer cycle.
+While a plan lookup answers, the next snoop can already be chosen, and its
+own answer is discarded if an older snoop is still unplanned by then, so
+plans stay in queue order. The state change leaves in the first cycle in
+which the response is offered, and the line lock stays up until the
+response is taken.
+
+The set locks leave flops and ``stv_mshr`` registers them, so a set lock is
+raised one cycle ahead of the cycles it must cover: in the first lookup
+cycle and in the plan lookup cycle. A waiting snoop yields its set lock one
+cycle after an MSHR lock of the set is seen and takes it back one cycle after
+the last one drops, which from the MSHR side looks like an MSHR lock held two
+cycles longer.
+
 A writeback buffer entry is superseded when its line is stored to again in the
 L1. It still completes its writeback but never answers a snoop with data.
 The stores that wait for a clean copy set W before the copy's entry exists,
