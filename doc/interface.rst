@@ -1350,12 +1350,13 @@ it.
        until its response it keeps the set lock. The plan lookup is chosen in
        the cycle before it from the locks of that cycle, and its answer is
        discarded when a lock of the line was up in the lookup cycle or in the
-       answer cycle. A snoop is therefore never planned on a line whose
-       install, eviction, copy, swap-back or scrub is under way, and the
-       plan of a snoop that arrives in the cycle a lock rises, in the cycle
-       after, or in the cycle it drops waits until the cycle after the drop.
-     - ``unit-snp`` (test_mshr_lock_edges), ``unit-mshr`` (set lock check on
-       every install and clean)
+       answer cycle. A victim lock of an install whose victim request was
+       taken before the set lock reached ``stv_mshr`` is up by that answer
+       cycle. The plan of a snoop that arrives in the cycle a lock rises, in
+       the cycle after, or in the cycle it drops waits until the cycle after
+       the drop.
+     - ``snoop_install_set_edges``, ``unit-snp`` (test_mshr_lock_edges),
+       ``unit-mshr`` (set lock check on every install and clean)
    * - An eviction and a snoop of the victim line
      - The snoop's action waits until the install has moved the line out, and
        then answers from where the line went (section 7.4). A dirty victim
