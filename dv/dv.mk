@@ -58,6 +58,17 @@ $(DV_BUILD)/vstv: $(DV_RTL_DEPS) $(DV_TB_SRCS) $(DV_CPP_SRCS) $(DV_CPP_HDRS) $(D
 vstv: $(DV_BUILD)/vstv
 	ln -sf $(DV_BUILD)/vstv vstv
 
+# The same harness with an FST trace, written when STV_TRACE names a file
+$(DV_BUILD)/vstv-trace: $(DV_RTL_DEPS) $(DV_TB_SRCS) $(DV_CPP_SRCS) $(DV_CPP_HDRS) $(DV_DIR)/dv.mk
+	@mkdir -p $(DV_BUILD)/trace-obj
+	verilator $(DV_VFLAGS) --trace-fst --trace-structs -Mdir $(DV_BUILD)/trace-obj -o vstv-trace \
+	  $(DV_RTL_ARGS) $(DV_TB_SRCS) $(addprefix $(CURDIR)/,$(DV_CPP_SRCS)) \
+	  > $(DV_BUILD)/verilator-trace.log 2>&1 || { tail -40 $(DV_BUILD)/verilator-trace.log; exit 1; }
+	cp $(DV_BUILD)/trace-obj/vstv-trace $@
+
+vstv-trace: $(DV_BUILD)/vstv-trace
+	ln -sf $(DV_BUILD)/vstv-trace vstv-trace
+
 # The harness against a shell of stv_top that has its ports and stays in
 # reset, to check the harness itself while the RTL does not build
 $(DV_BUILD)/shell/stv_top.sv: rtl/top/stv_top.sv
@@ -77,7 +88,7 @@ $(DV_BUILD)/vstv-shell: $(DV_BUILD)/shell/stv_top.sv $(DV_TB_SRCS) $(DV_CPP_SRCS
 
 vstv-shell: $(DV_BUILD)/vstv-shell
 
-.PHONY: vstv vstv-shell
+.PHONY: vstv vstv-shell vstv-trace
 
 # =============================================================================
 # Test list

@@ -3,10 +3,14 @@
 // =============================================================================
 #include "dut.h"
 
+#include <cstdlib>
 #include <string>
 
 #include "Vstv_tb.h"
 #include "verilated.h"
+#if VM_TRACE
+#include "verilated_fst_c.h"
+#endif
 
 namespace stv {
 
@@ -44,6 +48,16 @@ uint64_t bits(uint64_t value, int lsb, int width) {
 
 }  // namespace
 
+// A build with --trace-fst writes STV_TRACE (an FST file) for the cycles from
+// STV_TRACE_FROM to STV_TRACE_TO
+struct Dut::Trace {
+#if VM_TRACE
+  VerilatedFstC file;
+#endif
+  uint64_t from = 0;
+  uint64_t to = ~uint64_t(0);
+};
+
 Dut::Dut(int argc, char** argv, uint64_t seed) : ctx_(new VerilatedContext) {
   ctx_->debug(0);
   ctx_->randReset(2);
@@ -67,11 +81,32 @@ Dut::Dut(int argc, char** argv, uint64_t seed) : ctx_(new VerilatedContext) {
     top_->eval();
   }
   ctx_->assertOn(true);
+
+#if VM_TRACE
+  if (const char* path = std::getenv("STV_TRACE")) {
+    ctx_->traceEverOn(true);
+    trace_.reset(new Trace);
+    if (const char* from = std::getenv("STV_TRACE_FROM")) trace_->from = std::strtoull(from, nullptr, 0);
+    if (const char* to = std::getenv("STV_TRACE_TO")) trace_->to = std::strtoull(to, nullptr, 0);
+    top_->trace(&trace_->file, 99);
+    trace_->file.open(path);
+  }
+#endif
 }
 
-Dut::~Dut() {}
+Dut::~Dut() {
+#if VM_TRACE
+  if (trace_) trace_->file.close();
+#endif
+}
 
 void Dut::finish() { top_->final(); }
+
+void Dut::dump() {
+#if VM_TRACE
+  if (trace_ && cycle_ >= trace_->from && cycle_ <= trace_->to) trace_->file.dump(ctx_->time());
+#endif
+}
 
 bool Dut::assertion_failed() const { return ctx_->gotError(); }
 
@@ -193,9 +228,11 @@ void Dut::sample(DutOutputs& out) {
 }
 
 void Dut::edge() {
+  dump();
   top_->clk_i = 1;
   top_->eval();
   ctx_->timeInc(1);
+  dump();
   top_->clk_i = 0;
   top_->eval();
   ctx_->timeInc(1);

@@ -76,9 +76,12 @@ class Dut {
   bool check_layout(std::string& why);
 
  private:
+  struct Trace;
   void drive(const DutInputs& in);
+  void dump();
   std::unique_ptr<VerilatedContext> ctx_;
   std::unique_ptr<Vstv_tb> top_;
+  std::unique_ptr<Trace> trace_;
   uint64_t cycle_ = 0;
 };
 
