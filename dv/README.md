@@ -42,6 +42,8 @@ The make targets and the binary are given in the following table.
 | `./vstv --test NAME --seed N` | runs one test |
 | `./vstv --seed 11 --agents 8 --conflict 0.2 --inject 1e-3` | one random run, with one injected error per 1,000 accesses over 200,000 accesses |
 | `./vstv --list` | names every test |
+| `make vstv-trace` | builds the same harness with FST tracing and links ./vstv-trace |
+| `STV_TRACE=run.fst STV_TRACE_FROM=A STV_TRACE_TO=B ./vstv-trace --test NAME` | runs one test and writes every signal from cycle A to cycle B |
 
 `--agents` counts every cache on the fabric, this L1 included. `--verbose`
 prints every port event, and `--keep-going` prints every failure of a run
