@@ -1066,14 +1066,20 @@ failing case before it was fixed.
        later.
      - ``copy_marked_after_clean``
    * - 70
-     - A line marked for a state-word parity error after its clean copy has
-       sent every beat, with the copy's RSP_COMP still outstanding, never
-       leaves as the poisoned WB_FULL, and the next TXEND of the thread that
-       read the line is never answered.
+     - A line marked for a state-word parity error after its clean copy had
+       sent every beat never left as the poisoned WB_FULL. The flush's
+       WB_FULL reached the writeback buffer in the cycle in which the copy's
+       RSP_COMP completed its entry. The take-over flagged the entry to be
+       sent again, but the completion read the flag before that write and
+       freed the entry, so the flush invalidated the line with no writeback.
+       The next TXEND that appeared to hang was never presented, because the
+       test stopped at its first failure.
      - high
-     - Open. The flush of the marked line is not offered, perhaps because it
-       waits for idle install entries. Listed in the README's known issues.
-     - ``copy_marked_line`` (a listed known failure)
+     - An entry completed in the cycle of a take-over now counts the
+       take-over and is sent again as the WB_FULL. An assertion checks that
+       an entry that takes over a WB_FULL is still live in the next cycle.
+     - ``copy_marked_line`` (seed 11, round 33), ``copy_marked_comp_race``,
+       ``unit-mshr`` (``copy_marks``)
    * - 71
      - A tracked store of a dirty line is performed as copy-waiting in S2 in
        the cycle in which stv_tag answers a victim request that chose the

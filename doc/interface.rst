@@ -853,6 +853,9 @@ every beat sent, RSP_COMP outstanding  the WB_KEEP_EXCL with the data read befor
 already the poisoned WB_FULL           nothing more, the offer is taken without a second writeback
 =====================================  =======================================================================================================
 
+An offer that reaches the entry in the cycle of its RSP_COMP is taken as one
+that came before the RSP_COMP.
+
 A mark that reaches the buffer only with the flush's offer, after the copy
 engine has let the line go, leaves the beats offered before then unpoisoned.
 This is correct, because those beats carry the line's committed data, read

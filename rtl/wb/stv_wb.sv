@@ -461,10 +461,15 @@ module stv_wb
   assign last_beat = fab_wdat_valid_o && fab_wdat_ready_i && buffer_beat_q;
 
   logic [Entries-1:0] done_now;
+  logic [Entries-1:0] again;
 
+  // A copy taken over in the cycle of its RSP_COMP or last beat is sent
+  // again, so the take-over is used before again_q holds it
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) begin
       done_now[e] = (comp && comp_index == index_t'(e)) || (fatal && fatal_index == index_t'(e));
+      again[e] = again_q[e] || (absorb && absorb_index == index_t'(e) && !marked_q[e] &&
+                                state_q[e] != ENTRY_REQ);
     end
   end
 
@@ -505,7 +510,7 @@ module stv_wb
       for (int unsigned e = 0; e < Entries; e++) begin
         if (last_beat && buffer_index_q == index_t'(e)) begin
           if (comp_q[e] || done_now[e]) begin
-            state_q[e] <= again_q[e] ? ENTRY_REQ : ENTRY_FREE;
+            state_q[e] <= again[e] ? ENTRY_REQ : ENTRY_FREE;
             comp_q[e]  <= 1'b0;
             again_q[e] <= 1'b0;
           end else begin
@@ -513,7 +518,7 @@ module stv_wb
           end
         end else if (done_now[e]) begin
           if (state_q[e] == ENTRY_COMP) begin
-            state_q[e] <= again_q[e] ? ENTRY_REQ : ENTRY_FREE;
+            state_q[e] <= again[e] ? ENTRY_REQ : ENTRY_FREE;
             again_q[e] <= 1'b0;
           end else if (state_q[e] != ENTRY_FREE) begin
             comp_q[e] <= 1'b1;
@@ -678,7 +683,12 @@ module stv_wb
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  logic [Entries-1:0][Entries-1:0] same_line;
+  logic   [Entries-1:0][Entries-1:0] same_line;
+  index_t                            check_absorb_index_q;
+
+  always_ff @(posedge clk_i) begin
+    check_absorb_index_q <= absorb_index;
+  end
 
   always_comb begin
     for (int unsigned a = 0; a < Entries; a++) begin
@@ -732,6 +742,10 @@ module stv_wb
       alloc_valid_i[0] && !alloc_ready_o[0] |=> alloc_valid_i[0] && $stable(
       alloc_i[0]
   ));
+
+  // A marked line's WB_FULL taken over by an entry always leaves
+  a_absorbed_entry_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) absorb |=> valid[check_absorb_index_q]);
 
   a_comp_for_live_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -15,11 +15,13 @@ constexpr uint64_t kErrorBase = 0x803d0000ull;
 constexpr uint64_t kMarkBase = 0x803e0000ull;
 constexpr uint64_t kWaitBase = 0x80400000ull;
 constexpr uint64_t kEvictBase = 0x80500000ull;
+constexpr uint64_t kRaceBase = 0x803f0000ull;
 constexpr int kPoisonWord = 3;
 constexpr uint64_t kStoreWritten = 3;
 constexpr int kAbortDelays[] = {0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 14, 16, 20, 24, 32, 48};
 constexpr int kWaitDelays[] = {0, 1, 2, 4, 8, 16, 40, 100};
 constexpr int kReleaseDelays[] = {0, 1, 2, 4, 8, 16, 32, 64, 128, 256};
+constexpr int kCompDelayMax = 24;
 
 uint32_t err_class(uint32_t status) { return (status >> 4) & 15; }
 bool err_addr_valid(uint32_t status) { return (status >> 2) & 1; }
@@ -408,6 +410,96 @@ STV_TEST(copy_marked_line) {
          "another line marked %d, flipped and not marked %d\n",
          at_abort, under_way, before, elsewhere, unmarked);
   EXPECT(env, under_way > 0, "no round marked Y before its copy had sent its data");
+}
+
+// =============================================================================
+// Mark meeting the copy's RSP_COMP
+// =============================================================================
+// Thread 1's tracked store to dirty Y takes a clean copy whose RSP_COMP is
+// held. Once that answer is held, thread 1 reads Y and its R1 write
+// takes a state-word flip, so Y is marked. The RSP_COMP is released a swept
+// number of cycles after the abort note, so it reaches the writeback buffer
+// before, in and after the cycle in which the flush offers Y's poisoned
+// WB_FULL. In every round Y must leave as that WB_FULL after the copy.
+STV_TEST(copy_marked_comp_race) {
+  bring_up(env);
+  PortWatch watch(env);
+  WritebackLog log(env, watch);
+  env.ref.provoked.parity = true;
+  env.ref.provoked.poison = true;
+  int marked_rounds = 0;
+  int rounds = 0;
+
+  for (int delay = 0; delay <= kCompDelayMax; ++delay) {
+    if (Log::get().stopped()) break;
+    const int round = delay;
+    const uint64_t y = kRaceBase + kLineBytes * uint64_t(2 * round);
+    const uint64_t tag = uint64_t(round) << 8;
+    make_dirty(env, y, tag);
+    env.apb_write(reg::kErrStatus, 1);
+    const uint32_t parity0 = read(env, reg::cnt_err(reg::kStateParity));
+    const uint64_t from = env.cycle();
+
+    // Copy sent with its RSP_COMP held
+    hold_writebacks(env);
+    env.do_tx(1, OP_TXBEGIN);
+    env.do_store(1, y, 0x5500000000000000ull | tag);
+    if (!env.run_until(
+            [&] {
+              const WritebackLog::Entry* copy = log.first(REQ_WB_KEEP_EXCL, line_of(y), from);
+              return copy && copy->written != 0 && env.home.held_answers(copy->id) > 0;
+            },
+            400, "the held RSP_COMP of the copy of Y"))
+      break;
+
+    // Read of Y with the flip, then the RSP_COMP
+    if (!arm(env, reg::kInjState, 1, 8, 8)) return;
+    OpP read_y = env.core.load(1, y);
+    if (!env.run_until([&] { return env.ref.thread(1).doomed; }, 400, "the abort note of the mark of Y")) break;
+    const uint64_t mark = env.ref.thread(1).doom_cycle;
+    env.run(uint64_t(delay));
+    release_writebacks(env);
+    env.wait(read_y, 400);
+    OpP abort = env.do_tx(1, OP_TXABORT);
+    env.run(200);
+    env.wait_idle(10000);
+    env.apb_write(reg::kInjCtrl, 0);
+
+    const uint32_t parity1 = read(env, reg::cnt_err(reg::kStateParity));
+    const uint32_t status = read(env, reg::kErrStatus);
+    const uint64_t logged = err_addr(env);
+    const bool marked = parity1 > parity0 && err_addr_valid(status) && logged == y;
+    const WritebackLog::Entry* copy = log.first(REQ_WB_KEEP_EXCL, line_of(y), from);
+    const WritebackLog::Entry* full = log.first(REQ_WB_FULL, line_of(y), from);
+    marked_rounds += marked;
+    ++rounds;
+    printf("copy_marked_comp_race: round %2d delay %2d: %s, note %llu, WB_KEEP_EXCL %llu answered %llu, "
+           "WB_FULL %llu poison 0x%02x\n",
+           round, delay, marked ? "marked" : "not marked", (unsigned long long)mark,
+           copy ? (unsigned long long)copy->sent : 0ull, copy ? (unsigned long long)copy->answered : 0ull,
+           full ? (unsigned long long)full->sent : 0ull, full ? full->data.poison : 0);
+
+    EXPECT(env, abort->tx_rsp.status == TX_ABORTED, "round %d: TXABORT after the mark returned %d", round,
+           abort->tx_rsp.status);
+    EXPECT(env, marked, "round %d (delay %d): Y was not logged with a state-word error (ERR_STATUS 0x%08x, address "
+           "0x%llx)", round, delay, status, (unsigned long long)logged);
+    EXPECT(env, copy != nullptr, "round %d (delay %d): no WB_KEEP_EXCL of Y", round, delay);
+    EXPECT(env, full && full->data.poison == 0xff,
+           "round %d (delay %d): Y left %s with poison mask 0x%02x, a poisoned WB_FULL expected", round, delay,
+           full ? "as WB_FULL" : "without WB_FULL", full ? full->data.poison : 0);
+    EXPECT(env, !full || !copy || (copy->answered != 0 && copy->answered <= full->sent),
+           "round %d (delay %d): WB_FULL of Y sent before the RSP_COMP of its copy", round, delay);
+    EXPECT(env, log.of(line_of(y), from).size() == 2 && !log.overlapped(line_of(y), from),
+           "round %d (delay %d): %zu writebacks of Y, or two in flight at once", round, delay,
+           log.of(line_of(y), from).size());
+    if (copy) check_sent(env, *copy, y, 0, "the copy");
+
+    check_next_transaction(env, 1, y + kLineBytes, 0x6600000000000000ull | tag, round);
+    check_memory_line(env, y, 0xff, "after the mark", round);
+  }
+
+  printf("copy_marked_comp_race: %d rounds, %d marked after the copy's beats\n", rounds, marked_rounds);
+  EXPECT(env, rounds == kCompDelayMax + 1, "only %d of %d rounds ran", rounds, kCompDelayMax + 1);
 }
 
 // =============================================================================

@@ -23,7 +23,8 @@ module tb_wb_copy;
     CASE_BEFORE_CLEAN,
     CASE_REQ_STALL,
     CASE_BEATS,
-    CASE_AFTER
+    CASE_AFTER,
+    CASE_COMP_MEET
   } case_e;
 
   // ===========================================================================
@@ -372,6 +373,7 @@ module tb_wb_copy;
     int clean_cycle;
     int mark_cycle;
     int first_beat;
+    bit met;
     fab_req_op_e op[MaxWritebacks];
     line_mask_t poison[MaxWritebacks];
     string label;
@@ -402,7 +404,7 @@ module tb_wb_copy;
     sent_list.delete();
     cleans = 0;
     wakes = 0;
-    comp_hold = (kind == CASE_AFTER) ? int'(HeldComp) : 0;
+    comp_hold = (kind inside {CASE_AFTER, CASE_COMP_MEET}) ? int'(HeldComp) : 0;
     req_ready = kind != CASE_REQ_STALL;
     wdat_ready = 1'b1;
     snp_set_lock = '0;
@@ -421,6 +423,7 @@ module tb_wb_copy;
     clean_cycle = -1;
     mark_cycle  = -1;
     first_beat  = -1;
+    met         = 1'b0;
     for (int c = 0; c < int'(CaseCycles); c++) begin
       // Stimulus of this cycle, from what the units show in it
       flash.rollback = '0;
@@ -437,7 +440,8 @@ module tb_wb_copy;
         mark_cycle = cycle + 1;
       end
       if (kind == CASE_BEATS) wdat_ready = first_beat < 0 || cycle > mark_cycle + 12;
-      if (kind == CASE_AFTER && sent_list.size() == 1 && sent_list[0].beats == 2 && mark_cycle < 0) begin
+      if (kind inside {CASE_AFTER, CASE_COMP_MEET} && sent_list.size() == 1 &&
+          sent_list[0].beats == 2 && mark_cycle < 0) begin
         mark_cycle = cycle + 2;
       end
       if (kind == CASE_BEFORE_CLEAN && mark_cycle >= 0 && cycle == mark_cycle + 3)
@@ -448,6 +452,12 @@ module tb_wb_copy;
       flush_set   = flush_on ? copy.set : '0;
       flush_way   = flush_on ? copy.way : '0;
       #1;
+      // The copy's RSP_COMP comes in the cycle in which the flush's offer is taken
+      if (kind == CASE_COMP_MEET && !met && flush_wb_valid && !copy_source) begin
+        comp_at[sent_list[0].id] = cycle;
+        #1;
+        met = alloc_ready[0] && comp_valid;
+      end
       if (copy_wb_valid && alloc_ready[0] && copy_source && copy_wb.kind == WB_KIND_KEEP_EXCL) begin
         alloc_cycle = cycle;
       end
@@ -519,7 +529,10 @@ module tb_wb_copy;
         poison[1] = '1;
         expect_sent(label, 2, op, poison);
       end
-      CASE_AFTER: begin
+      CASE_AFTER, CASE_COMP_MEET: begin
+        if (kind == CASE_COMP_MEET && !met) begin
+          fail($sformatf("%s: the RSP_COMP did not meet the flush's offer", label));
+        end
         op[0] = REQ_WB_KEEP_EXCL;
         poison[0] = '0;
         op[1] = REQ_WB_FULL;
@@ -559,12 +572,12 @@ module tb_wb_copy;
     rst_n = 1'b1;
     @(negedge clk);
 
-    for (int kind = int'(CASE_NONE); kind <= int'(CASE_AFTER); kind++) begin
+    for (int kind = int'(CASE_NONE); kind <= int'(CASE_COMP_MEET); kind++) begin
       run_case(case_e'(kind));
     end
 
     if (errors == 0) begin
-      $display("PASS tb_wb_copy copy_marks (%0d cases)", int'(CASE_AFTER) + 1);
+      $display("PASS tb_wb_copy copy_marks (%0d cases)", int'(CASE_COMP_MEET) + 1);
     end else begin
       $display("FAIL tb_wb_copy copy_marks: %0d errors", errors);
     end

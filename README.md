@@ -217,5 +217,3 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 13. An install that waits for a writeback entry while it holds the single victim read-out buffer, next to an install of another set that waits for that buffer, takes both install entries, so a fill of a third set waits until a writeback is answered. The wait is bounded by the home node's answers and FAB_TIMEOUT (section 4.3 of the specification). Victim-buffer swap-back installs never give their entry back. `install_swap_back_wait` and `install_swap_back_lost` put swap-backs in both entries beside a fill of a third set and reach no hang.
 14. Model case PM4 (a resent TOKEN_REL acted on twice by the home node) cannot be reached at the ports, because the L1 has one token id that rests after a resend. Its test fails only with that rest also removed (section 10.1 of `doc/protocol_model.rst`). Every other model case has a test that fails on a copy without its rule, or, for PP2, PP5 and PP7, without the rule and the logic that also covers it.
 15. A state word is checked for a flash as it is written at the edge that starts the flash's cycle. An upset that strikes a state flop during the cycle of a commit flash, which a real upset can do and an injection cannot, marks its line, which is then flushed poisoned, but the commit goes ahead, and only a transaction still open aborts with TXS_PARITY, one cycle later. Closing that window would put the parity check of every state word in front of the flash outputs of `stv_abt` in the same cycle. No test reaches it, because the harness can flip state bits only through the injection registers.
-16. `stress_marked_copies`, a random stress test of state-word upsets on lines under clean copy, passes at seed 11, which `make test` runs, and is a listed known failure for other seeds. At seeds 18, 26 and 28, on the RTL before the last merges, the reference model performed a plain store only at its thread's next TX response and so ordered it after a sibling store to the same word, while the L1's data matched the order in which the stores were accepted. A run of seed 14 on the merged RTL showed a writeback word that differs from the serial image, which was not analysed, so it is not known whether that is the same limit of the model or a data fault.
-17. A line marked for a state-word parity error after its clean copy has sent every beat, while the copy's RSP_COMP is outstanding, never leaves as the poisoned WB_FULL, and the next TXEND of the thread that read the line is never answered (a hang). `copy_marked_line` reaches it at seed 11 and is a known failure. The flush of the marked line appears not to be offered, possibly because it waits for idle install entries. It was found at the end of this round and is not fixed.

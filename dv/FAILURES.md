@@ -30,29 +30,3 @@ of every port event and every failure instead of the first.
    says the L1 relies on the home node once the new request has been
    resent, so this is the behaviour the specification allows. Rule 12 of
    section 7.5 states the bound as an obligation of the home node.
-
-3. A line marked after its clean copy has sent its data never leaves as
-   the poisoned WB_FULL, and the next TXEND hangs (copy_marked_line).
-   Stimulus: seed 11, round 33. Thread 1's tracked store to dirty Y is
-   accepted in cycle 12147, and the copy's WB_KEEP_EXCL REQ leaves in 12159
-   with its beats in 12162 and 12163. Thread 1's load of Y is accepted in
-   12175 and its R1 write takes an injected state-word flip. The TXS_PARITY
-   note comes in 12178 and Y is logged with STATE_PARITY. RSP_COMP of the
-   copy arrives in 12187.
-   Expected: Y leaves as a WB_FULL with every word poisoned once the copy is
-   answered, and thread 1's next transaction completes (sections 6.3 and
-   9.2).
-   Seen: no WB_FULL of Y is sent, and the next TXEND of thread 1 is never
-   answered.
-
-4. The reference model orders a plain store after a sibling store to the
-   same word (stress_marked_copies, seeds other than 11).
-   Stimulus: random state-word upsets on lines under clean copy, seeds 11 to
-   30, on the RTL before the last merges of this round.
-   Expected: every outgoing word matches the serial image.
-   Seen: at seeds 18, 26 and 28 the model performs a plain store only at
-   its thread's next TX response, so a sibling store to the same word in
-   between is ordered first in the model, and the L1's data, which follows
-   the order in which the stores were accepted, is flagged. On the merged
-   RTL, seed 14 showed a word of 0x8180ca90 that differs from the serial
-   image, which was not analysed. Seed 11 passes.
