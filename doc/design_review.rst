@@ -1126,3 +1126,26 @@ failing case before it was fixed.
        pending plain stores seen in writeback data before a commit that wrote
        the word after the REQ.
      - ``stress_held_sets`` (seed 11)
+   * - 74
+     - A plain store of each thread to one word waited for the same fill,
+       and after the install the store pipe performed the store accepted
+       later first. The reference model performed pending plain stores in
+       the order of acceptance, so it expected the earlier store's value to
+       be overwritten and flagged a later load that returned it.
+     - none
+     - No design change. A store that waits for a fill is performed when
+       the pipe takes it after the install (section 4.5 of the interface
+       specification). The serial image now keeps the value of the other
+       order for two plain stores of different threads that were both
+       pending, and a load, a commit or outgoing data that shows that value
+       fixes the order.
+     - ``inject_errors`` (seeds 12 and 13)
+   * - 75
+     - The SNP_SHARED of Y arrived in the cycle in which the WB_KEEP_EXCL of
+       Y left. The L1 had sent the copy first and answered ACK without
+       data, but the test counted the copy as first only when it left in an
+       earlier cycle and expected ACK_DATA.
+     - none
+     - No design change. The snoop input is registered, so the test now
+       counts a copy whose REQ leaves in the snoop's arrival cycle as first.
+     - ``copy_wait_snoop`` (seed 14)

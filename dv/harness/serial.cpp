@@ -33,13 +33,48 @@ void Serial::set_value(Word& w, uint64_t value, uint64_t cycle) {
   while (w.history.size() > kHistoryDepth) w.history.pop_front();
 }
 
+// A store of one thread accepted before the last store of the other thread
+// was known to be performed may have gone first, because a store that waits
+// for a fill is performed only when the pipe takes it after the install.
 void Serial::perform_prefix(Word& w, size_t count, uint64_t cycle) {
   uint64_t value = w.value;
   for (size_t i = 0; i < count && !w.pending.empty(); ++i) {
-    value = merge_bytes(value, w.pending.front().data, w.pending.front().mask);
+    const Pending& p = w.pending.front();
+    const bool either = w.last_writer >= 0 && w.last_writer != p.writer && p.cycle < w.last_bound;
+    if (either) {
+      w.swapped = merge_bytes(merge_bytes(w.last_before, p.data, p.mask), w.last_data, w.last_mask);
+      w.swapped_valid = true;
+    } else if (w.swapped_valid) {
+      w.swapped = merge_bytes(w.swapped, p.data, p.mask);
+    }
+    w.last_writer = p.writer;
+    w.last_bound = cycle;
+    w.last_before = value;
+    w.last_data = p.data;
+    w.last_mask = p.mask;
+    value = merge_bytes(value, p.data, p.mask);
     w.pending.pop_front();
   }
   set_value(w, value, cycle);
+  if (w.swapped_valid && w.swapped == w.value) w.swapped_valid = false;
+}
+
+void Serial::forget_order(Word& w) {
+  w.last_writer = -1;
+  w.swapped_valid = false;
+}
+
+// The other order of the last two plain stores explains `seen`, so it is
+// taken as the order in which they were performed
+bool Serial::take_swapped(Word& w, const WordRef& seen, int observer, uint64_t t0, uint64_t cycle) {
+  if (!w.swapped_valid) return false;
+  const int k = match_prefix(w, w.swapped, seen, observer, t0);
+  if (k < 0) return false;
+  const uint64_t swapped = w.swapped;
+  forget_order(w);
+  set_value(w, swapped, cycle);
+  if (k > 0) perform_prefix(w, size_t(k), cycle);
+  return true;
 }
 
 // Index of the pending-store prefix that explains `seen`, or -1. The
@@ -78,6 +113,7 @@ bool Serial::commit(int writer, uint64_t cycle, const std::vector<WordRef>& read
     ++checked_reads_;
     Word& w = word(r.waddr);
     int k = match_prefix(w, r, writer, ~uint64_t(0));
+    if (k < 0 && take_swapped(w, r, writer, ~uint64_t(0), cycle)) continue;
     if (k < 0) {
       uint64_t m = byte_mask64(r.mask);
       why = "commit of writer " + std::to_string(writer) + " read " + hex(r.value & m) + " at " +
@@ -91,6 +127,7 @@ bool Serial::commit(int writer, uint64_t cycle, const std::vector<WordRef>& read
   for (const auto& wr : writes) {
     speculative_.erase(wr.value);
     Word& w = word(wr.waddr);
+    forget_order(w);
     w.commit_cycle = cycle;
     w.before_commit = w.value;
     w.commit_data = wr.value;
@@ -140,6 +177,7 @@ bool Serial::observe(int observer, const WordRef& seen, uint64_t t0, uint64_t cy
     if (foreign) perform_prefix(w, size_t(k), cycle);
   }
   if (k >= 0) return true;
+  if (take_swapped(w, seen, observer, t0, cycle)) return true;
 
   bool own_older = false;
   for (const auto& p : w.pending) own_older |= p.writer == observer && p.cycle < t0;
@@ -186,6 +224,7 @@ bool Serial::check_outgoing(uint64_t waddr, uint64_t value, uint64_t cycle, std:
   int k = match_prefix(w, seen, -1, 0);
   if (k > 0) perform_prefix(w, size_t(k), cycle);
   if (k >= 0) return true;
+  if (take_swapped(w, seen, -1, 0, cycle)) return true;
 
   // A writeback that lost a race with a newer owner carries an older value,
   // which the home node discards.
@@ -204,6 +243,7 @@ bool Serial::check_outgoing(uint64_t waddr, uint64_t value, uint64_t cycle, std:
 
 void Serial::revert(uint64_t waddr, uint64_t value, uint64_t cycle) {
   Word& w = word(waddr);
+  forget_order(w);
   if (w.value != value) set_value(w, value, cycle);
 }
 

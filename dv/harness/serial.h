@@ -74,10 +74,22 @@ class Serial {
     uint64_t after_commit = 0;
     uint64_t commit_data = 0;
     uint8_t commit_mask = 0;
+    // Last plain store performed. Two plain stores of different threads
+    // that were both pending may have been performed in either order, so
+    // `swapped` is the value the other order gives.
+    int last_writer = -1;
+    uint64_t last_bound = 0;
+    uint64_t last_before = 0;
+    uint64_t last_data = 0;
+    uint8_t last_mask = 0;
+    bool swapped_valid = false;
+    uint64_t swapped = 0;
   };
   Word& word(uint64_t waddr);
   void set_value(Word& w, uint64_t value, uint64_t cycle);
   void perform_prefix(Word& w, size_t count, uint64_t cycle);
+  void forget_order(Word& w);
+  bool take_swapped(Word& w, const WordRef& seen, int observer, uint64_t t0, uint64_t cycle);
   int match_prefix(const Word& w, const WordRef& seen, int observer, uint64_t t0) const;
   int match_prefix(const Word& w, uint64_t base, const WordRef& seen, int observer, uint64_t t0) const;
 

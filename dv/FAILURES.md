@@ -31,22 +31,12 @@ of every port event and every failure instead of the first.
    resent, so this is the behaviour the specification allows. Rule 12 of
    section 7.5 states the bound as an obligation of the home node.
 
-3. The reference model orders two threads' plain stores to one word by
-   acceptance when the L1 performs them in the other order (inject_errors,
-   seeds 12 and 13, which `make test` does not run).
-   Stimulus: at seed 12, thread 0's store of 0x1 to 0x80040f00 is accepted
-   in cycle 2965 and waits behind the earlier misses of its thread, so its
-   miss of line 0x200103c is sent in cycle 3141. Thread 1's plain store of
-   0xe100000000000200 to the same word is accepted in cycle 3146 and waits
-   for the same fill. After the install the pipe performs thread 1's store
-   in cycle 3205 and thread 0's in cycle 3206.
-   Expected: the load of thread 0 accepted in cycle 3933 returns 0x1, the
-   value of the store performed last (section 4.5 performs a store as it
-   enters the store data buffer, and stores of both threads woken by one
-   install take the pipe in turn).
-   Seen: the L1 returns 0x1, and the model flags it against 0x200. The
-   model performs each thread's pending plain stores at its next TX
-   response, together with every earlier-accepted store of the sibling, so
-   it places thread 0's store first. Seed 13 is the same case with
-   0xe100000000000300 (cycles 3033 and 3210). The RTL is correct, and the
-   model is not yet changed.
+3. A double-bit injection is answered LD_POISON without a DATA_UE count
+   (inject_errors, seed 18, which `make test` does not run).
+   Stimulus: the injection at 0x80040a00 armed in cycle 33974 flips bits 60
+   and 3 of the word, and thread 1 then loads it.
+   Expected: LD_POISON and CNT_ERR_DATA_UE raised by one (section 9.2).
+   Seen: LD_POISON with CNT_ERR_DATA_UE unchanged. It was found at the end
+   of this round and not analysed, so it is not known whether the word was
+   already poisoned, the counter read came too early, or the count was
+   lost. The other 199 injections of the run are handled as specified.
