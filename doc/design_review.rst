@@ -1149,3 +1149,13 @@ failing case before it was fixed.
      - No design change. The snoop input is registered, so the test now
        counts a copy whose REQ leaves in the snoop's arrival cycle as first.
      - ``copy_wait_snoop`` (seed 14)
+   * - 76
+     - A double-bit injection on data bits 3 and 60 was answered LD_POISON
+       with no DATA_UE count, and the injector expected a count. The two
+       code columns XOR to 0xFF, the poison syndrome, so the word reads as
+       poisoned.
+     - none
+     - No design change. The code cannot tell these eight column pairs from
+       poison (section 1.3 of Silverton-HTM RAS Codes). The injector now
+       expects LD_POISON with no count for them.
+     - ``inject_errors`` (seeds 18 and 20)

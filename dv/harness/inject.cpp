@@ -31,6 +31,18 @@ bool Injector::probe() {
   return true;
 }
 
+namespace {
+
+// Data-bit pairs whose code columns XOR to 0xFF, the poison syndrome
+bool poison_alias(int pos0, int pos1) {
+  static const int kPairs[8][2] = {{0, 59}, {3, 60}, {9, 61}, {19, 62}, {34, 63}, {35, 58}, {50, 57}, {55, 56}};
+  for (const auto& pair : kPairs)
+    if ((pos0 == pair[0] && pos1 == pair[1]) || (pos0 == pair[1] && pos1 == pair[0])) return true;
+  return false;
+}
+
+}  // namespace
+
 bool Injector::data_error(uint64_t addr, uint64_t value, int bits) {
   Injection inj;
   inj.cycle = env_.cycle();
@@ -76,6 +88,11 @@ bool Injector::data_error(uint64_t addr, uint64_t value, int bits) {
              ld->done_cycle == ld->accept_cycle + 4;
     snprintf(buf, sizeof buf, "load %s after %d replays, DATA_CE +%u, %llu cycles", status_name(ld->ld_rsp.status),
              ld->replays, ce1 - ce0, (unsigned long long)(ld->done_cycle - ld->accept_cycle));
+  } else if (poison_alias(inj.pos0, inj.pos1)) {
+    // Two flipped columns that XOR to the poison syndrome read as a poisoned
+    // word, which counts no error
+    inj.ok = ld->ld_rsp.status == LD_POISON && ue1 == ue0;
+    snprintf(buf, sizeof buf, "load %s, DATA_UE +%u (poison alias)", status_name(ld->ld_rsp.status), ue1 - ue0);
   } else {
     // A dirty line: the word is poisoned in place
     inj.ok = ld->ld_rsp.status == LD_POISON && ue1 == ue0 + 1;

@@ -217,4 +217,3 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 13. An install that waits for a writeback entry while it holds the single victim read-out buffer, next to an install of another set that waits for that buffer, takes both install entries, so a fill of a third set waits until a writeback is answered. The wait is bounded by the home node's answers and FAB_TIMEOUT (section 4.3 of the specification). Victim-buffer swap-back installs never give their entry back. `install_swap_back_wait` and `install_swap_back_lost` put swap-backs in both entries beside a fill of a third set and reach no hang.
 14. Model case PM4 (a resent TOKEN_REL acted on twice by the home node) cannot be reached at the ports, because the L1 has one token id that rests after a resend. Its test fails only with that rest also removed (section 10.1 of `doc/protocol_model.rst`). Every other model case has a test that fails on a copy without its rule, or, for PP2, PP5 and PP7, without the rule and the logic that also covers it.
 15. A state word is checked for a flash as it is written at the edge that starts the flash's cycle. An upset that strikes a state flop during the cycle of a commit flash, which a real upset can do and an injection cannot, marks its line, which is then flushed poisoned, but the commit goes ahead, and only a transaction still open aborts with TXS_PARITY, one cycle later. Closing that window would put the parity check of every state word in front of the flash outputs of `stv_abt` in the same cycle. No test reaches it, because the harness can flip state bits only through the injection registers.
-16. `inject_errors` at seed 18, which `make test` does not run, reports one of 200 injections not handled as specified: a double-bit error at 0x80040a00 is answered LD_POISON without a DATA_UE count (dv/FAILURES.md). It was found at the end of this round and not analysed. Seed 11 passes.

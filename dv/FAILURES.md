@@ -30,13 +30,3 @@ of every port event and every failure instead of the first.
    says the L1 relies on the home node once the new request has been
    resent, so this is the behaviour the specification allows. Rule 12 of
    section 7.5 states the bound as an obligation of the home node.
-
-3. A double-bit injection is answered LD_POISON without a DATA_UE count
-   (inject_errors, seed 18, which `make test` does not run).
-   Stimulus: the injection at 0x80040a00 armed in cycle 33974 flips bits 60
-   and 3 of the word, and thread 1 then loads it.
-   Expected: LD_POISON and CNT_ERR_DATA_UE raised by one (section 9.2).
-   Seen: LD_POISON with CNT_ERR_DATA_UE unchanged. It was found at the end
-   of this round and not analysed, so it is not known whether the word was
-   already poisoned, the counter read came too early, or the count was
-   lost. The other 199 injections of the run are handled as specified.
