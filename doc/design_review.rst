@@ -1068,14 +1068,20 @@ failing case before it was fixed.
        later.
      - ``copy_marked_after_clean``
    * - 70
-     - A line marked for a state-word parity error after its clean copy has
-       sent every beat, with the copy's RSP_COMP still outstanding, never
-       leaves as the poisoned WB_FULL, and the next TXEND of the thread that
-       read the line is never answered.
+     - A line marked for a state-word parity error after its clean copy had
+       sent every beat never left as the poisoned WB_FULL. The flush's
+       WB_FULL reached the writeback buffer in the cycle in which the copy's
+       RSP_COMP completed its entry. The take-over flagged the entry to be
+       sent again, but the completion read the flag before that write and
+       freed the entry, so the flush invalidated the line with no writeback.
+       The next TXEND that appeared to hang was never presented, because the
+       test stopped at its first failure.
      - high
-     - Open. The flush of the marked line is not offered, perhaps because it
-       waits for idle install entries. Listed in the README's known issues.
-     - ``copy_marked_line`` (a listed known failure)
+     - An entry completed in the cycle of a take-over now counts the
+       take-over and is sent again as the WB_FULL. An assertion checks that
+       an entry that takes over a WB_FULL is still live in the next cycle.
+     - ``copy_marked_line`` (seed 11, round 33), ``copy_marked_comp_race``,
+       ``unit-mshr`` (``copy_marks``)
    * - 71
      - A tracked store of a dirty line is performed as copy-waiting in S2 in
        the cycle in which stv_tag answers a victim request that chose the
@@ -1184,3 +1190,36 @@ failing case before it was fixed.
        discarded when an MSHR lock of the line was up in the lookup cycle or
        in the answer cycle.
      - ``unit-snp`` (test_mshr_lock_edges), ``snoop_install_set_edges``
+   * - 78
+     - A plain store of each thread to one word waited for the same fill,
+       and after the install the store pipe performed the store accepted
+       later first. The reference model performed pending plain stores in
+       the order of acceptance, so it expected the earlier store's value to
+       be overwritten and flagged a later load that returned it.
+     - none
+     - No design change. A store that waits for a fill is performed when
+       the pipe takes it after the install (section 4.5 of the interface
+       specification). The serial image now keeps the value of the other
+       order for two plain stores of different threads that were both
+       pending, and a load, a commit or outgoing data that shows that value
+       fixes the order.
+     - ``inject_errors`` (seeds 12 and 13)
+   * - 79
+     - The SNP_SHARED of Y arrived in the cycle in which the WB_KEEP_EXCL of
+       Y left. The L1 had sent the copy first and answered ACK without
+       data, but the test counted the copy as first only when it left in an
+       earlier cycle and expected ACK_DATA.
+     - none
+     - No design change. The snoop input is registered, so the test now
+       counts a copy whose REQ leaves in the snoop's arrival cycle as first.
+     - ``copy_wait_snoop`` (seed 14)
+   * - 80
+     - A double-bit injection on data bits 3 and 60 was answered LD_POISON
+       with no DATA_UE count, and the injector expected a count. The two
+       code columns XOR to 0xFF, the poison syndrome, so the word reads as
+       poisoned.
+     - none
+     - No design change. The code cannot tell these eight column pairs from
+       poison (section 1.3 of Silverton-HTM RAS Codes). The injector now
+       expects LD_POISON with no count for them.
+     - ``inject_errors`` (seeds 18 and 20)
