@@ -117,33 +117,63 @@ module stv_fab
 
   // Nothing is taken while fab_reset_o is high, so the cycle after the block
   // leaves reset ignores the ports like the reset itself.
-  logic      snp_valid_q;
-  fab_snp_t  snp_q;
-  logic      rsp_valid_q;
-  fab_rsp_t  rsp_q;
-  logic      rdat_valid_q;
-  fab_rdat_t rdat_q;
-  logic      req_credit_q;
-  logic      wdat_credit_q;
-  logic      srsp_credit_q;
+  logic                                        snp_valid_q;
+  fab_snp_t                                    snp_q;
+  logic                                        rsp_valid_q;
+  fab_rsp_t                                    rsp_q;
+  logic                                        rdat_valid_q;
+  fab_rdat_t                                   rdat_q;
+  logic                                        req_credit_q;
+  logic                                        wdat_credit_q;
+  logic                                        srsp_credit_q;
+
+  // Answer ids decoded by generation and beat, and the RSP opcode decoded,
+  // so that the answer filter starts from one-hot flops
+  logic      [1:0][FabIdToken:0]               rsp_hit_q;
+  logic      [2:0]                             rsp_op_hot_q;
+  logic      [1:0][         1:0][FabIdToken:0] rdat_hit_q;
+  logic                                        rsp_to_mshr_q;
+  logic                                        rsp_to_wb_q;
+  logic                                        rdat_to_mshr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      snp_valid_q   <= 1'b0;
-      snp_q         <= '0;
-      rsp_valid_q   <= 1'b0;
-      rsp_q         <= '0;
-      rdat_valid_q  <= 1'b0;
-      req_credit_q  <= 1'b0;
-      wdat_credit_q <= 1'b0;
-      srsp_credit_q <= 1'b0;
+      snp_valid_q    <= 1'b0;
+      snp_q          <= '0;
+      rsp_valid_q    <= 1'b0;
+      rsp_q          <= '0;
+      rdat_valid_q   <= 1'b0;
+      rsp_hit_q      <= '0;
+      rsp_op_hot_q   <= '0;
+      rdat_hit_q     <= '0;
+      rsp_to_mshr_q  <= 1'b0;
+      rsp_to_wb_q    <= 1'b0;
+      rdat_to_mshr_q <= 1'b0;
+      req_credit_q   <= 1'b0;
+      wdat_credit_q  <= 1'b0;
+      srsp_credit_q  <= 1'b0;
     end else begin
-      snp_valid_q   <= fab_snp_valid_i && !fab_reset_q;
-      rsp_valid_q   <= fab_rsp_valid_i && !fab_reset_q;
-      rdat_valid_q  <= fab_rdat_valid_i && !fab_reset_q;
-      req_credit_q  <= fab_req_credit_i && !fab_reset_q;
+      snp_valid_q <= fab_snp_valid_i && !fab_reset_q;
+      rsp_valid_q <= fab_rsp_valid_i && !fab_reset_q;
+      rdat_valid_q <= fab_rdat_valid_i && !fab_reset_q;
+      req_credit_q <= fab_req_credit_i && !fab_reset_q;
       wdat_credit_q <= fab_wdat_credit_i && !fab_reset_q;
       srsp_credit_q <= fab_srsp_credit_i && !fab_reset_q;
+      rsp_hit_q <= '0;
+      for (int unsigned op = 0; op < 3; op++) begin
+        rsp_op_hot_q[op] <= fab_rsp_i.op == fab_rsp_op_e'(op);
+      end
+      rdat_hit_q <= '0;
+      for (int unsigned i = 0; i <= FabIdToken; i++) begin
+        rsp_hit_q[fab_rsp_i.gen][i] <= fab_rsp_valid_i && !fab_reset_q &&
+            fab_rsp_i.id == fab_id_t'(i);
+        rdat_hit_q[fab_rdat_i.gen][fab_rdat_i.beat][i] <= fab_rdat_valid_i && !fab_reset_q &&
+            fab_rdat_i.id == fab_id_t'(i);
+      end
+      rsp_to_mshr_q <= int'(fab_rsp_i.id) < FabIdWbBase;
+      rsp_to_wb_q <= int'(fab_rsp_i.id) >= FabIdWbBase && int'(fab_rsp_i.id) < FabIdToken &&
+          fab_rsp_i.op == RSP_COMP;
+      rdat_to_mshr_q <= int'(fab_rdat_i.id) < FabIdWbBase;
       if (fab_snp_valid_i) begin
         snp_q <= fab_snp_i;
       end
@@ -270,9 +300,35 @@ module stv_fab
   logic     [  FabIdToken:0] id_gen;
   logic                      req_send;
 
+  // Holding registers
+  //
+  // A request that does not leave in the cycle it is offered waits in its
+  // source's holding register. The readies are the empty flags of these
+  // registers, so they never depend on a valid or on the arbitration of the
+  // same cycle. An empty register lets the offered request compete at once.
+  logic                      mshr_hold_q;
+  fab_req_t                  mshr_hold_req_q;
+  logic                      wb_hold_q;
+  fab_req_t                  wb_hold_req_q;
+  logic                      token_hold_q;
+  logic                      token_hold_release_q;
+  logic                      mshr_head_valid;
+  fab_req_t                  mshr_head;
+  logic                      wb_head_valid;
+  fab_req_t                  wb_head;
+  logic                      token_head_valid;
+  logic                      token_head_release;
+
+  assign mshr_head_valid    = mshr_hold_q || mshr_req_valid_i;
+  assign mshr_head          = mshr_hold_q ? mshr_hold_req_q : mshr_req_i;
+  assign wb_head_valid      = wb_hold_q || wb_req_valid_i;
+  assign wb_head            = wb_hold_q ? wb_hold_req_q : wb_req_i;
+  assign token_head_valid   = token_hold_q || token_valid_i;
+  assign token_head_release = token_hold_q ? token_hold_release_q : token_release_i;
+
   always_comb begin
     token_req      = '0;
-    token_req.op   = token_release_i ? REQ_TOKEN_REL : REQ_TOKEN_ACQ;
+    token_req.op   = token_head_release ? REQ_TOKEN_REL : REQ_TOKEN_ACQ;
     token_req.id   = fab_id_t'(FabIdToken);
     token_req.addr = '0;
   end
@@ -285,12 +341,12 @@ module stv_fab
   // the generation of the grant it ends, as given by the MSHR.
   always_comb begin
     src_req[SRC_RESEND] = resend_req;
-    src_req[SRC_MSHR] = mshr_req_i;
-    src_req[SRC_MSHR].gen = (mshr_req_i.op == REQ_COMP_ACK) ? mshr_req_i.gen :
-        id_flag(id_gen, mshr_req_i.id);
+    src_req[SRC_MSHR] = mshr_head;
+    src_req[SRC_MSHR].gen = (mshr_head.op == REQ_COMP_ACK) ? mshr_head.gen :
+        id_flag(id_gen, mshr_head.id);
     src_req[SRC_MSHR].resend = 1'b0;
-    src_req[SRC_WB] = wb_req_i;
-    src_req[SRC_WB].gen = id_flag(id_gen, wb_req_i.id);
+    src_req[SRC_WB] = wb_head;
+    src_req[SRC_WB].gen = id_flag(id_gen, wb_head.id);
     src_req[SRC_WB].resend = 1'b0;
     src_req[SRC_TOKEN] = token_req;
     src_req[SRC_TOKEN].gen = id_gen[FabIdToken];
@@ -298,10 +354,10 @@ module stv_fab
 
   always_comb begin
     src_eligible[SRC_RESEND] = resend_valid;
-    src_eligible[SRC_MSHR] = mshr_req_valid_i &&
-        (mshr_req_i.op == REQ_COMP_ACK || !id_flag(id_busy, mshr_req_i.id));
-    src_eligible[SRC_WB] = wb_req_valid_i && !id_flag(id_busy, wb_req_i.id);
-    src_eligible[SRC_TOKEN] = token_valid_i && !id_busy[FabIdToken];
+    src_eligible[SRC_MSHR] = mshr_head_valid &&
+        (mshr_head.op == REQ_COMP_ACK || !id_flag(id_busy, mshr_head.id));
+    src_eligible[SRC_WB] = wb_head_valid && !id_flag(id_busy, wb_head.id);
+    src_eligible[SRC_TOKEN] = token_head_valid && !id_busy[FabIdToken];
   end
 
   // Round robin from the source after the last one served
@@ -320,8 +376,8 @@ module stv_fab
     end
   end
 
-  assign req_send = |src_grant;
-  assign req_take = req_send;
+  assign req_send  = |src_grant;
+  assign req_take  = req_send;
   assign id_busy_o = id_busy;
 
   fab_req_t req_next;
@@ -331,6 +387,31 @@ module stv_fab
     for (int unsigned s = 0; s < ReqSources; s++) begin
       if (src_grant[s]) begin
         req_next = src_req[s];
+      end
+    end
+  end
+
+  // Holding register update
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mshr_hold_q          <= 1'b0;
+      mshr_hold_req_q      <= '0;
+      wb_hold_q            <= 1'b0;
+      wb_hold_req_q        <= '0;
+      token_hold_q         <= 1'b0;
+      token_hold_release_q <= 1'b0;
+    end else begin
+      mshr_hold_q  <= mshr_head_valid && !src_grant[SRC_MSHR];
+      wb_hold_q    <= wb_head_valid && !src_grant[SRC_WB];
+      token_hold_q <= token_head_valid && !src_grant[SRC_TOKEN];
+      if (!mshr_hold_q) begin
+        mshr_hold_req_q <= mshr_req_i;
+      end
+      if (!wb_hold_q) begin
+        wb_hold_req_q <= wb_req_i;
+      end
+      if (!token_hold_q) begin
+        token_hold_release_q <= token_release_i;
       end
     end
   end
@@ -353,9 +434,9 @@ module stv_fab
 
   assign fab_req_valid_o  = req_valid_q;
   assign fab_req_o        = req_q;
-  assign mshr_req_ready_o = src_grant[SRC_MSHR];
-  assign wb_req_ready_o   = src_grant[SRC_WB];
-  assign token_ready_o    = src_grant[SRC_TOKEN];
+  assign mshr_req_ready_o = !mshr_hold_q;
+  assign wb_req_ready_o   = !wb_hold_q;
+  assign token_ready_o    = !token_hold_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -393,8 +474,11 @@ module stv_fab
       .resend_sent_i       (src_grant[SRC_RESEND]),
       .rsp_valid_i         (rsp_valid_q),
       .rsp_i               (rsp_q),
+      .rsp_hit_i           (rsp_hit_q),
+      .rsp_op_hot_i        (rsp_op_hot_q),
       .rdat_valid_i        (rdat_valid_q),
       .rdat_i              (rdat_q),
+      .rdat_hit_i          (rdat_hit_q),
       .rsp_take_o          (rsp_take),
       .rdat_take_o         (rdat_take),
       .token_grant_o       (token_grant_o),
@@ -406,13 +490,12 @@ module stv_fab
       .err_o               (err_o)
   );
 
-  assign mshr_rsp_valid_o = rsp_take && int'(rsp_q.id) < FabIdWbBase;
-  assign mshr_rsp_o = rsp_q;
-  assign mshr_rdat_valid_o = rdat_take && int'(rdat_q.id) < FabIdWbBase;
-  assign mshr_rdat_o = rdat_q;
-  assign wb_comp_valid_o   = rsp_take && int'(rsp_q.id) >= FabIdWbBase &&
-                             int'(rsp_q.id) < FabIdToken && rsp_q.op == RSP_COMP;
-  assign wb_comp_id_o = rsp_q.id;
+  assign mshr_rsp_valid_o  = rsp_take && rsp_to_mshr_q;
+  assign mshr_rsp_o        = rsp_q;
+  assign mshr_rdat_valid_o = rdat_take && rdat_to_mshr_q;
+  assign mshr_rdat_o       = rdat_q;
+  assign wb_comp_valid_o   = rsp_take && rsp_to_wb_q;
+  assign wb_comp_id_o      = rsp_q.id;
 
   // ===========================================================================
   // Data channel
@@ -426,50 +509,92 @@ module stv_fab
 
   wdat_owner_e wdat_owner_q;
   logic        wdat_last_wb_q;
+  logic        wb_turn_q;
+  logic        wb_first_clear_q;
   logic        wdat_go;
   logic        wdat_send;
   fab_wdat_t   wdat_next;
-  logic        pick_wb;
-  logic        pick_snoop;
+  logic        send_wb;
+  logic        send_snoop;
+  logic        wb_first_blocked;
 
+  // The readies come from flops. One source holds the turn in each cycle.
+  // The turn is set at the end of the previous cycle from the line in
+  // progress and the beats left waiting, so neither ready depends on a valid
+  // of its own cycle.
+  //
+  // A writeback's first beat is not taken while its REQ waits in the
+  // holding register, so the data never leaves ahead of its request. A beat
+  // that waited in the last cycle is compared with the register then, and a
+  // new beat is held back for one cycle while any writeback REQ waits.
+  assign wb_first_blocked = wdat_owner_q == WDAT_FREE && wb_hold_q && !wb_first_clear_q;
+
+  assign wdat_go          = wdat_credit && !fab_reset_q;
+  assign wb_wdat_ready_o  = wdat_go && wb_turn_q && !wb_first_blocked;
+  assign sdat_ready_o     = wdat_go && !wb_turn_q;
+  assign send_wb          = wb_wdat_valid_i && wb_wdat_ready_o;
+  assign send_snoop       = sdat_valid_i && sdat_ready_o;
+  assign wdat_send        = send_wb || send_snoop;
+  assign wdat_take        = wdat_send;
+  assign wdat_next        = wb_turn_q ? wb_wdat_i : sdat_i;
+
+  // Next turn
+  //
   // A line's two beats go in consecutive transfers. Between lines the two
-  // sources alternate.
+  // sources alternate while both wait, and a source that waits alone takes
+  // the turn. A writeback beat that will still be held back does not count
+  // as waiting, so it never keeps snoop data off the channel.
+  wdat_owner_e wdat_owner_next;
+  logic        wdat_last_wb_next;
+  logic        wb_wait;
+  logic        snoop_wait;
+  logic        wb_turn_next;
+
   always_comb begin
-    pick_wb    = 1'b0;
-    pick_snoop = 1'b0;
-    unique case (wdat_owner_q)
-      WDAT_WB:    pick_wb = wb_wdat_valid_i;
-      WDAT_SNOOP: pick_snoop = sdat_valid_i;
+    wdat_owner_next   = wdat_owner_q;
+    wdat_last_wb_next = wdat_last_wb_q;
+    if (wdat_send) begin
+      if (!wdat_next.beat) begin
+        wdat_owner_next   = send_wb ? WDAT_WB : WDAT_SNOOP;
+        wdat_last_wb_next = send_wb;
+      end else begin
+        wdat_owner_next = WDAT_FREE;
+      end
+    end
+  end
+
+  assign wb_wait = wb_wdat_valid_i && !send_wb &&
+      !(wdat_owner_next == WDAT_FREE && wb_head_valid && !src_grant[SRC_WB] &&
+        wb_head.id == wb_wdat_i.id);
+  assign snoop_wait = sdat_valid_i && !send_snoop;
+
+  always_comb begin
+    unique case (wdat_owner_next)
+      WDAT_WB:    wb_turn_next = 1'b1;
+      WDAT_SNOOP: wb_turn_next = 1'b0;
       default: begin
-        if (wb_wdat_valid_i && sdat_valid_i) begin
-          pick_wb    = !wdat_last_wb_q;
-          pick_snoop = wdat_last_wb_q;
+        if (wb_wait && snoop_wait) begin
+          wb_turn_next = !wdat_last_wb_next;
+        end else if (wb_wait || snoop_wait) begin
+          wb_turn_next = wb_wait;
         end else begin
-          pick_wb    = wb_wdat_valid_i;
-          pick_snoop = sdat_valid_i;
+          wb_turn_next = wb_turn_q;
         end
       end
     endcase
   end
 
-  assign wdat_go         = wdat_credit && !fab_reset_q;
-  assign wb_wdat_ready_o = wdat_go && pick_wb;
-  assign sdat_ready_o    = wdat_go && pick_snoop;
-  assign wdat_send       = wb_wdat_ready_o || sdat_ready_o;
-  assign wdat_take       = wdat_send;
-  assign wdat_next       = pick_snoop ? sdat_i : wb_wdat_i;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wdat_owner_q   <= WDAT_FREE;
-      wdat_last_wb_q <= 1'b0;
-    end else if (wdat_send) begin
-      if (!wdat_next.beat) begin
-        wdat_owner_q   <= pick_wb ? WDAT_WB : WDAT_SNOOP;
-        wdat_last_wb_q <= pick_wb;
-      end else begin
-        wdat_owner_q <= WDAT_FREE;
-      end
+      wdat_owner_q     <= WDAT_FREE;
+      wdat_last_wb_q   <= 1'b0;
+      wb_turn_q        <= 1'b1;
+      wb_first_clear_q <= 1'b0;
+    end else begin
+      wdat_owner_q     <= wdat_owner_next;
+      wdat_last_wb_q   <= wdat_last_wb_next;
+      wb_turn_q        <= wb_turn_next;
+      wb_first_clear_q <= wb_wdat_valid_i && !send_wb && wb_head.id != wb_wdat_i.id;
     end
   end
 
@@ -601,6 +726,28 @@ module stv_fab
 
   a_one_request_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(src_grant));
+
+  a_mshr_hold_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mshr_hold_q && !src_grant[SRC_MSHR] |=> mshr_hold_q && $stable(
+      mshr_hold_req_q
+  ));
+
+  a_wb_hold_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wb_hold_q && !src_grant[SRC_WB] |=> wb_hold_q && $stable(
+      wb_hold_req_q
+  ));
+
+  a_token_hold_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      token_hold_q && !src_grant[SRC_TOKEN] |=> token_hold_q && $stable(
+      token_hold_release_q
+  ));
+
+  a_wb_data_after_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wdat_send && !wdat_next.snoop |-> !(wb_hold_q && wb_hold_req_q.id == wdat_next.id));
 
   a_mshr_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

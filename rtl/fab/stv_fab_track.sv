@@ -28,14 +28,18 @@ module stv_fab_track
     output fab_req_t resend_o,
     input  logic     resend_sent_i,
 
-    // Answers from the fabric
-    input logic      rsp_valid_i,
-    input fab_rsp_t  rsp_i,
-    input logic      rdat_valid_i,
+    // Answers from the fabric, with their ids decoded by generation (and
+    // beat for RDAT) and the RSP opcode decoded
+    input logic                                        rsp_valid_i,
+    input fab_rsp_t                                    rsp_i,
+    input logic      [1:0][FabIdToken:0]               rsp_hit_i,
+    input logic      [2:0]                             rsp_op_hot_i,
+    input logic                                        rdat_valid_i,
     // Data beats pass around this module, only their header is read
     // verilator lint_off UNUSEDSIGNAL
-    input fab_rdat_t rdat_i,
+    input fab_rdat_t                                   rdat_i,
     // verilator lint_on UNUSEDSIGNAL
+    input logic      [1:0][         1:0][FabIdToken:0] rdat_hit_i,
 
     // Routed answers
     output logic rsp_take_o,
@@ -87,32 +91,21 @@ module stv_fab_track
   assign sent_tracked = sent_i && sent_req_i.op != REQ_COMP_ACK && int'(sent_req_i.id) < Ids;
   assign sent_id      = sent_tracked ? int'(sent_req_i.id) : 0;
 
-  logic rsp_known;
-  logic rdat_known;
-  int unsigned rsp_id;
-  int unsigned rdat_id;
+  // Acceptance is decided for every id and both generations at once and
+  // picked by the decoded answer, which keeps the answer's id and generation
+  // off the long paths to the completion valids. The hit vectors equal the
+  // fields of rsp_i and rdat_i.
+  logic [Ids-1:0]          rsp_hit;
+  logic [    1:0][Ids-1:0] rdat_hit_gen;
 
-  assign rsp_known  = rsp_valid_i && int'(rsp_i.id) < Ids;
-  assign rdat_known = rdat_valid_i && int'(rdat_i.id) < Ids;
-  assign rsp_id     = rsp_known ? int'(rsp_i.id) : 0;
-  assign rdat_id    = rdat_known ? int'(rdat_i.id) : 0;
-
-  logic rdat_first;
-  logic rdat_second;
-  logic rdat_quar;
-  logic rsp_first;
-  logic rsp_quar;
-  logic rsp_fits;
-  logic rdat_gen_ok;
-  logic rsp_gen_ok;
-
-  // Generations a request takes. Once its resend has left it takes either,
-  // before that only the generation it was sent with, which the id held
-  // before the expiry flipped it.
-  assign rdat_gen_ok = (resent_q[rdat_id] && !resend_pend_q[rdat_id]) ||
-                       rdat_i.gen == (gen_q[rdat_id] ^ resend_pend_q[rdat_id]);
-  assign rsp_gen_ok  = (resent_q[rsp_id] && !resend_pend_q[rsp_id]) ||
-                       rsp_i.gen == (gen_q[rsp_id] ^ resend_pend_q[rsp_id]);
+  always_comb begin
+    for (int unsigned i = 0; i < Ids; i++) begin
+      rsp_hit[i] = rsp_hit_i[0][i] || rsp_hit_i[1][i];
+      for (int unsigned gen = 0; gen < 2; gen++) begin
+        rdat_hit_gen[gen][i] = rdat_hit_i[gen][0][i] || rdat_hit_i[gen][1][i];
+      end
+    end
+  end
 
   // Dataless answers that a request can receive. Any other one is dropped,
   // so the request times out instead of taking it.
@@ -124,85 +117,79 @@ module stv_fab_track
     endcase
   endfunction
 
-  assign rsp_fits = answers(op_q[rsp_id], rsp_i.op);
-
   // An answer that reached the port before its request had left it is
   // stale. Requests of the last BoundaryCycles cycles take no answer, so a
   // late answer held in an input flop never matches a new use of its id.
-  logic rdat_recent;
-  logic rsp_recent;
+  logic [Ids-1:0] recent;
 
   if (BoundaryCycles > 0) begin : gen_recent
-    logic    [BoundaryCycles-1:0] recent_valid_q;
-    fab_id_t [BoundaryCycles-1:0] recent_id_q;
+    logic [BoundaryCycles-1:0][Ids-1:0] recent_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        recent_valid_q <= '0;
-        recent_id_q    <= '0;
+        recent_q <= '0;
       end else begin
-        recent_valid_q[0] <= sent_tracked;
-        recent_id_q[0]    <= sent_req_i.id;
+        recent_q[0] <= '0;
+        if (sent_tracked) begin
+          recent_q[0][sent_id] <= 1'b1;
+        end
         for (int unsigned stage = 1; stage < BoundaryCycles; stage++) begin
-          recent_valid_q[stage] <= recent_valid_q[stage-1];
-          recent_id_q[stage]    <= recent_id_q[stage-1];
+          recent_q[stage] <= recent_q[stage-1];
         end
       end
     end
 
     always_comb begin
-      rdat_recent = 1'b0;
-      rsp_recent  = 1'b0;
+      recent = '0;
       for (int unsigned stage = 0; stage < BoundaryCycles; stage++) begin
-        if (recent_valid_q[stage] && recent_id_q[stage] == rdat_i.id) begin
-          rdat_recent = 1'b1;
-        end
-        if (recent_valid_q[stage] && recent_id_q[stage] == rsp_i.id) begin
-          rsp_recent = 1'b1;
-        end
+        recent = recent | recent_q[stage];
       end
     end
   end else begin : gen_no_recent
-    assign rdat_recent = 1'b0;
-    assign rsp_recent  = 1'b0;
+    assign recent = '0;
   end
 
+  // Generations a request takes. Once its resend has left it takes either,
+  // before that only the generation it was sent with, which the id held
+  // before the expiry flipped it.
+  //
   // An RDAT beat and an RSP for one id in one cycle are two answers to one
   // request. The data beat is taken, and the RSP counts as the other answer.
+  logic [    1:0][Ids-1:0] gen_ok;
+  logic [    2:0][Ids-1:0] fits;
+  logic [Ids-1:0]          rdat_first_hit;
+  logic [Ids-1:0]          rdat_second_hit;
+  logic [Ids-1:0]          rdat_quar_hit;
+  logic [Ids-1:0]          rsp_first_hit;
+  logic [Ids-1:0]          rsp_quar_hit;
+
   always_comb begin
-    rdat_first  = 1'b0;
-    rdat_second = 1'b0;
-    rdat_quar   = 1'b0;
-    rsp_first   = 1'b0;
-    rsp_quar    = 1'b0;
-
-    if (rdat_known) begin
-      if (out_q[rdat_id] && !rdat_recent && rdat_gen_ok) begin
-        rdat_first = 1'b1;
-      end else if (data_q[rdat_id] && rdat_i.gen == take_gen_q[rdat_id] &&
-                   rdat_i.beat != take_beat_q[rdat_id]) begin
-        rdat_second = 1'b1;
-      end else if (quar_q[rdat_id] && !resend_pend_q[rdat_id] &&
-                   rdat_i.gen == quar_gen_q[rdat_id]) begin
-        rdat_quar = 1'b1;
+    for (int unsigned i = 0; i < Ids; i++) begin
+      for (int unsigned gen = 0; gen < 2; gen++) begin
+        gen_ok[gen][i] = (resent_q[i] && !resend_pend_q[i]) ||
+            1'(gen) == (gen_q[i] ^ resend_pend_q[i]);
       end
-    end
-
-    if (rsp_known) begin
-      if (out_q[rsp_id] && !rsp_recent && rsp_gen_ok && rsp_fits &&
-          !(rdat_first && rdat_id == rsp_id)) begin
-        rsp_first = 1'b1;
-      end else if (quar_q[rsp_id] && !resend_pend_q[rsp_id] &&
-                   rsp_i.gen == quar_gen_q[rsp_id]) begin
-        rsp_quar = 1'b1;
+      rdat_first_hit[i] = out_q[i] && !recent[i] &&
+          ((rdat_hit_gen[0][i] && gen_ok[0][i]) || (rdat_hit_gen[1][i] && gen_ok[1][i]));
+      rdat_second_hit[i] = !rdat_first_hit[i] && data_q[i] &&
+          rdat_hit_i[take_gen_q[i]][!take_beat_q[i]][i];
+      rdat_quar_hit[i] = !rdat_first_hit[i] && !rdat_second_hit[i] && quar_q[i] &&
+          !resend_pend_q[i] && rdat_hit_gen[quar_gen_q[i]][i];
+      for (int unsigned op = 0; op < 3; op++) begin
+        fits[op][i] = rsp_op_hot_i[op] && answers(op_q[i], fab_rsp_op_e'(op));
       end
+      rsp_first_hit[i] = out_q[i] && !recent[i] && (fits[0][i] || fits[1][i] || fits[2][i]) &&
+          !rdat_first_hit[i] &&
+          ((rsp_hit_i[0][i] && gen_ok[0][i]) || (rsp_hit_i[1][i] && gen_ok[1][i]));
+      rsp_quar_hit[i] = !rsp_first_hit[i] && quar_q[i] && !resend_pend_q[i] &&
+          rsp_hit_i[quar_gen_q[i]][i];
     end
   end
 
-  assign rdat_take_o = rdat_first || rdat_second;
-  assign rsp_take_o = rsp_first;
+  assign rdat_take_o = |(rdat_first_hit | rdat_second_hit);
+  assign rsp_take_o = |rsp_first_hit;
 
-  assign token_grant_o = rsp_first && rsp_id == FabIdToken && rsp_i.op == RSP_COMP &&
+  assign token_grant_o = rsp_first_hit[FabIdToken] && rsp_op_hot_i[RSP_COMP] &&
                          op_q[FabIdToken] == REQ_TOKEN_ACQ;
 
   // ===========================================================================
@@ -242,7 +229,7 @@ module stv_fab_track
     for (int unsigned i = 0; i < Ids; i++) begin
       expire[i] = out_q[i] && timed_q[i] && !resend_pend_q[i] && timeout_on_q &&
                   timer_q[i] + 1'b1 >= answer_limit &&
-                  !(rsp_first && rsp_id == i) && !(rdat_first && rdat_id == i);
+                  !rsp_first_hit[i] && !rdat_first_hit[i];
       quar_expire[i] = quar_q[i] && !resend_pend_q[i] && timeout_on_q &&
                        timer_q[i] + 1'b1 >= rest_limit;
     end
@@ -351,57 +338,61 @@ module stv_fab_track
       end
 
       // First answer on RDAT
-      if (rdat_first) begin
-        out_q[rdat_id]       <= 1'b0;
-        data_q[rdat_id]      <= 1'b1;
-        take_gen_q[rdat_id]  <= rdat_i.gen;
-        take_beat_q[rdat_id] <= rdat_i.beat;
+      for (int unsigned i = 0; i < Ids; i++) begin
+        if (rdat_first_hit[i]) begin
+          out_q[i]       <= 1'b0;
+          data_q[i]      <= 1'b1;
+          take_gen_q[i]  <= rdat_i.gen;
+          take_beat_q[i] <= rdat_i.beat;
 
-        // A resent id moves to the generation of the answer it took, so a
-        // late other answer does not match its next request. While the
-        // resend still waits for a credit this is done when the rest ends,
-        // because the resend must leave with the flipped generation.
-        if (resent_q[rdat_id] && !resend_pend_q[rdat_id]) begin
-          gen_q[rdat_id] <= rdat_i.gen;
+          // A resent id moves to the generation of the answer it took, so a
+          // late other answer does not match its next request. While the
+          // resend still waits for a credit this is done when the rest ends,
+          // because the resend must leave with the flipped generation.
+          if (resent_q[i] && !resend_pend_q[i]) begin
+            gen_q[i] <= rdat_i.gen;
+          end
+          if (resent_q[i]) begin
+            quar_q[i]       <= resend_pend_q[i] || !rsp_hit[i];
+            quar_gen_q[i]   <= !rdat_i.gen;
+            quar_beats_q[i] <= '0;
+            timer_q[i]      <= '0;
+          end
         end
-        if (resent_q[rdat_id]) begin
-          quar_q[rdat_id]       <= resend_pend_q[rdat_id] || !(rsp_known && rsp_id == rdat_id);
-          quar_gen_q[rdat_id]   <= !rdat_i.gen;
-          quar_beats_q[rdat_id] <= '0;
-          timer_q[rdat_id]      <= '0;
+
+        if (rdat_second_hit[i]) begin
+          data_q[i] <= 1'b0;
         end
-      end
 
-      if (rdat_second) begin
-        data_q[rdat_id] <= 1'b0;
-      end
-
-      // The other answer ends the quarantine
-      if (rdat_quar) begin
-        quar_beats_q[rdat_id][rdat_i.beat] <= 1'b1;
-        if (quar_beats_q[rdat_id][!rdat_i.beat]) begin
-          quar_q[rdat_id] <= 1'b0;
-          gen_q[rdat_id]  <= !quar_gen_q[rdat_id];
+        // The other answer ends the quarantine
+        if (rdat_quar_hit[i]) begin
+          quar_beats_q[i][rdat_i.beat] <= 1'b1;
+          if (quar_beats_q[i][!rdat_i.beat]) begin
+            quar_q[i] <= 1'b0;
+            gen_q[i]  <= !quar_gen_q[i];
+          end
         end
       end
 
       // First answer on RSP
-      if (rsp_first) begin
-        out_q[rsp_id] <= 1'b0;
-        if (resent_q[rsp_id] && !resend_pend_q[rsp_id]) begin
-          gen_q[rsp_id] <= rsp_i.gen;
+      for (int unsigned i = 0; i < Ids; i++) begin
+        if (rsp_first_hit[i]) begin
+          out_q[i] <= 1'b0;
+          if (resent_q[i] && !resend_pend_q[i]) begin
+            gen_q[i] <= rsp_i.gen;
+          end
+          if (resent_q[i]) begin
+            quar_q[i]       <= 1'b1;
+            quar_gen_q[i]   <= !rsp_i.gen;
+            quar_beats_q[i] <= '0;
+            timer_q[i]      <= '0;
+          end
         end
-        if (resent_q[rsp_id]) begin
-          quar_q[rsp_id]       <= 1'b1;
-          quar_gen_q[rsp_id]   <= !rsp_i.gen;
-          quar_beats_q[rsp_id] <= '0;
-          timer_q[rsp_id]      <= '0;
-        end
-      end
 
-      if (rsp_quar) begin
-        quar_q[rsp_id] <= 1'b0;
-        gen_q[rsp_id]  <= !quar_gen_q[rsp_id];
+        if (rsp_quar_hit[i]) begin
+          quar_q[i] <= 1'b0;
+          gen_q[i]  <= !quar_gen_q[i];
+        end
       end
     end
   end
@@ -435,7 +426,7 @@ module stv_fab_track
   assign fatal_id_o = fatal_id_q;
 
   // A TOKEN_REL that fails leaves the token released
-  assign token_release_done_o = (rsp_first && rsp_id == FabIdToken && rsp_i.op == RSP_COMP &&
+  assign token_release_done_o = (rsp_first_hit[FabIdToken] && rsp_op_hot_i[RSP_COMP] &&
                                  op_q[FabIdToken] == REQ_TOKEN_REL) ||
                                 (fatal_valid_q && fatal_id_q == fab_id_t'(FabIdToken) &&
                                  op_q[FabIdToken] == REQ_TOKEN_REL);
@@ -491,6 +482,26 @@ module stv_fab_track
 
   a_one_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (out_q & data_q) == '0);
+
+  logic rsp_known;
+  logic rdat_known;
+
+  assign rsp_known  = rsp_valid_i && int'(rsp_i.id) < Ids;
+  assign rdat_known = rdat_valid_i && int'(rdat_i.id) < Ids;
+
+  a_rsp_hit_decoded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_hit_i[rsp_i.gen] == (rsp_known ? Ids'(1) << rsp_i.id : '0) &&
+      rsp_hit_i[!rsp_i.gen] == '0);
+
+  a_rsp_op_decoded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_valid_i |-> rsp_op_hot_i == (int'(rsp_i.op) < 3 ? 3'(1) << rsp_i.op : '0));
+
+  a_rdat_hit_decoded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rdat_hit_i[rdat_i.gen][rdat_i.beat] == (rdat_known ? Ids'(1) << rdat_i.id : '0) &&
+      rdat_hit_i[rdat_i.gen][!rdat_i.beat] == '0 && rdat_hit_i[!rdat_i.gen] == '0);
 
   a_fatal_after_resend :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -2719,6 +2719,23 @@ module tb_mshr;
   logic                      rest_err_valid;
   err_event_t                rest_err;
 
+  logic [1:0][FabIdToken:0]      rest_rsp_hit;
+  logic [1:0][1:0][FabIdToken:0] rest_rdat_hit;
+  logic [2:0]                    rest_rsp_op_hot;
+
+  always_comb begin
+    rest_rsp_hit  = '0;
+    rest_rdat_hit = '0;
+    for (int unsigned op = 0; op < 3; op++) begin
+      rest_rsp_op_hot[op] = rest_rsp.op == fab_rsp_op_e'(op);
+    end
+    for (int unsigned i = 0; i <= FabIdToken; i++) begin
+      rest_rsp_hit[rest_rsp.gen][i] = rest_rsp_valid && rest_rsp.id == fab_id_t'(i);
+      rest_rdat_hit[rest_rdat.gen][rest_rdat.beat][i] = rest_rdat_valid &&
+          rest_rdat.id == fab_id_t'(i);
+    end
+  end
+
   stv_fab_track u_track_rest (
       .clk_i               (clk),
       .rst_ni              (rst_n),
@@ -2731,8 +2748,11 @@ module tb_mshr;
       .resend_sent_i       (rest_resend_sent),
       .rsp_valid_i         (rest_rsp_valid),
       .rsp_i               (rest_rsp),
+      .rsp_hit_i           (rest_rsp_hit),
+      .rsp_op_hot_i        (rest_rsp_op_hot),
       .rdat_valid_i        (rest_rdat_valid),
       .rdat_i              (rest_rdat),
+      .rdat_hit_i          (rest_rdat_hit),
       .rsp_take_o          (rest_rsp_take),
       .rdat_take_o         (rest_rdat_take),
       .token_grant_o       (rest_token_grant),
