@@ -943,6 +943,28 @@ fab_reset_o                                               0       see section 7.
 A snoop in its input flop still holds the queue entry of the credit it was
 sent against, so the snoop queue needs no entry beyond the four credits.
 
+Inside the L1, the MSHRs, the writeback buffer and the escalation token each
+offer their requests to ``stv_fab`` with a valid that is held until the
+ready. Each of these sources has a one-entry holding register in ``stv_fab``,
+and its ready is high while that register is empty, so a ready never
+depends on a request or a credit of the same cycle. An offered request that
+is granted at once leaves from the REQ output flop in the next cycle, and the
+register adds no cycle at ``fab_req_o``. A request that is not granted waits
+in the register and competes again in every later cycle, and the source's
+ready stays low until it has been granted. A request taken by the ready has
+been accepted by the L1, so it is no longer withdrawn. The first WDAT beat of
+a writeback whose REQ still waits in the register is not taken, so the beats
+keep to the order of section 7.3.
+
+The writeback buffer and the snoop unit offer WDAT beats in the same way, and
+in each cycle only one of them, the one holding the WDAT turn, can see its
+ready high. The turn is set at the end of the previous cycle. It stays with
+the source of a line until the line's second beat has been taken, and between
+lines it goes to a source whose beat was left waiting, to each in turn when
+both wait. A ready can be high in a cycle without a valid. A beat offered
+while the other source holds the turn waits at least one cycle, and a
+writeback beat held back for its REQ does not keep the turn from snoop data.
+
 7.2 Transaction ids
 -------------------
 
@@ -1569,8 +1591,11 @@ it.
      - ``meet_b_req_round_robin``, ``meet_b_req_sources``
    * - Writeback data and snoop data on WDAT
      - The two beats of a line leave in consecutive transfers. When both
-       sources wait between lines, they take turns. Order is free.
-     - ``meet_b_wdat_turns``, ``meet_b_wdat_sources``
+       sources wait between lines, they take turns. Order is free. A
+       writeback's first beat waits while its REQ waits for a credit, and
+       snoop data passes it meanwhile (section 7.1).
+     - ``meet_b_wdat_turns``, ``meet_b_wdat_sources``,
+       ``fabric_wb_data_behind_held_request``
    * - A timeout racing a late answer
      - An answer that arrives in the cycle the timer expires is taken and
        nothing is resent. After a resend, the first answer of either

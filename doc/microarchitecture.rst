@@ -170,8 +170,10 @@ home node may still hold that entry's older data.
 --------------------------------
 
 A miss allocates an MSHR, and the MSHR sends its request from its own flops in
-a later cycle, the next one at the earliest. In the allocation cycle the line
-of the first miss is searched in the writeback buffer and among the committed
+a later cycle, the next one at the earliest. stv_fab grants it in that cycle
+when it wins the REQ channel, and otherwise keeps it in the MSHRs' holding
+register, whose ready stays low until the grant. In the allocation cycle the
+line of the first miss is searched in the writeback buffer and among the committed
 victim-buffer entries. An MSHR whose line was found there, or that was
 allocated for a miss other than the first of its cycle, waits. A waiting MSHR
 is searched again in a cycle without a miss, with every MSHR busy or after
@@ -310,6 +312,7 @@ Writeback buffer             16      evictions, copies and installs wait
 Victim buffer                32      eviction waits for a drain, or the owner aborts with CAPACITY
 Snoop queue                  4       cannot overflow, the fabric holds one credit per entry
 REQ, WDAT, SRSP credits      16      the channel waits for a credit
+REQ holding registers        1/src   the source's ready is low until its request is granted
 ===========================  ======  ==============================================================
 
 6 Budgets

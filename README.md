@@ -203,7 +203,7 @@ except where the row says otherwise.
 Each line is a failing test, a missed target or a feature not yet built, with its reason.
 
 1. `perf_miss_bandwidth` misses: 7.453 B per cycle against 8 at a 128-cycle fabric latency. 8 B per cycle needs every MSHR turned over in 128 cycles, which leaves nothing for the second beat or the L1 itself. A use takes 137.44 cycles, 129.33 from the REQ to the last RDAT beat and 8.11 in the L1 (allocation, the send from the MSHR flops, the registered REQ and RDAT ports, and the wait for the install's victim way, which stv_tag now answers from flops two cycles after the request). The best figure was 7.672 B per cycle, before the MSHR was kept until its install had a victim way. Asking for the victim way while the data beats arrive would win most of the L1 cycles back and was not built. The same victim answer slowed installs of one set, so `perf_install_rate` fell from 11.707 to 9.968 B per cycle.
-2. The units do not yet meet their inter-unit timing budgets (section 6.1 of `doc/microarchitecture.rst`, `make synth-budget-NAME`, section 7 of `doc/synthesis.rst`). `stv_abt`, `stv_ras` and `stv_txs` pass. The worst WC slack after buffering of the others is -1,598.0 ps in `stv_mshr` (`miss_i` to `miss_accept_o`), -1,482.2 ps in `stv_req` (the load pipes' R-bit update), -1,193.8 ps in `stv_req_sdb` (`line_drain_i` to the bank write), -1,161.2 ps in `stv_wb` (`flash_i` to `alloc_ready_o`), -883.3 ps in `stv_sig` (victim-buffer readies), -747.7 ps in `stv_fab` (the REQ arbitration ready), -729.1 ps in `stv_tag` (`state_i` to `lookup_rsp_o`), -725.9 ps in `stv_req_store_pipe`, -402.9 ps in `stv_snp` (the lock interlock with `stv_mshr`) and -283.7 ps in `stv_data` (the bank grant under the load-hit splits). Most are same-cycle handshakes or interlocks between two units, which need a protocol change. `make synth` at full size was last run to the end on the RTL of an earlier round (693,012 cells, -1,606.3 ps at WC and +388.2 ps at BC after buffering), so the block as a whole still misses 425 MHz.
+2. The units do not yet meet their inter-unit timing budgets (section 6.1 of `doc/microarchitecture.rst`, `make synth-budget-NAME`, section 7 of `doc/synthesis.rst`). `stv_abt`, `stv_fab`, `stv_ras` and `stv_txs` pass. The worst WC slack after buffering of the others is -1,598.0 ps in `stv_mshr` (`miss_i` to `miss_accept_o`), -1,482.2 ps in `stv_req` (the load pipes' R-bit update), -1,193.8 ps in `stv_req_sdb` (`line_drain_i` to the bank write), -1,161.2 ps in `stv_wb` (`flash_i` to `alloc_ready_o`), -883.3 ps in `stv_sig` (victim-buffer readies), -729.1 ps in `stv_tag` (`state_i` to `lookup_rsp_o`), -725.9 ps in `stv_req_store_pipe`, -402.9 ps in `stv_snp` (the lock interlock with `stv_mshr`) and -283.7 ps in `stv_data` (the bank grant under the load-hit splits). Most are same-cycle handshakes or interlocks between two units, which need a protocol change. `make synth` at full size was last run to the end on the RTL of an earlier round (693,012 cells, -1,606.3 ps at WC and +388.2 ps at BC after buffering), so the block as a whole still misses 425 MHz.
 3. Layout, unit by unit at the layout configuration (section 4 of `doc/synthesis.rst`): no layout was finished on the RTL of this round, and every unit except `stv_ras` changed in it. `stv_ras` passes on its current RTL (+5.2 ps WC setup). `stv_abt`, `stv_txs`, `stv_snp` and `stv_tag` and the submodules `data_bank`, `data_fix`, `data_line_wr` and `req_miss_table` passed on earlier RTL, and `stv_fab` and `stv_wb` reached detailed routing on earlier RTL at +18.0 ps and -2.5 ps WC after global routing. `stv_data`, `stv_req` and `stv_mshr` are above 40,000 cells and are laid out by submodule (`PNR_SUBUNITS`, `make pnr-subunits`), without the glue logic of the unit tops and, for `stv_mshr`, without its fill buffer and clean-copy engine. `stv_sig`, the `stv_mshr` submodules and the submodules `data_line_rd`, `data_sched`, `data_scrub`, `req_load_pipe0`, `req_load_pipe1`, `req_sdb` and `req_store_pipe` have never been laid out to the end.
 4. The harness runs on the synthesized layout netlist only with its cells replaced by their Liberty functions (`make gate-harness`), because Verilator did not finish building the netlist with the ASAP7 Verilog cell models in 35 minutes. That run is two-state, so unknown values at the outputs are checked only by `make gate` in Icarus. The harness has the default geometry built in, so only tests valid at the layout configuration run on the netlist.
 5. The escalation and RETRY model with every part enabled does not fit the 300 s limit at three caches by two lines (21,555,720 states, explored in about 2,875 s in one run outside `make model`, liveness not finished). `make model` checks that size without the token holder's clean copies and dirty evictions (`retry_without_writebacks`, 383,590 states). Those writebacks are checked at three caches by one line (`retry_one_line`), and lost and repeated RETRY answers at two caches by one line (`retry_lost`). The `pipeline` run took 237 s on a loaded machine, close to the limit.
