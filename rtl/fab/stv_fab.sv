@@ -132,26 +132,20 @@ module stv_fab
   logic      [1:0][FabIdToken:0]               rsp_hit_q;
   logic      [2:0]                             rsp_op_hot_q;
   logic      [1:0][         1:0][FabIdToken:0] rdat_hit_q;
-  logic                                        rsp_to_mshr_q;
-  logic                                        rsp_to_wb_q;
-  logic                                        rdat_to_mshr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      snp_valid_q    <= 1'b0;
-      snp_q          <= '0;
-      rsp_valid_q    <= 1'b0;
-      rsp_q          <= '0;
-      rdat_valid_q   <= 1'b0;
-      rsp_hit_q      <= '0;
-      rsp_op_hot_q   <= '0;
-      rdat_hit_q     <= '0;
-      rsp_to_mshr_q  <= 1'b0;
-      rsp_to_wb_q    <= 1'b0;
-      rdat_to_mshr_q <= 1'b0;
-      req_credit_q   <= 1'b0;
-      wdat_credit_q  <= 1'b0;
-      srsp_credit_q  <= 1'b0;
+      snp_valid_q   <= 1'b0;
+      snp_q         <= '0;
+      rsp_valid_q   <= 1'b0;
+      rsp_q         <= '0;
+      rdat_valid_q  <= 1'b0;
+      rsp_hit_q     <= '0;
+      rsp_op_hot_q  <= '0;
+      rdat_hit_q    <= '0;
+      req_credit_q  <= 1'b0;
+      wdat_credit_q <= 1'b0;
+      srsp_credit_q <= 1'b0;
     end else begin
       snp_valid_q <= fab_snp_valid_i && !fab_reset_q;
       rsp_valid_q <= fab_rsp_valid_i && !fab_reset_q;
@@ -170,10 +164,6 @@ module stv_fab
         rdat_hit_q[fab_rdat_i.gen][fab_rdat_i.beat][i] <= fab_rdat_valid_i && !fab_reset_q &&
             fab_rdat_i.id == fab_id_t'(i);
       end
-      rsp_to_mshr_q <= int'(fab_rsp_i.id) < FabIdWbBase;
-      rsp_to_wb_q <= int'(fab_rsp_i.id) >= FabIdWbBase && int'(fab_rsp_i.id) < FabIdToken &&
-          fab_rsp_i.op == RSP_COMP;
-      rdat_to_mshr_q <= int'(fab_rdat_i.id) < FabIdWbBase;
       if (fab_snp_valid_i) begin
         snp_q <= fab_snp_i;
       end
@@ -454,8 +444,12 @@ module stv_fab
   // Outstanding requests and answers
   // ===========================================================================
 
-  logic rsp_take;
-  logic rdat_take;
+  // The token's answers reach stv_abt through the token outputs, and RDAT
+  // for a writeback or token id is never routed
+  // verilator lint_off UNUSEDSIGNAL
+  logic [FabIdToken:0] rsp_take;
+  logic [FabIdToken:0] rdat_take;
+  // verilator lint_on UNUSEDSIGNAL
 
   stv_fab_track #(
       .fab_req_t     (fab_req_t),
@@ -490,11 +484,11 @@ module stv_fab
       .err_o               (err_o)
   );
 
-  assign mshr_rsp_valid_o  = rsp_take && rsp_to_mshr_q;
+  assign mshr_rsp_valid_o  = |rsp_take[FabIdWbBase-1:0];
   assign mshr_rsp_o        = rsp_q;
-  assign mshr_rdat_valid_o = rdat_take && rdat_to_mshr_q;
+  assign mshr_rdat_valid_o = |rdat_take[FabIdWbBase-1:0];
   assign mshr_rdat_o       = rdat_q;
-  assign wb_comp_valid_o   = rsp_take && rsp_to_wb_q;
+  assign wb_comp_valid_o   = |rsp_take[FabIdToken-1:FabIdWbBase] && rsp_op_hot_q[RSP_COMP];
   assign wb_comp_id_o      = rsp_q.id;
 
   // ===========================================================================

@@ -41,9 +41,9 @@ module stv_fab_track
     // verilator lint_on UNUSEDSIGNAL
     input logic      [1:0][         1:0][FabIdToken:0] rdat_hit_i,
 
-    // Routed answers
-    output logic rsp_take_o,
-    output logic rdat_take_o,
+    // Answers taken, by id
+    output logic [FabIdToken:0] rsp_take_o,
+    output logic [FabIdToken:0] rdat_take_o,
     output logic token_grant_o,
     output logic token_release_done_o,
 
@@ -186,8 +186,8 @@ module stv_fab_track
     end
   end
 
-  assign rdat_take_o = |(rdat_first_hit | rdat_second_hit);
-  assign rsp_take_o = |rsp_first_hit;
+  assign rdat_take_o = rdat_first_hit | rdat_second_hit;
+  assign rsp_take_o = rsp_first_hit;
 
   assign token_grant_o = rsp_first_hit[FabIdToken] && rsp_op_hot_i[RSP_COMP] &&
                          op_q[FabIdToken] == REQ_TOKEN_ACQ;
