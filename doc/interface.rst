@@ -947,11 +947,15 @@ Inside the L1, the MSHRs, the writeback buffer and the escalation token each
 offer their requests to ``stv_fab`` with a valid that is held until the
 ready. Each of these sources has a one-entry holding register in ``stv_fab``,
 and its ready is high while that register is empty, so a ready never
-depends on a request or a credit of the same cycle. An offered request that
-is granted at once leaves from the REQ output flop in the next cycle, and the
-register adds no cycle at ``fab_req_o``. A request that is not granted waits
-in the register and competes again in every later cycle, and the source's
-ready stays low until it has been granted. A request taken by the ready has
+depends on a request or a credit of the same cycle. An MSHR or token request
+that is granted at once leaves from the REQ output flop in the next cycle, so
+the register adds no cycle at ``fab_req_o``. A writeback REQ always competes
+from the register, one cycle after it is taken, because a rollback can mask
+its valid late in the cycle. It therefore leaves at ``fab_req_o`` one cycle
+later than before, two cycles after it is offered at the earliest, and the
+writeback buffer sends at most one REQ every two cycles. A request that is
+not granted waits in the register and competes again in every later cycle,
+and the source's ready stays low until it has been granted. A request taken by the ready has
 been accepted by the L1, so it is no longer withdrawn. The first WDAT beat of
 a writeback whose REQ still waits in the register is not taken, so the beats
 keep to the order of section 7.3.

@@ -312,7 +312,7 @@ Writeback buffer             16      evictions, copies and installs wait
 Victim buffer                32      eviction waits for a drain, or the owner aborts with CAPACITY
 Snoop queue                  4       cannot overflow, the fabric holds one credit per entry
 REQ, WDAT, SRSP credits      16      the channel waits for a credit
-REQ holding registers        1/src   the source's ready is low until its request is granted
+REQ holding registers        1/src   the source's ready is low until its request is granted, and a writeback REQ always passes the register
 ===========================  ======  ==============================================================
 
 6 Budgets

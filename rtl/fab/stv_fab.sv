@@ -295,7 +295,10 @@ module stv_fab
   // A request that does not leave in the cycle it is offered waits in its
   // source's holding register. The readies are the empty flags of these
   // registers, so they never depend on a valid or on the arbitration of the
-  // same cycle. An empty register lets the offered request compete at once.
+  // same cycle. An empty register lets the offered request compete at once,
+  // except for the writeback buffer. Its valid is masked by a rollback late in
+  // the cycle, so its request always competes from the register, a cycle
+  // later.
   logic                      mshr_hold_q;
   fab_req_t                  mshr_hold_req_q;
   logic                      wb_hold_q;
@@ -305,14 +308,14 @@ module stv_fab
   logic                      mshr_head_valid;
   fab_req_t                  mshr_head;
   logic                      wb_head_valid;
-  fab_req_t                  wb_head;
+  fab_id_t                   wb_head_id;
   logic                      token_head_valid;
   logic                      token_head_release;
 
   assign mshr_head_valid    = mshr_hold_q || mshr_req_valid_i;
   assign mshr_head          = mshr_hold_q ? mshr_hold_req_q : mshr_req_i;
   assign wb_head_valid      = wb_hold_q || wb_req_valid_i;
-  assign wb_head            = wb_hold_q ? wb_hold_req_q : wb_req_i;
+  assign wb_head_id         = wb_hold_q ? wb_hold_req_q.id : wb_req_i.id;
   assign token_head_valid   = token_hold_q || token_valid_i;
   assign token_head_release = token_hold_q ? token_hold_release_q : token_release_i;
 
@@ -335,8 +338,8 @@ module stv_fab
     src_req[SRC_MSHR].gen = (mshr_head.op == REQ_COMP_ACK) ? mshr_head.gen :
         id_flag(id_gen, mshr_head.id);
     src_req[SRC_MSHR].resend = 1'b0;
-    src_req[SRC_WB] = wb_head;
-    src_req[SRC_WB].gen = id_flag(id_gen, wb_head.id);
+    src_req[SRC_WB] = wb_hold_req_q;
+    src_req[SRC_WB].gen = id_flag(id_gen, wb_hold_req_q.id);
     src_req[SRC_WB].resend = 1'b0;
     src_req[SRC_TOKEN] = token_req;
     src_req[SRC_TOKEN].gen = id_gen[FabIdToken];
@@ -346,7 +349,7 @@ module stv_fab
     src_eligible[SRC_RESEND] = resend_valid;
     src_eligible[SRC_MSHR] = mshr_head_valid &&
         (mshr_head.op == REQ_COMP_ACK || !id_flag(id_busy, mshr_head.id));
-    src_eligible[SRC_WB] = wb_head_valid && !id_flag(id_busy, wb_head.id);
+    src_eligible[SRC_WB] = wb_hold_q && !id_flag(id_busy, wb_hold_req_q.id);
     src_eligible[SRC_TOKEN] = token_head_valid && !id_busy[FabIdToken];
   end
 
@@ -559,7 +562,7 @@ module stv_fab
 
   assign wb_wait = wb_wdat_valid_i && !send_wb &&
       !(wdat_owner_next == WDAT_FREE && wb_head_valid && !src_grant[SRC_WB] &&
-        wb_head.id == wb_wdat_i.id);
+        wb_head_id == wb_wdat_i.id);
   assign snoop_wait = sdat_valid_i && !send_snoop;
 
   always_comb begin
@@ -588,7 +591,7 @@ module stv_fab
       wdat_owner_q     <= wdat_owner_next;
       wdat_last_wb_q   <= wdat_last_wb_next;
       wb_turn_q        <= wb_turn_next;
-      wb_first_clear_q <= wb_wdat_valid_i && !send_wb && wb_head.id != wb_wdat_i.id;
+      wb_first_clear_q <= wb_wdat_valid_i && !send_wb && wb_head_id != wb_wdat_i.id;
     end
   end
 
