@@ -242,7 +242,9 @@ the writeback buffer and among the committed victim-buffer entries. An MSHR
 whose line was found there, or that was placed for a miss other than the first
 of its cycle, waits. An MSHR whose search finds nothing enters the REQ register
 of stv_mshr at once when no older request waits, and its REQ leaves that
-register two cycles after the miss. A waiting MSHR is searched again in a cycle
+register two cycles after the miss. stv_fab takes it into its MSHR holding
+register in that cycle when the register is empty, and the REQ competes for the
+channel at once, so the holding register adds no cycle to a miss. A waiting MSHR is searched again in a cycle
 without a new MSHR, or after a new one took the search from it, in rotating
 order picked one cycle ahead, and its request waits for the writeback's
 RSP_COMP. The line moves to the 2-line install buffer when the
@@ -402,6 +404,7 @@ Writeback buffer             16      evictions, copies and installs wait
 Victim buffer                32      eviction waits for a drain, or the owner aborts with CAPACITY
 Snoop queue                  4       cannot overflow, the fabric holds one credit per entry
 REQ, WDAT, SRSP credits      16      the channel waits for a credit
+REQ holding registers        1/src   the source's ready is low until its request is granted, and a writeback REQ always passes the register
 ===========================  ======  ==============================================================
 
 6 Budgets

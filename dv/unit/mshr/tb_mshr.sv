@@ -2747,14 +2747,31 @@ module tb_mshr;
   fab_rsp_t                  rest_rsp;
   logic                      rest_rdat_valid;
   fab_rdat_t                 rest_rdat;
-  logic                      rest_rsp_take;
-  logic                      rest_rdat_take;
+  logic       [FabIdToken:0] rest_rsp_take;
+  logic       [FabIdToken:0] rest_rdat_take;
   logic                      rest_token_grant;
   logic                      rest_token_done;
   logic                      rest_fatal_valid;
   fab_id_t                   rest_fatal_id;
   logic                      rest_err_valid;
   err_event_t                rest_err;
+
+  logic [1:0][FabIdToken:0]      rest_rsp_hit;
+  logic [1:0][1:0][FabIdToken:0] rest_rdat_hit;
+  logic [2:0]                    rest_rsp_op_hot;
+
+  always_comb begin
+    rest_rsp_hit  = '0;
+    rest_rdat_hit = '0;
+    for (int unsigned op = 0; op < 3; op++) begin
+      rest_rsp_op_hot[op] = rest_rsp.op == fab_rsp_op_e'(op);
+    end
+    for (int unsigned i = 0; i <= FabIdToken; i++) begin
+      rest_rsp_hit[rest_rsp.gen][i] = rest_rsp_valid && rest_rsp.id == fab_id_t'(i);
+      rest_rdat_hit[rest_rdat.gen][rest_rdat.beat][i] = rest_rdat_valid &&
+          rest_rdat.id == fab_id_t'(i);
+    end
+  end
 
   stv_fab_track u_track_rest (
       .clk_i               (clk),
@@ -2768,8 +2785,11 @@ module tb_mshr;
       .resend_sent_i       (rest_resend_sent),
       .rsp_valid_i         (rest_rsp_valid),
       .rsp_i               (rest_rsp),
+      .rsp_hit_i           (rest_rsp_hit),
+      .rsp_op_hot_i        (rest_rsp_op_hot),
       .rdat_valid_i        (rest_rdat_valid),
       .rdat_i              (rest_rdat),
+      .rdat_hit_i          (rest_rdat_hit),
       .rsp_take_o          (rest_rsp_take),
       .rdat_take_o         (rest_rdat_take),
       .token_grant_o       (rest_token_grant),
@@ -2837,7 +2857,7 @@ module tb_mshr;
       rest_rdat.gen   = resend_gen;
       rest_rdat.beat  = 1'b0;
       #1;
-      if (!rest_rdat_take) fail($sformatf("id %0d did not take the answer to its resend", id));
+      if (rest_rdat_take == '0) fail($sformatf("id %0d did not take the answer to its resend", id));
       one_cycle();
       rest_rdat.beat = 1'b1;
       one_cycle();
@@ -2849,7 +2869,7 @@ module tb_mshr;
       rest_rsp.id    = fab_id_t'(id);
       rest_rsp.gen   = resend_gen;
       #1;
-      if (!rest_rsp_take) fail($sformatf("id %0d did not take the answer to its resend", id));
+      if (rest_rsp_take == '0) fail($sformatf("id %0d did not take the answer to its resend", id));
       one_cycle();
       rest_rsp_valid = 1'b0;
     end
