@@ -684,6 +684,7 @@ module stv_txs
 
   logic                     parity_next_q;
   logic                     parity_error_q;
+  logic                     parity_port_q;
   logic       [Threads-1:0] kill_abort_q;
   line_addr_t               kill_addr_q;
   logic       [Threads-1:0] capacity_q;
@@ -693,6 +694,7 @@ module stv_txs
     if (!rst_ni) begin
       parity_next_q  <= 1'b0;
       parity_error_q <= 1'b0;
+      parity_port_q  <= 1'b0;
       kill_abort_q   <= '0;
       kill_addr_q    <= '0;
       capacity_q     <= '0;
@@ -700,6 +702,7 @@ module stv_txs
     end else begin
       parity_next_q  <= |bad_next;
       parity_error_q <= |bad;
+      parity_port_q  <= |bad_next || |bad;
       kill_abort_q   <= kill_abort;
       kill_addr_q    <= kill_addr_i;
       capacity_q     <= capacity;
@@ -716,7 +719,11 @@ module stv_txs
   logic parity_abort;
 
   assign parity_abort   = parity_next_q || parity_error_q;
-  assign parity_error_o = parity_abort;
+
+  // The port has its own copy of the two flops, because parity_error_q also
+  // drives the abort requests and the locate logic and its buffer tree would
+  // sit on the 10% path into stv_abt
+  assign parity_error_o = parity_port_q;
 
   always_comb begin
     for (int thread = 0; thread < Threads; thread++) begin
@@ -896,6 +903,9 @@ module stv_txs
 
   a_parity_aborts_both :
   assert property (@(posedge clk_i) disable iff (!rst_ni) |bad |=> &abort_valid_o);
+
+  a_parity_port_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) parity_error_o == parity_abort);
 
   a_parity_reported_at_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) |bad |-> &abort_valid_o);
