@@ -26,6 +26,7 @@ rtl/data/stv_data.sv
 rtl/tag/stv_tag_copy.sv
 rtl/tag/stv_tag_plru.sv
 rtl/tag/stv_tag_victim.sv
+rtl/tag/stv_tag_hit.sv
 rtl/tag/stv_tag_repair.sv
 rtl/tag/stv_tag.sv
 rtl/txs/stv_txs_capacity.sv

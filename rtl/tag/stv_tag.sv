@@ -137,6 +137,10 @@ module stv_tag
   logic                                    repair_err_valid;
   err_event_t                              repair_err;
   logic       [ WayBits-1:0]               repair_kill_way;
+  line_addr_t                              repair_kill_addr;
+  logic                                    kill_valid_q;
+  set_index_t                              kill_set_q;
+  logic       [ WayBits-1:0]               kill_way_q;
 
   // ===========================================================================
   // Copy reads
@@ -153,19 +157,37 @@ module stv_tag
   way_mask_t  [  Copies-1:0]               copy_wr_ways;
 
   // The snoop copy serves its lookups first, then a repair read, which takes
-  // every copy, then a locate, a victim and a scrub read in that order
+  // every copy, then a victim, a locate and a scrub read in that order. The
+  // readys leave flops. A victim request taken in the cycle of a snoop lookup
+  // is answered without valid, so the installer asks again, because its
+  // answer is due two cycles after the request. A locate or a scrub request
+  // reads in its own cycle when the copy is free and otherwise waits in its
+  // register.
+  logic                                    victim_read;
+  logic                                    victim_lost_q;
+  logic                                    side_free;
   logic                                    locate_accept;
+  logic                                    locate_pending_q;
+  logic                                    locate_read;
+  logic                                    scrub_accept;
+  logic                                    scrub_pending_q;
+  logic                                    scrub_read;
+  set_index_t                              locate_read_set;
+  set_index_t                              scrub_read_set;
 
-  assign locate_ready_o = !lookup_valid_i[LookupSnp] && !repair_read;
-  assign locate_accept  = locate_valid_i && locate_ready_o;
+  assign victim_ready_o = !repair_read && !victim_accept_q;
+  assign victim_accept = victim_valid_i && victim_ready_o;
+  assign victim_read = victim_accept && !lookup_valid_i[LookupSnp];
 
-  assign victim_ready_o = locate_ready_o && !locate_valid_i && !victim_accept_q;
-  assign victim_accept  = victim_valid_i && victim_ready_o;
+  assign locate_ready_o = !locate_pending_q;
+  assign locate_accept = locate_valid_i && locate_ready_o;
+  assign scrub_ready_o = !scrub_pending_q;
+  assign scrub_accept = scrub_valid_i && scrub_ready_o;
 
-  logic scrub_accept;
-
-  assign scrub_ready_o = locate_ready_o && !locate_valid_i && !victim_valid_i;
-  assign scrub_accept  = scrub_valid_i && scrub_ready_o;
+  assign side_free = !lookup_valid_i[LookupSnp] && !repair_read && !victim_accept;
+  assign locate_read = (locate_pending_q || locate_accept) && side_free;
+  assign scrub_read  = (scrub_pending_q || scrub_accept) && side_free &&
+      !(locate_pending_q || locate_accept);
 
   always_comb begin
     for (int copy = 0; copy < Copies; copy++) begin
@@ -175,17 +197,17 @@ module stv_tag
         copy_rd_set[copy] = repair_set;
       end
     end
-    if (victim_accept) begin
+    if (victim_read) begin
       copy_rd_en[LookupSnp]  = 1'b1;
       copy_rd_set[LookupSnp] = victim_i.set[SetBits-1:0];
     end
-    if (scrub_accept) begin
+    if (scrub_read) begin
       copy_rd_en[LookupSnp]  = 1'b1;
-      copy_rd_set[LookupSnp] = scrub_set_i[SetBits-1:0];
+      copy_rd_set[LookupSnp] = scrub_read_set;
     end
-    if (locate_accept) begin
+    if (locate_read) begin
       copy_rd_en[LookupSnp]  = 1'b1;
-      copy_rd_set[LookupSnp] = locate_set_i[SetBits-1:0];
+      copy_rd_set[LookupSnp] = locate_read_set;
     end
   end
 
@@ -211,15 +233,19 @@ module stv_tag
   // Lookup compare
   // ===========================================================================
 
-  logic       [LookupPorts-1:0]              lookup_valid_q;
-  logic       [LookupPorts-1:0]              lookup_stolen_q;
-  set_index_t [LookupPorts-1:0]              lookup_set_q;
-  set_index_t [LookupPorts-1:0]              lookup_set_d;
-  tag_t       [LookupPorts-1:0]              lookup_tag_q;
-  way_mask_t  [LookupPorts-1:0]              lookup_bad;
-  way_mask_t  [LookupPorts-1:0]              lookup_match;
-  logic       [LookupPorts-1:0]              lookup_hit;
-  logic       [LookupPorts-1:0][WayBits-1:0] lookup_way;
+  logic        [LookupPorts-1:0]              lookup_valid_q;
+  logic        [LookupPorts-1:0]              lookup_stolen_q;
+  set_index_t  [LookupPorts-1:0]              lookup_set_q;
+  set_index_t  [LookupPorts-1:0]              lookup_set_d;
+  tag_t        [LookupPorts-1:0]              lookup_tag_q;
+  way_mask_t   [LookupPorts-1:0]              lookup_equal;
+  way_mask_t   [LookupPorts-1:0]              lookup_parity_bad;
+  way_mask_t   [LookupPorts-1:0]              lookup_bad;
+  way_mask_t   [LookupPorts-1:0]              lookup_match;
+  logic        [LookupPorts-1:0]              lookup_hit;
+  logic        [LookupPorts-1:0][WayBits-1:0] lookup_way;
+  line_state_t [LookupPorts-1:0]              lookup_state;
+  logic        [LookupPorts-1:0]              lookup_tag_error;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -254,22 +280,34 @@ module stv_tag
   for (genvar port = 0; port < LookupPorts; port++) begin : gen_lookup
     always_comb begin
       for (int way = 0; way < Cfg.Ways; way++) begin
-        lookup_bad[port][way] = state_i[port][way].valid && entry_bad(copy_rd_data[port][way]);
-        lookup_match[port][way] = state_i[port][way].valid && !lookup_bad[port][way] &&
-            copy_rd_data[port][way][TagBits-1:0] == lookup_tag_q[port];
+        lookup_equal[port][way] = copy_rd_data[port][way][TagBits-1:0] == lookup_tag_q[port];
+        lookup_parity_bad[port][way] = entry_bad(copy_rd_data[port][way]);
       end
     end
 
-    assign lookup_hit[port]  = lookup_match[port] != '0 && !lookup_stolen_q[port];
-    assign lookup_way[port]  = encode(lookup_match[port]);
+    stv_tag_hit #(
+        .Ways(Cfg.Ways)
+    ) u_hit (
+        .equal_i     (lookup_equal[port]),
+        .parity_bad_i(lookup_parity_bad[port]),
+        .stolen_i    (lookup_stolen_q[port]),
+        .state_i     (state_i[port]),
+        .bad_o       (lookup_bad[port]),
+        .match_o     (lookup_match[port]),
+        .hit_o       (lookup_hit[port]),
+        .way_o       (lookup_way[port]),
+        .state_o     (lookup_state[port]),
+        .tag_error_o (lookup_tag_error[port])
+    );
+
     assign state_set_o[port] = set_t'(lookup_set_d[port]);
 
     always_comb begin
       lookup_rsp_o[port]             = '0;
       lookup_rsp_o[port].hit         = lookup_hit[port];
       lookup_rsp_o[port].way         = way_t'(lookup_way[port]);
-      lookup_rsp_o[port].state       = lookup_hit[port] ? state_i[port][lookup_way[port]] : '0;
-      lookup_rsp_o[port].tag_error   = lookup_bad[port] != '0 || lookup_stolen_q[port];
+      lookup_rsp_o[port].state       = lookup_state[port];
+      lookup_rsp_o[port].tag_error   = lookup_tag_error[port];
       lookup_rsp_o[port].state_error = state_error_i[port];
     end
   end
@@ -310,12 +348,14 @@ module stv_tag
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       victim_accept_q     <= 1'b0;
+      victim_lost_q       <= 1'b0;
       victim_set_q        <= '0;
       victim_forced_q     <= 1'b0;
       victim_forced_way_q <= '0;
       victim_blocked_q    <= '0;
     end else begin
       victim_accept_q <= victim_accept;
+      victim_lost_q   <= victim_accept && !victim_read;
       if (victim_accept) begin
         victim_set_q        <= victim_i.set[SetBits-1:0];
         victim_forced_q     <= victim_i.forced;
@@ -345,34 +385,61 @@ module stv_tag
   // The answer leaves flops a cycle after the choice, so the choice takes the
   // state words with this cycle's updates and flashes applied, as the install
   // would have applied them on an answer in this cycle
+  logic [UpdatePorts-1:0] update_in_set;
+
   always_comb begin
-    logic [WayBits-1:0] update_way;
+    for (int port = 0; port < UpdatePorts; port++) begin
+      update_in_set[port] = update_valid_i[port] && update_i[port].set[SetBits-1:0] == victim_set_q;
+    end
+  end
+
+  // Each way gathers the edits of the ports that name it, side by side. The
+  // ports never meet on a line except the two loads with SET_READ and an
+  // UPGRADE, which changes nothing here, so the edits do not need an order.
+  always_comb begin
+    logic               update_here;
+    logic [Threads-1:0] add_rd;
+    logic [Threads-1:0] add_wr;
+    logic               make_dirty;
+    logic               make_clean;
+    logic               drop_excl;
+    logic               drop_line;
 
     victim_state = victim_state_i;
-    for (int port = 0; port < UpdatePorts; port++) begin
-      update_way = update_i[port].way[WayBits-1:0];
-      if (update_valid_i[port] && update_i[port].set[SetBits-1:0] == victim_set_q) begin
-        unique case (update_i[port].kind)
-          UPD_SET_READ: begin
-            victim_state[update_way].rd = victim_state[update_way].rd | update_i[port].rd;
-          end
-          UPD_SET_WRITE: begin
-            victim_state[update_way].dirty = 1'b1;
-            victim_state[update_way].wr    = victim_state[update_way].wr | update_i[port].wr;
-          end
-          UPD_CLEAN: victim_state[update_way].dirty = 1'b0;
-          UPD_DOWNGRADE: begin
-            victim_state[update_way].excl  = 1'b0;
-            victim_state[update_way].dirty = 1'b0;
-          end
-          UPD_INVALIDATE: begin
-            victim_state[update_way].valid = 1'b0;
-            victim_state[update_way].rd    = '0;
-            victim_state[update_way].wr    = '0;
-          end
-          default:   ;
-        endcase
+    for (int way = 0; way < Cfg.Ways; way++) begin
+      add_rd     = '0;
+      add_wr     = '0;
+      make_dirty = 1'b0;
+      make_clean = 1'b0;
+      drop_excl  = 1'b0;
+      drop_line  = 1'b0;
+      for (int port = 0; port < UpdatePorts; port++) begin
+        update_here = update_in_set[port] && update_i[port].way[WayBits-1:0] == WayBits'(way);
+        if (update_here && update_i[port].kind == UPD_SET_READ) begin
+          add_rd = add_rd | update_i[port].rd;
+        end
+        if (update_here && update_i[port].kind == UPD_SET_WRITE) begin
+          make_dirty = 1'b1;
+          add_wr     = add_wr | update_i[port].wr;
+        end
+        if (update_here && update_i[port].kind inside {UPD_CLEAN, UPD_DOWNGRADE}) begin
+          make_clean = 1'b1;
+        end
+        if (update_here && update_i[port].kind == UPD_DOWNGRADE) begin
+          drop_excl = 1'b1;
+        end
+        if (update_here && update_i[port].kind == UPD_INVALIDATE) begin
+          drop_line = 1'b1;
+        end
       end
+      victim_state[way].rd    = (victim_state[way].rd & {Threads{!drop_line}}) | add_rd;
+      victim_state[way].wr    = (victim_state[way].wr & {Threads{!drop_line}}) | add_wr;
+      victim_state[way].valid = victim_state[way].valid && !drop_line;
+      victim_state[way].dirty = (victim_state[way].dirty || make_dirty) && !make_clean;
+      victim_state[way].excl  = victim_state[way].excl && !drop_excl;
+    end
+    if (kill_valid_q && kill_set_q == victim_set_q) begin
+      victim_state[kill_way_q] = '0;
     end
     for (int way = 0; way < Cfg.Ways; way++) begin
       for (int thread = 0; thread < Threads; thread++) begin
@@ -405,7 +472,7 @@ module stv_tag
   // A forced request is answered for its own way, whatever its class, once no
   // store data waits for that way and no clean copy holds it
   assign victim_pick = victim_forced_q ? victim_forced_way_q : victim_way;
-  assign victim_answer = victim_accept_q &&
+  assign victim_answer = victim_accept_q && !victim_lost_q &&
       (victim_forced_q ? !victim_blocked_q[victim_forced_way_q] : victim_found);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -430,15 +497,17 @@ module stv_tag
   // Scrub tag read
   // ===========================================================================
 
-  logic                     scrub_accept_q;
+  logic                     scrub_read_q;
   set_index_t               scrub_set_q;
   logic       [WayBits-1:0] scrub_way_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      scrub_accept_q <= 1'b0;
+      scrub_pending_q <= 1'b0;
+      scrub_read_q    <= 1'b0;
     end else begin
-      scrub_accept_q <= scrub_accept;
+      scrub_pending_q <= (scrub_pending_q || scrub_accept) && !scrub_read;
+      scrub_read_q    <= scrub_read;
     end
   end
 
@@ -449,7 +518,8 @@ module stv_tag
     end
   end
 
-  assign scrub_rsp_valid_o = scrub_accept_q;
+  assign scrub_read_set    = scrub_pending_q ? scrub_set_q : scrub_set_i[SetBits-1:0];
+  assign scrub_rsp_valid_o = scrub_read_q;
   assign scrub_addr_o      = {copy_rd_data[LookupSnp][scrub_way_q][TagBits-1:0], scrub_set_q};
   assign scrub_tag_error_o = entry_bad(copy_rd_data[LookupSnp][scrub_way_q]);
 
@@ -457,15 +527,17 @@ module stv_tag
   // Locate read
   // ===========================================================================
 
-  logic                     locate_accept_q;
+  logic                     locate_read_q;
   set_index_t               locate_set_q;
   logic       [WayBits-1:0] locate_way_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      locate_accept_q <= 1'b0;
+      locate_pending_q <= 1'b0;
+      locate_read_q    <= 1'b0;
     end else begin
-      locate_accept_q <= locate_accept;
+      locate_pending_q <= (locate_pending_q || locate_accept) && !locate_read;
+      locate_read_q    <= locate_read;
     end
   end
 
@@ -476,7 +548,8 @@ module stv_tag
     end
   end
 
-  assign locate_rsp_valid_o = locate_accept_q;
+  assign locate_read_set    = locate_pending_q ? locate_set_q : locate_set_i[SetBits-1:0];
+  assign locate_rsp_valid_o = locate_read_q;
   assign locate_addr_o      = {copy_rd_data[LookupSnp][locate_way_q][TagBits-1:0], locate_set_q};
   assign locate_tag_error_o = entry_bad(copy_rd_data[LookupSnp][locate_way_q]);
 
@@ -539,7 +612,7 @@ module stv_tag
   always_comb begin
     repair_detect = 1'b0;
     repair_detect_set = victim_set_q;
-    if (victim_accept_q && victim_bad != '0) begin
+    if (victim_accept_q && !victim_lost_q && victim_bad != '0) begin
       repair_detect = 1'b1;
     end
     for (int port = LookupPorts - 1; port >= 0; port--) begin
@@ -570,7 +643,7 @@ module stv_tag
       .write_data_o  (repair_data),
       .kill_valid_o  (repair_kill),
       .kill_way_o    (repair_kill_way),
-      .kill_addr_o   (kill_addr_o),
+      .kill_addr_o   (repair_kill_addr),
       .err_valid_o   (repair_err_valid),
       .err_o         (repair_err)
   );
@@ -588,9 +661,31 @@ module stv_tag
     end
   end
 
-  assign kill_valid_o = repair_kill;
-  assign kill_set_o   = set_t'(repair_set);
-  assign kill_way_o   = way_t'(repair_kill_way);
+  // The kill leaves flops a cycle after the check, to keep the install port
+  // and the state words off its path. stv_txs lets an install of the line in
+  // the kill cycle win, and the victim choice of that cycle applies the kill.
+  line_addr_t kill_addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kill_valid_q <= 1'b0;
+      kill_set_q   <= '0;
+      kill_way_q   <= '0;
+      kill_addr_q  <= '0;
+    end else begin
+      kill_valid_q <= repair_kill;
+      if (repair_kill) begin
+        kill_set_q  <= repair_set;
+        kill_way_q  <= repair_kill_way;
+        kill_addr_q <= repair_kill_addr;
+      end
+    end
+  end
+
+  assign kill_valid_o = kill_valid_q;
+  assign kill_set_o   = set_t'(kill_set_q);
+  assign kill_way_o   = way_t'(kill_way_q);
+  assign kill_addr_o  = kill_addr_q;
 
   // ===========================================================================
   // Tag writes and injection
@@ -682,12 +777,38 @@ module stv_tag
 
   a_scrub_one_reader :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      scrub_accept |-> !victim_accept && !locate_accept && !repair_read &&
-      !lookup_valid_i[LookupSnp]);
+      scrub_read |-> !victim_read && !locate_read && !repair_read && !lookup_valid_i[LookupSnp]);
 
   a_locate_one_reader :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      locate_accept |-> !victim_accept && !repair_read && !lookup_valid_i[LookupSnp]);
+      locate_read |-> !victim_read && !repair_read && !lookup_valid_i[LookupSnp]);
+
+  a_victim_one_reader :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      victim_read |-> !repair_read && !lookup_valid_i[LookupSnp]);
+
+  // A waiting side read holds its request and is answered once
+  a_locate_wait_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      locate_pending_q |-> !locate_accept ##1 $stable(
+      locate_set_q
+  ) && $stable(
+      locate_way_q
+  ));
+
+  a_scrub_wait_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      scrub_pending_q |-> !scrub_accept ##1 $stable(
+      scrub_set_q
+  ) && $stable(
+      scrub_way_q
+  ));
+
+  a_victim_lost_refused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) victim_lost_q |=> !victim_rsp_valid_o);
+
+  a_kill_after_check :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) kill_valid_o |-> $past(repair_check));
 
   // The victim answer and a repair check share the state-word read
   a_victim_read_shared :

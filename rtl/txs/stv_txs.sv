@@ -312,6 +312,7 @@ module stv_txs
   plane_t [Threads-1:0] set_wr;
   plane_t [Threads-1:0] wr_written;
   plane_t               invalidate;
+  plane_t               kill_line;
   plane_t               wipe;
   plane_t               parity_sum;
   plane_t               keep;
@@ -348,7 +349,11 @@ module stv_txs
       wr_written[thread] = (wr_q[thread] & ~fresh) | set_wr[thread];
     end
 
-    error_d = (error_q | bad) & ~(fresh | kill_hit);
+    // The tag kill leaves a flop a cycle after the repair check, so an
+    // install of the line in the kill cycle is a new line and wins
+    kill_line = kill_hit & ~set_valid;
+
+    error_d = (error_q | bad) & ~(fresh | kill_line);
 
     // A rollback invalidates its W lines, but a line that failed parity keeps
     // valid with the error mark so that its data leaves poisoned. A
@@ -365,8 +370,8 @@ module stv_txs
       end
     end
 
-    // A tag kill and the flashes override the ports of their cycle
-    wipe    = invalidate | kill_hit;
+    // A tag kill and the flashes override the other ports of their cycle
+    wipe    = invalidate | kill_line;
     valid_d = ((valid_q & ~fresh) | set_valid) & ~wipe;
     dirty_d = ((dirty_q & ~(fresh | clean)) | set_dirty) & ~wipe;
     // An UPGRADE loses to an invalidate from another port in its cycle
@@ -787,7 +792,7 @@ module stv_txs
   plane_t [Threads-1:0] wr_kept_q;
 
   // Lines rewritten whole by an install, an invalidation or a tag kill
-  assign written = fresh | kill_hit;
+  assign written = fresh | kill_line;
   assign checked = ~error_q & ~bad;
 
   // Interlocks keep two ports off one line, except SET_READ from both load pipes

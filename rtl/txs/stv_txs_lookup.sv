@@ -194,7 +194,7 @@ module stv_txs_lookup
             read_edit[way].wr        = read_edit[way].wr | port_wr_i[update];
           end
         end
-        read_edit[way].kill   = kill_here && way_of(kill_way_i) == WayIndex;
+        read_edit[way].kill = kill_here && way_of(kill_way_i) == WayIndex && !read_edit[way].valid;
         read_edit[way].inject = inject_set_here && way_of(inject_way_i) == WayIndex;
         for (int slot = 0; slot < CopyKeepSlots; slot++) begin
           if (copy_keep_i[slot].valid && set_of(

@@ -11,6 +11,7 @@ TXS_ABT_SRC := rtl/common/stv_pkg.sv \
                rtl/tag/stv_tag_copy.sv \
                rtl/tag/stv_tag_plru.sv \
                rtl/tag/stv_tag_victim.sv \
+               rtl/tag/stv_tag_hit.sv \
                rtl/tag/stv_tag_repair.sv \
                rtl/tag/stv_tag.sv \
                rtl/txs/stv_txs_capacity.sv \
