@@ -366,15 +366,9 @@ module stv_tag
   end
 
   // The state words are read a cycle ahead, for the answer and for the check
-  // cycle of a repair, which follows its read cycle
-  always_comb begin
-    victim_set_o = set_t'(victim_set_q);
-    if (repair_read) begin
-      victim_set_o = set_t'(repair_set);
-    end else if (victim_valid_i) begin
-      victim_set_o = victim_i.set;
-    end
-  end
+  // cycle of a repair, which follows its read cycle. No other cycle uses them,
+  // so the request set is passed on whether or not a request is offered.
+  assign victim_set_o = repair_read ? set_t'(repair_set) : victim_i.set;
 
   always_comb begin
     for (int way = 0; way < Cfg.Ways; way++) begin

@@ -29,7 +29,6 @@ module stv_tag_hit
   // valid bits of the state words only gate finished per-way terms. The
   // boundary keeps the area mapping from folding valid into the compare tree.
   logic [Ways-1:0] candidate;
-  logic [Ways-1:0] first;
 
   always_comb begin
     for (int way = 0; way < Ways; way++) begin
@@ -39,24 +38,16 @@ module stv_tag_hit
     end
   end
 
-  // Lowest matching way, as one-hot and as a number
-  always_comb begin
-    logic lower;
-    lower = 1'b0;
-    for (int way = 0; way < Ways; way++) begin
-      first[way] = match_o[way] && !lower;
-      lower = lower || match_o[way];
-    end
-  end
-
+  // At most one valid way matches, as a_hit_one_way checks in stv_tag, so the
+  // way and the state are formed by OR instead of a priority chain
   always_comb begin
     way_o   = '0;
     state_o = '0;
     for (int way = 0; way < Ways; way++) begin
-      if (first[way]) begin
+      if (match_o[way]) begin
         way_o = way_o | WayBits'(way);
       end
-      state_o = state_o | (state_i[way] & {$bits(line_state_t) {first[way] && !stolen_i}});
+      state_o = state_o | (state_i[way] & {$bits(line_state_t) {match_o[way] && !stolen_i}});
     end
   end
 
