@@ -1269,6 +1269,18 @@ it.
        install ask again. A waiting copy whose way has been filled with
        another line is not made, and its store looks the line up again.
      - ``copy_wait_evict``, ``copy_blocks_install``
+   * - A victim request and a snoop lookup in one cycle
+     - The snoop lookup reads the snoop tag copy. The victim request is taken
+       without an answer, and the install asks again. A locate or scrub tag
+       read that meets a snoop lookup or a victim request waits in stv_tag
+       and reads in the next free cycle.
+     - No test
+   * - A line lost to a tag error in every copy and an install of its way
+     - The line is invalidated, and its readers and writer aborted, in the
+       cycle after the repair check that found it. An install of the way in
+       that cycle keeps its new line.
+     - ``tag_parity_all_copies`` (the loss without an install), no test for
+       the install
    * - A scrub action and accesses to the line
      - Before the scrubber rewrites a word, invalidates a line or asks for an
        ECC abort, it reads the line's tag and interlocks the line for 4

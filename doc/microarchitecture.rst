@@ -208,7 +208,9 @@ words and the updates and flashes of that cycle, and the answer leaves flops
 in the cycle after that. stv_tag takes no other victim request while one is
 being chosen.
 When every way of the set is held, stv_tag gives no answer and the install
-asks again. A copy request that arrives after the victim request was taken is
+asks again. The victim ready leaves flops, so a request taken in the cycle of
+a snoop lookup, which has the snoop tag copy first, also gets no answer and
+is asked again. A copy request that arrives after the victim request was taken is
 still caught on the answer, where every copy request and the copy under way
 are compared with the chosen way. A store performed as copy-waiting in the
 cycle of the answer shows its request only in the next cycle, so the install
@@ -258,7 +260,10 @@ are placed in ``stv_txs_lookup``, which ``stv_txs`` instantiates once for all
 four ports. The victim and scrub reads use a second instance in the same way.
 stv_tag gives the victim set a cycle before the answer (the request set, or
 the repair set in the read cycle of a repair), and the scrubber holds its line
-for a cycle before it first reads the word. The error flush request is found
+for a cycle before it first reads the word. A line whose tag fails parity in
+every copy is killed from stv_tag flops in the cycle after the repair check.
+An install of that line in the kill cycle wins over the kill, and a victim
+choice in the kill cycle applies the kill to its state words. The error flush request is found
 on the next-state planes and registered, so it names the lowest marked line of
 the flops in every cycle. The constrained-line count of section 5.6 of the
 interface specification adds the lines of each cycle one edge later, and the
@@ -438,5 +443,26 @@ ports.
      - 10%
      - A state word that fails parity turns a commit flash of the cycle in
        which the flops hold it into a rollback, so ``stv_abt`` passes it on
-       to ``flash_o`` within the cycle. The signal leaves ``stv_txs`` flops
-       through one gate.
+       to ``flash_o`` within the cycle. The signal leaves its own flop in
+       ``stv_txs``.
+   * - ``stv_tag`` ``state_set_o``
+     - ``stv_txs`` ``state_set_i``
+     - 35%
+     - 65%
+     - The set of a lookup is read from the state words in the tag read
+       cycle, so the request set passes the hold multiplexer of the port
+       and is registered by ``stv_txs`` after the read multiplexer.
+   * - ``stv_txs`` ``state_o``, ``state_error_o``
+     - ``stv_tag`` ``state_i``, ``state_error_i``
+     - 80%
+     - 20%
+     - The words leave the registered read through the replay of the
+       updates of the read cycle, and the tag compare needs their valid
+       bits for the hit, the way and the PLRU touch of the same cycle.
+   * - ``stv_tag`` ``victim_set_o``
+     - ``stv_txs`` ``victim_set_i``
+     - 60%
+     - 40%
+     - The victim set is the request set, passed through one multiplexer
+       with the repair set, and ``stv_txs`` registers it after the read
+       multiplexer.

@@ -61,6 +61,17 @@ set stv_budget_splits {
 
   {stv_txs           parity_error_o     0.90}
   {stv_abt           txs_parity_error_i 0.10}
+
+  {stv_tag           state_set_o        0.35}
+  {stv_txs           state_set_i        0.65}
+
+  {stv_txs           state_o            0.80}
+  {stv_txs           state_error_o      0.80}
+  {stv_tag           state_i            0.20}
+  {stv_tag           state_error_i      0.20}
+
+  {stv_tag           victim_set_o       0.60}
+  {stv_txs           victim_set_i       0.40}
 }
 
 # -----------------------------------------------------------------------------
