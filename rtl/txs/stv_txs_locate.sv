@@ -159,7 +159,9 @@ module stv_txs_locate
         if (locate_valid_o && locate_ready_i) begin
           asked_q <= 1'b1;
         end
-        if (!asked_q && rewritten) begin
+        // stv_tag may hold the read back after taking it, so a rewrite is
+        // looked for until the answer
+        if (rewritten) begin
           stale_q <= 1'b1;
         end
         if (locate_rsp_valid_i) begin
