@@ -1739,9 +1739,10 @@ A state-word parity error is logged once the tag of its line has been read
 through the snoop tag copy, which waits while snoop lookups use that copy.
 State words that fail in one cycle are one event, logged with the set, the
 way and the line address of the lowest set and way among them. The event has
-no address when that way is installed or its tag is lost before the tag answer, or
-when its tag fails parity. An error found while an earlier one still waits
-for its tag read is logged after it without a set, a way or an address.
+no address when that way is installed or its tag is lost before the tag
+answer, or when its tag fails parity. An error found while an earlier one
+still waits for its tag read is logged after it without a set, a way or an
+address.
 
 Every counter is 32 bits wide and saturates at 0xFFFF_FFFF. Each error event
 increments the counter of its class, so several events of one class in one
