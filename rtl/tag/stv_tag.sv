@@ -512,10 +512,31 @@ module stv_tag
     end
   end
 
-  assign scrub_read_set    = scrub_pending_q ? scrub_set_q : scrub_set_i[SetBits-1:0];
-  assign scrub_rsp_valid_o = scrub_read_q;
-  assign scrub_addr_o      = {copy_rd_data[LookupSnp][scrub_way_q][TagBits-1:0], scrub_set_q};
-  assign scrub_tag_error_o = entry_bad(copy_rd_data[LookupSnp][scrub_way_q]);
+  assign scrub_read_set = scrub_pending_q ? scrub_set_q : scrub_set_i[SetBits-1:0];
+
+  // The answer leaves flops a cycle after the read, to keep the way select
+  // and the parity tree behind the macro off the port
+  logic       scrub_rsp_valid_q;
+  line_addr_t scrub_addr_q;
+  logic       scrub_tag_error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_rsp_valid_q <= 1'b0;
+      scrub_addr_q      <= '0;
+      scrub_tag_error_q <= 1'b0;
+    end else begin
+      scrub_rsp_valid_q <= scrub_read_q;
+      if (scrub_read_q) begin
+        scrub_addr_q      <= {copy_rd_data[LookupSnp][scrub_way_q][TagBits-1:0], scrub_set_q};
+        scrub_tag_error_q <= entry_bad(copy_rd_data[LookupSnp][scrub_way_q]);
+      end
+    end
+  end
+
+  assign scrub_rsp_valid_o = scrub_rsp_valid_q;
+  assign scrub_addr_o      = scrub_addr_q;
+  assign scrub_tag_error_o = scrub_tag_error_q;
 
   // ===========================================================================
   // Locate read
@@ -542,10 +563,30 @@ module stv_tag
     end
   end
 
-  assign locate_read_set    = locate_pending_q ? locate_set_q : locate_set_i[SetBits-1:0];
-  assign locate_rsp_valid_o = locate_read_q;
-  assign locate_addr_o      = {copy_rd_data[LookupSnp][locate_way_q][TagBits-1:0], locate_set_q};
-  assign locate_tag_error_o = entry_bad(copy_rd_data[LookupSnp][locate_way_q]);
+  assign locate_read_set = locate_pending_q ? locate_set_q : locate_set_i[SetBits-1:0];
+
+  // Registered answer, as for the scrub read
+  logic       locate_rsp_valid_q;
+  line_addr_t locate_addr_q;
+  logic       locate_tag_error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      locate_rsp_valid_q <= 1'b0;
+      locate_addr_q      <= '0;
+      locate_tag_error_q <= 1'b0;
+    end else begin
+      locate_rsp_valid_q <= locate_read_q;
+      if (locate_read_q) begin
+        locate_addr_q      <= {copy_rd_data[LookupSnp][locate_way_q][TagBits-1:0], locate_set_q};
+        locate_tag_error_q <= entry_bad(copy_rd_data[LookupSnp][locate_way_q]);
+      end
+    end
+  end
+
+  assign locate_rsp_valid_o = locate_rsp_valid_q;
+  assign locate_addr_o      = locate_addr_q;
+  assign locate_tag_error_o = locate_tag_error_q;
 
   // ===========================================================================
   // PLRU
