@@ -592,15 +592,17 @@ task automatic test_victim();
   step();
   sdb_slot = '0;
 
-  // A snoop lookup takes the read port
+  // A snoop lookup takes the read port, so the request is taken and gets no
+  // answer
   victim_valid = 1;
   victim.set = set_t'(set);
   lookup_valid[LookupSnp] = 1;
   lookup_req[LookupSnp].addr = lines[set*Ways+1].addr;
   #1;
-  expect_eq("victim refused beside a snoop lookup", victim_ready, 0);
+  expect_eq("victim taken beside a snoop lookup", victim_ready, 1);
   step();
   step();
+  expect_eq("no victim answer beside a snoop lookup", victim_rsp_valid, 0);
   close_thread(0);
   close_thread(1);
 endtask
