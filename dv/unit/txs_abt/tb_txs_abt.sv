@@ -257,6 +257,8 @@ module tb_txs_abt;
   logic          [           LookupPorts-1:0] prev_lookup_valid;
   lookup_req_t   [           LookupPorts-1:0] prev_lookup_req;
   logic                                       prev_victim_accept;
+  logic                                       prev_victim_lost;
+  logic                                       choice_victim_lost;
   victim_req_t                                prev_victim;
   sdb_slot_t     [Cfg.StoreBufferEntries-1:0] prev_sdb_slot;
   logic                                       prev_store_push;
@@ -654,6 +656,7 @@ module tb_txs_abt;
       end
     end
     if (choice_victim_accept) check_victim();
+    if (choice_victim_lost && victim_rsp_valid) fail("victim answered beside a snoop lookup");
 
     // Capacity count of this cycle's updates
     for (int t = 0; t < Threads; t++) begin
@@ -718,13 +721,17 @@ module tb_txs_abt;
         lines[index] = apply_update(lines[index], update[port]);
       end
     end
+    // An install of the killed line in the kill cycle keeps its new line
     if (kill_valid) begin
       int index = line_of(kill_set, kill_way);
       kills++;
-      for (int t = 0; t < Threads; t++) begin
-        expect_ecc[t] = lines[index].valid && (lines[index].rd[t] || lines[index].wr[t]);
+      if (!(update_valid[UpdateMshr] && update[UpdateMshr].kind == UPD_INSTALL &&
+            line_of(update[UpdateMshr].set, update[UpdateMshr].way) == index)) begin
+        for (int t = 0; t < Threads; t++) begin
+          expect_ecc[t] = lines[index].valid && (lines[index].rd[t] || lines[index].wr[t]);
+        end
+        lines[index] = '{default: 0};
       end
-      lines[index] = '{default: 0};
     end
     foreach (lines[index]) begin
       for (int t = 0; t < Threads; t++) begin
@@ -759,11 +766,14 @@ module tb_txs_abt;
     prev_lookup_valid  = lookup_valid;
     prev_lookup_req    = lookup_req;
     choice_victim_accept = prev_victim_accept;
+    choice_victim_lost   = prev_victim_lost;
     choice_victim        = prev_victim;
     choice_sdb_slot      = prev_sdb_slot;
     choice_store_push    = prev_store_push;
     choice_store         = prev_store;
-    prev_victim_accept = victim_valid && victim_ready;
+    // A request taken beside a snoop lookup gets no answer
+    prev_victim_accept = victim_valid && victim_ready && !lookup_valid[LookupSnp];
+    prev_victim_lost   = victim_valid && victim_ready && lookup_valid[LookupSnp];
     prev_victim        = victim;
     prev_sdb_slot      = sdb_slot;
     prev_store_push    = update_valid[UpdateSt] && update[UpdateSt].kind == UPD_SET_WRITE;

@@ -460,7 +460,7 @@ task automatic test_state_parity();
   step();
   expect_eq("state inject done", inject_valid, 0);
   expect_parity = '1;
-  idle(4);
+  idle(5);
   expect_last(0, CAUSE_TXS_PARITY);
   expect_last(1, CAUSE_TXS_PARITY);
   expect_eq("kept valid", lines[index].valid, 1);
@@ -736,6 +736,31 @@ task automatic test_tag_repair();
   expect_last(0, CAUSE_ECC);
   expect_eq("two tag events", tag_events, 2);
   close_thread(0);
+
+  // Every copy bad again, and an install of the way in the kill cycle, the
+  // fourth after the lookup, keeps its new line
+  inject_valid  = 1;
+  inject.copies = 4'b1111;
+  inject.pos0   = 7'd7;
+  install(6, 2, addr);
+  step();
+  tag_errors_expected = 1;
+  lookup_valid[LookupSt] = 1;
+  lookup_req[LookupSt].addr = addr;
+  step();
+  idle(3);
+  expect_eq("kill in the fourth cycle", kill_valid, 1);
+  install(6, 2, addr_for(6, 4322));
+  step();
+  idle(2);
+  tag_errors_expected = 0;
+  expect_eq("second kill", kills, 2);
+  expect_eq("installed line kept", lines[index].valid, 1);
+  lookup_valid[LookupLd0] = 1;
+  lookup_req[LookupLd0].addr = addr_for(6, 4322);
+  step();
+  expect_eq("installed line hits", lookup_rsp[LookupLd0].hit, 1);
+  step();
   check_lookups = 0;
 endtask
 
@@ -894,6 +919,8 @@ task automatic reset_model();
   prev_lookup_valid = '0;
   prev_victim_accept = 0;
   choice_victim_accept = 0;
+  prev_victim_lost = 0;
+  choice_victim_lost = 0;
   prev_store_push = 0;
   prev_scrub_line = 0;
   prev_insert_valid = '0;
