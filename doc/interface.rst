@@ -1274,13 +1274,13 @@ it.
        without an answer, and the install asks again. A locate or scrub tag
        read that meets a snoop lookup or a victim request waits in stv_tag
        and reads in the next free cycle.
-     - No test
+     - ``unit-txs-abt`` (victim phase) for the victim request, no test for
+       the locate and scrub reads
    * - A line lost to a tag error in every copy and an install of its way
      - The line is invalidated, and its readers and writer aborted, in the
        cycle after the repair check that found it. An install of the way in
        that cycle keeps its new line.
-     - ``tag_parity_all_copies`` (the loss without an install), no test for
-       the install
+     - ``tag_parity_all_copies``, ``unit-txs-abt`` (tag repair phase)
    * - A scrub action and accesses to the line
      - Before the scrubber rewrites a word, invalidates a line or asks for an
        ECC abort, it reads the line's tag and interlocks the line for 4
