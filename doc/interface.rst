@@ -1308,6 +1308,18 @@ it.
        install ask again. A waiting copy whose way has been filled with
        another line is not made, and its store looks the line up again.
      - ``copy_wait_evict``, ``copy_blocks_install``
+   * - A victim request and a snoop lookup in one cycle
+     - The snoop lookup reads the snoop tag copy. The victim request is taken
+       without an answer, and the install asks again. A locate or scrub tag
+       read that meets a snoop lookup or a victim request waits in stv_tag
+       and reads in the next free cycle.
+     - ``unit-txs-abt`` (victim phase) for the victim request, no test for
+       the locate and scrub reads
+   * - A line lost to a tag error in every copy and an install of its way
+     - The line is invalidated, and its readers and writer aborted, in the
+       cycle after the repair check that found it. An install of the way in
+       that cycle keeps its new line.
+     - ``tag_parity_all_copies``, ``unit-txs-abt`` (tag repair phase)
    * - A scrub action and accesses to the line
      - Before the scrubber rewrites a word, invalidates a line or asks for an
        ECC abort, it reads the line's tag and interlocks the line for 4
@@ -1788,9 +1800,10 @@ A state-word parity error is logged once the tag of its line has been read
 through the snoop tag copy, which waits while snoop lookups use that copy.
 State words that fail in one cycle are one event, logged with the set, the
 way and the line address of the lowest set and way among them. The event has
-no address when that way is installed or its tag is lost before the read, or
-when its tag fails parity. An error found while an earlier one still waits
-for its tag read is logged after it without a set, a way or an address.
+no address when that way is installed or its tag is lost before the tag
+answer, or when its tag fails parity. An error found while an earlier one
+still waits for its tag read is logged after it without a set, a way or an
+address.
 
 Every counter is 32 bits wide and saturates at 0xFFFF_FFFF. Each error event
 increments the counter of its class, so several events of one class in one

@@ -80,6 +80,16 @@ set stv_budget_splits {
   {stv_req            miss_accept_i     0.15}
   {stv_req_load_pipe  miss_accept_i     0.15}
   {stv_req_store_pipe miss_accept_i     0.15}
+  {stv_tag           state_set_o        0.35}
+  {stv_txs           state_set_i        0.65}
+
+  {stv_txs           state_o            0.80}
+  {stv_txs           state_error_o      0.80}
+  {stv_tag           state_i            0.20}
+  {stv_tag           state_error_i      0.20}
+
+  {stv_tag           victim_set_o       0.60}
+  {stv_txs           victim_set_i       0.40}
 }
 
 # -----------------------------------------------------------------------------

@@ -312,6 +312,7 @@ module stv_txs
   plane_t [Threads-1:0] set_wr;
   plane_t [Threads-1:0] wr_written;
   plane_t               invalidate;
+  plane_t               kill_line;
   plane_t               wipe;
   plane_t               parity_sum;
   plane_t               keep;
@@ -348,7 +349,11 @@ module stv_txs
       wr_written[thread] = (wr_q[thread] & ~fresh) | set_wr[thread];
     end
 
-    error_d = (error_q | bad) & ~(fresh | kill_hit);
+    // The tag kill leaves a flop a cycle after the repair check, so an
+    // install of the line in the kill cycle is a new line and wins
+    kill_line = kill_hit & ~set_valid;
+
+    error_d = (error_q | bad) & ~(fresh | kill_line);
 
     // A rollback invalidates its W lines, but a line that failed parity keeps
     // valid with the error mark so that its data leaves poisoned. A
@@ -365,8 +370,8 @@ module stv_txs
       end
     end
 
-    // A tag kill and the flashes override the ports of their cycle
-    wipe    = invalidate | kill_hit;
+    // A tag kill and the flashes override the other ports of their cycle
+    wipe    = invalidate | kill_line;
     valid_d = ((valid_q & ~fresh) | set_valid) & ~wipe;
     dirty_d = ((dirty_q & ~(fresh | clean)) | set_dirty) & ~wipe;
     // An UPGRADE loses to an invalidate from another port in its cycle
@@ -684,6 +689,7 @@ module stv_txs
 
   logic                     parity_next_q;
   logic                     parity_error_q;
+  logic                     parity_port_q;
   logic       [Threads-1:0] kill_abort_q;
   line_addr_t               kill_addr_q;
   logic       [Threads-1:0] capacity_q;
@@ -693,6 +699,7 @@ module stv_txs
     if (!rst_ni) begin
       parity_next_q  <= 1'b0;
       parity_error_q <= 1'b0;
+      parity_port_q  <= 1'b0;
       kill_abort_q   <= '0;
       kill_addr_q    <= '0;
       capacity_q     <= '0;
@@ -700,6 +707,7 @@ module stv_txs
     end else begin
       parity_next_q  <= |bad_next;
       parity_error_q <= |bad;
+      parity_port_q  <= |bad_next || |bad;
       kill_abort_q   <= kill_abort;
       kill_addr_q    <= kill_addr_i;
       capacity_q     <= capacity;
@@ -716,7 +724,11 @@ module stv_txs
   logic parity_abort;
 
   assign parity_abort   = parity_next_q || parity_error_q;
-  assign parity_error_o = parity_abort;
+
+  // The port has its own copy of the two flops, because parity_error_q also
+  // drives the abort requests and the locate logic and its buffer tree would
+  // sit on the 10% path into stv_abt
+  assign parity_error_o = parity_port_q;
 
   always_comb begin
     for (int thread = 0; thread < Threads; thread++) begin
@@ -780,7 +792,7 @@ module stv_txs
   plane_t [Threads-1:0] wr_kept_q;
 
   // Lines rewritten whole by an install, an invalidation or a tag kill
-  assign written = fresh | kill_hit;
+  assign written = fresh | kill_line;
   assign checked = ~error_q & ~bad;
 
   // Interlocks keep two ports off one line, except SET_READ from both load pipes
@@ -904,6 +916,9 @@ module stv_txs
 
   a_parity_aborts_both :
   assert property (@(posedge clk_i) disable iff (!rst_ni) |bad |=> &abort_valid_o);
+
+  a_parity_port_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) parity_error_o == parity_abort);
 
   a_parity_reported_at_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) |bad |-> &abort_valid_o);
