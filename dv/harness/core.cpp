@@ -93,8 +93,10 @@ int Core::alloc_id(int thread) {
 // wait for every earlier load to respond, and the other TX operations only
 // for the loads presented with them.
 bool Core::load_gated(int thread) const {
-  for (auto& op : txs_[thread])
-    if (op->st.op != OP_TXSTAT) return true;
+  for (auto& op : txs_[thread]) {
+    if (op->st.op == OP_TXSTAT || (loads_pass_txend && op->st.op == OP_TXEND)) continue;
+    return true;
+  }
   return false;
 }
 

@@ -81,6 +81,9 @@ class Core {
   std::function<OpP(int thread, bool store)> stream;
 
   bool enabled = true;
+  // Loads may follow an unanswered TXEND of their thread, which the core
+  // rules allow and the default program order does not do
+  bool loads_pass_txend = false;
   int replay_limit = 2000;
   uint64_t loads_ok = 0;
   uint64_t loads_replayed = 0;
