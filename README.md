@@ -219,3 +219,4 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 15. A state word is checked for a flash as it is written at the edge that starts the flash's cycle. An upset that strikes a state flop during the cycle of a commit flash, which a real upset can do and an injection cannot, marks its line, which is then flushed poisoned, but the commit goes ahead, and only a transaction still open aborts with TXS_PARITY, one cycle later. Closing that window would put the parity check of every state word in front of the flash outputs of `stv_abt` in the same cycle. No test reaches it, because the harness can flip state bits only through the injection registers.
 16. `stress_marked_copies`, a random stress test of state-word upsets on lines under clean copy, passes at seed 11, which `make test` runs, and is a listed known failure for other seeds. At seeds 18, 26 and 28, on the RTL before the last merges, the reference model performed a plain store only at its thread's next TX response and so ordered it after a sibling store to the same word, while the L1's data matched the order in which the stores were accepted. A run of seed 14 on the merged RTL showed a writeback word that differs from the serial image, which was not analysed, so it is not known whether that is the same limit of the model or a data fault.
 17. A line marked for a state-word parity error after its clean copy has sent every beat, while the copy's RSP_COMP is outstanding, never leaves as the poisoned WB_FULL, and the next TXEND of the thread that read the line is never answered (a hang). `copy_marked_line` reaches it at seed 11 and is a known failure. The flush of the marked line appears not to be offered, possibly because it waits for idle install entries. It was found at the end of this round and is not fixed.
+18. A tracked load that the core presents behind an outermost TXEND, before its response, and that is answered after the commit point returns LD_ABORTED, although its transaction committed. Section 4.4 of the specification gives LD_ABORTED only for an aborted transaction, and the core rules of section 4.7 allow such a load. The load pipe answers ABORTED whenever the load's transaction is no longer live at its response, and it does not tell a commit from an abort. `vb_swap_back_drain_tracked` reaches it at seed 11 and is a known failure. Either the load pipe must keep such a load's data, or the core rules must hold loads behind a TXEND until its response, as they do behind TXBEGIN.

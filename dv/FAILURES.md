@@ -56,3 +56,15 @@ of every port event and every failure instead of the first.
    the order in which the stores were accepted, is flagged. On the merged
    RTL, seed 14 showed a word of 0x8180ca90 that differs from the serial
    image, which was not analysed. Seed 11 passes.
+
+5. A tracked load behind an unanswered TXEND returns LD_ABORTED after the
+   commit (vb_swap_back_drain_tracked).
+   Stimulus: seed 11, round 1. Thread 0 writes 10 lines of one set in a
+   transaction, so two of them move to the victim buffer. It then stores to
+   a line outside the cache and presents the outermost TXEND, which waits
+   for that store's fill. Its load of victim line 0x80190040 is accepted 14
+   cycles before the TXEND response, moves the line back and is answered in
+   cycle 1312, after the commit point.
+   Expected: LD_OK with the committed value (sections 4.4 and 4.7).
+   Seen: LD_ABORTED. Every load of the sweep that is accepted before the
+   commit point and answered after it returns LD_ABORTED.
