@@ -1135,3 +1135,18 @@ failing case before it was fixed.
        over a locked line runs in every simulation.
      - ``pipe_committed_victim_drain_load``, ``vb_committed_miss``,
        ``random_agents8``
+   * - 75
+     - A swap-back read is offered until the victim buffer answers it. If
+       the owner commits between the lookup and the MSHR's lock, the entry
+       turns committed and can drain, and the read of an entry that has left
+       would then wait for ever. A load that the core presents behind an
+       unanswered TXEND meets that commit.
+     - none
+     - No design change. The drain of such an entry sets its valid no
+       earlier than four cycles after the lookup answer, from the locks of
+       the cycle before, and the lock rises two cycles after the answer, so
+       the read always finds the entry (section 3.4 of the microarchitecture
+       document). A load moved from 14 cycles before the commit point to
+       3 after it, for the first and the second line that the drain takes,
+       never waited.
+     - ``vb_swap_back_drain_sweep``

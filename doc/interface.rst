@@ -1501,7 +1501,8 @@ it.
        order is free, so the entry moves back or the access waits for its
        writeback and misses.
      - ``pipe_victim_store_hit``, ``pipe_committed_victim_drain_load``,
-       ``mshr_miss_during_victim_drain``, ``vb_committed_miss``
+       ``mshr_miss_during_victim_drain``, ``vb_committed_miss``,
+       ``vb_swap_back_drain_sweep``
    * - MSHRs and victim buffer drains offering lines to the writeback buffer
      - They are served in turn (section 5.5).
      - ``unit-mshr`` (wb_fair)
