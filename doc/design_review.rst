@@ -1142,11 +1142,14 @@ failing case before it was fixed.
        would then wait for ever. A load that the core presents behind an
        unanswered TXEND meets that commit.
      - none
-     - No design change. The drain of such an entry sets its valid no
-       earlier than four cycles after the lookup answer, from the locks of
-       the cycle before, and the lock rises two cycles after the answer, so
-       the read always finds the entry (section 3.4 of the microarchitecture
-       document). A load moved from 14 cycles before the commit point to
-       3 after it, for the first and the second line that the drain takes,
-       never waited.
+     - No design change. The drain of such an entry can hand its line over
+       no earlier than five cycles after the lookup answer, and only while
+       the locks of the cycle before let it, and the lock rises two cycles
+       after the answer, so the read always finds the entry (section 3.4 of
+       the microarchitecture document). A load moved from 14 cycles before
+       the commit point to 3 after it, for the first and the second line
+       that the drain takes, never waited. On a scratch copy that holds the
+       lock and the read back for three more cycles, the drain hands the
+       line over as the lock rises, the drain's lock assertion fails and the
+       load is never answered.
      - ``vb_swap_back_drain_sweep``

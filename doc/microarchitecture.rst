@@ -241,11 +241,12 @@ thread, so its entry can drain before the lock rises only when the owner
 commits between the lookup and the lock. Only a load that the core presents
 behind an unanswered TXEND can meet that commit. Counting from the cycle of
 the lookup answer (A), the commit takes effect in A at the earliest, the
-drain reads the entry from A+1, and it would set its valid in A+4 from the
-locks of A+3. The miss is taken in A+1 and the lock rises in A+2, so the
-drain is held back and the read finds the entry. The miss may be taken one
-cycle later without harm, but not two, because the read of an entry that
-has left is never answered.
+drain reads the entry from A+1 and offers the line in A+4, and the
+writeback buffer takes it in A+5 at the earliest, if the locks of A+4 still
+let the drain valid stay up. The miss is taken in A+1 and the lock rises in
+A+2, so the drain is held back and the read finds the entry. The miss may
+be taken up to two cycles later without harm, but not three, because the
+read of an entry that has left is never answered.
 
 The writeback buffer judges an allocation in the cycle it is offered,
 against its entries, the line allocated in that cycle and the entries that
