@@ -1130,9 +1130,10 @@ failing case before it was fixed.
      - ``stress_held_sets`` (seed 11)
    * - 74
      - The victim buffer's drain valid leaves a flop, so it is set from the
-       line locks of the cycle before. A load that hits a committed entry
-       whose drain is ready takes an MSHR for a swap-back, and the MSHR's
-       lock rises in the cycle after. The drain could hand the line to the
+       line locks of the cycle before. A load that hits a speculative entry
+       takes an MSHR for a swap-back, and the MSHR's lock rises in the cycle
+       after. If the owner commits in between, the entry is committed and its
+       drain can be ready. The drain could hand the line to the
        writeback buffer in that cycle, and the swap-back read would then find
        no entry.
      - high
@@ -1142,7 +1143,7 @@ failing case before it was fixed.
        hold it back from the next cycle. The assertion that no drain hands
        over a locked line runs in every simulation.
      - ``pipe_committed_victim_drain_load``, ``vb_committed_miss``,
-       ``random_agents8``
+       ``vb_swap_back_drain_sweep``, ``random_agents8``
    * - 75
      - stv_mshr answered a miss in the cycle the pipe presented it, and the
        accept, the new MSHR, the target lists, the install entries and the
@@ -1223,3 +1224,23 @@ failing case before it was fixed.
        poison (section 1.3 of Silverton-HTM RAS Codes). The injector now
        expects LD_POISON with no count for them.
      - ``inject_errors`` (seeds 18 and 20)
+   * - 81
+     - A swap-back read is offered until the victim buffer answers it. If
+       the owner commits between the lookup and the MSHR's lock, the entry
+       turns committed and can drain, and the read of an entry that has left
+       would then wait for ever. A load that the core presents behind an
+       unanswered TXEND meets that commit. Rule 1 of section 4.7 of the
+       specification forbids such a load, and the sweep presents it on
+       purpose.
+     - none
+     - No design change. The drain of such an entry can hand its line over
+       no earlier than five cycles after the lookup answer, and only while
+       the locks of the cycle before let it, and the lock rises two cycles
+       after the answer, so the read always finds the entry (section 3.4 of
+       the microarchitecture document). A load moved from 14 cycles before
+       the commit point to 3 after it, for the first and the second line
+       that the drain takes, never waited. On a scratch copy that holds the
+       lock and the read back for three more cycles, the drain hands the
+       line over as the lock rises, the drain's lock assertion fails and the
+       load is never answered.
+     - ``vb_swap_back_drain_sweep``

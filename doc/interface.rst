@@ -507,8 +507,10 @@ operations are defined in section 5.
 
 The core keeps the following rules, and the L1 relies on them:
 
-1. It presents TXBEGIN, TXSUSPEND and TXRESUME and waits for the response
-   before presenting the loads that follow them in program order.
+1. It presents TXBEGIN, TXEND, TXABORT, TXSUSPEND and TXRESUME and waits
+   for the response before presenting the loads that follow them in program
+   order, because the L1 decides whether a load is tracked when it accepts
+   it (section 5.1).
 2. It presents TXEND only after every earlier load of the thread has
    responded.
 3. After an abort notification it closes the transaction with TXABORT or with
@@ -1559,7 +1561,8 @@ it.
        order is free, so the entry moves back or the access waits for its
        writeback and misses.
      - ``pipe_victim_store_hit``, ``pipe_committed_victim_drain_load``,
-       ``mshr_miss_during_victim_drain``, ``vb_committed_miss``
+       ``mshr_miss_during_victim_drain``, ``vb_committed_miss``,
+       ``vb_swap_back_drain_sweep``
    * - MSHRs and victim buffer drains offering lines to the writeback buffer
      - They are served in turn (section 5.5).
      - ``unit-mshr`` (wb_fair)
