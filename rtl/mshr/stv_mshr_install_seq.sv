@@ -299,7 +299,7 @@ module stv_mshr_install_seq
 
   assign victim_grant   = pick(victim_want & ~retry_wait_q, older_i);
   assign victim_index   = index_of(victim_grant);
-  assign victim_valid_o = |victim_want;
+  assign victim_valid_o = |victim_grant;
 
   // The ways held by the copy engine are kept out of the choice
   always_comb begin
