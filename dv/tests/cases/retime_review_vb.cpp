@@ -66,8 +66,10 @@ STV_TEST(retime_review_vb_drain_snoop) {
       const uint64_t want = env.serial.committed(addr_of(target));
       committed += end->tx_rsp.status == TX_OK;
       if (env.opt.verbose || offset == 0)
-        printf("retime_review_vb_drain_snoop: line %d, snoop %d cycles from TXEND: %s, answer %d with 0x%llx\n",
-               target, offset, end->tx_rsp.status == TX_OK ? "committed" : "aborted", answer.answer,
+        printf("retime_review_vb_drain_snoop: line %d, snoop %d cycles from TXEND: %s %d cycles after TXEND, answer %d "
+               "with 0x%llx\n",
+               target, offset, end->tx_rsp.status == TX_OK ? "committed" : "aborted",
+               int(end->done_cycle - end->accept_cycle), answer.answer,
                (unsigned long long)answer.data.word[0]);
       EXPECT(env, answer.answer != SRSP_ACK_DATA || answer.data.word[0] == want,
              "line %d, snoop %d cycles from TXEND: the snoop data carried 0x%llx, 0x%llx in the serial order", target,
