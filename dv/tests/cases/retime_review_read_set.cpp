@@ -25,9 +25,9 @@ void prime(Env& env, uint64_t addr, uint64_t value) {
 }
 
 // Presents the tracked load and runs until its acceptance
-OpP tracked_load(Env& env, uint64_t addr) {
+OpP tracked_load(Env& env, uint64_t addr, int port = 0) {
   env.do_tx(0, OP_TXBEGIN);
-  OpP load = env.core.load(0, addr, SIZE_8, 0);
+  OpP load = env.core.load(0, addr, SIZE_8, port);
   load->not_before = env.cycle() + 3;
   env.run_until([&] { return load->accepted; }, 200, "the tracked load");
   return load;
@@ -38,24 +38,27 @@ OpP tracked_load(Env& env, uint64_t addr) {
 // =============================================================================
 // Snoop in the cycles after a tracked load hit
 // =============================================================================
-// Thread 0 holds a line, begins a transaction and loads a word of it, which
-// hits. The home node sends SNP_INV of the line a swept -1 to 6 cycles after
-// the load's acceptance, and TXEND is sent once the snoop is answered. A
-// load that hit read the line before the snoop invalidated it, so the
-// transaction must abort. A load that was answered after a new read of the
-// line may commit.
+// Thread 0 holds a line, begins a transaction and loads a word of it on
+// port 0 or port 1, which hits. The home node sends SNP_INV of the line a
+// swept -1 to 6 cycles after the load's acceptance, and TXEND is sent once
+// the snoop is answered. A load that hit read the line before the snoop
+// invalidated it, so the transaction must abort. A load that was answered
+// after a new read of the line may commit.
 STV_TEST(retime_review_read_set_snoop) {
   bring_up(env);
   PortWatch watch(env);
   int round = 0;
 
-  for (int offset = kFirstOffset; offset <= kLastOffset && !Log::get().stopped(); ++offset) {
+  for (int round_offset = 0; round_offset < 2 * (kLastOffset - kFirstOffset + 1) && !Log::get().stopped();
+       ++round_offset) {
+    const int port = round_offset & 1;
+    const int offset = kFirstOffset + round_offset / 2;
     const uint64_t addr = kBase + kLineBytes * uint64_t(round++) + 16;
     const uint64_t line = line_of(addr);
     prime(env, addr, value_of(0, offset));
 
     const uint64_t start = env.cycle();
-    OpP load = tracked_load(env, addr);
+    OpP load = tracked_load(env, addr, port);
     bool snooped = false;
     env.run_until(
         [&] {
@@ -71,13 +74,15 @@ STV_TEST(retime_review_read_set_snoop) {
 
     const bool hit = watch.reads(line, start) == 0;
     if (env.opt.verbose || offset == 0)
-      printf("retime_review_read_set_snoop: snoop %d cycles after the load: load %s in %llu cycles (%s), %s\n",
-             offset, status_name(load->ld_rsp.status), (unsigned long long)(load->done_cycle - load->accept_cycle),
-             hit ? "hit" : "read again", end->tx_rsp.status == TX_OK ? "committed" : "aborted");
+      printf("retime_review_read_set_snoop: port %d, snoop %d cycles after the load: load %s in %llu cycles (%s), "
+             "%s\n",
+             port, offset, status_name(load->ld_rsp.status),
+             (unsigned long long)(load->done_cycle - load->accept_cycle), hit ? "hit" : "read again",
+             end->tx_rsp.status == TX_OK ? "committed" : "aborted");
     EXPECT(env, !(hit && load->ld_rsp.status == LD_OK && end->tx_rsp.status == TX_OK),
-           "SNP_INV %d cycles after a tracked load hit: the transaction committed although the line it read was "
-           "invalidated before TXEND",
-           offset);
+           "SNP_INV %d cycles after a tracked load hit on port %d: the transaction committed although the line it "
+           "read was invalidated before TXEND",
+           offset, port);
     env.run(kSettle);
   }
 }
