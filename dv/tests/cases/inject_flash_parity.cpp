@@ -369,10 +369,23 @@ void FlashRounds::check_lines(uint64_t a, uint64_t b, uint64_t c, uint64_t from,
          label_, log_.of(line_of(a), from).size(), full ? full->data.poison : 0);
   EXPECT(env, env.home.memory(line_of(a)).poison == 0xff, "%s: memory of A has poison mask 0x%02x, 0xff expected",
          label_, env.home.memory(line_of(a)).poison);
-  EXPECT(env, reload->done && reload->ld_rsp.status == LD_POISON && watch_.reads(line_of(a), seen_.flash) == 1,
-         "%s: a load of A presented after the flash returned %s after %d replays and %d reads of A, LD_POISON from "
-         "one read expected",
-         label_, status_name(reload->ld_rsp.status), reload->replays, watch_.reads(line_of(a), seen_.flash));
+
+  // The R update of a sibling load reaches the state flops at the end of its
+  // T+2, so a reload accepted before that cycle compares the clean word and
+  // hits before the flip is held.
+  if (reload->accept_cycle < seen_.write) {
+    const uint64_t want = env.serial.committed(a);
+    EXPECT(env, reload->done && reload->ld_rsp.status == LD_OK && reload->ld_rsp.data == want,
+           "%s: a load of A accepted in cycle %llu, before the flipped write in cycle %llu, returned %s 0x%llx, "
+           "OK 0x%llx expected",
+           label_, (unsigned long long)reload->accept_cycle, (unsigned long long)seen_.write,
+           status_name(reload->ld_rsp.status), (unsigned long long)reload->ld_rsp.data, (unsigned long long)want);
+  } else {
+    EXPECT(env, reload->done && reload->ld_rsp.status == LD_POISON && watch_.reads(line_of(a), seen_.flash) == 1,
+           "%s: a load of A presented after the flash returned %s after %d replays and %d reads of A, LD_POISON "
+           "from one read expected",
+           label_, status_name(reload->ld_rsp.status), reload->replays, watch_.reads(line_of(a), seen_.flash));
+  }
 
   for (uint64_t line : {b, c}) {
     OpP load = env.do_load(0, line);
@@ -417,6 +430,7 @@ void FlashRounds::check_lines(uint64_t a, uint64_t b, uint64_t c, uint64_t from,
 // flash meets thread 1 alone, and a snoop abort before the write drops the
 // store, so the flip lands elsewhere. Every other round must log A, write it
 // back once poisoned and read it again poisoned, and B and C keep their data.
+// A reload accepted before the flipped write hits A with its clean data.
 //
 // Rounds whose notes came before their flash show how soon thread 1 aborts
 // without one. Each flash kind must also meet the upset in the first cycle in
