@@ -1244,3 +1244,14 @@ failing case before it was fixed.
        line over as the lock rises, the drain's lock assertion fails and the
        load is never answered.
      - ``vb_swap_back_drain_sweep``
+   * - 82
+     - A load whose line is locked by the scrubber only from T+1 reads the
+       bank, because the lock of T+1 no longer stops the read. The load
+       replays, but its read still logged a DATA_CE and queued a
+       corrected-word write-back, so the error that the scrubber then
+       reported was counted twice.
+     - low
+     - The load pipe flags a read of a line locked in T+1 from a flop in
+       T+2, and the data unit drops the error event and the write-back of
+       that read.
+     - ``scrub_writeback_starve``

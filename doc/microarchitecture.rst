@@ -100,7 +100,10 @@ S2, that meets such an invalidate of its line replays or runs again.
 
 The interlock check that stops the bank read of T+1 is made on the line
 looked up in T and registered, so the lock compare stays off the bank port.
-A load whose line is locked in T or in T+1 replays.
+A load whose line is locked in T or in T+1 replays. A line locked only from
+T+1 is still read, and stv_req flags that read to stv_data from a flop in
+T+2 (``ld_bank_drop``). stv_data then drops its error event and its
+corrected-word write-back, because the load replays and reads the word again.
 
 3.2 Store pipe and store data buffer
 ------------------------------------

@@ -15,6 +15,7 @@ module stv_data
 
     // Load bank reads
     input  logic   [      1:0]                    ld_bank_valid_i,
+    input  logic   [      1:0]                    ld_bank_drop_i,
     input  logic   [      1:0][     BankBits-1:0] ld_bank_i,
     input  logic   [      1:0][row_bits(Cfg)-1:0] ld_row_i,
     input  logic   [      1:0]                    ld_dirty_i,
@@ -242,6 +243,7 @@ module stv_data
         .clk_i              (clk_i),
         .rst_ni             (rst_ni),
         .bank_valid_i       (ld_bank_valid_i[p]),
+        .drop_i             (ld_bank_drop_i[p]),
         .bank_i             (ld_bank_i[p]),
         .row_i              (ld_row_i[p]),
         .dirty_i            (ld_dirty_i[p]),

@@ -26,7 +26,8 @@ module stv_data_fix
     input logic  [Banks-1:0]                    bank_we_i,
     input logic  [Banks-1:0][row_bits(Cfg)-1:0] bank_row_i,
 
-    // T+2 word and its syndrome flag
+    // T+2 drop of a replayed read, word and syndrome flag
+    input  logic  drop_i,
     output code_t code_o,
     output logic  syndrome_nz_o,
 
@@ -116,7 +117,7 @@ module stv_data_fix
     if (!rst_ni) begin
       b_valid_q <= 1'b0;
     end else begin
-      b_valid_q <= a_valid_q && syndrome_nz_o;
+      b_valid_q <= a_valid_q && syndrome_nz_o && !drop_i;
     end
   end
 

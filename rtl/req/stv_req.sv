@@ -79,6 +79,7 @@ module stv_req
 
     // Load bank reads
     output logic   [      1:0]                    ld_bank_valid_o,
+    output logic   [      1:0]                    ld_bank_drop_o,
     input  logic   [Banks-1:0]                    ld_bank_steal_i,
     output logic   [      1:0][     BankBits-1:0] ld_bank_o,
     output logic   [      1:0][row_bits(Cfg)-1:0] ld_row_o,
@@ -251,6 +252,7 @@ module stv_req
         .sdb_early_query_o  (sdb_query[2+p]),
         .sdb_early_forward_i(sdb_forward[2+p]),
         .bank_valid_o       (ld_bank_valid_o[p]),
+        .bank_drop_o        (ld_bank_drop_o[p]),
         .bank_o             (ld_bank_o[p]),
         .row_o              (ld_row_o[p]),
         .dirty_o            (ld_dirty_o[p]),

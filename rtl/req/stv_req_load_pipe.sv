@@ -102,6 +102,7 @@ module stv_req_load_pipe
 
     // Data bank
     output logic                       bank_valid_o,
+    output logic                       bank_drop_o,
     output logic   [     BankBits-1:0] bank_o,
     output logic   [row_bits(Cfg)-1:0] row_o,
     output logic                       dirty_o,
@@ -493,6 +494,19 @@ module stv_req_load_pipe
   assign bank_ready = bank_early && !locked_q;
   assign bank_read = bank_ready && hit && !bank_conflict;
 
+  // A line locked only from T+1 is still read, because the same-cycle lock
+  // is kept off the bank port. The data unit then drops the error event and
+  // the write-back of that read, since the load replays.
+  logic bank_drop_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_drop_q <= 1'b0;
+    end else begin
+      bank_drop_q <= bank_read && locked;
+    end
+  end
+
   // R bit of a tracked hit, and the abort of a sibling that holds the line.
   // In a hold cycle the ports carry the error policy of the held response.
   logic         update_valid_d;
@@ -552,6 +566,7 @@ module stv_req_load_pipe
   end
 
   assign bank_valid_o = bank_read;
+  assign bank_drop_o = bank_drop_q;
   assign bank_o = s1_bank;
   assign row_o = s1_row;
   assign addr_o = s1_q.addr;

@@ -144,6 +144,7 @@ module stv_top
   // ===========================================================================
 
   logic             [1:0]                          ld_bank_valid;
+  logic             [1:0]                          ld_bank_drop;
   logic             [1:0][BankBits-1:0]            ld_bank;
   logic             [1:0][row_bits(Cfg)-1:0]       ld_row;
   logic             [1:0]                          ld_dirty;
@@ -361,6 +362,7 @@ module stv_top
       .inflight_o            (inflight),
       .sdb_slot_o            (sdb_slot),
       .ld_bank_valid_o       (ld_bank_valid),
+      .ld_bank_drop_o        (ld_bank_drop),
       .ld_bank_steal_i       (ld_bank_steal),
       .ld_bank_o             (ld_bank),
       .ld_row_o              (ld_row),
@@ -394,6 +396,7 @@ module stv_top
       .clk_i                 (clk_i),
       .rst_ni                (rst_n),
       .ld_bank_valid_i       (ld_bank_valid),
+      .ld_bank_drop_i        (ld_bank_drop),
       .ld_bank_i             (ld_bank),
       .ld_row_i              (ld_row),
       .ld_dirty_i            (ld_dirty),
