@@ -452,8 +452,9 @@ module tb_wb_copy;
       flush_set   = flush_on ? copy.set : '0;
       flush_way   = flush_on ? copy.way : '0;
       #1;
-      // The copy's RSP_COMP comes in the cycle in which the flush's offer is taken
-      if (kind == CASE_COMP_MEET && !met && flush_wb_valid && !copy_source) begin
+      // The copy's RSP_COMP comes in the cycle in which the flush's offer is
+      // taken, which the registered ready marks
+      if (kind == CASE_COMP_MEET && !met && flush_wb_valid && !copy_source && alloc_ready[0]) begin
         comp_at[sent_list[0].id] = cycle;
         #1;
         met = alloc_ready[0] && comp_valid;
