@@ -1244,3 +1244,14 @@ failing case before it was fixed.
        line over as the lock rises, the drain's lock assertion fails and the
        load is never answered.
      - ``vb_swap_back_drain_sweep``
+   * - 83
+     - The SNP_SHARED of Y arrived one cycle before the WB_KEEP_EXCL of Y
+       left. The writeback buffer had offered the copy before the snoop
+       arrived and the L1 answered ACK without data, but the REQ waited one
+       cycle in the holding register of ``stv_fab``.
+     - none
+     - No design change. A writeback REQ leaves one cycle later than before
+       (section 8 of the interface specification), and rule 9 of section 7.5
+       keeps its data at the home node, so the test now counts a copy whose
+       REQ leaves up to the cycle after the snoop's arrival as first.
+     - ``copy_wait_snoop`` (seed 11)

@@ -55,10 +55,11 @@ STV_TEST(copy_wait_snoop) {
       // Y was dirty and every transaction that had it is aborted first. A
       // copy of Y that left before the snoop gave memory the committed data,
       // and the abort then invalidated Y, which answers without data. The
-      // snoop input is registered, so a copy whose REQ leaves in the cycle
-      // the snoop arrives has gone first.
+      // snoop input is registered, and a writeback REQ passes the holding
+      // register of stv_fab, so a copy whose REQ leaves up to the cycle after
+      // the snoop arrives was taken first.
       const uint64_t y_copy = watch.first(REQ_WB_KEEP_EXCL, line_of(y), setup.from);
-      const bool copied_first = y_copy != 0 && y_copy <= asked;
+      const bool copied_first = y_copy != 0 && y_copy <= asked + 1;
       for (int w = 0; w < 2; ++w) {
         const uint64_t want = 0x2200000000000000ull | tag | uint64_t(w);
         EXPECT(env, (copied_first && s.answer == SRSP_ACK) || (s.answer == SRSP_ACK_DATA && s.data.word[w] == want),
