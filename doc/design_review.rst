@@ -1244,6 +1244,17 @@ failing case before it was fixed.
        line over as the lock rises, the drain's lock assertion fails and the
        load is never answered.
      - ``vb_swap_back_drain_sweep``
+   * - 82
+     - A WB_KEEP_EXCL REQ taken into the holding register of ``stv_fab``
+       before a rollback competes from it a cycle later, or longer while it
+       waits for its turn, and it left at ``fab_req_o`` one or two cycles
+       after the rollback, inside the hold that lets a state-word mark reach
+       the copy engine.
+     - medium
+     - ``stv_fab`` does not grant a held WB_KEEP_EXCL in the rollback cycle
+       and the 3 cycles after it, which it counts from a flop (section 6.3
+       of the interface specification).
+     - ``stress_marked_copies`` (seed 11)
    * - 83
      - The SNP_SHARED of Y arrived one cycle before the WB_KEEP_EXCL of Y
        left. The writeback buffer had offered the copy before the snoop

@@ -850,7 +850,10 @@ The REQ of a WB_KEEP_EXCL entry is not offered to the fabric in the cycle of
 a rollback of either thread or in the 3 cycles after it. A rollback checks the
 state word of every line it clears, and an upset written in its own cycle is
 found one cycle later, so the hold lets such a mark reach the copy engine
-while the entry still waits.
+while the entry still waits. A WB_KEEP_EXCL REQ that ``stv_fab`` took before
+the rollback is not sent from its holding register in these 4 cycles either.
+It therefore leaves at ``fab_req_o`` in the rollback cycle at the latest, or
+5 cycles after it at the earliest.
 
 A poisoned WB_FULL offered for a line whose WB_KEEP_EXCL entry is still in
 the buffer is taken into that entry, by the copy engine's offer or by the

@@ -332,7 +332,9 @@ cycle on. The REQ to stv_fab leaves a flop and is held until taken, and a
 line taken in a cycle with no other REQ waiting goes straight into that
 flop. A WB_KEEP_EXCL in the flop is withdrawn over the rollback wait, in the
 rollback cycle by a mask on the valid and from the next cycle by clearing
-the flop.
+the flop. A WB_KEEP_EXCL already in the holding register of stv_fab is not
+granted over the same wait, which stv_fab counts from its own flop after the
+rollback cycle.
 
 3.5 Commit and abort
 --------------------

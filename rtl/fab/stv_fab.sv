@@ -84,7 +84,12 @@ module stv_fab
     input  ras_ctrl_t  ras_ctrl_i,
     // verilator lint_on UNUSEDSIGNAL
     output logic       err_valid_o,
-    output err_event_t err_o
+    output err_event_t err_o,
+
+    // Rollbacks (only the rollback field is used here)
+    // verilator lint_off UNUSEDSIGNAL
+    input flash_t flash_i
+    // verilator lint_on UNUSEDSIGNAL
 );
 
   localparam int unsigned MaxCredits = 16;
@@ -345,11 +350,32 @@ module stv_fab
     src_req[SRC_TOKEN].gen = id_gen[FabIdToken];
   end
 
+  // A clean copy taken just before a rollback would otherwise leave during
+  // the writeback buffer's copy hold. It is held back in the rollback cycle
+  // and the 3 cycles after it, as the writeback buffer holds its own.
+  localparam int unsigned CopyWait = 3;
+
+  logic [1:0] copy_wait_q;
+  logic       copy_held;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_wait_q <= '0;
+    end else if (|flash_i.rollback) begin
+      copy_wait_q <= 2'(CopyWait);
+    end else if (copy_wait_q != '0) begin
+      copy_wait_q <= copy_wait_q - 1'b1;
+    end
+  end
+
+  assign copy_held = (|flash_i.rollback || copy_wait_q != '0) &&
+      wb_hold_req_q.op == REQ_WB_KEEP_EXCL;
+
   always_comb begin
     src_eligible[SRC_RESEND] = resend_valid;
     src_eligible[SRC_MSHR] = mshr_head_valid &&
         (mshr_head.op == REQ_COMP_ACK || !id_flag(id_busy, mshr_head.id));
-    src_eligible[SRC_WB] = wb_hold_q && !id_flag(id_busy, wb_hold_req_q.id);
+    src_eligible[SRC_WB] = wb_hold_q && !copy_held && !id_flag(id_busy, wb_hold_req_q.id);
     src_eligible[SRC_TOKEN] = token_head_valid && !id_busy[FabIdToken];
   end
 
@@ -729,6 +755,9 @@ module stv_fab
       mshr_hold_q && !src_grant[SRC_MSHR] |=> mshr_hold_q && $stable(
       mshr_hold_req_q
   ));
+
+  a_copy_held_after_rollback :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) copy_held |-> !src_grant[SRC_WB]);
 
   a_wb_hold_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -795,7 +795,8 @@ module stv_top
       .id_busy_o           (fab_id_busy),
       .ras_ctrl_i          (ras_ctrl),
       .err_valid_o         (err_valid[ErrSrcFab]),
-      .err_o               (err[ErrSrcFab])
+      .err_o               (err[ErrSrcFab]),
+      .flash_i             (flash)
   );
 
   stv_snp #(
