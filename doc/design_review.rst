@@ -1255,3 +1255,25 @@ failing case before it was fixed.
        T+2, and the data unit drops the error event and the write-back of
        that read.
      - ``scrub_writeback_starve``
+   * - 83
+     - A WB_KEEP_EXCL REQ taken into the holding register of ``stv_fab``
+       before a rollback competes from it a cycle later, or longer while it
+       waits for its turn, and it left at ``fab_req_o`` one or two cycles
+       after the rollback, inside the hold that lets a state-word mark reach
+       the copy engine.
+     - medium
+     - ``stv_fab`` does not grant a held WB_KEEP_EXCL in the rollback cycle
+       and the 3 cycles after it, which it counts from a flop (section 6.3
+       of the interface specification).
+     - ``stress_marked_copies``, ``stress_held_sets`` (seed 11)
+   * - 84
+     - The SNP_SHARED of Y arrived one cycle before the WB_KEEP_EXCL of Y
+       left. The writeback buffer had offered the copy before the snoop
+       arrived and the L1 answered ACK without data, but the REQ waited one
+       cycle in the holding register of ``stv_fab``.
+     - none
+     - No design change. A writeback REQ leaves one cycle later than before
+       (section 8 of the interface specification), and rule 9 of section 7.5
+       keeps its data at the home node, so the test now counts a copy whose
+       REQ leaves up to the cycle after the snoop's arrival as first.
+     - ``copy_wait_snoop`` (seed 11)
