@@ -291,6 +291,7 @@ module tb_mshr;
   ) u_fab (
       .clk_i               (clk),
       .rst_ni              (rst_n),
+      .flash_i             (flash),
       .fab_reset_o         (fab_reset),
       .fab_req_valid_o     (fab_req_valid),
       .fab_req_o           (fab_req),

@@ -46,17 +46,7 @@ of every port event and every failure instead of the first.
    TXEND response before it presents the loads that follow, so the L1 is
    within its specification here.
 
-4. A WB_KEEP_EXCL leaves inside the 3-cycle hold after a rollback
-   (stress_held_sets).
-   Stimulus: seed 11. Random held sets with clean copies and aborts.
-   Expected: no WB_KEEP_EXCL REQ at fab_req_o in the cycle of a rollback or
-   the 3 cycles after it (section 6.3).
-   Seen: four such REQs, the first for line 0x81404a40 in cycle 36264, one
-   cycle after the abort note of cycle 36263. The REQ was taken into the
-   writeback holding register of stv_fab before the rollback, and the
-   writeback buffer withdraws only a REQ that has not been taken.
-
-5. copy_marked_line no longer reaches its case.
+4. copy_marked_line no longer reaches its case.
    Stimulus: seed 11, every round of the read-after pass (for example round
    19, delay 0: store accepted in 7180, read of Y in 7192, copy REQ in 7194
    with its beats in 7196 and 7197, the read replayed by the copy's
