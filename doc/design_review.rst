@@ -1277,3 +1277,16 @@ failing case before it was fixed.
        keeps its data at the home node, so the test now counts a copy whose
        REQ leaves up to the cycle after the snoop's arrival as first.
      - ``copy_wait_snoop`` (seed 11)
+   * - 85
+     - After the merge of this round, an install whose retry wait kept it
+       from the victim pick still raised the victim request valid, which was
+       the OR of every context that wanted a victim. The request then carried
+       the set of context 0, which could be a set that a snoop held, and the
+       answer went to no context.
+     - high
+     - The victim request valid is the OR of the contexts that the pick
+       grants. The assertion that no victim request names a set held by a
+       snoop, added with the registered set locks, found it in the random
+       tests.
+     - ``random_agents8``, ``random_crowd``, ``stress_held_sets``,
+       ``random_agents4_b`` (seed 11)

@@ -408,18 +408,10 @@ The columns and their sources are given in the following table.
      - Pass when DRC, antenna and unrouted nets are 0 and every slack is at
        least 0
 
-The current table is given below. It was printed by ``make pnr-table`` over
-the latest run of each unit at ``NUM_CORES`` 2, on a machine shared with up to
-five other layouts and simulation builds. The runs of ``make pnr-abt``,
-``make pnr-txs``, ``make pnr-data_bank``, ``make pnr-data_fix``,
-``make pnr-data_line_wr`` and ``make pnr-req_miss_table`` were made on the
-current RTL. ``stv_ras`` has not changed since its run, and ``stv_snp`` has
-changed only by an assertion. ``stv_tag`` was laid out on the RTL before the
-ways held by clean copies joined its blocked ways and before the RAM
-wrappers' control flops received their reset, so its row is of that RTL. Its
-run was stopped once during detailed routing and resumed from global
-routing, so its wall time is that of the resumed part, and the sum of its
-stage times is 183 min.
+Two units were laid out on the RTL of this round, and neither changed
+during it. Their table, printed by ``make pnr-table``, is given below. The
+runs were made at ``NUM_CORES`` 2 on a machine shared with other layouts,
+unit timing runs and simulation builds, which accounts for the wall times.
 
 .. list-table::
    :header-rows: 1
@@ -437,18 +429,58 @@ stage times is 183 min.
      - Hold BC
      - Wall time
      - Result
+
    * - ``pnr-abt``
-     - 6,266
-     - 6,372
+     - 6,242
+     - 6,351
      - 0
      - 0
      - 0
-     - +352.0
-     - +41.0
-     - +837.4
-     - +24.4
-     - 33 min
+     - +70.9
+     - +51.8
+     - +131.2
+     - +24.9
+     - 125 min
      - pass
+   * - ``pnr-ras``
+     - 16,474
+     - 16,122
+     - 0
+     - 0
+     - 0
+     - +16.9
+     - +44.8
+     - +443.3
+     - +31.4
+     - 139 min
+     - pass
+
+The worst setup path at WC of ``stv_abt`` runs from ``txop_i`` to
+``txop_ready_o`` within one cycle, under the split that section 6.1 of the
+microarchitecture document names, and that of ``stv_ras`` from ``apb_req_i``
+to ``apb_rsp_o``, within one cycle.
+
+The units of the following table were laid out on the RTL of earlier
+rounds. Every one of them has changed since, except possibly ``data_bank``
+and ``data_line_wr``, so the table is not a figure of the current RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 9 9 9 6 8 8 8 8 8 9 8
+
+   * - Target
+     - Cells
+     - Routed nets
+     - Unrouted nets
+     - DRC
+     - Antenna
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Wall time
+     - Result
+
    * - ``pnr-data_bank``
      - 645
      - 619
@@ -484,18 +516,6 @@ stage times is 183 min.
      - +764.7
      - +32.2
      - 25 min
-     - pass
-   * - ``pnr-ras``
-     - 16,505
-     - 16,151
-     - 0
-     - 0
-     - 0
-     - +5.2
-     - +43.9
-     - +441.6
-     - +31.1
-     - 69 min
      - pass
    * - ``pnr-req_miss_table``
      - 6,001
@@ -546,7 +566,9 @@ stage times is 183 min.
      - 160 min
      - pass
 
-The worst setup paths at WC are listed in the following table.
+The worst setup paths at WC of those runs are listed in the following
+table.
+
 
 .. list-table::
    :header-rows: 1
@@ -555,12 +577,6 @@ The worst setup paths at WC are listed in the following table.
    * - Unit
      - From
      - To
-   * - ``stv_abt``
-     - ``abort_i``
-     - a thread's ``rsp_o`` flop
-   * - ``stv_ras``
-     - ``apb_req_i``
-     - ``apb_rsp_o``, within one cycle
    * - ``stv_snp``
      - ``head_q[0]``
      - ``wb_lookup_valid_o``
@@ -583,25 +599,16 @@ The worst setup paths at WC are listed in the following table.
      - ``line_i``
      - ``released_o``, within one cycle
 
-The layouts of ``stv_fab`` and ``stv_wb`` on the current RTL were stopped in
-detailed routing when the time of this round ran out, ``stv_fab`` in its
-third iteration with 1,092 violations left by the second, and ``stv_wb`` in
-its second iteration with 4,310 left by the first. After global routing
-``stv_fab`` had +18.0 ps WC setup slack, against −552.8 ps in its previous
-run, since its timeout limits, its error event and its fatal event leave from
-flops. ``stv_wb`` had −2.5 ps, on the path from the read flop of its buffer
-RAM through the SECDED decode to ``snp_read_rsp_o``. Its previous run had
-−28.2 ps to ``err_o``, which now leaves from flops. The ``stv_mshr`` layout was
-stopped during clock tree synthesis. It has 45,496 cells after placement, so
-it is above 40,000 and must be laid out by submodule like ``stv_data`` and
-``stv_req``, which its list in ``syn/syn.mk`` does not do yet. Its setup
-slack after placement was −52.8 ps at WC, to ``u_file/drop_addr_q``.
-``stv_sig`` and the submodules ``data_line_rd``, ``data_sched``,
-``data_scrub``, ``req_load_pipe0``, ``req_load_pipe1``, ``req_sdb`` and
-``req_store_pipe`` have not been laid out. ``data_scrub`` stopped in pin
-placement at the default utilization, because its 2,089 pins need a die edge
-of 200.5 µm against 161.4 µm, and now has a utilization of 25 in
-``syn/syn.mk``.
+Four layouts of the RTL of this round were started and stopped before
+they finished, to free the machine for the clean-clone CI run. ``stv_snp``
+was stopped in the repair of timing after placement at a worst slack of
+−36.3 ps, and ``data_sched`` in the same step at −739.9 ps, a path that
+was not analysed. ``stv_tag`` was stopped in detailed
+routing. The state of ``stv_fab`` at the end of the round is given in
+section 8. ``stv_mshr`` is laid out by submodule (``mshr_file``,
+``mshr_install``), and ``stv_sig``, ``stv_wb``, ``stv_txs`` and the
+remaining submodules of ``stv_data`` and ``stv_req`` were not laid out on the
+RTL of this round.
 
 4.2 Earlier runs
 ----------------
@@ -1337,110 +1344,133 @@ slack after the pre-placement buffering is not negative at WC and BC. The
 report ``synth_timing.rpt`` gives the worst path from the inputs and to the
 outputs besides the figures of section 6.
 
+Two rounds of timing work were made with this method. The first registered
+the events, the state-word reads and most unit outputs. The second replaced
+the same-cycle handshakes between units by registered ones: misses are
+placed one cycle after the pipe presents them, the REQ readies of
+``stv_fab``, the allocation readies of ``stv_wb`` and the victim-buffer
+readies of ``stv_sig`` leave flops, the snoop lookups and set locks leave
+flops and ``stv_mshr`` registers them, the store data buffer requests its
+banks one cycle ahead, the load pipes send the R update and the sibling
+abort from flops, and the tag array takes the state words under named
+splits.
+
 The results are given in the following table, in ps after buffering. The
-first column is of the RTL at the start of this round of timing work with
-the default 30/70 budgets. The second is of the RTL named in its note, with
-every split of ``syn/budgets.tcl``. "Merged RTL" is the block after the
-merge of every unit's timing work, before the last fixes of this round to
-the scrubber, the copy engine's victim check, the store queue's park
-time-out and the writeback buffer's superseded copies. "Unit branch" is the
-unit's own RTL before that merge, which does not see the splits that other
-units added later. A run of ``stv_txs`` takes 40 to 80 minutes on a shared
-machine.
+first column is of the block after the first round, with the splits of that
+round. The second is of the block after the merge of the second round, on a
+copy of main before its last fixes (the install's victim request, the
+dropped bank read, the held copy REQ), run with ``SYN_CORES=1`` on a machine
+shared with layouts and simulation builds, except where the note names
+another RTL.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 18 18 50
+   :widths: 15 17 17 51
 
    * - Unit
-     - Before, WC and BC
-     - After, WC and BC
-     - Worst path after, and note
+     - First round, WC and BC
+     - Second round, WC and BC
+     - Worst path after the second round, and note
    * - ``stv_abt``
-     - −118.7, −84.3
      - +116.6, +151.0 (pass)
-     - ``txop_i`` to ``txop_ready_o`` meets its named split. Unit branch.
+     - unchanged RTL (pass)
+     - ``txop_i`` to ``txop_ready_o`` under its named split.
    * - ``stv_ras``
      - +88.7, +507.1 (pass)
-     - unchanged RTL
-     - Events now arrive from flops in every sender.
-   * - ``stv_txs``
-     - −1,470.4, −409.8
-     - +80.3, +139.0 (pass)
-     - ``sig_insert_o`` under its 90/10 split. Unit branch.
-   * - ``stv_data``
-     - −1,008.9, −513.3
-     - −283.7, −48.5
-     - ``ld_bank_valid_i`` through the bank scheduler to ``sdb_rd_grant_o``.
-       The unit passed (+23.8, +304.2) before the load-hit splits gave the
-       bank request a 50% input delay. Merged RTL, and the same figure after
-       the scrubber fix.
+     - +88.7, +507.1 (pass)
+     - Unchanged RTL, run again on the branch of ``stv_fab``.
    * - ``stv_tag``
-     - −1,086.2, −543.8
      - −729.1, −619.4
-     - ``state_i`` to ``lookup_rsp_o``, and ``update_i`` to
-       ``kill_valid_o``. Merged RTL (−739.3, −378.3 on the unit branch).
-   * - ``stv_sig``
-     - −920.4, −472.9
-     - −883.3, −448.5
-     - Victim-buffer readies, search hit and drain valid, combinational
-       from the requests of other units. Merged RTL.
-   * - ``stv_mshr``
-     - −1,523.1, −758.2
-     - −1,598.0, −790.3
-     - ``miss_i`` to ``miss_accept_o``, a same-cycle handshake with
-       ``stv_req``, then the lock interlock with ``stv_snp`` (−922) and
-       ``fab_req_o`` (−740). Merged RTL.
-   * - ``stv_wb``
-     - −1,177.0, −596.6
-     - −1,161.2, −593.2
-     - ``flash_i`` to ``alloc_ready_o``, a same-cycle handshake. Unit
-       branch.
-   * - ``stv_snp``
-     - not run
-     - −402.9, −220.2
-     - ``mshr_lock_i`` to ``wb_lookup_valid_o``, the lock interlock with
-       ``stv_mshr``. Merged RTL.
+     - +16.4, +135.2 (pass)
+     - ``state_i`` to ``lookup_rsp_o`` under the 80/20 split of the state
+       words.
+   * - ``stv_data``
+     - −283.7, −48.5
+     - +76.2, +299.2 (pass)
+     - Read flop of a bank to ``sdb_rd_code_o``.
+   * - ``stv_req_sdb``
+     - −1,193.8, −599.7
+     - +14.7, +359.2 (pass)
+     - The forwarding answer under its named splits.
    * - ``stv_fab``
      - −747.7, −392.5
-     - −747.7, −392.5
-     - Merged RTL. ``mshr_req_i`` to ``wb_req_ready_o``, the ready of the REQ
-       arbitration, and the answer filter from ``rsp_q`` to the completion
-       valids (−463).
+     - +114.7, +404.9 (pass)
+     - ``u_track/resend_pend_q`` to ``wb_comp_valid_o``. Run on the final
+       RTL, with the held copy REQ.
+   * - ``stv_snp``
+     - −402.9, −220.2
+     - +109.5, +391.6 (pass)
+     - ``head_q`` to ``update_valid_o``. Run on the branch of the lock
+       interlock, before the merge.
+   * - ``stv_txs``
+     - −171.9, +20.8
+     - +55.5, +139.0 (pass)
+     - ``u_lookup/read_flash_q`` to ``state_o`` under the 80/20 split of the
+       state words. The run takes about 100 minutes on a shared machine.
+   * - ``stv_wb``
+     - −1,204.1, −613.1
+     - −477.8, −250.8
+     - ``search_addr_i`` to ``search_hit_o``, the committed-line search of
+       ``stv_mshr``, which is combinational from input to output. Every
+       other endpoint passes.
+   * - ``stv_sig``
+     - −883.3, −448.5
+     - −592.3, −307.0
+     - ``vb_insert_i`` to ``vb_search_hit_o``, the same search among the
+       committed victim-buffer entries, then ``txs_insert_i`` to
+       ``sig_st_hit_o`` (−45.3 at WC) under the 90/10 split of the insert.
    * - ``stv_req``
-     - −1,282.4, −634.7
      - −1,482.2, −863.1
-     - The load pipes' ``update_o`` and ``abort_o`` (R-bit update after the
-       tag answer at 40%). Merged RTL. ``req_sdb`` (−1,193.8, −599.7) and
-       ``req_store_pipe`` (−725.9, −375.2) fail on ``line_drain_i`` to the
-       write choice and on the S2 hold to the next lookup.
+     - −639.7, −334.5
+     - ``thread_state_i`` to ``update_valid_o`` of the store pipe (the SET_WRITE
+       decided from the thread state, the locks and the flash in S2), then
+       ``miss_valid_o`` of the store pipe (−545.5) and ``snp_lock_i`` to
+       ``copy_valid_o`` (−379.6).
+   * - ``stv_req_store_pipe``
+     - −717.7, −372.7
+     - −698.4, −364.2
+     - ``snp_lock_i`` to ``ecc_abort_taken_o``, ``miss_valid_o`` and
+       ``update_valid_o``, the S2 outcome from the same-cycle locks. Inside
+       ``stv_req`` the same outputs are the paths above.
+   * - ``stv_mshr``
+     - −1,598.0, −790.3
+     - −877.5, −446.0
+     - ``flash_i`` to ``update_o``, the install's line-state update
+       combinational from the flash, then ``thread_state_i`` and the
+       install's victim flop to ``update_o`` (about −380) and ``copy_i`` to
+       ``copy_ready_o`` (−331). Run on main with the fix of the install's
+       victim request.
 
-The remaining
-failures are of three kinds: same-cycle handshakes between units (miss
-accept, writeback allocation, REQ arbitration, victim-buffer readies), the
-lock interlock between ``stv_mshr`` and ``stv_snp``, which is combinational
-in both directions, and the load hit path, whose splits leave the R-bit
-update of the load pipe and the store data buffer's bank grant too little of
-the cycle. Each needs a protocol change between two units.
+Seven units and the store data buffer now pass. The remaining failures are
+the committed-line search of a miss (``stv_mshr`` asks ``stv_wb`` and
+``stv_sig`` and uses the answer in the same cycle), the store pipe's S2
+outcome from same-cycle locks and thread state, and the install's line-state
+update from the flash. Each needs one more registered stage between two
+units: a search answered in the next cycle, a store update sent from a flop
+with its readers checking the register, and an install update registered
+with ``stv_txs`` checking it. They were not built, because the second round
+was the last of the two attempts, and they are listed as a known issue in
+the README.
 
 8 Not run
 =========
 
 The following were not run to the end, so no figure is given for them:
 
-* Layout of any unit on the RTL of the latest round. Every unit except
-  ``stv_ras`` changed in it, so every row of section 4.1 except that of
-  ``stv_ras`` is of earlier RTL. A layout of ``stv_fab`` on the RTL at the
-  start of the round, and of ``data_line_rd`` and ``data_scrub`` after the
-  merge of the data unit's timing work, were stopped in routing when their
-  RTL changed again.
+* Layout of every unit other than ``stv_abt`` and ``stv_ras`` on the RTL of
+  this round (section 4.1). A layout of ``stv_fab`` on the RTL of this
+  round, before the held copy REQ was added, had −155.3 ps WC setup slack
+  after global routing, to ``mshr_rsp_valid_o``, and was stopped in detailed
+  routing.
 * Layout of ``stv_mshr`` by submodule (``mshr_file``, ``mshr_install``), and
-  of ``stv_sig``.
+  of ``stv_sig``, ``stv_wb`` and ``stv_txs``.
 * Layout of the submodules ``data_line_rd``, ``data_sched``, ``data_scrub``,
   ``req_load_pipe0``, ``req_load_pipe1``, ``req_sdb`` and
   ``req_store_pipe``. Section 4.3 gives their synthesis figures.
-* ``make synth-budget-NAME`` of ``stv_txs`` and ``stv_wb`` on the merged
-  RTL, and of every unit on the final RTL (section 7).
+* ``make synth-budget-NAME`` on the final RTL of this round for every unit
+  but ``stv_fab``. Section 7 names the RTL of each figure.
+* ``make synth`` at full size on the RTL of this round, so section 6 is of
+  earlier RTL.
 * The figures of section 3 from the current RTL.
 * ``make synth-layout``, ``make gate`` and ``make gate-harness`` on the
   current RTL. Section 5 names the RTL of their runs.

@@ -70,8 +70,8 @@ and `stv_wb`. `stv_rst_sync` drives the reset of every unit.
 
 | Unit | Sends (receiving units) |
 |---|---|
-| `stv_req` | TX operations and empty store queues (`stv_abt`), lookups of the load and store pipes (`stv_tag`, `stv_sig`), load bank reads and store data buffer reads and writes (`stv_data`), store data buffer slots (`stv_data`, `stv_tag`), misses and clean-copy requests (`stv_mshr`), accesses in flight (`stv_snp`) |
-| `stv_abt` | thread state (`stv_req`, `stv_data`, `stv_txs`, `stv_sig`, `stv_mshr`, `stv_snp`), commit and abort flashes (`stv_req`, `stv_data`, `stv_txs`, `stv_sig`, `stv_mshr`, `stv_wb`, `stv_snp`), TX responses and store wakes (`stv_req`), token requests (`stv_fab`), transaction events (`stv_ras`) |
+| `stv_req` | TX operations and empty store queues (`stv_abt`), lookups of the load and store pipes (`stv_tag`, `stv_sig`), load bank reads, dropped bank reads of interlocked lines and store data buffer reads and writes (`stv_data`), store data buffer slots (`stv_data`, `stv_tag`), misses and clean-copy requests (`stv_mshr`), accesses in flight (`stv_snp`) |
+| `stv_abt` | thread state (`stv_req`, `stv_data`, `stv_txs`, `stv_sig`, `stv_mshr`, `stv_snp`), commit and abort flashes (`stv_req`, `stv_data`, `stv_txs`, `stv_sig`, `stv_mshr`, `stv_wb`, `stv_snp`, `stv_fab`), TX responses and store wakes (`stv_req`), token requests (`stv_fab`), transaction events (`stv_ras`) |
 | `stv_tag` | lookup results (`stv_req`, `stv_mshr`, `stv_snp`), victim choices (`stv_mshr`), state-word reads, tag kills and located lines (`stv_txs`), answers to the scrubber's tag reads (`stv_data`) |
 | `stv_data` | ECC results, corrected words, buffer drains, bank steals and scrub wakes (`stv_req`), the scrubber's set and way (`stv_tag`, `stv_txs`), the scrubber's line lock (`stv_req`, `stv_sig`, `stv_snp`) |
 | `stv_txs` | state words (`stv_tag`), TXS_PARITY aborts and the parity error that turns a commit flash into a rollback (`stv_abt`), read-set inserts of invalidated lines (`stv_sig`), state-word error flushes (`stv_mshr`), line locate requests (`stv_tag`), the scrubbed line's state (`stv_data`) |
@@ -180,7 +180,7 @@ except where the row says otherwise.
 
 | Target | Requirement | Measured | Make target (test) |
 |---|---|---|---|
-| Hit throughput, random hits in transactions, 20,000 cycles, a load on both ports and a store offered in every cycle | at least 1.9 loads and 1 store per cycle | 1.924 loads, 1.000 stores per cycle with no idle slot (160 clean copies, 0.008 per store); 1,525 load replays, 1,187 of them port-1 bank conflicts | `make test` (`perf_hit_throughput`) |
+| Hit throughput, random hits in transactions, 20,000 cycles, a load on both ports and a store offered in every cycle | at least 1.9 loads and 1 store per cycle | 1.920 loads, 1.000 stores per cycle with no idle slot (160 clean copies, 0.008 per store); 1,592 load replays, 1,208 of them port-1 bank conflicts | `make test` (`perf_hit_throughput`) |
 | Abort latency, snoop accept to abort note | 12 cycles or fewer at write sets of 1 and 400 lines | 5 and 5 cycles | `make test` (`perf_abort_latency_1`, `perf_abort_latency_400`) |
 | Error injection, one per 1,000 accesses over 200,000 accesses | no silent corruption, every single-bit error corrected | 200 injected, 200 handled as specified, none missed | `make test` (`inject_errors`) |
 | Progress, 8 agents on one line | every escalated constrained transaction commits within 5 attempts | worst 5 attempts (542 escalated L1 commits) | `make test` (`progress_one_line`) |
@@ -193,9 +193,9 @@ except where the row says otherwise.
 | Commit atomicity, 2 sets and 2 ways | proved | proved unbounded (abc pdr) | `make formal` (`formal-abt`) |
 | No two MSHRs for one line, 2 sets and 2 ways | proved | proved unbounded (k-induction, depth 4) | `make formal` (`formal-mshr`) |
 | Protocol models | escalation and RETRY checked at three caches by two lines | every run of `make model` ends as expected; at three caches by two lines the escalation model runs without the token holder's clean copies and dirty evictions (`retry_without_writebacks`, 383,590 states), which `retry_one_line` checks at three caches by one line (known issue 5) | `make model` |
-| Each unit alone at the default configuration, against the inter-unit port budgets | no negative setup slack at WC and BC | `stv_abt`, `stv_ras` and `stv_txs` pass; the other units fail, worst `stv_mshr` at -1,598.0 ps WC (known issue 2, section 7 of `doc/synthesis.rst`) | `make synth-budget-NAME` |
+| Each unit alone at the default configuration, against the inter-unit port budgets | no negative setup slack at WC and BC | `stv_abt`, `stv_ras`, `stv_tag`, `stv_txs`, `stv_data`, `stv_fab`, `stv_snp` and the store data buffer pass; `stv_mshr`, `stv_req`, `stv_sig` and `stv_wb` fail, worst `stv_mshr` at -877.5 ps WC, against -1,598.0 ps before this round (known issue 2, section 7 of `doc/synthesis.rst`) | `make synth-budget-NAME` |
 | Synthesis at full size, ASAP7 at 425 MHz (2.353 ns) | synthesized and timed, no negative slack | finishes at 693,012 cells, 106 macros; setup slack after pre-placement buffering -1,606.3 ps at WC and +388.2 ps at BC, against -2,929.3 ps and -355.0 ps for the RTL before the last round of timing work (known issue 2). Run on the RTL of an earlier round and not repeated since | `make synth` |
-| Layout, unit by unit at the layout configuration | every net routed, no DRC violation, no negative setup or hold slack at both corners | `stv_ras` passes on its current RTL (+5.2 ps WC setup). Every other unit changed in this round after its last layout, so their figures in section 4 of `doc/synthesis.rst` are of earlier RTL (known issue 3) | `make pnr-NAME`, `make pnr-table` |
+| Layout, unit by unit at the layout configuration | every net routed, no DRC violation, no negative setup or hold slack at both corners | `stv_abt` (+70.9 ps WC setup) and `stv_ras` (+16.9 ps) pass on the current RTL. Every other unit changed in this round after its last layout, so its figures in section 4 of `doc/synthesis.rst` are of earlier RTL (known issue 3) | `make pnr-NAME`, `make pnr-table` |
 | Gate-level check | the netlist leaves reset from X with every control output known, and passes one top-level test | on the RTL of an earlier round, named in section 5.1 of `doc/synthesis.rst`, the layout netlist left reset with every control output known and served a miss and a hit (Icarus), and `commit_basic`, `abort_restores_image` and `requirement_example` passed on the netlist flattened to Liberty cell functions (known issue 4). Not repeated on the RTL of this round | `make gate`, `make gate-harness` |
 
 ## Known issues
@@ -203,8 +203,8 @@ except where the row says otherwise.
 Each line is a failing test, a missed target or a feature not yet built, with its reason.
 
 1. `perf_miss_bandwidth` misses: 7.392 B per cycle against 8 at a 128-cycle fabric latency. 8 B per cycle needs every MSHR turned over in 128 cycles, which leaves nothing for the second beat or the L1 itself. A use takes 138.48 cycles, 129.33 from the REQ to the last RDAT beat and 9.15 in the L1 (the registered placement of the miss, the send from the MSHR's REQ register, the registered REQ and RDAT ports, and the wait for the install's victim way, which stv_tag now answers from flops two cycles after the request). The best figure was 7.672 B per cycle, before the MSHR was kept until its install had a victim way. Asking for the victim way while the data beats arrive would win most of the L1 cycles back and was not built. The same victim answer slowed installs of one set, so `perf_install_rate` fell from 11.707 to 9.968 B per cycle.
-2. The units do not yet meet their inter-unit timing budgets (section 6.1 of `doc/microarchitecture.rst`, `make synth-budget-NAME`, section 7 of `doc/synthesis.rst`). `stv_abt`, `stv_ras` and `stv_txs` pass. The worst WC slack after buffering of the others is -1,598.0 ps in `stv_mshr` (`miss_i` to `miss_accept_o`), -1,482.2 ps in `stv_req` (the load pipes' R-bit update), -1,193.8 ps in `stv_req_sdb` (`line_drain_i` to the bank write), -1,161.2 ps in `stv_wb` (`flash_i` to `alloc_ready_o`), -883.3 ps in `stv_sig` (victim-buffer readies), -747.7 ps in `stv_fab` (the REQ arbitration ready), -729.1 ps in `stv_tag` (`state_i` to `lookup_rsp_o`), -725.9 ps in `stv_req_store_pipe`, -402.9 ps in `stv_snp` (the lock interlock with `stv_mshr`) and -283.7 ps in `stv_data` (the bank grant under the load-hit splits). Most are same-cycle handshakes or interlocks between two units, which need a protocol change. `make synth` at full size was last run to the end on the RTL of an earlier round (693,012 cells, -1,606.3 ps at WC and +388.2 ps at BC after buffering), so the block as a whole still misses 425 MHz.
-3. Layout, unit by unit at the layout configuration (section 4 of `doc/synthesis.rst`): no layout was finished on the RTL of this round, and every unit except `stv_ras` changed in it. `stv_ras` passes on its current RTL (+5.2 ps WC setup). `stv_abt`, `stv_txs`, `stv_snp` and `stv_tag` and the submodules `data_bank`, `data_fix`, `data_line_wr` and `req_miss_table` passed on earlier RTL, and `stv_fab` and `stv_wb` reached detailed routing on earlier RTL at +18.0 ps and -2.5 ps WC after global routing. `stv_data`, `stv_req` and `stv_mshr` are above 40,000 cells and are laid out by submodule (`PNR_SUBUNITS`, `make pnr-subunits`), without the glue logic of the unit tops and, for `stv_mshr`, without its fill buffer and clean-copy engine. `stv_sig`, the `stv_mshr` submodules and the submodules `data_line_rd`, `data_sched`, `data_scrub`, `req_load_pipe0`, `req_load_pipe1`, `req_sdb` and `req_store_pipe` have never been laid out to the end.
+2. Full-size timing at 425 MHz is not met after the two rounds of timing work that the plan allowed (section 7 of `doc/synthesis.rst`, `make synth-budget-NAME`). `stv_abt`, `stv_ras`, `stv_tag`, `stv_txs`, `stv_data`, `stv_fab`, `stv_snp` and the store data buffer meet their inter-unit budgets at WC and BC. The worst remaining path of each other unit, at WC and BC after buffering, is: `stv_mshr` -877.5 and -446.0 ps (`flash_i` to the install's line-state update `update_o`), `stv_req` -639.7 and -334.5 ps (`thread_state_i` to the store pipe's SET_WRITE `update_valid_o`), `stv_req_store_pipe` -698.4 and -364.2 ps (`snp_lock_i` to its S2 outcome), `stv_sig` -592.3 and -307.0 ps (`vb_insert_i` to `vb_search_hit_o`) and `stv_wb` -477.8 and -250.8 ps (`search_addr_i` to `search_hit_o`), the last two being the committed-line search of a miss, which is combinational from input to output. Each needs one more registered stage between two units. `make synth` at full size was not run on the RTL of this round. Its last figure, on the RTL of an earlier round, is 693,012 cells and -1,606.3 ps at WC and +388.2 ps at BC after buffering, so the block as a whole still misses 425 MHz.
+3. Layout, unit by unit at the layout configuration (section 4 of `doc/synthesis.rst`): only `stv_abt` (+70.9 ps WC setup) and `stv_ras` (+16.9 ps) were laid out on the current RTL, and both pass. Every other unit changed in the timing work of this round, after its last layout. `stv_txs`, `stv_snp` and `stv_tag` and the submodules `data_bank`, `data_fix`, `data_line_wr` and `req_miss_table` passed on earlier RTL. Layouts of `stv_snp`, `stv_tag` and `data_sched` on the current RTL were stopped before they finished, `stv_snp` at -36.3 ps and `data_sched` at -739.9 ps worst slack in the repair of timing after placement. `stv_data`, `stv_req` and `stv_mshr` are above 40,000 cells and are laid out by submodule (`PNR_SUBUNITS`, `make pnr-subunits`), without the glue logic of the unit tops and, for `stv_mshr`, without its fill buffer and clean-copy engine. `stv_sig`, `stv_wb`, the `stv_mshr` submodules and the submodules `data_line_rd`, `data_sched`, `data_scrub`, `req_load_pipe0`, `req_load_pipe1`, `req_sdb` and `req_store_pipe` have never been laid out to the end. A layout of `stv_fab` on the RTL of this round, before its last change, had -155.3 ps WC setup slack after global routing (to `mshr_rsp_valid_o`) and was stopped in detailed routing.
 4. The harness runs on the synthesized layout netlist only with its cells replaced by their Liberty functions (`make gate-harness`), because Verilator did not finish building the netlist with the ASAP7 Verilog cell models in 35 minutes. That run is two-state, so unknown values at the outputs are checked only by `make gate` in Icarus. The harness has the default geometry built in, so only tests valid at the layout configuration run on the netlist.
 5. The escalation and RETRY model with every part enabled does not fit the 300 s limit at three caches by two lines (21,555,720 states, explored in about 2,875 s in one run outside `make model`, liveness not finished). `make model` checks that size without the token holder's clean copies and dirty evictions (`retry_without_writebacks`, 383,590 states). Those writebacks are checked at three caches by one line (`retry_one_line`), and lost and repeated RETRY answers at two caches by one line (`retry_lost`). The `pipeline` run took 237 s on a loaded machine, close to the limit.
 6. A poisoned word with one more flipped bit decodes as corrected on 16 of its 72 bit positions, a limit of the code (see the SECDED section of `doc/ras_codes.rst`).
