@@ -36,39 +36,36 @@ where each entry carries its reason. The file has no entries.
 -----------
 
 The figures below were measured by ``make coverage SEED=11 COV_JOBS=4`` on
-the 220 tests of the test list, in one run of ``.ci/run`` on a clean clone of
-main before the last three RTL fixes of the latest round (the copy engine's
-victim check, the store queue's park time-out and the stimulus of three
-state-word tests). Eight runs printed FAIL and contributed their data:
-``perf_miss_bandwidth``, ``copy_marked_line``,
-``fabric_beyond_bound_resent_next`` (listed known failures),
-``inject_flash_parity``, ``copy_marked_after_clean``, ``random_crowd``,
-``store_wake_lineless`` and ``stress_held_sets``, which those fixes make
-pass. The target counts a run as clean when it ends on its own and leaves
-its data file, and the tests' own verdicts are counted by ``make test``.
+the 234 tests of the test list, in one run of ``.ci/run`` on a clean clone of
+the final main of the latest round. Four runs printed FAIL and contributed
+their data, the listed known failures ``perf_miss_bandwidth``,
+``copy_marked_line``, ``fabric_beyond_bound_resent_next`` and
+``vb_swap_back_drain_tracked``. The target counts a run as clean when it ends
+on its own and leaves its data file, and the tests' own verdicts are counted
+by ``make test``.
 
 ========  ================  =======  ================  =======
 Unit      Lines             %        Branches          %
 ========  ================  =======  ================  =======
-abt       123 / 131         93.9     93 / 100          93.0
+abt       123 / 131         93.9     96 / 100          96.0
 common    25 / 25           100.0    18 / 18           100.0
-data      333 / 333         100.0    177 / 186         95.2
-fab       110 / 113         97.3     127 / 128         99.2
-mshr      717 / 738         97.2     408 / 432         94.4
+data      309 / 309         100.0    188 / 196         95.9
+fab       130 / 133         97.7     129 / 130         99.2
+mshr      783 / 808         96.9     443 / 468         94.7
 ras       107 / 107         100.0    49 / 52           94.2
-req       526 / 532         98.9     253 / 258         98.1
-sig       202 / 202         100.0    107 / 112         95.5
-snp       107 / 115         93.0     113 / 122         92.6
-tag       204 / 205         99.5     106 / 108         98.1
+req       551 / 557         98.9     273 / 278         98.2
+sig       214 / 214         100.0    123 / 126         97.6
+snp       146 / 147         99.3     134 / 138         97.1
+tag       220 / 221         99.5     132 / 134         98.5
 top       3 / 3             100.0    0 / 0             n/a
-txs       214 / 216         99.1     84 / 86           97.7
-wb        105 / 108         97.2     81 / 88           92.0
-total     2776 / 2828       98.2     1616 / 1690       95.6
+txs       215 / 217         99.1     84 / 86           97.7
+wb        120 / 123         97.6     88 / 94           93.6
+total     2946 / 2995       98.4     1757 / 1820       96.5
 ========  ================  =======  ================  =======
 
 Line and branch coverage both meet the target, and all 13 cover properties of
-the test plan in the testbench top were hit. The 220 runs took 322 s with
-four jobs, on a machine shared with other work.
+the test plan in the testbench top were hit. The 234 runs took 339 s with
+four jobs, on a machine shared with a unit layout.
 
 2 Mutants
 =========
@@ -135,16 +132,25 @@ difference that no port or register can see.
 2.2 Results
 -----------
 
-The results below were measured by ``make mutants MUTANT_JOBS=4
-MUTANT_BUILD=2`` in the CI run on a clean clone, with all eleven units in
-``MUTANT_UNITS``. The lines are those at which the runner found each row's
-old text in that run.
+The results of rows 1 to 34 below were measured by ``make mutants
+MUTANT_JOBS=4 MUTANT_BUILD=2`` in the CI run of the previous round on a clean
+clone, with all eleven units in ``MUTANT_UNITS``, and their lines are those
+at which the runner found each row's old text in that run. That run ended
+with 30 passed and 0 failed, rows 13 and 27 proved equivalent by eqy and the
+other 28 killed.
 
-Rows 10, 11, 20 and 26 left the table because their lines were rewritten
-(the line-state array was rebuilt, the install sequence was split and the
-snoop action was pipelined). Rows 31 to 34 replaced them, each drawn with
+Rows 8, 9, 21, 27, 32 and 33 left the table in the latest round, because the
+timing work rewrote their lines. Rows 35 to 40 replaced them, each drawn with
 ``scripts/mutants.py draw --replace UNIT:KIND`` from the unit and kind of the
-row it replaced.
+row it replaced, and were run alone with ``scripts/mutants.py run`` on the
+current RTL. Rows 36, 38, 39 and 40 were killed. Row 37 survived
+``unit-txs-abt``, because the unit bench does not check which marked line the
+first-line search of a state plane names, so ``inject_state_parity``, which
+checks that the marked line is flushed poisoned, was added to its tests, and
+the row was not run again before the end of the round. Row 35 was not run to
+the end, because its baseline ``unit-mshr`` failed on a bench that was fixed
+later in the round. The mutant run of the latest CI run on a clean clone had
+not finished when this table was written, so no figure of it is given.
 
 ==  ====  =======  ===========================  ===============  ================================================  ==========
 ID  Unit  Kind     Line                         Operator         Tests                                             Result
@@ -156,8 +162,6 @@ ID  Unit  Kind     Line                         Operator         Tests          
 5   data  control  stv_data_sched.sv:131        zeros-to-ones    unit-core hit_store bank_conflict                 killed
 6   data  control  stv_data_line_rd.sv:246      bitor-to-bitand  ecc_line_read_single_bit                          killed
 7   data  data     stv_data.sv:522              zeros-to-ones    unit-core hit_load_port0 inject_single_bit        killed
-8   tag   control  stv_tag.sv:254               and-to-or        unit-txs-abt                                      killed
-9   tag   data     stv_tag.sv:268               zeros-to-ones    unit-txs-abt                                      killed
 12  abt   control  stv_abt_thread.sv:152        true-to-false    unit-txs-abt                                      killed
 13  abt   data     stv_abt_thread.sv:164        zeros-to-ones    unit-txs-abt                                      equivalent
 14  sig   control  stv_sig.sv:189               true-to-false    unit-snp                                          killed
@@ -166,37 +170,35 @@ ID  Unit  Kind     Line                         Operator         Tests          
 17  mshr  control  stv_mshr_file.sv:781         eq-to-ne         unit-mshr                                         killed
 18  mshr  control  stv_mshr_file.sv:663         true-to-false    unit-mshr                                         killed
 19  mshr  data     stv_mshr_install.sv:604      false-to-true    unit-mshr                                         killed
-21  wb    control  stv_wb.sv:244                false-to-true    unit-mshr                                         killed
 22  wb    data     stv_wb.sv:149                drop-not         unit-mshr                                         killed
 23  fab   control  stv_fab.sv:301               and-to-or        unit-mshr                                         killed
 24  fab   control  stv_fab_track.sv:430         eq-to-ne         unit-mshr                                         killed
 25  fab   data     stv_fab_track.sv:390         zeros-to-ones    unit-mshr                                         killed
-27  snp   data     stv_snp.sv:737               zeros-to-ones    unit-snp                                          equivalent
 28  snp   data     stv_snp.sv:713               true-to-false    unit-snp                                          killed
 29  ras   control  stv_ras.sv:129               true-to-false    unit-snp                                          killed
 30  ras   data     stv_ras.sv:192               ne-to-eq         unit-snp                                          killed
 31  txs   control  stv_txs.sv:316               bitand-to-bitor  unit-txs-abt                                      killed
-32  txs   data     stv_txs_capacity.sv:74       minus-to-plus    unit-txs-abt                                      killed
-33  snp   control  stv_snp.sv:580               eq-to-ne         unit-snp                                          killed
 34  mshr  data     stv_mshr_file.sv:305         plus-to-minus    unit-mshr                                         killed
+35  wb    control  stv_wb.sv:599                and-to-or        unit-mshr                                         not run
+36  snp   data     stv_snp.sv:879               and-to-or        unit-snp                                          killed
+37  txs   data     stv_txs_first.sv:45          zeros-to-ones    unit-txs-abt inject_state_parity                  see text
+38  snp   control  stv_snp.sv:658               eq-to-ne         unit-snp                                          killed
+39  tag   control  stv_tag.sv:771               zeros-to-ones    unit-txs-abt                                      killed
+40  tag   data     stv_tag_victim.sv:34         false-to-true    unit-txs-abt                                      killed
 ==  ====  =======  ===========================  ===============  ================================================  ==========
 
-The run ended with 30 passed and 0 failed in 1,581 s. Rows 13 and 27 were
-proved equivalent by eqy and the other 28 rows were killed. The rows whose
-text had moved since they were drawn were pointed at the new line of the same
-text before the run. None of the rows is waived.
+None of the rows is waived.
 
 3 Run times
 ===========
 
-One run of ``.ci/run`` on a clean clone of main before the last three RTL
-fixes of the latest round took 72 minutes on an 8-core machine shared
-with a full-size synthesis, unit timing
-runs and simulation builds. It ran lint and elab, ``make test`` (220 tests
-and 7 unit runs), ``make coverage`` with four jobs (220 runs in 322 s after
-its build), ``make formal``, and ``make mutants`` with four rows at a time
-(2,185 s for 30 rows, baselines included, 28 killed and 2 proved
-equivalent). It ended 255 passed, 3 failed. The three failures were
-``random_crowd``, ``store_wake_lineless`` and ``copy_marked_after_clean``,
-which the last fixes make pass, as ``make test`` on the final RTL showed
-(224 passed, 0 failed, 3 listed known failures).
+The run of ``.ci/run`` on a clean clone of the final main of the latest round
+was made on an 8-core machine shared with one unit timing run and one unit
+layout. Lint and elab passed, ``make test`` ended 237 passed and 0 failed
+with the four listed known failures, ``make coverage`` with four jobs took
+339 s for 234 runs after its build, and ``make formal`` passed, all within
+about 31 minutes of the start. Its ``make mutants`` had finished its
+baselines and 6 of its 30 rows, all of them killed or proved equivalent,
+about 50 minutes after the start, when this section was written, so the
+run's total time and its last line are not given here. The previous round's
+run took 72 minutes, of which ``make mutants`` took 2,185 s.

@@ -187,9 +187,9 @@ except where the row says otherwise.
 | Random run with 8 agents, conflicts and injection, with token and RETRY checks | serializable, pre-transaction image after every abort, exclusive token, bounded RETRY | passes: 1,242 and 1,259 L1 commits and 493 and 508 aborts of the two threads, 26 errors injected and handled, longest RETRY window 2,017 cycles, 4 token answers lost and 7 TOKEN_REL resends | `make test` (`random_agents8_inject`) |
 | Miss bandwidth, 16 MSHRs at a 128-cycle fabric latency | 8 B per cycle | 7.392 B per cycle (138.48 cycles per MSHR use, 9.15 of them in the L1); misses (known issue 1) | `make test` (`perf_miss_bandwidth`) |
 | Install rate at a 32-cycle fabric latency | not stated | 9.968 B per cycle (6.42 cycles per line) | `make test` (`perf_install_rate`) |
-| Line and branch coverage of `rtl/` | 90% | 98.2% of 2,828 lines, 95.6% of 1,690 branch arms, no exclusions (on the RTL before the last three fixes of this round) | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% | 98.4% of 2,995 lines, 96.5% of 1,820 branch arms, no exclusions | `make coverage` |
 | Test-plan cover points | all hit | 13 of 13 | `make coverage` |
-| Mutants, 30 one-line faults across the units | every one killed, proved equivalent or waived (at most two) | 28 killed, 2 proved equivalent by eqy (rows 13 and 27), none waived | `make mutants` |
+| Mutants, 30 one-line faults across the units | every one killed, proved equivalent or waived (at most two) | in the last complete run, of the previous round, 28 killed and 2 proved equivalent by eqy, none waived. Six rows were redrawn this round for rewritten lines: four were killed in runs of their own, row 37 survived its unit bench and now also names `inject_state_parity`, and row 35 was not run to the end (section 2.2 of `doc/signoff.rst`) | `make mutants` |
 | Commit atomicity, 2 sets and 2 ways | proved | proved unbounded (abc pdr) | `make formal` (`formal-abt`) |
 | No two MSHRs for one line, 2 sets and 2 ways | proved | proved unbounded (k-induction, depth 4) | `make formal` (`formal-mshr`) |
 | Protocol models | escalation and RETRY checked at three caches by two lines | every run of `make model` ends as expected; at three caches by two lines the escalation model runs without the token holder's clean copies and dirty evictions (`retry_without_writebacks`, 383,590 states), which `retry_one_line` checks at three caches by one line (known issue 5) | `make model` |
