@@ -143,14 +143,12 @@ Rows 8, 9, 21, 27, 32 and 33 left the table in the latest round, because the
 timing work rewrote their lines. Rows 35 to 40 replaced them, each drawn with
 ``scripts/mutants.py draw --replace UNIT:KIND`` from the unit and kind of the
 row it replaced, and were run alone with ``scripts/mutants.py run`` on the
-current RTL. Rows 36, 38, 39 and 40 were killed. Row 37 survived
-``unit-txs-abt``, because the unit bench does not check which marked line the
-first-line search of a state plane names, so ``inject_state_parity``, which
-checks that the marked line is flushed poisoned, was added to its tests, and
-the row was not run again before the end of the round. Row 35 was not run to
-the end, because its baseline ``unit-mshr`` failed on a bench that was fixed
-later in the round. The mutant run of the latest CI run on a clean clone had
-not finished when this table was written, so no figure of it is given.
+current RTL. All six were killed. Row 37 first survived ``unit-txs-abt``,
+because the unit bench does not check which marked line the first-line
+search of a state plane names, so ``inject_state_parity``, which checks that
+the marked line is flushed poisoned, was added to its tests and killed it.
+The mutant run of the latest CI run on a clean clone had not finished when
+this table was written, so no figure of it is given.
 
 ==  ====  =======  ===========================  ===============  ================================================  ==========
 ID  Unit  Kind     Line                         Operator         Tests                                             Result
@@ -179,9 +177,9 @@ ID  Unit  Kind     Line                         Operator         Tests          
 30  ras   data     stv_ras.sv:192               ne-to-eq         unit-snp                                          killed
 31  txs   control  stv_txs.sv:316               bitand-to-bitor  unit-txs-abt                                      killed
 34  mshr  data     stv_mshr_file.sv:305         plus-to-minus    unit-mshr                                         killed
-35  wb    control  stv_wb.sv:599                and-to-or        unit-mshr                                         not run
+35  wb    control  stv_wb.sv:599                and-to-or        unit-mshr                                         killed
 36  snp   data     stv_snp.sv:879               and-to-or        unit-snp                                          killed
-37  txs   data     stv_txs_first.sv:45          zeros-to-ones    unit-txs-abt inject_state_parity                  see text
+37  txs   data     stv_txs_first.sv:45          zeros-to-ones    unit-txs-abt inject_state_parity                  killed
 38  snp   control  stv_snp.sv:658               eq-to-ne         unit-snp                                          killed
 39  tag   control  stv_tag.sv:771               zeros-to-ones    unit-txs-abt                                      killed
 40  tag   data     stv_tag_victim.sv:34         false-to-true    unit-txs-abt                                      killed
