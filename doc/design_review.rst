@@ -357,8 +357,8 @@ failing case before it was fixed.
        runs in the allocation cycle.
      - ``make synth``, in which no path ends at ``fab_req_o`` and the worst
        path into ``u_fab`` has positive slack, and ``unit-mshr``,
-       ``formal-mshr``, ``miss_fill`` and ``perf_miss_bandwidth`` for the
-       behaviour
+       ``formal-mshr``, ``miss_fill`` and ``perf_miss_bandwidth`` (a listed
+       known failure) for the behaviour
    * - 12
      - The write enable, address and mask of the fill buffer's 12 macros
        were decoded from the RDAT input in the cycle of the beat.
@@ -436,7 +436,7 @@ failing case before it was fixed.
        no slot yet. The state words are still read in the answer cycle, so
        they carry every update of the acceptance cycle. Both naive versions
        (slots alone, and slots with registered state words) fail the test.
-     - ``unit-txs-abt`` (``victim meet``)
+     - ``unit-txs-abt`` (``test_victim_meet``)
    * - 18
      - Loads keep the bank of a store data buffer entry busy in every cycle
        while a whole-line read of the entry's line waits for its drain. The
@@ -780,7 +780,9 @@ failing case before it was fixed.
        REQ has been offered, poisons the beats not yet offered and sends the
        WB_FULL after its RSP_COMP (section 6.3 of the interface
        specification).
-     - ``unit-mshr`` (``marked_copy``, ``copy_marks``), ``copy_marked_line``
+     - ``unit-mshr`` (``marked_copy``, ``copy_marks``),
+       ``copy_marked_after_clean``, ``stress_marked_copies`` and
+       ``copy_marked_line`` (a listed known failure)
    * - 45
      - A double-bit error sits in a word of a dirty line, and a tracked store
        to another word of the line starts its clean copy. The copy leaves
