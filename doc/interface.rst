@@ -1226,6 +1226,12 @@ it.
        conflict table of section 5.3 then applies.
      - ``sibling_same_cycle``, ``pipe_sibling_store_forward``,
        ``pipe_plain_store_abort_load``
+   * - Plain stores of both threads to one word
+     - They take effect in the order in which they are performed (section
+       4.5). When both wait for one miss or install, that order is free.
+       Either way, every later load of either thread and the data that
+       leaves the L1 show the bytes of the store performed last.
+     - ``meet_c_plain_stores_one_word``
    * - A store data buffer write and loads on its bank
      - Loads go first. The buffer's bank read or write is granted without
        regard to the loads of its cycle. When a load reads the bank in that
@@ -1377,7 +1383,9 @@ it.
        copy's entry, and the copy is not sent if its REQ has not been
        offered. Otherwise its beats still to be offered are poisoned and the
        WB_FULL follows after its RSP_COMP, as the table of section 6.3 gives.
-     - ``copy_wait_flush`` (waiting copy), ``copy_marked_line``, ``unit-mshr``
+     - ``copy_wait_flush`` (waiting copy), ``copy_marked_after_clean``,
+       ``copy_marked_comp_race``, ``stress_marked_copies``,
+       ``copy_marked_line`` (a listed known failure), ``unit-mshr``
        (marked_copy, copy_marks)
    * - A store and a snoop of one line
      - A store performed before the snoop looks the line up is part of the
@@ -1449,6 +1457,16 @@ it.
        SRSP_ACK_DATA with every word poisoned and invalidates the line, for
        SNP_SHARED as well, and no flush of the line follows.
      - ``meet_a_snoop_marked``
+   * - A sibling access and the commit of the transaction that holds its
+       line
+     - Order is free. If the conflict is decided before the commit takes
+       effect, the transaction aborts with CONFLICT_SIB, TXEND returns
+       ABORTED and a sibling load returns the pre-transaction data.
+       Otherwise TXEND returns OK and a sibling load returns the committed
+       data. A sibling store is performed after either outcome, so its bytes
+       replace those of the transaction. The sibling never sees a mix of the
+       two images.
+     - ``meet_c_sibling_commit``, ``pipe_upgrade_install_sibling_load``
    * - A snoop in the same cycle as commit
      - Order is free. If the snoop's conflict is decided before the commit
        takes effect, TXEND returns ABORTED and the snoop sees the
@@ -1460,6 +1478,13 @@ it.
      - The snoop acts on the state the abort leaves. Its own conflict with the
        aborted transaction records no second cause.
      - ``meet_both_threads_abort``, ``meet_txabort_conflict``
+   * - A TX response and an abort of its thread
+     - A response that leaves in or after the cycle of the abort
+       notification returns ABORTED with the fields of the new abort. A
+       response that leaves before that cycle returns the status, depth and
+       last-abort fields from before the abort, as a tracked load does
+       (section 5.2).
+     - ``meet_c_tx_response_abort``
    * - Abort and commit of one thread in one cycle
      - The abort wins and TXEND returns ABORTED.
      - ``unit-txs-abt`` (test_commit_race)
@@ -1522,14 +1547,17 @@ it.
        copy-waiting entries are not written yet. A corrected word is written
        back as for any line. An uncorrectable word aborts the owner with ECC
        as for any W line, and the abort then keeps the line valid and dirty as
-       in the abort row above.
-     - No test
+       in the abort row above. That word is never returned as good data
+       afterwards. A later load of it returns LD_POISON, and the line leaves
+       with the word poisoned.
+     - ``meet_c_scrub_copy_pending``
    * - A state-word error mark and a copy-pending line
      - The mark rolls both threads back, which drops the copy-waiting entries
        and the waiting request. The mark is not held in the state word, so an
        upset never hides it. The line then leaves only as the poisoned WB_FULL
        (section 9.2).
-     - ``copy_wait_flush`` (state parity rounds), ``copy_marked_line``
+     - ``copy_wait_flush`` (state parity rounds), ``stress_marked_copies``,
+       ``copy_marked_line`` (a listed known failure)
    * - Reset and a copy-pending line
      - Reset clears the copy requests, the copy-waiting entries and the
        mark with every line of the cache. No copy of the line leaves after
@@ -1654,6 +1682,13 @@ it.
        generation is taken and the other is dropped. An answer in the cycle of
        the second timeout is taken and nothing is logged as fatal.
      - ``fabric_read_answer_timeout_edges``, ``fabric_resend_comp_boundary``
+   * - A write of FAB_TIMEOUT while requests are outstanding
+     - A running timer is judged by the new value from the second cycle
+       after the write, counted from the cycle in which its request left
+       (section 7.6). A request that is already past the new value times
+       out in that second cycle. A value of 0 stops every running timer, so
+       an answer that arrives later completes its request with no resend.
+     - ``meet_c_timeout_write`` (a listed known failure)
    * - Error events of several units in one cycle
      - The log captures one and counts the others as overflow, and each
        counter steps by the number of its events (section 9.5).
