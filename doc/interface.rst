@@ -1424,9 +1424,11 @@ it.
    * - An eviction and a snoop of the victim line
      - The snoop's action waits until the install has moved the line out, and
        then answers from where the line went (section 7.4). A dirty victim
-       answers from the writeback buffer and a clean one as not held. A W
-       victim is given in the next row.
-     - ``unit-snp`` (test_mshr_lock)
+       answers from the writeback buffer and a clean one as not held. A
+       victim with R set is found in the line or in the signatures, so an
+       SNP_INV aborts its readers at every timing. A W victim is given in the
+       next row.
+     - ``meet_c_read_eviction_snoop``, ``unit-snp`` (test_mshr_lock)
    * - A W-line eviction racing an incoming invalidate
      - The snoop finds the line in the L1 or in the victim buffer and aborts
        its owner (CONFLICT_EXT), or gets SRSP_RETRY inside a RETRY window. The

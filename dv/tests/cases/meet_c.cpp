@@ -560,3 +560,110 @@ STV_TEST(meet_c_scrub_copy_pending) {
   }
   env.apb_write(reg::kCtrl, reg::kCtrlReset);
 }
+
+// =============================================================================
+// Read-set eviction and an invalidating snoop
+// =============================================================================
+// Thread 0 reads dirty line R in a transaction and then reads further lines
+// of R's set until R is evicted as WB_KEEP_SHARED. The further lines are read
+// in the transaction too, because R stayed while the others were untracked. An
+// SNP_INV of R arrives a swept number of cycles around the cycle in which
+// that eviction was seen in a first round with no snoop. Wherever R is at the
+// snoop, in the L1, in the writeback buffer or only in the signature, the
+// snoop must abort thread 0, and memory must end with R's data.
+STV_TEST(meet_c_read_eviction_snoop) {
+  constexpr int kFill = 12;
+  bring_up(env);
+  env.home.config().latency_min = 20;
+  env.home.config().latency_max = 20;
+  FabricLog fabric(env);
+  Notes notes(env);
+  std::vector<std::pair<uint64_t, int>> answers;
+  const auto previous = env.home.on_snoop_answered;
+  env.home.on_snoop_answered = [&](uint64_t c, const FabSnp& snp, int op) {
+    if (previous) previous(c, snp, op);
+    answers.push_back({c, op});
+  };
+
+  int evicting = -1;
+  int64_t lead = 0;
+  std::map<int, std::string> seen;
+  bool reached_before = false;
+  bool reached_after = false;
+  for (int round = 0; round <= 31 && !Log::get().stopped(); ++round) {
+    const bool calibrate = round == 0;
+    const int offset = round - 20;
+    const uint64_t r = kArea + 0x60000 + 0x40 * uint64_t(round);
+    const uint64_t value = 0x9900000000000000ull | uint64_t(round);
+
+    // R dirty, then in thread 0's read set
+    env.do_store(1, r, value);
+    env.do_tx(1, OP_TXSTAT);
+    env.wait_idle();
+    env.do_tx(0, OP_TXBEGIN);
+    env.do_load(0, r);
+    const uint64_t start = env.cycle();
+
+    // Fill the set, with the snoop around the eviction
+    uint64_t snooped = 0;
+    const size_t answered = answers.size();
+    for (int k = 1; k <= kFill; ++k) {
+      const uint64_t line = r + kSetStride * uint64_t(k);
+      if (calibrate || k != evicting) {
+        OpP load = env.do_load(0, line);
+        const SentReq* sent = fabric.last(REQ_WB_KEEP_SHARED, line_of(r));
+        if (calibrate && evicting < 0 && sent && sent->cycle >= start) {
+          evicting = k;
+          lead = int64_t(sent->cycle) - int64_t(load->accept_cycle);
+        }
+        continue;
+      }
+      OpP load = env.core.load(0, line);
+      env.run_until([&] { return load->accepted; }, 200, "the evicting load");
+      const uint64_t target = uint64_t(int64_t(load->accept_cycle) + lead + offset);
+      if (env.cycle() < target) env.run(target - env.cycle());
+      snooped = env.cycle();
+      env.home.send_snoop_to_l1(SNP_INV, line_of(r), snooped);
+      env.wait(load);
+    }
+    if (calibrate) {
+      const SentReq* sent = fabric.last(REQ_WB_KEEP_SHARED, line_of(r));
+      EXPECT(env, evicting > 0 && sent, "no load of the set evicted R as WB_KEEP_SHARED");
+      if (evicting <= 0 || !sent) return;
+      env.do_tx(0, OP_TXEND);
+      env.wait_idle();
+      continue;
+    }
+    if (!snooped) {
+      env.home.send_snoop_to_l1(SNP_INV, line_of(r), env.cycle());
+      snooped = env.cycle();
+    }
+    env.run_until([&] { return answers.size() > answered; }, 2000, "the snoop answer");
+    env.run_until([&] { return notes.count(0, start) > 0; }, 400, "the abort of thread 0");
+    OpP end = env.do_tx(0, OP_TXEND);
+    env.wait_idle();
+
+    // Where R was at the snoop
+    const SentReq* sent = fabric.last(REQ_WB_KEEP_SHARED, line_of(r));
+    const bool evicted = sent && sent->cycle >= start;
+    const int64_t distance = evicted ? int64_t(snooped) - int64_t(sent->cycle) : -1000;
+    seen[offset] = evicted ? std::to_string(distance) : "in";
+    reached_before |= !evicted;
+    reached_after |= evicted && distance > 0;
+    EXPECT(env, end->tx_rsp.status == TX_ABORTED && end->tx_rsp.cause == CAUSE_CONFLICT_EXT &&
+                    end->tx_rsp.conflict_addr == r && notes.count(0, start) == 1,
+           "offset %d (snoop minus eviction %lld): TXEND %s cause %s address 0x%llx with %d notes, one CONFLICT_EXT "
+           "abort at 0x%llx expected",
+           offset, (long long)distance, tx_status(end->tx_rsp.status), cause_name(end->tx_rsp.cause),
+           (unsigned long long)end->tx_rsp.conflict_addr, notes.count(0, start), (unsigned long long)r);
+    const uint64_t memory = env.home.memory(line_of(r)).word[0];
+    EXPECT(env, memory == value, "offset %d: memory holds 0x%llx for R, 0x%llx expected", offset,
+           (unsigned long long)memory, (unsigned long long)value);
+  }
+
+  env.home.on_snoop_answered = previous;
+  printf("meet_c_read_eviction_snoop: load %d evicts R, its WB_KEEP_SHARED %lld cycles after its acceptance\n",
+         evicting, (long long)lead);
+  print_sweep("meet_c_read_eviction_snoop: offset, snoop minus eviction REQ (in: R not evicted)", seen);
+  EXPECT(env, reached_before && reached_after, "the sweep did not reach both sides of the eviction");
+}
