@@ -1462,12 +1462,13 @@ it.
    * - A sibling access and the commit of the transaction that holds its
        line
      - Order is free. If the conflict is decided before the commit takes
-       effect, the transaction aborts with CONFLICT_SIB, TXEND returns
-       ABORTED and a sibling load returns the pre-transaction data.
-       Otherwise TXEND returns OK and a sibling load returns the committed
-       data. A sibling store is performed after either outcome, so its bytes
-       replace those of the transaction. The sibling never sees a mix of the
-       two images.
+       effect, the transaction aborts with CONFLICT_SIB and TXEND returns
+       ABORTED, and the sibling load, issued again after its LD_REPLAY,
+       returns the pre-transaction data. Otherwise TXEND returns OK and the
+       sibling load returns the committed data, at once or after an
+       LD_REPLAY. A sibling store is performed after either outcome, so its
+       bytes replace those of the transaction. The sibling never sees a mix
+       of the two images.
      - ``meet_c_sibling_commit``, ``pipe_upgrade_install_sibling_load``
    * - A snoop in the same cycle as commit
      - Order is free. If the snoop's conflict is decided before the commit
@@ -1483,7 +1484,7 @@ it.
    * - A TX response and an abort of its thread
      - A response that leaves in or after the cycle of the abort
        notification returns ABORTED with the fields of the new abort. A
-       response that leaves before that cycle returns the status, depth and
+       response that leaves before that cycle returns the status and the
        last-abort fields from before the abort, as a tracked load does
        (section 5.2).
      - ``meet_c_tx_response_abort``
