@@ -78,16 +78,19 @@ void print_sweep(const char* name, const std::map<int, std::string>& seen) {
 // =============================================================================
 // Thread 0 has written words 0 and 1 of line A. Thread 1 loads or stores
 // word 0 a swept number of cycles before or after thread 0's TXEND is
-// presented. Either the conflict aborts thread 0 or the commit comes first,
-// and the sibling must never see a mix of the two images.
+// presented, outside a transaction in the first two passes and inside one
+// in the last two. Either the conflict aborts thread 0 or the commit comes
+// first, and the sibling must never see a mix of the two images.
 STV_TEST(meet_c_sibling_commit) {
   bring_up(env);
   Notes notes(env);
-  std::map<int, std::string> seen[2];
-  int outcomes[2][2] = {{0, 0}, {0, 0}};
+  std::map<int, std::string> seen[4];
+  int outcomes[4][2] = {{0, 0}, {0, 0}, {0, 0}, {0, 0}};
+  const char* kPass[] = {"load", "store", "tracked load", "tracked store"};
 
-  for (int pass = 0; pass < 2 && !Log::get().stopped(); ++pass) {
-    const bool store = pass == 1;
+  for (int pass = 0; pass < 4 && !Log::get().stopped(); ++pass) {
+    const bool store = pass % 2 == 1;
+    const bool tracked = pass >= 2;
     for (int offset = -10; offset <= 8 && !Log::get().stopped(); ++offset) {
       const uint64_t a = kArea + 0x1000 * uint64_t(pass) + 0x40 * uint64_t(offset + 10);
       const uint64_t old0 = 0x1000 + uint64_t(offset + 10);
@@ -106,6 +109,7 @@ STV_TEST(meet_c_sibling_commit) {
       env.run(20);
 
       // Sibling access around the TXEND
+      if (tracked) env.do_tx(1, OP_TXBEGIN);
       const uint64_t start = env.cycle();
       OpP end, access;
       auto sibling_access = [&] {
@@ -122,8 +126,11 @@ STV_TEST(meet_c_sibling_commit) {
       }
       env.wait(end);
       env.wait(access);
-      env.do_tx(1, OP_TXSTAT);
+      OpP sibling_end = env.do_tx(1, tracked ? OP_TXEND : OP_TXSTAT);
       env.wait_idle();
+      EXPECT(env, sibling_end->tx_rsp.status == TX_OK, "%s at offset %d: thread 1's %s returned %s cause %s",
+             kPass[pass], offset, op_name(sibling_end->st.op), tx_status(sibling_end->tx_rsp.status),
+             cause_name(sibling_end->tx_rsp.cause));
 
       // One image or the other
       const bool committed = end->tx_rsp.status == TX_OK;
@@ -132,14 +139,14 @@ STV_TEST(meet_c_sibling_commit) {
       if (!committed)
         EXPECT(env, end->tx_rsp.cause == CAUSE_CONFLICT_SIB && notes.count(0, start) == 1,
                "%s at offset %d: TXEND returned ABORTED with %s and %d notes, CONFLICT_SIB and 1 note expected",
-               store ? "store" : "load", offset, cause_name(end->tx_rsp.cause), notes.count(0, start));
+               kPass[pass], offset, cause_name(end->tx_rsp.cause), notes.count(0, start));
       else
         EXPECT(env, notes.count(0, start) == 0, "%s at offset %d: TXEND returned OK after an abort note",
-               store ? "store" : "load", offset);
+               kPass[pass], offset);
       if (!store) {
         const uint64_t want = committed ? new0 : old0;
         EXPECT(env, access->ld_rsp.status == LD_OK && access->ld_rsp.data == want,
-               "load at offset %d: %s 0x%llx with TXEND %s, 0x%llx expected", offset,
+               "%s at offset %d: %s 0x%llx with TXEND %s, 0x%llx expected", kPass[pass], offset,
                status_name(access->ld_rsp.status), (unsigned long long)access->ld_rsp.data,
                tx_status(end->tx_rsp.status), (unsigned long long)want);
       }
@@ -149,17 +156,20 @@ STV_TEST(meet_c_sibling_commit) {
       const uint64_t want1 = committed ? new1 : old1;
       EXPECT(env, word0->ld_rsp.data == want0 && word1->ld_rsp.data == want1,
              "%s at offset %d: words 0x%llx 0x%llx after TXEND %s, 0x%llx 0x%llx expected",
-             store ? "store" : "load", offset, (unsigned long long)word0->ld_rsp.data,
+             kPass[pass], offset, (unsigned long long)word0->ld_rsp.data,
              (unsigned long long)word1->ld_rsp.data, tx_status(end->tx_rsp.status), (unsigned long long)want0,
              (unsigned long long)want1);
     }
   }
 
-  print_sweep("meet_c_sibling_commit: load offset to TXEND (A aborted, C committed)", seen[0]);
-  print_sweep("meet_c_sibling_commit: store offset to TXEND (A aborted, C committed)", seen[1]);
-  for (int pass = 0; pass < 2; ++pass)
+  for (int pass = 0; pass < 4; ++pass) {
+    const std::string title =
+        std::string("meet_c_sibling_commit: ") + kPass[pass] + " offset to TXEND (A aborted, C committed)";
+    print_sweep(title.c_str(), seen[pass]);
+  }
+  for (int pass = 0; pass < 4; ++pass)
     EXPECT(env, outcomes[pass][0] > 0 && outcomes[pass][1] > 0, "the %s sweep never crossed the commit",
-           pass ? "store" : "load");
+           kPass[pass]);
 }
 
 // =============================================================================
