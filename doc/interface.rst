@@ -1661,7 +1661,9 @@ it.
        (thread 0 after reset), and the other waits until the TOKEN_REL of
        the first has been answered.
      - ``meet_b_both_escalate``, ``model_token_release_resend``, ``unit-txs-abt``
-       (test_escalation). The order after reset has no test.
+       (test_escalation). The order after reset cannot be reached at the
+       ports, because both threads wait only behind the release of a token
+       that was granted after the reset.
    * - An escalating TXBEGIN and snoops or answers while it waits
      - The thread stays idle until the grant, so snoops and sibling accesses
        meet nothing of it and no RETRY window runs. An answer on the token id
