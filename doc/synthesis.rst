@@ -891,14 +891,11 @@ delay than the block does.
 -----------
 
 The netlist of this section was written by one run of ``make synth-layout``
-at ``NUM_CORES`` 2, on a machine shared with three unit layouts and other
-builds. It was made from the RTL before the bank scheduler's install bound,
-the poison write-back of whole-line reads, the clean-copy cancel on a
-state-word mark, the line-naming store wakes, the generation rule of resent
-ids and the reset of the RAM wrappers' control flops were added, and it has
-not been repeated since. The runs of sections 5.2 and 5.3 used the same RTL. Its figures are given in the following table.
-Section 3 gives an earlier run on older RTL. The summary ends with
-``FAIL synth``, because the WC setup slack after buffering is negative.
+at ``NUM_CORES`` 1 on the RTL of the second round of timing work, on a
+machine shared with four unit layouts and simulation builds. The runs of
+sections 5.2 and 5.3 used the same netlist. Its figures are given in the
+following table. The summary ends with ``PASS synth``, because the setup
+slack after buffering is positive at both corners.
 
 .. list-table::
    :header-rows: 1
@@ -907,104 +904,92 @@ Section 3 gives an earlier run on older RTL. The summary ends with
    * - Figure
      - Value
    * - Standard cells
-     - 313,463
+     - 332,989
    * - Area, cells and macros
-     - 44,650 um²
-   * - Flops without reset
-     - 16,726
-   * - Flops with asynchronous reset
-     - 9,203
+     - 47,437 um²
    * - Macros
      - 45 ``fakeram_32x46``, 41 ``fakeregfile_32x46``
    * - Setup slack, mapped netlist, WC and BC
      - −7,920.2 ps and −1,430.4 ps
    * - Setup slack after buffering, WC and BC
-     - −1,224.0 ps and +491.3 ps
+     - +31.6 ps and +529.7 ps
    * - Reset net setup slack, WC and BC
-     - −51,786.9 ps and −20,777.3 ps
+     - −68,981.6 ps and −27,971.0 ps
    * - Wall time, synthesis and timing
-     - 34 min, of which 25 min in yosys
+     - 37 min, of which 20 min in yosys
    * - Peak memory
-     - 0.9 GB in yosys, 1.6 GB in the timing step
+     - 1.0 GB in yosys
+
+The reset net figure is that of the unbuffered synchronized reset, which
+the layout flow buffers as a tree. The ten worst endpoints at WC, all
+between +31.6 and +36.5 ps, run from ``commit_q`` of the second thread in
+``stv_abt`` to the registered victim answer ``victim_rsp_o`` of ``stv_tag``.
 
 Cells per unit are summed over the kept modules of ``synth_stat.txt`` and
 given in the following table, with the worst WC setup path after buffering
-into each top-level instance. The area includes the macros of the unit.
+into each top-level instance. The top level's own logic is 279 cells.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 10 10 12 50
+   :widths: 18 10 12 60
 
    * - Instance
      - Cells
-     - Area (um²)
      - Slack WC (ps)
      - From, to
    * - ``u_data``
-     - 77,861
-     - 11,576
-     - −1,084.1
-     - ``u_req.gen_load[0].u_load/hold_q`` to ``gen_fix[0].u_fix/wb_code_o``
+     - 72,622
+     - +419.2
+     - tag copy macro read to the write data of a bank macro
    * - ``u_req``
-     - 43,423
-     - 5,137
-     - −476.3
-     - ``u_req.gen_load[0].u_load/hold_q`` to ``u_sdb/older_q``
-   * - ``u_sig``
-     - 41,737
-     - 6,175
-     - −862.3
-     - tag copy macro read to ``u_signature/sig_q``
+     - 56,593
+     - +500.9
+     - ``u_mshr/u_file/state_q`` to ``u_sdb/check_q``
    * - ``u_mshr``
-     - 37,660
-     - 5,712
-     - −880.4
-     - ``u_req.gen_load[0].u_load/hold_q`` to ``u_install/u_seq/state_q``
-   * - ``u_fab``
-     - 24,004
-     - 3,012
-     - +426.7
-     - ``u_mshr/u_install/inst_valid_o`` to ``u_track/timer_q``
-   * - ``u_wb``
-     - 22,577
-     - 3,802
-     - +111.9
-     - ``u_mshr/u_file/state_q`` to ``superseded_q``
+     - 42,809
+     - +260.5
+     - ``commit_q`` of ``stv_abt`` to ``u_install/u_wake.store_line_o``
+   * - ``u_sig``
+     - 40,442
+     - +592.6
+     - ``u_store/inflight_s2_o`` to ``u_signature/test_hit_q``
    * - ``u_txs``
-     - 20,319
-     - 2,351
-     - −649.4
-     - tag copy macro read to ``u_capacity.count_q``
+     - 26,943
+     - +205.0
+     - ``commit_q`` of ``stv_abt`` to ``parity_next_q``
+   * - ``u_fab``
+     - 26,340
+     - +524.3
+     - ``u_track/resend_pend_q`` to ``u_track/timer_q``
+   * - ``u_wb``
+     - 19,717
+     - +671.8
+     - ``u_mshr/u_file/state_q`` to ``spec_writer_q``
    * - ``u_tag``
-     - 17,697
-     - 3,388
-     - −289.1
-     - ``u_mshr/u_file/state_q`` to the tag copy macro write data
+     - 18,568
+     - +31.6
+     - ``commit_q`` of ``stv_abt`` to ``victim_rsp_o``
    * - ``u_ras``
-     - 13,949
-     - 1,775
-     - −1,224.0
-     - ``u_mshr/u_file/state_q`` to ``u_counters/step_q``
+     - 13,945
+     - +159.7
+     - ``apb_req_i`` to ``log_overflow_q``
    * - ``u_snp``
-     - 8,972
-     - 1,100
-     - +896.1
+     - 9,809
+     - +941.1
      - tag copy macro read to ``pending_q``
    * - ``u_abt``
-     - 4,960
-     - 585
-     - −603.0
-     - tag copy macro read to ``gen_thread[1].u_thread/rsp_o``
+     - 4,922
+     - +860.8
+     - ``u_sig/pending_q`` to ``rsp_o`` of the second thread
    * - top
-     - 304
-     - 40
-     - −416.1
-     - tag copy macro read to ``u_abt.u_token.state_q``
+     - 279
+     - +142.0
+     - ``apb_req_i`` to ``apb_rsp_o``
 
-Within ``u_req`` the worst paths at WC end at ``u_sdb`` (−476.3 ps), the
-store pipe (+99.3 ps), the load pipes (+443.5 ps) and the miss table
-(+613.2 ps). At BC every instance has positive slack, and the worst path
-runs from ``apb_req_i`` to ``apb_rsp_o``.
+At BC every instance has positive slack, and the worst path runs from
+``apb_req_i`` to ``apb_rsp_o`` (+529.7 ps). ``u_mshr`` and ``u_sig`` are
+above 40,000 cells at the layout configuration, as ``u_data`` and ``u_req``
+are.
 
 5.2 Reset and first miss
 ------------------------
@@ -1030,8 +1015,9 @@ that it checks that every valid, ready and credit output, PREADY, PSLVERR and
   with the id of the request.
 * A 4-byte load of the installed line returns three cycles after acceptance.
 
-The results on the RTL of section 5.1 are given in the following table. On the RTL
-of an earlier revision the load miss was answered after 15 cycles.
+The results on the netlist of section 5.1 are given in the following table.
+On the netlist of an earlier round the load miss was answered after 18
+cycles.
 
 .. list-table::
    :header-rows: 1
@@ -1040,12 +1026,12 @@ of an earlier revision the load miss was answered after 15 cycles.
    * - Run
      - Result
    * - ``make gate``
-     - Pass, in 4 minutes with 3.6 GB peak memory. No control output unknown
-       from reset onwards. The load miss was answered 18 cycles after
-       acceptance and the hit 3 cycles after.
+     - Pass, in 4 minutes. No control output unknown from reset onwards. The
+       load miss was answered 21 cycles after acceptance and the hit 3
+       cycles after.
    * - ``make gate-rtl``
-     - Pass, on the RTL of the layout configuration, with the same cycle
-       counts, in 5 minutes with 1.9 GB peak memory.
+     - Not repeated on this RTL. On the RTL of the earlier round it passed
+       with the cycle counts of ``make gate``.
 
 5.3 Harness tests on the netlist
 --------------------------------
