@@ -250,6 +250,13 @@ register in that cycle when the register is empty, and the REQ competes for the
 channel at once, so the holding register adds no cycle to a miss. A waiting MSHR is searched again in a cycle
 without a new MSHR, or after a new one took the search from it, in rotating
 order picked one cycle ahead, and its request waits for the writeback's
+RSP_COMP. The poll takes the search in at least every other cycle and visits
+the waiting MSHRs in turn, so every waiting MSHR is searched at least once in
+every 2 × Mshrs cycles, however long the other writebacks stay open. The
+search finds a line gone two cycles after the RSP_COMP of its writeback reaches
+the L1, and the REQ leaves stv_mshr two cycles after that search when no older
+request waits. The REQ of a waiting miss therefore leaves no later than
+2 × Mshrs + 3 cycles (35 at the default configuration) after its writeback's
 RSP_COMP. The line moves to the 2-line install buffer when the
 last data beat lands. The MSHR of
 a fill stays busy until its install has a victim way, so an install refused a

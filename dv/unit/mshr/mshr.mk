@@ -12,7 +12,7 @@ MSHR_VFLAGS    := --binary --timing --timescale 1ns/1ps --assert -Wall -Wno-fata
                   --x-assign unique --x-initial unique --output-split 5000 --output-split-cfuncs 500 \
                   -Idv/unit/mshr -CFLAGS -O1
 MSHR_RUNFLAGS  := +verilator+rand+reset+2
-MSHR_TESTS     := coalesce full store_join upgrade_data wb_wait wb_poll_busy tracked retry resend timeout reset \
+MSHR_TESTS     := coalesce full store_join upgrade_data wb_wait wb_poll_busy wb_poll_rotate tracked retry resend timeout reset \
                   wb_fair id_rest rest_new_miss reset_start upgrade_lost upgrade_meets_invalidate \
                   random random_tx random_vb random_rate
 # The random tests, and the directed ones whose stimulus is the flops' random

@@ -346,9 +346,13 @@ module tb_mshr;
       .err_o               (fab_err)
   );
 
-  // The victim-buffer drain port is idle here
-  assign wb_alloc_valid[1] = 1'b0;
-  assign wb_alloc[1]       = '0;
+  // Victim-buffer drains offered by a directed check
+  logic      drain_valid;
+  wb_alloc_t drain_alloc;
+  wb_alloc_t drain_queue [$];
+
+  assign wb_alloc_valid[1] = drain_valid;
+  assign wb_alloc[1]       = drain_alloc;
 
   // Writebacks held open by a directed check
   logic       [1:0] wb_hold_valid;
@@ -598,6 +602,7 @@ module tb_mshr;
   // victim line, and counts of line updates and RD_UNIQUE requests
   bit          hold_answers;
   line_addr_t  held_line;
+  bit          comp_held       [line_addr_t];
   bit          prefer_victim;
   line_addr_t  victim_line;
   int          updates_seen;
@@ -640,6 +645,12 @@ module tb_mshr;
   bit    line_rd_pending;
   int    load_id_next[Threads];
   int    directed_step;
+
+  // Writeback COMPs of the lines in comp_held wait until a check frees them
+  function automatic bit wb_comp_held(answer_t answer);
+    return int'(answer.id) >= FabIdWbBase && int'(answer.id) < FabIdWbBase + Cfg.WbEntries &&
+        comp_held.exists(answer.addr);
+  endfunction
 
   function automatic void drive_cycle();
     // Pipes: misses planned in the previous cycle
@@ -716,7 +727,8 @@ module tb_mshr;
     fab_rdat_valid  = 1'b0;
     fab_rdat        = '0;
     foreach (answers[i]) begin
-      if (answers[i].due <= cycle && !(hold_answers && answers[i].addr == held_line)) begin
+      if (answers[i].due <= cycle && !(hold_answers && answers[i].addr == held_line) &&
+          !wb_comp_held(answers[i])) begin
         if (answers[i].data && !fab_rdat_valid) begin
           line_data_t data = mem_get(answers[i].addr);
           fab_rdat_valid     = 1'b1;
@@ -746,6 +758,10 @@ module tb_mshr;
     end
 
     thread_state = ts;
+
+    // Victim-buffer drains
+    drain_valid = drain_queue.size() != 0;
+    drain_alloc = drain_valid ? drain_queue[0] : '0;
 
     // Snoop lookups and reads of the writeback buffer at random
     snp_lookup_valid = stimulus_on && chance(100);
@@ -1148,6 +1164,9 @@ module tb_mshr;
         wb_spec.delete(wb_expect_addr[id]);
         wb_expect_addr.delete(id);
       end
+    end
+    if (drain_valid && wb_alloc_ready[1]) begin
+      void'(drain_queue.pop_front());
     end
     if (wb_alloc_valid[0] && wb_alloc_ready[0]) begin
       wb_live[wb_alloc[0].addr] = wb_alloc[0].data;
@@ -1947,6 +1966,8 @@ module tb_mshr;
     srsp              = '0;
     sdat_valid        = 1'b0;
     sdat              = '0;
+    drain_valid       = 1'b0;
+    drain_alloc       = '0;
   endfunction
 
   // rst_n starts from a random value. It is raised first so that its fall
@@ -2366,6 +2387,107 @@ module tb_mshr;
     wait_idle(5000);
   endtask
 
+  // Three MSHRs wait on writebacks of their lines in the buffer. One
+  // writeback is answered while the other two stay open, and its line must be
+  // requested within the bound for a waiting miss. Each round answers a
+  // different one of the three, so that the answered MSHR is not always the
+  // one that the poll reaches next.
+  localparam int unsigned WaitLines = 3;
+  // Bound from a writeback's RSP_COMP to the REQ of a miss that waits on it
+  localparam int unsigned WaitReqBound = 2 * Cfg.Mshrs + 3;
+
+  task automatic test_wb_poll_rotate();
+    for (int unsigned round = 0; round < WaitLines; round++) begin
+      line_addr_t lines   [WaitLines];
+      line_addr_t answered;
+      int         answered_id;
+      int         index;
+      int         start;
+      int         comp_at;
+      int         sent_at;
+
+      // Writebacks of three lines, their COMPs held
+      for (int unsigned k = 0; k < WaitLines; k++) begin
+        wb_alloc_t alloc;
+        lines[k]            = pool_line(60 + WaitLines * round + k);
+        comp_held[lines[k]] = 1'b1;
+        alloc               = '0;
+        alloc.kind          = WB_KIND_FULL;
+        alloc.addr          = lines[k];
+        alloc.data          = random_line();
+        drain_queue.push_back(alloc);
+      end
+      start = cycle;
+      while (!(wb_open.exists(lines[0]) && wb_open.exists(lines[1]) && wb_open.exists(lines[2])) &&
+             cycle - start < 500) begin
+        one_cycle();
+      end
+      if (drain_queue.size() != 0 || wb_open.size() != WaitLines) begin
+        fail("wb_poll_rotate: writebacks not sent");
+        return;
+      end
+
+      // Misses to the three lines
+      plan_load(0, 0, lines[0], 1'b0);
+      plan_load(1, 1, lines[1], 1'b0);
+      issue();
+      if (!(miss_accept[0] && miss_accept[1])) fail("wb_poll_rotate: first two misses refused");
+      plan_load(0, 0, lines[2], 1'b0);
+      issue();
+      if (!miss_accept[0]) fail("wb_poll_rotate: third miss refused");
+      one_cycle();
+      if ($countones(u_mshr.u_file.waiting) != WaitLines) begin
+        fail($sformatf("wb_poll_rotate: %0d MSHRs waiting, expected %0d",
+                       $countones(u_mshr.u_file.waiting), WaitLines));
+      end
+
+      // One writeback answered, two held
+      run_cycles(ShortHold);
+      answered    = lines[round];
+      answered_id = wb_open[answered];
+      index       = -1;
+      for (int unsigned m = 0; m < Cfg.Mshrs; m++) begin
+        if (u_mshr.u_file.valid[m] && u_mshr.u_file.addr_q[m] == answered) index = int'(m);
+      end
+      comp_held.delete(answered);
+      comp_at = -1;
+      sent_at = -1;
+      start   = cycle;
+      while (cycle - start < int'(LongHold)) begin
+        one_cycle();
+        if (fab_rsp_valid && fab_rsp.op == RSP_COMP && int'(fab_rsp.id) == answered_id &&
+            comp_at < 0) begin
+          comp_at = cycle;
+        end
+        if (mshr_req_valid && mshr_req_ready && mshr_req.addr == answered && sent_at < 0) begin
+          sent_at = cycle;
+        end
+        for (int unsigned k = 0; k < WaitLines; k++) begin
+          if (k != round && mshr_req_valid && mshr_req.addr == lines[k]) begin
+            fail("wb_poll_rotate: request for a line whose writeback is open");
+          end
+        end
+      end
+      if (comp_at < 0) begin
+        fail($sformatf("wb_poll_rotate: writeback of %h not answered", answered));
+      end else if (sent_at < 0 || sent_at - comp_at > int'(WaitReqBound)) begin
+        fail($sformatf(
+             "wb_poll_rotate: line %h of MSHR %0d not requested within %0d cycles of its COMP",
+             answered,
+             index,
+             WaitReqBound
+             ));
+      end else begin
+        $display("wb_poll_rotate: line %h of MSHR %0d requested %0d cycles after its COMP",
+                 answered, index, sent_at - comp_at);
+      end
+
+      // Release and drain
+      comp_held.delete();
+      wait_idle(5000);
+    end
+  endtask
+
   // The reset checks of reset_all, then one miss. The make file runs this case
   // at several simulator seeds, because the flops' start values are its stimulus.
   task automatic test_reset_start();
@@ -2500,6 +2622,8 @@ module tb_mshr;
     dataless_grant.delete();
     dropped.delete();
     wb_allocated.delete();
+    comp_held.delete();
+    drain_queue.delete();
     install_cycle.delete();
     line_writes.delete();
     wb_live.delete();
@@ -3085,6 +3209,7 @@ module tb_mshr;
       "upgrade_data": test_upgrade_data();
       "wb_wait": test_wb_wait();
       "wb_poll_busy": test_wb_poll_busy();
+      "wb_poll_rotate": test_wb_poll_rotate();
       "reset_start": test_reset_start();
       "upgrade_lost": test_upgrade_lost();
       "tracked": test_tracked();
