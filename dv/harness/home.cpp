@@ -533,6 +533,7 @@ void HomeNode::credit_step(DutInputs& in, uint64_t cycle) {
     if (l1_in_reset_ || !cleanup_done_) continue;
     if (cycle < stall_until_[ch]) continue;
     if (ch == 0 && cfg_.hold_req_credits) continue;
+    if (ch == 1 && cfg_.hold_wdat_credits) continue;
     if (cfg_.credit_stall > 0 && rng_.chance(cfg_.credit_stall)) {
       stall_until_[ch] = cycle + uint64_t(rng_.range(1, cfg_.stall_max));
       continue;

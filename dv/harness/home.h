@@ -54,6 +54,9 @@ struct HomeConfig {
   // No REQ credit is returned to the L1 while set, so a timeout resend can be
   // kept from leaving
   bool hold_req_credits = false;
+  // No WDAT credit is returned to the L1 while set, so writeback beats can be
+  // kept from leaving once the L1 has spent the credits it holds
+  bool hold_wdat_credits = false;
 };
 
 // What a directed test does with one answer to the L1
@@ -99,6 +102,8 @@ class HomeNode {
   bool l1_quiet() const;
   std::string describe_busy() const;
   int token_holder() const { return token_holder_; }
+  // Credits the L1 holds on a channel (0 REQ, 1 WDAT, 2 SRSP)
+  int l1_credits(int channel) const { return l1_credits_[channel]; }
 
   // Answers to the L1 held back or lost by a directed test. The rule sees the
   // id, the opcode of the request on that id and whether the answer repeats

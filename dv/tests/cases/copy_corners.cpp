@@ -1,6 +1,7 @@
 // =============================================================================
 // copy_corners.cpp : clean copies meeting aborts, errors and evictions
 // =============================================================================
+#include <functional>
 #include <vector>
 
 #include "copy_steps.h"
@@ -18,6 +19,7 @@ constexpr uint64_t kEvictBase = 0x80500000ull;
 constexpr uint64_t kRaceBase = 0x803f0000ull;
 constexpr int kPoisonWord = 3;
 constexpr uint64_t kStoreWritten = 3;
+constexpr uint64_t kSpareOffset = 0x4000;
 constexpr int kAbortDelays[] = {0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 14, 16, 20, 24, 32, 48};
 constexpr int kWaitDelays[] = {0, 1, 2, 4, 8, 16, 40, 100};
 constexpr int kReleaseDelays[] = {0, 1, 2, 4, 8, 16, 32, 64, 128, 256};
@@ -80,6 +82,19 @@ void check_next_transaction(Env& env, int thread, uint64_t line, uint64_t value,
   EXPECT(env, !end->done || end->tx_rsp.status == TX_OK, "round %d: the next transaction of thread %d ended with %d",
          round, thread, end->tx_rsp.status);
 }
+
+// Snoop data of dirty lines from `base` spends every WDAT credit that the L1
+// holds, and the home node returns none until release_wdat_credits
+bool spend_wdat_credits(Env& env, uint64_t base, uint64_t tag) {
+  const int lines = (env.home.config().wdat_credits + 1) / 2;
+  for (int k = 0; k < lines; ++k) make_dirty(env, base + kLineBytes * uint64_t(k), tag | 0x80 | uint64_t(k));
+  env.home.config().hold_wdat_credits = true;
+  for (int k = 0; k < lines; ++k)
+    env.home.send_snoop_to_l1(SNP_INV, line_of(base + kLineBytes * uint64_t(k)), env.cycle());
+  return env.run_until([&] { return env.home.l1_credits(1) == 0; }, 400, "the L1's WDAT credits spent");
+}
+
+void release_wdat_credits(Env& env) { env.home.config().hold_wdat_credits = false; }
 
 // Sixteen dirty lines, one per set from `base`, whose copies for thread 0
 // take every writeback entry while their RSP_COMP is held
@@ -284,7 +299,10 @@ STV_TEST(copy_data_error) {
 // so the flash finds the upset and marks Y. Once marked, Y
 // must leave only as a WB_FULL with every word poisoned, and a copy sent
 // before the mark is a writeback of its own. The mark is taken to be the
-// cycle of the TXABORT response or of the abort note.
+// cycle of the TXABORT response or of the abort note. In the second pass the
+// L1 spends its WDAT credits on snoop data of two other dirty lines, and the
+// home node returns them only with thread 1's abort note, so the copy's last
+// beat leaves after the mark while its RSP_COMP is still outstanding.
 STV_TEST(copy_marked_line) {
   bring_up(env);
   PortWatch watch(env);
@@ -300,6 +318,18 @@ STV_TEST(copy_marked_line) {
   int elsewhere = 0;
   int unmarked = 0;
 
+  // WDAT credits back with the abort note
+  bool beats_held = false;
+  OpP abort;
+  const std::function<void(uint64_t)> log_cycle = watch.each_cycle;
+  watch.each_cycle = [&](uint64_t c) {
+    log_cycle(c);
+    if (beats_held && (env.ref.thread(1).doomed || (abort && abort->done))) {
+      release_wdat_credits(env);
+      beats_held = false;
+    }
+  };
+
   for (int pass : {kAtRead, kAtNext, kSnoop}) {
     for (int delay : kAbortDelays) {
       if (Log::get().stopped()) break;
@@ -309,6 +339,11 @@ STV_TEST(copy_marked_line) {
       make_dirty(env, y, tag);
       env.apb_write(reg::kErrStatus, 1);
       const uint32_t parity0 = read(env, reg::cnt_err(reg::kStateParity));
+      abort = nullptr;
+      if (pass == kAtNext) {
+        if (!spend_wdat_credits(env, y + kSpareOffset, tag)) return;
+        beats_held = true;
+      }
 
       // R1 on Y, with the flip on that update or on the next one
       env.do_tx(1, OP_TXBEGIN);
@@ -340,7 +375,7 @@ STV_TEST(copy_marked_line) {
         env.run_until([&] { return env.ref.thread(1).doomed; }, 400, "the abort by the snoop of Z");
         mark = env.ref.thread(1).doom_cycle;
       }
-      OpP abort = env.core.txop(1, OP_TXABORT);
+      abort = env.core.txop(1, OP_TXABORT);
       env.wait(abort, 4000);
       if (mark == 0) mark = abort->done_cycle;
       env.run(200);
@@ -373,10 +408,11 @@ STV_TEST(copy_marked_line) {
       // the transaction at once. Either mark counts if the copy's data was
       // still to leave.
       under_way += marked && copy && copy->written >= mark;
-      printf("copy_marked_line: round %2d %-12s delay %2d: %s (log 0x%llx), mark %llu, WB_KEEP_EXCL %llu to %llu, "
-             "WB_FULL %llu poison 0x%02x\n",
+      printf("copy_marked_line: round %2d %-12s delay %2d: %s (log 0x%llx), mark %llu, WB_KEEP_EXCL %llu to %llu "
+             "poison 0x%02x answered %llu, WB_FULL %llu poison 0x%02x\n",
              round, kPass[pass], delay, where, (unsigned long long)logged, (unsigned long long)mark,
              copy ? (unsigned long long)copy->sent : 0ull, copy ? (unsigned long long)copy->written : 0ull,
+             copy ? copy->data.poison : 0, copy ? (unsigned long long)copy->answered : 0ull,
              full ? (unsigned long long)full->sent : 0ull, full ? full->data.poison : 0);
 
       // Once marked, only a poisoned WB_FULL

@@ -221,4 +221,3 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 17. A store data buffer entry that a rollback drops in the cycle in which its bank write is issued is still written, one cycle later if the write was posted. The line is invalid from the rollback flash on and no install can reuse its way within those cycles, so the write is judged harmless, but no test aims at it.
 18. The line lock of an UPGRADE rises in the cycle after the upgrade starts and is not held back by a snoop's set lock, so a snoop can be planned in the cycle before the lock rises, as it could before the lock interlock between `stv_snp` and `stv_mshr` was registered. This was not analysed further and no test aims at it.
 19. A refused install asks again for a victim after three and four cycles in turn, which `install_held_ways` needs, because a fixed three-cycle retry stayed in step with a stream of partial stores to the set. That the alternating retry breaks every such lock-step is shown only by that test, not proved. A victim request that meets a snoop lookup in `stv_tag` gets no answer and costs the install one such retry. Its share of the miss figures of known issue 1 was not measured on its own.
-20. `copy_marked_line` no longer reaches its case on the RTL of this round. Its stimulus marks Y three to six cycles after the copy's last beat, because the copy now takes the line earlier relative to the store and the copy's interlock replays the marking read, so no round marks the line between the copy's REQ and its last beat. The case, a line marked after every beat of its copy has left while the RSP_COMP is outstanding, is covered by `copy_marked_comp_race` and by the unit case CASE_COMP_MEET of `make unit-mshr`. The test stays in the suite as a known failure until its stimulus is retuned, for example by holding back the copy's WDAT beats.

@@ -45,14 +45,3 @@ of every port event and every failure instead of the first.
    breaks rule 1 of section 4.7, which requires the core to wait for the
    TXEND response before it presents the loads that follow, so the L1 is
    within its specification here.
-
-4. copy_marked_line no longer reaches its case.
-   Stimulus: seed 11, every round of the read-after pass (for example round
-   19, delay 0: store accepted in 7180, read of Y in 7192, copy REQ in 7194
-   with its beats in 7196 and 7197, the read replayed by the copy's
-   interlock and its flipped R1 update dooming the thread in 7200).
-   Expected: at least one round marks Y between the copy's REQ and its last
-   beat.
-   Seen: every mark falls three to six cycles after the last beat, so the
-   test stops with "no round marked Y before its copy had sent its data".
-   No copy is sent after a mark, and no rule of the specification is broken.
