@@ -1292,3 +1292,13 @@ failing case before it was fixed.
        tests.
      - ``random_agents8``, ``random_crowd``, ``stress_held_sets``,
        ``random_agents4_b`` (seed 11)
+   * - 86
+     - A FAB_TIMEOUT write while a read is outstanding reached the read's
+       timer one cycle before the second cycle after the write that the
+       register section gives, because the timer compares look one cycle
+       ahead of the timers. A read already past the new value was resent
+       one cycle early.
+     - low
+     - The value passes through one more flop in the fabric tracker before
+       the limits are formed.
+     - ``meet_c_timeout_write``

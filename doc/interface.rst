@@ -1693,7 +1693,7 @@ it.
        (section 7.6). A request that is already past the new value times
        out in that second cycle. A value of 0 stops every running timer, so
        an answer that arrives later completes its request with no resend.
-     - ``meet_c_timeout_write`` (a listed known failure)
+     - ``meet_c_timeout_write``
    * - Error events of several units in one cycle
      - The log captures one and counts the others as overflow, and each
        counter steps by the number of its events (section 9.5).

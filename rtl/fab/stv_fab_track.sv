@@ -210,18 +210,23 @@ module stv_fab_track
   //
   // The limits come from flops, because the timeout register reaches this
   // unit through a port and the adder and 64 compares behind it do not fit
-  // in the cycle. A new timeout value takes effect one cycle later.
+  // in the cycle. The value is taken into timeout_q first, because the
+  // compares look one cycle ahead of the timers, so that a new value is
+  // judged against from the second cycle after its write.
   logic                  timeout_on_q;
+  logic           [15:0] timeout_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      timeout_q    <= '0;
       answer_limit <= '0;
       rest_limit   <= '0;
       timeout_on_q <= 1'b0;
     end else begin
-      answer_limit <= timer_t'(timeout_i) + timer_t'(BoundaryCycles);
-      rest_limit   <= timer_t'(timeout_i);
-      timeout_on_q <= timeout_i != '0;
+      timeout_q    <= timeout_i;
+      answer_limit <= timer_t'(timeout_q) + timer_t'(BoundaryCycles);
+      rest_limit   <= timer_t'(timeout_q);
+      timeout_on_q <= timeout_q != '0;
     end
   end
 

@@ -221,4 +221,3 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 17. A store data buffer entry that a rollback drops in the cycle in which its bank write is issued is still written, one cycle later if the write was posted. The line is invalid from the rollback flash on and no install can reuse its way within those cycles, so the write is judged harmless, but no test aims at it.
 18. The line lock of an UPGRADE rises in the cycle after the upgrade starts and is not held back by a snoop's set lock, so a snoop can be planned in the cycle before the lock rises, as it could before the lock interlock between `stv_snp` and `stv_mshr` was registered. This was not analysed further and no test aims at it.
 19. A refused install asks again for a victim after three and four cycles in turn, which `install_held_ways` needs, because a fixed three-cycle retry stayed in step with a stream of partial stores to the set. That the alternating retry breaks every such lock-step is shown only by that test, not proved. A victim request that meets a snoop lookup in `stv_tag` gets no answer and costs the install one such retry. Its share of the miss figures of known issue 1 was not measured on its own.
-20. A FAB_TIMEOUT value written while a request is outstanding reaches the request's timer in the first cycle after the write, one cycle before the second cycle that section 10.2 of the specification gives. A read that is already past the new value is therefore resent one cycle early, and a read whose time falls later is resent as specified. `meet_c_timeout_write` is a known failure until the RTL or that sentence changes.

@@ -45,20 +45,3 @@ of every port event and every failure instead of the first.
    breaks rule 1 of section 4.7, which requires the core to wait for the
    TXEND response before it presents the loads that follow, so the L1 is
    within its specification here.
-
-4. A new FAB_TIMEOUT value reaches a running timer one cycle early
-   (meet_c_timeout_write).
-   Stimulus: seed 11. FAB_TIMEOUT is 0x1000 and a load miss sends its
-   RD_SHARED in cycle t, whose answer the home node loses. In cycle t + 50
-   (the access phase) FAB_TIMEOUT is written with 30, 50 or 51.
-   Expected: the new value is used by the timers from the second cycle after
-   its write (section 10.2), and a request already past it times out in that
-   cycle (section 8), so the resend leaves in t + 55 at the earliest
-   (section 7.6).
-   Seen: the resend leaves in t + 54 for all three values. With 52, 53 and
-   56 it leaves in t + 55, t + 56 and t + 59, and with 100 written over
-   0x1000, or 400 over 100, in t + 103 and t + 403, as expected. Writing 0
-   stops the timer, and the late answer completes the load with no resend.
-   The timer therefore compares with the new value from the first cycle
-   after the write. Either the RTL or the sentence of section 10.2 must
-   change, and the port behaviour is otherwise as specified.
