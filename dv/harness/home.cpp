@@ -609,7 +609,12 @@ void HomeNode::l1_reset_cleanup(uint64_t cycle) {
   for (auto& kv : dir_) {
     Dir& d = kv.second;
     if (d.owner == kL1) {
-      LineData& m = memory(kv.first);
+      // A whole writeback taken while another agent's request held the
+      // line is not cancelled, and it reaches memory when that request's
+      // snoop of the L1 completes below
+      const bool kept_wb = d.have_wb && d.wb_agent == kL1 && d.busy && d.busy->req.agent != kL1 &&
+                           !d.busy->have_data;
+      const LineData& m = kept_wb ? d.wb_data : memory(kv.first);
       for (int w = 0; w < kLineWords; ++w)
         serial_.revert((kv.first << kOffsetBits) + 8 * w, m.word[w], cycle);
       d.owner = -1;
