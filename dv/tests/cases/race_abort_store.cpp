@@ -34,7 +34,7 @@ int expected_cause(int source) {
   return source == SOURCE_SNOOP ? CAUSE_CONFLICT_EXT : source == SOURCE_TXABORT ? CAUSE_EXPLICIT : CAUSE_CONFLICT_SIB;
 }
 
-void run_round(Env& env, PortWatch& watch, const Round& r, Tally& tally) {
+void run_round(Env& env, PortWatch& watch, SnoopWrite& writer, const Round& r, Tally& tally) {
   (void)watch;
   char what[200];
 
@@ -52,6 +52,7 @@ void run_round(Env& env, PortWatch& watch, const Round& r, Tally& tally) {
 
   env.do_tx(0, OP_TXBEGIN);
   env.do_load(0, r.y);
+  if (r.source == SOURCE_SNOOP) writer.arm(r.y, 0x4b4b000000000000ull | uint64_t(r.index));
 
   // The sibling's loads take X's bank through both ports around the store
   if (r.busy_bank)
@@ -110,6 +111,9 @@ void run_round(Env& env, PortWatch& watch, const Round& r, Tally& tally) {
   EXPECT(env, env.home.memory(line_of(r.x)).word[1] == kept,
          "%s: memory holds 0x%llx in the written word, 0x%llx before the transaction", what,
          (unsigned long long)env.home.memory(line_of(r.x)).word[1], (unsigned long long)kept);
+  // The snooper's word of Y, not the copy the L1 read
+  writer.disarm();
+  env.do_load(1, r.y);
   memory_matches(env, r.y, 1, what);
 }
 
@@ -128,13 +132,14 @@ Round make(int index, int offset, int source, bool dirty, bool busy) {
 void series(Env& env, const char* test, bool dirty, bool busy) {
   bring_up(env);
   PortWatch watch(env);
+  SnoopWrite writer(env);
   Tally tally;
   int index = 0;
   for (int source : {SOURCE_SNOOP, SOURCE_TXABORT, SOURCE_SIBLING}) {
     if (busy && source == SOURCE_SIBLING) continue;
     const int lo = source == SOURCE_TXABORT ? 0 : -kRaceReach;
     for (int offset = lo; offset <= kRaceReach && !Log::get().stopped(); ++offset, ++index)
-      run_round(env, watch, make(index, offset, source, dirty, busy), tally);
+      run_round(env, watch, writer, make(index, offset, source, dirty, busy), tally);
   }
   tally.print(test);
 }
@@ -158,6 +163,7 @@ STV_TEST(race_abort_store_busy_bank) { series(env, "race_abort_store_busy_bank",
 STV_TEST(race_abort_store_reset) {
   bring_up(env);
   PortWatch watch(env);
+  SnoopWrite writer(env);
   Tally tally;
   int index = 0;
   for (int source : {SOURCE_SNOOP, SOURCE_TXABORT}) {
@@ -165,7 +171,7 @@ STV_TEST(race_abort_store_reset) {
     for (int offset = lo; offset <= kRaceReach && !Log::get().stopped(); ++offset, ++index) {
       Round r = make(index, offset, source, true, false);
       r.reset_after = 1;
-      run_round(env, watch, r, tally);
+      run_round(env, watch, writer, r, tally);
     }
   }
   tally.print("race_abort_store_reset");

@@ -31,6 +31,8 @@ struct Round {
   uint64_t addr = 0;
   // Reset in this many cycles after the later of the two events, 0 for none
   int reset_after = 0;
+  // TXEND follows the stores at once, while their clean copy is under way
+  bool copy_in_flight = false;
 };
 
 struct Seen {
@@ -56,6 +58,7 @@ void prepare(Env& env, const Round& r) {
   env.do_tx(0, OP_TXBEGIN);
   for (int w = 0; w < 2; ++w) env.do_store(0, r.addr + 8 * uint64_t(w), new_value(r, w));
   env.do_load(0, r.addr + 16);
+  if (r.copy_in_flight) return;
   env.do_tx(0, OP_TXSTAT);
   env.wait_idle();
 }
@@ -173,6 +176,29 @@ STV_TEST(race_snoop_commit) {
     }
   }
   tally.print("race_snoop_commit");
+}
+
+// The same meeting on a dirty line, with TXEND presented right behind the
+// stores, so that it waits for their clean copy and the snoop meets the
+// copy as well as the commit
+STV_TEST(race_snoop_commit_copy) {
+  bring_up(env);
+  PortWatch watch(env);
+  Tally tally;
+  int index = 0;
+  for (int variant : {1, 3})
+    for (int k = 0; k < kOffsets && !Log::get().stopped(); ++k, ++index) {
+      Round r;
+      r.index = index;
+      r.offset = k - kRaceReach;
+      r.variant = kVariants[variant];
+      r.copy_in_flight = true;
+      r.addr = kBase + 0x4000 + kLineBytes * uint64_t(index);
+      prepare(env, r);
+      Seen seen = meet(env, watch, r);
+      check_round(env, watch, r, seen, tally);
+    }
+  tally.print("race_snoop_commit_copy");
 }
 
 // The same meeting with the block reset in the cycle after the later of the

@@ -96,6 +96,46 @@ class FillHold {
   bool armed_ = false;
 };
 
+// The directed snooper writes one word of the line once an SNP_INV of it is
+// answered without data, as a requester that took the line would. A later
+// fill of the line must then bring the new word.
+class SnoopWrite {
+ public:
+  explicit SnoopWrite(Env& env) : env_(env), chained_(env.home.on_snoop_answered) {
+    env.home.on_snoop_answered = [this](uint64_t c, const FabSnp& s, int answer) {
+      if (chained_) chained_(c, s, answer);
+      if (armed_ && s.op == SNP_INV && s.line == line_of(addr_) && answer == SRSP_ACK) write(c);
+    };
+  }
+  ~SnoopWrite() { env_.home.on_snoop_answered = chained_; }
+  void arm(uint64_t addr, uint64_t value) {
+    addr_ = word_addr(addr);
+    value_ = value;
+    armed_ = true;
+    wrote_ = false;
+  }
+  void disarm() { armed_ = false; }
+  bool wrote() const { return wrote_; }
+  uint64_t value() const { return value_; }
+
+ private:
+  void write(uint64_t cycle) {
+    armed_ = false;
+    wrote_ = true;
+    env_.home.memory(line_of(addr_)).word[(addr_ >> 3) & 7] = value_;
+    std::string why;
+    if (!env_.serial.commit(kWriterAgentBase + 12, cycle, {}, {{addr_, 0xff, value_}}, why))
+      STV_FAIL(cycle, "harness: the snooper's write was refused: %s", why.c_str());
+  }
+
+  Env& env_;
+  std::function<void(uint64_t, const FabSnp&, int)> chained_;
+  uint64_t addr_ = 0;
+  uint64_t value_ = 0;
+  bool armed_ = false;
+  bool wrote_ = false;
+};
+
 // Takes the line home with SNP_INV and compares each word with the serial image
 inline bool memory_matches(Env& env, uint64_t line_addr, int words, const char* what) {
   env.wait_idle();

@@ -27,7 +27,7 @@ struct Round {
   uint64_t value() const { return 0x3c3c3c3c00000000ull | (uint64_t(index) << 40); }
 };
 
-void run_round(Env& env, PortWatch& watch, const Round& r, Tally& tally) {
+void run_round(Env& env, PortWatch& watch, SnoopWrite& writer, const Round& r, Tally& tally) {
   char what[200];
 
   // X shared: the home node grants GRANT_S to every read in this test
@@ -38,6 +38,7 @@ void run_round(Env& env, PortWatch& watch, const Round& r, Tally& tally) {
 
   if (r.kind != KIND_PLAIN) env.do_tx(0, OP_TXBEGIN);
   if (r.kind == KIND_TRACKED_READ) env.do_load(0, r.x + 16);
+  writer.arm(r.x + 8, 0x9e9e9e9e9e9e0000ull | uint64_t(r.index));
 
   OpP store;
   uint64_t snooped = 0;
@@ -82,16 +83,21 @@ void run_round(Env& env, PortWatch& watch, const Round& r, Tally& tally) {
         EXPECT(env, !committed, "%s: TXEND returned OK although an SNP_INV of a line it had read was answered", what);
     }
     tally.add(measured, std::string(committed ? "store kept" : "aborted") + ", " + std::to_string(upgrades) +
-                            " UPGRADE and " + std::to_string(uniques) + " RD_UNIQUE");
+                            " UPGRADE and " + std::to_string(uniques) + " RD_UNIQUE" +
+                            (writer.wrote() ? ", line rewritten by the snooper" : ""));
     EXPECT(env, upgrades + uniques >= 1 || !committed, "%s: the store was performed without a request for ownership",
            what);
     env.wait_idle();
-    const uint64_t want = committed ? merge_bytes(old_word, r.value(), r.mask()) : old_word;
+    // An SNP_INV answered without data came before the store was performed,
+    // and the snooper's word is then the one the store lands on
+    const uint64_t base = writer.wrote() ? writer.value() : old_word;
+    const uint64_t want = committed ? merge_bytes(base, r.value(), r.mask()) : base;
     OpP look = env.do_load(1, r.x + 8);
     EXPECT(env, look->ld_rsp.status != LD_OK || look->ld_rsp.data == want,
            "%s: the word reads 0x%llx, 0x%llx expected", what, (unsigned long long)look->ld_rsp.data,
            (unsigned long long)want);
   }
+  writer.disarm();
   memory_matches(env, r.x, 3, what);
 }
 
@@ -108,6 +114,7 @@ STV_TEST(race_upgrade_snoop) {
   bring_up(env);
   env.home.config().grant_e_alone = false;
   PortWatch watch(env);
+  SnoopWrite writer(env);
   Tally tally;
   const struct {
     int kind;
@@ -122,7 +129,7 @@ STV_TEST(race_upgrade_snoop) {
       r.kind = k.kind;
       r.snoop = k.snoop;
       r.x = kBase + kLineBytes * uint64_t(index);
-      run_round(env, watch, r, tally);
+      run_round(env, watch, writer, r, tally);
     }
   tally.print("race_upgrade_snoop");
 }
@@ -133,6 +140,7 @@ STV_TEST(race_upgrade_snoop_reset) {
   bring_up(env);
   env.home.config().grant_e_alone = false;
   PortWatch watch(env);
+  SnoopWrite writer(env);
   Tally tally;
   int index = 0;
   for (int kind : {KIND_PLAIN, KIND_TRACKED})
@@ -143,7 +151,7 @@ STV_TEST(race_upgrade_snoop_reset) {
       r.kind = kind;
       r.reset_after = 1;
       r.x = kBase + 0x10000 + kLineBytes * uint64_t(index);
-      run_round(env, watch, r, tally);
+      run_round(env, watch, writer, r, tally);
     }
   tally.print("race_upgrade_snoop_reset");
 }
