@@ -34,8 +34,7 @@ int expected_cause(int source) {
   return source == SOURCE_SNOOP ? CAUSE_CONFLICT_EXT : source == SOURCE_TXABORT ? CAUSE_EXPLICIT : CAUSE_CONFLICT_SIB;
 }
 
-void run_round(Env& env, PortWatch& watch, SnoopWrite& writer, const Round& r, Tally& tally) {
-  (void)watch;
+void run_round(Env& env, SnoopWrite& writer, const Round& r, Tally& tally) {
   char what[200];
 
   // X clean exclusive or dirty, Y clean, and the busy bank's line resident
@@ -131,7 +130,6 @@ Round make(int index, int offset, int source, bool dirty, bool busy) {
 
 void series(Env& env, const char* test, bool dirty, bool busy) {
   bring_up(env);
-  PortWatch watch(env);
   SnoopWrite writer(env);
   Tally tally;
   int index = 0;
@@ -139,7 +137,7 @@ void series(Env& env, const char* test, bool dirty, bool busy) {
     if (busy && source == SOURCE_SIBLING) continue;
     const int lo = source == SOURCE_TXABORT ? 0 : -kRaceReach;
     for (int offset = lo; offset <= kRaceReach && !Log::get().stopped(); ++offset, ++index)
-      run_round(env, watch, writer, make(index, offset, source, dirty, busy), tally);
+      run_round(env, writer, make(index, offset, source, dirty, busy), tally);
   }
   tally.print(test);
 }
@@ -162,7 +160,6 @@ STV_TEST(race_abort_store_busy_bank) { series(env, "race_abort_store_busy_bank",
 // cycle after the later event
 STV_TEST(race_abort_store_reset) {
   bring_up(env);
-  PortWatch watch(env);
   SnoopWrite writer(env);
   Tally tally;
   int index = 0;
@@ -171,7 +168,7 @@ STV_TEST(race_abort_store_reset) {
     for (int offset = lo; offset <= kRaceReach && !Log::get().stopped(); ++offset, ++index) {
       Round r = make(index, offset, source, true, false);
       r.reset_after = 1;
-      run_round(env, watch, writer, r, tally);
+      run_round(env, writer, r, tally);
     }
   }
   tally.print("race_abort_store_reset");

@@ -3,6 +3,7 @@
 // =============================================================================
 #pragma once
 
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <functional>
@@ -32,13 +33,6 @@ class Tally {
       }
       printf("%s: %s in %d rounds, offsets %d to %d\n", test, kv.first.c_str(), total, lo, hi);
     }
-  }
-  int count(const std::string& outcome) const {
-    auto it = counts_.find(outcome);
-    if (it == counts_.end()) return 0;
-    int total = 0;
-    for (const auto& o : it->second) total += o.second;
-    return total;
   }
 
  private:

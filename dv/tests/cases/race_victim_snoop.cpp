@@ -112,7 +112,7 @@ void eviction_round(Env& env, PortWatch& watch, FillHold& hold, const Round& r, 
 // Way line 0 has moved to the victim buffer. Thread 0's access to it at the
 // base cycle moves it back and evicts way line 1, and the snoop of way line
 // 0 or 1 follows `offset` cycles later.
-void swap_back_round(Env& env, PortWatch& watch, const Round& r, Tally& tally, int& swaps) {
+void swap_back_round(Env& env, const Round& r, Tally& tally, int& swaps) {
   char what[160];
   fill_set(env, r);
   env.do_store(0, r.way(kWays), r.value(kWays));
@@ -167,7 +167,6 @@ void eviction_series(Env& env, const char* test, int snoop, bool sibling) {
 
 void swap_back_series(Env& env, const char* test, int target) {
   bring_up(env);
-  PortWatch watch(env);
   Tally tally;
   int swaps = 0, loads = 0, index = 0;
   for (bool store : {false, true})
@@ -180,7 +179,7 @@ void swap_back_series(Env& env, const char* test, int target) {
       r.snoop = store && target == 1 ? SNP_SHARED : SNP_INV;
       r.base = round_base(index);
       loads += !store;
-      swap_back_round(env, watch, r, tally, swaps);
+      swap_back_round(env, r, tally, swaps);
     }
   tally.print(test);
   printf("%s: %d of %d loads of way line 0 took longer than a hit\n", test, swaps, loads);
@@ -226,7 +225,6 @@ STV_TEST(race_eviction_snoop_reset) {
 
 STV_TEST(race_swap_back_snoop_reset) {
   bring_up(env);
-  PortWatch watch(env);
   Tally tally;
   int swaps = 0, index = 0;
   for (int offset = -kRaceReach; offset <= kRaceReach && !Log::get().stopped(); ++offset, ++index) {
@@ -236,7 +234,7 @@ STV_TEST(race_swap_back_snoop_reset) {
     r.store = true;
     r.reset_after = 1;
     r.base = round_base(index);
-    swap_back_round(env, watch, r, tally, swaps);
+    swap_back_round(env, r, tally, swaps);
   }
   tally.print("race_swap_back_snoop_reset");
 }
