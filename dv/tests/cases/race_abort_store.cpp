@@ -14,7 +14,8 @@ constexpr uint64_t kOtherLine = 0x10000ull;  // same set and bank, another line
 enum Source { SOURCE_SNOOP, SOURCE_TXABORT, SOURCE_SIBLING };
 
 const char* source_name(int s) {
-  return s == SOURCE_SNOOP ? "SNP_INV of its read line" : s == SOURCE_TXABORT ? "TXABORT" : "sibling store to its read line";
+  if (s == SOURCE_SNOOP) return "SNP_INV of its read line";
+  return s == SOURCE_TXABORT ? "TXABORT" : "sibling store to its read line";
 }
 
 struct Round {

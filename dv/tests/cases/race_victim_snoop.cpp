@@ -25,7 +25,8 @@ struct Round {
 };
 
 uint64_t round_base(int index) {
-  return kBase + kLineBytes * uint64_t(index % kSetsUsed) + kWayStride * uint64_t(2 * kWays) * uint64_t(index / kSetsUsed);
+  return kBase + kLineBytes * uint64_t(index % kSetsUsed) +
+         kWayStride * uint64_t(2 * kWays) * uint64_t(index / kSetsUsed);
 }
 
 // Thread 0 writes every way of the set in a transaction
