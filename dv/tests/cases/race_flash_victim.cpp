@@ -129,6 +129,8 @@ void run_round(Env& env, FillHold& hold, const Round& r, Tally& tally) {
 void series(Env& env, const char* test, int end, int reset_after = 0) {
   bring_up(env);
   env.home.config().beat_swap = 0.0;
+  env.home.config().latency_min = 6;
+  env.home.config().latency_max = 20;
   FillHold hold(env);
   Tally tally;
   int index = 0;

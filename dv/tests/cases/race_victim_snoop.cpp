@@ -168,6 +168,8 @@ void eviction_series(Env& env, const char* test, int snoop, bool sibling) {
 
 void swap_back_series(Env& env, const char* test, int target) {
   bring_up(env);
+  env.home.config().latency_min = 6;
+  env.home.config().latency_max = 20;
   Tally tally;
   int swaps = 0, loads = 0, index = 0;
   for (bool store : {false, true})
