@@ -1290,3 +1290,27 @@ failing case before it was fixed.
        tests.
      - ``random_agents8``, ``random_crowd``, ``stress_held_sets``,
        ``random_agents4_b`` (seed 11)
+   * - 86
+     - A store data buffer entry that a rollback drops in the cycle in which
+       its bank write leaves the buffer is still written, one cycle later
+       when the write is posted. An install reusing the way, or a reader of
+       the word, within those cycles would have seen the rolled-back data.
+     - none
+     - No design change. The line is invalid from the next edge, and the way
+       is still held for a victim request taken in the rollback cycle, so an
+       install chooses it one cycle later at the earliest and writes the
+       whole line after its answer (section 3.2 of the microarchitecture
+       document).
+     - ``lock_rollback_store_write`` (seed 11)
+   * - 87
+     - An UPGRADE starts without regard to the snoop set locks, and its line
+       lock rises one cycle later, so a snoop can be planned in the cycle
+       before the lock rises.
+     - none
+     - No design change. The home node sends no snoop of the line between
+       the GRANT_E and the COMP_ACK, and answers the UPGRADE only after the
+       L1 has answered every earlier snoop of the line. A snoop of another
+       line of the set keeps its plan, because the update changes only the
+       exclusive bit of the upgraded way (section 3.4 of the
+       microarchitecture document).
+     - ``lock_upgrade_snoop_line``, ``lock_upgrade_snoop_set`` (seed 11)

@@ -167,6 +167,17 @@ alike. A rollback of the owner cancels a waiting request and drops the
 waiting entries with the other tracked entries of the thread. A snoop
 interlock on the line holds the request back without cancelling it.
 
+A rollback drops the tracked entries of its thread in its own cycle, but a
+bank write that leaves the buffer's flops in that cycle is still performed,
+one cycle later if it is posted. This is harmless because the line is
+invalid from the next edge and its way is still held for a victim request
+taken in the rollback cycle, so an install can take the way only from a
+choice one cycle later and writes the whole line after its answer. The
+lines that a rollback keeps valid get no such write (a copy-pending line
+keeps its record only up to the release of its waiting entries, a cycle
+before they can be issued) or leave poisoned (a line marked for a parity
+error).
+
 A store parked on an interlock or an escalation hold is judged again in every
 cycle from the locks and the thread state, and it is woken by the first cycle
 in which neither covers the head of its queue. It no longer listens to MSHR
@@ -271,7 +282,13 @@ victim read out for an install, a second fabric timeout of a tracked miss)
 leave a register one cycle after the error. The install's writes and updates do not depend on the
 pipes' decisions of the same cycle. An UPGRADE whose line another port
 invalidates in the same cycle is still sent, and stv_txs lets the invalidate
-win.
+win. An UPGRADE starts without regard to the snoop set locks, and its line
+lock rises in the next cycle. No snoop of its line can be in the L1 then,
+because the home node answers the UPGRADE only after the L1 has answered
+every earlier snoop of the line and sends none between the GRANT_E and the
+COMP_ACK (rule 1 of section 7.5 of the interface specification). A snoop of
+another line of the set keeps its plan, because the update changes only the
+exclusive bit of the upgraded way.
 
 Victims are chosen in this order: an invalid way, a way without R or W (by
 PLRU), a way with R only, and last a W way. A way with store data waiting and

@@ -218,7 +218,5 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 14. Model case PM4 (a resent TOKEN_REL acted on twice by the home node) cannot be reached at the ports, because the L1 has one token id that rests after a resend. Its test fails only with that rest also removed (section 10.1 of `doc/protocol_model.rst`). Every other model case has a test that fails on a copy without its rule, or, for PP2, PP5 and PP7, without the rule and the logic that also covers it.
 15. A state word is checked for a flash as it is written at the edge that starts the flash's cycle. An upset that strikes a state flop during the cycle of a commit flash, which a real upset can do and an injection cannot, marks its line, which is then flushed poisoned, but the commit goes ahead, and only a transaction still open aborts with TXS_PARITY, one cycle later. Closing that window would put the parity check of every state word in front of the flash outputs of `stv_abt` in the same cycle. No test reaches it, because the harness can flip state bits only through the injection registers.
 16. A tracked load that the core presents behind an outermost TXEND, before the TXEND response, and that is answered after the commit returns LD_ABORTED, although its transaction committed, because the load pipe answers ABORTED whenever the load's transaction is no longer live at its response. Rule 1 of section 4.7 of the specification now requires the core to wait for the response of a TXEND or TXABORT, as of a TXBEGIN, before it presents the loads that follow, so the L1 relies on the core for this case. `vb_swap_back_drain_tracked` presents such loads on purpose and is a known failure.
-17. A store data buffer entry that a rollback drops in the cycle in which its bank write is issued is still written, one cycle later if the write was posted. The line is invalid from the rollback flash on and no install can reuse its way within those cycles, so the write is judged harmless, but no test aims at it.
-18. The line lock of an UPGRADE rises in the cycle after the upgrade starts and is not held back by a snoop's set lock, so a snoop can be planned in the cycle before the lock rises, as it could before the lock interlock between `stv_snp` and `stv_mshr` was registered. This was not analysed further and no test aims at it.
-19. A refused install asks again for a victim after three and four cycles in turn, which `install_held_ways` needs, because a fixed three-cycle retry stayed in step with a stream of partial stores to the set. That the alternating retry breaks every such lock-step is shown only by that test, not proved. A victim request that meets a snoop lookup in `stv_tag` gets no answer and costs the install one such retry. Its share of the miss figures of known issue 1 was not measured on its own.
-20. `copy_marked_line` no longer reaches its case on the RTL of this round. Its stimulus marks Y three to six cycles after the copy's last beat, because the copy now takes the line earlier relative to the store and the copy's interlock replays the marking read, so no round marks the line between the copy's REQ and its last beat. The case, a line marked after every beat of its copy has left while the RSP_COMP is outstanding, is covered by `copy_marked_comp_race` and by the unit case CASE_COMP_MEET of `make unit-mshr`. The test stays in the suite as a known failure until its stimulus is retuned, for example by holding back the copy's WDAT beats.
+17. A refused install asks again for a victim after three and four cycles in turn, which `install_held_ways` needs, because a fixed three-cycle retry stayed in step with a stream of partial stores to the set. That the alternating retry breaks every such lock-step is shown only by that test, not proved. A victim request that meets a snoop lookup in `stv_tag` gets no answer and costs the install one such retry. Its share of the miss figures of known issue 1 was not measured on its own.
+18. `copy_marked_line` no longer reaches its case on the RTL of this round. Its stimulus marks Y three to six cycles after the copy's last beat, because the copy now takes the line earlier relative to the store and the copy's interlock replays the marking read, so no round marks the line between the copy's REQ and its last beat. The case, a line marked after every beat of its copy has left while the RSP_COMP is outstanding, is covered by `copy_marked_comp_race` and by the unit case CASE_COMP_MEET of `make unit-mshr`. The test stays in the suite as a known failure until its stimulus is retuned, for example by holding back the copy's WDAT beats.
