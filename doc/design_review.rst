@@ -1297,10 +1297,10 @@ failing case before it was fixed.
        the word, within those cycles would have seen the rolled-back data.
      - none
      - No design change. The line is invalid from the next edge, and the way
-       is still held for a victim request taken in the rollback cycle, so an
-       install chooses it one cycle later at the earliest and writes the
-       whole line after its answer (section 3.2 of the microarchitecture
-       document).
+       is still held for a victim request taken in the rollback cycle, so
+       only a later request can choose it. Its answer comes after the write
+       has been performed, and the install then writes the whole line
+       (section 3.2 of the microarchitecture document).
      - ``lock_rollback_store_write`` (seed 11)
    * - 87
      - An UPGRADE starts without regard to the snoop set locks, and its line

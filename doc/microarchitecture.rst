@@ -170,13 +170,13 @@ interlock on the line holds the request back without cancelling it.
 A rollback drops the tracked entries of its thread in its own cycle, but a
 bank write that leaves the buffer's flops in that cycle is still performed,
 one cycle later if it is posted. This is harmless because the line is
-invalid from the next edge and its way is still held for a victim request
-taken in the rollback cycle, so an install can take the way only from a
-choice one cycle later and writes the whole line after its answer. The
-lines that a rollback keeps valid get no such write (a copy-pending line
-keeps its record only up to the release of its waiting entries, a cycle
-before they can be issued) or leave poisoned (a line marked for a parity
-error).
+invalid for every reader from the next edge and its way is still held for a
+victim request taken in the rollback cycle. Only a later request can choose
+the way, its answer comes after the write has been performed, and the
+install then writes the whole line. The lines that a rollback keeps valid
+get no such write (a copy-pending line keeps its record only up to the
+release of its waiting entries, a cycle before they can be issued) or leave
+poisoned (a line marked for a parity error).
 
 A store parked on an interlock or an escalation hold is judged again in every
 cycle from the locks and the thread state, and it is woken by the first cycle
