@@ -15,6 +15,7 @@ constexpr uint64_t kBase = 0x80a40000ull;
 // Port cycles of one round, seen at the L1 inputs and outputs
 struct Seen {
   uint64_t grant = 0;
+  uint64_t data = 0;
   uint64_t snoop = 0;
   uint64_t ack = 0;
   uint64_t answer = 0;
@@ -31,6 +32,7 @@ class Watch {
     const DutInputs& in = env_.in_;
     const DutOutputs& out = env_.out_;
     if (in.rsp_valid && in.rsp.op == RSP_GRANT_E && in.rsp.id == id && !seen.grant) seen.grant = c;
+    if (in.rdat_valid && in.rdat.id == id && in.rdat.exclusive && !seen.data) seen.data = c;
     if (in.snp_valid && in.snp.line == snooped_ && !seen.snoop) seen.snoop = c;
     if (out.req_valid && out.req.op == REQ_COMP_ACK && out.req.line == line_ && !seen.ack) seen.ack = c;
     if (out.srsp_valid && seen.snoop && !seen.answer) seen.answer = c;
@@ -127,6 +129,11 @@ STV_TEST(lock_upgrade_snoop_line) {
         const Seen s = watch.seen;
         if (s.grant && s.snoop) ++met[(long long)s.snoop - (long long)s.grant];
         ahead += s.snoop && !s.grant;
+        EXPECT(env, s.grant || s.data, "%s at R+%d: the UPGRADE got neither GRANT_E nor exclusive data",
+               snoop_name(op), k);
+        EXPECT(env, !(s.snoop && s.snoop < s.grant && op == SNP_INV),
+               "%s at R+%d: the L1 was invalidated in cycle %llu and its UPGRADE still got GRANT_E",
+               snoop_name(op), k, (unsigned long long)s.snoop);
         const int asked = log.count(REQ_UPGRADE, line, from) + log.count(REQ_RD_UNIQUE, line, from);
         EXPECT(env, st->done, "%s at R+%d (%s store): the store did not complete", snoop_name(op), k,
                tracked ? "tracked" : "plain");
@@ -141,7 +148,7 @@ STV_TEST(lock_upgrade_snoop_line) {
     }
   }
   print_offsets("lock_upgrade_snoop_line", met);
-  printf("lock_upgrade_snoop_line: %d snoops ahead of the UPGRADE, answered with data\n", ahead);
+  printf("lock_upgrade_snoop_line: %d snoops ahead of the UPGRADE, which then got the line with data\n", ahead);
   EXPECT(env, ahead >= 4 && !met.empty(), "%d snoops ahead of the UPGRADE and %zu offsets behind it were met", ahead,
          met.size());
 }
