@@ -134,26 +134,24 @@ module stv_data
   // Scheduler
   // ===========================================================================
 
-  logic  [LineReadPorts-1:0][LineWords-1:0] line_rd_words;
-  logic  [LineReadPorts-1:0]                line_rd_half;
-  row_t  [LineReadPorts-1:0]                line_rd_row;
-  logic  [LineReadPorts-1:0][LineWords-1:0] line_rd_grant;
-  logic  [    LineWords-1:0]                line_wr_words;
-  logic                                     line_wr_half;
-  row_t                                     line_wr_row;
-  code_t [    LineWords-1:0]                line_wr_code;
-  logic  [    LineWords-1:0]                line_wr_grant;
-  logic  [     FixSlots-1:0]                fix_valid;
-  logic  [     FixSlots-1:0][ BankBits-1:0] fix_bank;
-  row_t  [     FixSlots-1:0]                fix_row;
-  code_t [     FixSlots-1:0]                fix_code;
-  logic  [     FixSlots-1:0]                fix_grant;
-  logic                                     scrub_rd_valid;
-  logic  [     BankBits-1:0]                scrub_rd_bank;
-  row_t                                     scrub_rd_row;
-  logic                                     scrub_rd_grant;
-  logic                                     sdb_read;
-  logic  [     BankBits-1:0]                sdb_read_bank;
+  logic  [LineReadPorts-1:0][   Banks-1:0] line_rd_banks;
+  row_t  [LineReadPorts-1:0]               line_rd_row;
+  logic  [LineReadPorts-1:0][   Banks-1:0] line_rd_grant;
+  logic  [        Banks-1:0]               line_wr_banks;
+  row_t                                    line_wr_row;
+  code_t [    LineWords-1:0]               line_wr_code;
+  logic  [        Banks-1:0]               line_wr_grant;
+  logic  [     FixSlots-1:0]               fix_valid;
+  logic  [     FixSlots-1:0][BankBits-1:0] fix_bank;
+  row_t  [     FixSlots-1:0]               fix_row;
+  code_t [     FixSlots-1:0]               fix_code;
+  logic  [     FixSlots-1:0]               fix_grant;
+  logic                                    scrub_rd_valid;
+  logic  [     BankBits-1:0]               scrub_rd_bank;
+  row_t                                    scrub_rd_row;
+  logic                                    scrub_rd_grant;
+  logic                                    sdb_read;
+  logic  [     BankBits-1:0]               sdb_read_bank;
 
   stv_data_sched #(
       .Cfg     (Cfg),
@@ -176,12 +174,10 @@ module stv_data
       .sdb_wr_grant_o (sdb_wr_grant_o),
       .sdb_read_o     (sdb_read),
       .sdb_read_bank_o(sdb_read_bank),
-      .line_rd_words_i(line_rd_words),
-      .line_rd_half_i (line_rd_half),
+      .line_rd_banks_i(line_rd_banks),
       .line_rd_row_i  (line_rd_row),
       .line_rd_grant_o(line_rd_grant),
-      .line_wr_words_i(line_wr_words),
-      .line_wr_half_i (line_wr_half),
+      .line_wr_banks_i(line_wr_banks),
       .line_wr_row_i  (line_wr_row),
       .line_wr_code_i (line_wr_code),
       .line_wr_grant_o(line_wr_grant),
@@ -322,8 +318,7 @@ module stv_data
         .rsp_o        (line_rd_rsp_o[e]),
         .sdb_slot_i   (sdb_slot_i),
         .drain_o      (drain[e]),
-        .words_o      (line_rd_words[e]),
-        .half_o       (line_rd_half[e]),
+        .banks_o      (line_rd_banks[e]),
         .row_o        (line_rd_row[e]),
         .grant_i      (line_rd_grant[e]),
         .bank_rdata_i (bank_rdata),
@@ -353,8 +348,7 @@ module stv_data
       .req_i        (line_wr_i),
       .req_ready_o  (line_wr_ready_o),
       .done_o       (line_wr_done_o),
-      .words_o      (line_wr_words),
-      .half_o       (line_wr_half),
+      .banks_o      (line_wr_banks),
       .row_o        (line_wr_row),
       .codes_o      (line_wr_code),
       .grant_i      (line_wr_grant),

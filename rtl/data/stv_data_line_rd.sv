@@ -25,10 +25,9 @@ module stv_data_line_rd
     output sdb_slot_t                              drain_o,
 
     // Bank requests, one per word of the line
-    output logic  [    LineWords-1:0]                    words_o,
-    output logic                                         half_o,
+    output logic  [        Banks-1:0]                    banks_o,
     output logic  [row_bits(Cfg)-1:0]                    row_o,
-    input  logic  [    LineWords-1:0]                    grant_i,
+    input  logic  [        Banks-1:0]                    grant_i,
     input  code_t [        Banks-1:0]                    bank_rdata_i,
     input  logic  [        Banks-1:0]                    bank_we_i,
     input  logic  [        Banks-1:0][row_bits(Cfg)-1:0] bank_row_i,
@@ -50,6 +49,7 @@ module stv_data_line_rd
 
   typedef logic [RowBits-1:0] row_t;
   typedef logic [LineWords-1:0] words_t;
+  typedef logic [Banks-1:0] banks_t;
 
   typedef enum logic [2:0] {
     IDLE,
@@ -68,9 +68,9 @@ module stv_data_line_rd
   words_t         arrived_q;
   words_t         capture_q;
   words_t         cancel_q;
-  code_t          codes_q     [LineWords];
   syndrome_t      syndromes_q [LineWords];
   row_t           row;
+  row_t           row_q;
   logic           half;
 
   assign half = req_q.set[0];
@@ -101,27 +101,52 @@ module stv_data_line_rd
   // Word reads
   // ===========================================================================
 
-  assign words_o = state_q == READ ? ~requested_q : '0;
-  assign half_o = half;
-  assign row_o = row;
+  // The banks still to read are kept in their own flops, so that the bank
+  // mask leaves without the half select.
+  banks_t wanted_q;
+  words_t granted;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wanted_q <= '0;
+    end else if (state_q == DRAIN && !pending_store) begin
+      wanted_q <= half ? {words_t'('1), words_t'(0)} : {words_t'(0), words_t'('1)};
+    end else if (state_q == READ) begin
+      wanted_q <= wanted_q & ~grant_i;
+    end else begin
+      wanted_q <= '0;
+    end
+  end
+
+  assign banks_o = wanted_q;
+  assign granted = grant_i[Banks-1:LineWords] | grant_i[LineWords-1:0];
+  assign row_o = row_q;
   assign req_ready_o = state_q == IDLE;
 
   // Words come back the cycle after their grant. A later write to a word
-  // cancels its correction write-back. The syndrome is taken as the word
-  // arrives, so that only the correction lies in front of the response.
-  code_t [LineWords-1:0] arriving;
+  // cancels its correction write-back. Each word is checked and corrected
+  // as it arrives, so that the response leaves from flops.
+  code_t     [LineWords-1:0] arriving;
+  syndrome_t [LineWords-1:0] arriving_syndrome;
+  word_t     [LineWords-1:0] arriving_data;
+  words_t                    arriving_corrected;
+  words_t                    arriving_uncorrectable;
+  words_t                    arriving_poison;
 
   for (genvar w = 0; w < LineWords; w++) begin : gen_arriving
     assign arriving[w] = bank_rdata_i[{half, WordIndexBits'(w)}];
-  end
+    assign arriving_syndrome[w] = check_bits(
+        arriving[w][WordBits-1:0]
+    ) ^ arriving[w][CodeBits-1:WordBits];
 
-  always_ff @(posedge clk_i) begin
-    for (int unsigned w = 0; w < LineWords; w++) begin
-      if (capture_q[w]) begin
-        codes_q[w] <= arriving[w];
-        syndromes_q[w] <= check_bits(arriving[w][WordBits-1:0]) ^ arriving[w][CodeBits-1:WordBits];
-      end
-    end
+    stv_data_correct u_correct (
+        .syndrome_i     (arriving_syndrome[w]),
+        .data_i         (arriving[w][WordBits-1:0]),
+        .data_o         (arriving_data[w]),
+        .corrected_o    (arriving_corrected[w]),
+        .uncorrectable_o(arriving_uncorrectable[w]),
+        .poison_o       (arriving_poison[w])
+    );
   end
 
   // ===========================================================================
@@ -133,21 +158,22 @@ module stv_data_line_rd
   words_t                 uncorrectable;
   words_t                 poison;
   words_t                 nonzero;
-  word_t                  corrected_q   [LineWords];
   words_t                 error_q;
-  words_t                 error_ue_q;
 
-  for (genvar w = 0; w < LineWords; w++) begin : gen_dec
+  always_ff @(posedge clk_i) begin
+    for (int unsigned w = 0; w < LineWords; w++) begin
+      if (capture_q[w]) begin
+        data[w] <= arriving_data[w];
+        syndromes_q[w] <= arriving_syndrome[w];
+        corrected[w] <= arriving_corrected[w];
+        uncorrectable[w] <= arriving_uncorrectable[w];
+        poison[w] <= arriving_poison[w];
+      end
+    end
+  end
+
+  for (genvar w = 0; w < LineWords; w++) begin : gen_nonzero
     assign nonzero[w] = |syndromes_q[w];
-
-    stv_data_correct u_correct (
-        .syndrome_i     (syndromes_q[w]),
-        .data_i         (codes_q[w][WordBits-1:0]),
-        .data_o         (data[w]),
-        .corrected_o    (corrected[w]),
-        .uncorrectable_o(uncorrectable[w]),
-        .poison_o       (poison[w])
-    );
   end
 
   assign rsp_valid_o = state_q == DECODE;
@@ -164,44 +190,77 @@ module stv_data_line_rd
   // Report, one word per cycle
   // ===========================================================================
 
-  words_t                     report;
-  logic   [WordIndexBits-1:0] report_word;
-  logic                       report_done;
+  // Every word in error goes back, a corrected word re-encoded and an
+  // uncorrectable one poisoned. The poisoned word has already left on the
+  // response, so the banks must hold it poisoned or the next read logs it again.
+  //
+  // The next word to report and its code are registered a step ahead, in
+  // DECODE and as each word is done, so that the write-back and the event
+  // leave from flops. The decoded words stay in their flops until the next
+  // read.
+  words_t                        report_left;
+  words_t                        report_next;
+  logic      [WordIndexBits-1:0] report_word_next;
+  code_t                         report_code;
+  logic      [WordIndexBits-1:0] report_word_q;
+  words_t                        report_onehot_q;
+  code_t                         report_code_q;
+  syndrome_t                     report_syndrome_q;
+  logic                          report_ue_q;
+  logic                          report_load;
+  logic                          report_done;
 
-  assign report = error_q;
+  assign report_left = error_q & ~report_onehot_q;
+
   always_comb begin
-    report_word = '0;
+    report_next = state_q == DECODE ? corrected | uncorrectable : report_left;
+    report_word_next = '0;
     for (int w = LineWords - 1; w >= 0; w--) begin
-      if (report[w]) begin
-        report_word = WordIndexBits'(w);
+      if (report_next[w]) begin
+        report_word_next = WordIndexBits'(w);
       end
     end
   end
 
-  // Every word in error goes back, a corrected word re-encoded and an
-  // uncorrectable one poisoned. The poisoned word has already left on the
-  // response, so the banks must hold it poisoned or the next read logs it again.
-  code_t report_code;
-
   stv_secded_enc u_enc (
-      .data_i  (corrected_q[report_word]),
-      .poison_i(error_ue_q[report_word]),
+      .data_i  (data[report_word_next]),
+      .poison_i(uncorrectable[report_word_next]),
       .code_o  (report_code)
   );
 
-  assign wb_valid_o = state_q == REPORT && !cancel_q[report_word];
-  assign wb_bank_o = {half, report_word};
-  assign wb_row_o = row;
-  assign wb_code_o = report_code;
+  assign report_load = state_q == DECODE || (state_q == REPORT && report_done);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_word_q   <= '0;
+      report_onehot_q <= words_t'(1);
+    end else if (report_load) begin
+      report_word_q   <= report_word_next;
+      report_onehot_q <= words_t'(1) << report_word_next;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (report_load) begin
+      report_code_q <= report_code;
+      report_syndrome_q <= syndromes_q[report_word_next];
+      report_ue_q <= uncorrectable[report_word_next];
+    end
+  end
+
+  assign wb_valid_o = state_q == REPORT && (cancel_q & report_onehot_q) == '0;
+  assign wb_bank_o = {half, report_word_q};
+  assign wb_row_o = row_q;
+  assign wb_code_o = report_code_q;
 
   assign event_valid_o = state_q == REPORT;
   always_comb begin
     event_o = '0;
-    event_o.cls = error_ue_q[report_word] ? ERR_DATA_UE : ERR_DATA_CE;
+    event_o.cls = report_ue_q ? ERR_DATA_UE : ERR_DATA_CE;
     event_o.unit = UNIT_DATA;
     event_o.addr_valid = 1'b1;
-    event_o.addr = {req_q.addr, WordIndexBits'(report_word), 3'b000};
-    event_o.syndrome = syndromes_q[report_word];
+    event_o.addr = {req_q.addr, report_word_q, 3'b000};
+    event_o.syndrome = report_syndrome_q;
   end
 
   assign report_done = event_ready_i && (!wb_valid_o || wb_ready_i);
@@ -244,8 +303,8 @@ module stv_data_line_rd
           end
         end
         READ: begin
-          requested_q <= requested_q | grant_i;
-          capture_q <= grant_i;
+          requested_q <= requested_q | granted;
+          capture_q <= granted;
           arrived_q <= arrived_q | capture_q;
           cancel_q <= cancel_q | (written_now & requested_q);
           if ((arrived_q | capture_q) == '1) begin
@@ -260,8 +319,8 @@ module stv_data_line_rd
         default: begin
           cancel_q <= cancel_q | written_now;
           if (report_done) begin
-            error_q[report_word] <= 1'b0;
-            if ((error_q & ~(words_t'(1) << report_word)) == '0) begin
+            error_q <= report_left;
+            if (report_left == '0) begin
               state_q <= IDLE;
             end
           end
@@ -270,15 +329,14 @@ module stv_data_line_rd
     end
   end
 
+  // The bank ports take the row from a copy loaded in DRAIN, away from the
+  // buffer compare and the cancel checks.
   always_ff @(posedge clk_i) begin
     if (state_q == IDLE && req_valid_i) begin
       req_q <= req_i;
     end
-    if (state_q == DECODE) begin
-      error_ue_q <= uncorrectable;
-      for (int unsigned w = 0; w < LineWords; w++) begin
-        corrected_q[w] <= data[w];
-      end
+    if (state_q == DRAIN) begin
+      row_q <= row;
     end
   end
 
@@ -295,6 +353,10 @@ module stv_data_line_rd
       req_i
   ));
 
+  a_row_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q inside {READ, DECODE, REPORT} |-> row_q == row);
+
   // The read starts only once no store of the line is left in the buffer
   a_drained :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -303,11 +365,40 @@ module stv_data_line_rd
   ));
 
   a_grant_requested :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (grant_i & ~words_o) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (grant_i & ~banks_o) == '0);
+
+  a_banks_unread :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      banks_o == (state_q != READ ? banks_t'(0) : half ? {~requested_q, words_t'(0)}
+                                                        : {words_t'(0), ~requested_q}));
 
   a_decode_flags :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == DECODE |-> (corrected & ~nonzero) == '0);
+
+  // The registered word is the lowest one left, with its own code
+  code_t ref_code;
+
+  stv_secded_enc u_ref_enc (
+      .data_i  (data[report_word_q]),
+      .poison_i(uncorrectable[report_word_q]),
+      .code_o  (ref_code)
+  );
+
+  a_report_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      report_onehot_q == words_t'(1) << report_word_q);
+
+  a_report_lowest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == REPORT |-> error_q[report_word_q]
+      && (error_q & ((words_t'(1) << report_word_q) - 1'b1)) == '0);
+
+  a_report_code :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == REPORT |-> report_code_q == ref_code
+      && report_syndrome_q == syndromes_q[report_word_q]
+      && report_ue_q == uncorrectable[report_word_q]);
   // verilator lint_on SYNCASYNCNET
 `endif
 

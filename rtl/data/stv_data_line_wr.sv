@@ -16,11 +16,10 @@ module stv_data_line_wr
     output logic            req_ready_o,
     output logic            done_o,
 
-    output logic  [    LineWords-1:0] words_o,
-    output logic                      half_o,
+    output logic  [        Banks-1:0] banks_o,
     output logic  [row_bits(Cfg)-1:0] row_o,
     output code_t [    LineWords-1:0] codes_o,
-    input  logic  [    LineWords-1:0] grant_i,
+    input  logic  [        Banks-1:0] grant_i,
 
     // Poisoned words received from the fabric, one event per word
     output logic       event_valid_o,
@@ -33,10 +32,11 @@ module stv_data_line_wr
 
   typedef logic [RowBits-1:0] row_t;
   typedef logic [LineWords-1:0] words_t;
+  typedef logic [Banks-1:0] banks_t;
 
   logic busy_q;
   logic done_q;
-  words_t pending_q;
+  banks_t pending_q;
   set_t set_q;
   way_t way_q;
   line_addr_t addr_q;
@@ -52,11 +52,13 @@ module stv_data_line_wr
     );
   end
 
-  // A new line waits until the poison events of the last one have left
+  // A new line waits until the poison events of the last one have left. A
+  // flop tells whether any is left, to keep the word mask off the ready.
   words_t poison_q;
+  logic poison_left_q;
   logic [$clog2(LineWords)-1:0] poison_word;
 
-  assign req_ready_o = !busy_q && poison_q == '0;
+  assign req_ready_o = !busy_q && !poison_left_q;
 
   // The last grant is reported from a flop in the next cycle, when every
   // word of the line is in its bank
@@ -75,7 +77,7 @@ module stv_data_line_wr
     end else if (!busy_q) begin
       if (req_valid_i && req_ready_o) begin
         busy_q <= 1'b1;
-        pending_q <= '1;
+        pending_q <= req_i.set[0] ? {words_t'('1), words_t'(0)} : {words_t'(0), words_t'('1)};
       end
     end else begin
       pending_q <= pending_q & ~grant_i;
@@ -94,8 +96,8 @@ module stv_data_line_wr
     end
   end
 
-  assign words_o = busy_q ? pending_q : '0;
-  assign half_o  = set_q[0];
+  // No bank is pending while the engine is idle
+  assign banks_o = pending_q;
   assign row_o   = row_t'(((32'(set_q) >> 1) << WayBits) | 32'(way_q));
   assign codes_o = codes_q;
   assign done_o  = done_q;
@@ -112,15 +114,18 @@ module stv_data_line_wr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       poison_q <= '0;
+      poison_left_q <= 1'b0;
     end else if (req_valid_i && req_ready_o) begin
       poison_q <= req_i.poison;
+      poison_left_q <= req_i.poison != '0;
     end else if (event_valid_o && event_ready_i) begin
       poison_q[poison_word] <= 1'b0;
+      poison_left_q <= (poison_q & ~(words_t'(1) << poison_word)) != '0;
     end
   end
 
   // The error log skips this class, and the counters take it
-  assign event_valid_o = poison_q != '0;
+  assign event_valid_o = poison_left_q;
   always_comb begin
     event_o = '0;
     event_o.cls = ERR_DATA_POISON;
@@ -143,7 +148,17 @@ module stv_data_line_wr
   ));
 
   a_grant_pending :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (grant_i & ~words_o) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (grant_i & ~banks_o) == '0);
+
+  a_poison_left :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) poison_left_q == (poison_q != '0));
+
+  a_busy_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q == (pending_q != '0));
+
+  a_pending_half :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (set_q[0] ? pending_q[LineWords-1:0] : pending_q[Banks-1:LineWords]) == '0);
 
   a_done_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |=> !done_o);

@@ -30,18 +30,16 @@ module stv_data_sched
     output logic                      sdb_read_o,
     output logic  [     BankBits-1:0] sdb_read_bank_o,
 
-    // Whole-line reads, one word mask per engine
-    input  logic [LineReadPorts-1:0][    LineWords-1:0] line_rd_words_i,
-    input  logic [LineReadPorts-1:0]                    line_rd_half_i,
+    // Whole-line reads, one bank mask per engine
+    input  logic [LineReadPorts-1:0][        Banks-1:0] line_rd_banks_i,
     input  logic [LineReadPorts-1:0][row_bits(Cfg)-1:0] line_rd_row_i,
-    output logic [LineReadPorts-1:0][    LineWords-1:0] line_rd_grant_o,
+    output logic [LineReadPorts-1:0][        Banks-1:0] line_rd_grant_o,
 
     // Whole-line write
-    input  logic  [    LineWords-1:0] line_wr_words_i,
-    input  logic                      line_wr_half_i,
+    input  logic  [        Banks-1:0] line_wr_banks_i,
     input  logic  [row_bits(Cfg)-1:0] line_wr_row_i,
     input  code_t [    LineWords-1:0] line_wr_code_i,
-    output logic  [    LineWords-1:0] line_wr_grant_o,
+    output logic  [        Banks-1:0] line_wr_grant_o,
 
     // Correction and poison write-backs
     input  logic  [FixSlots-1:0]                    fix_valid_i,
@@ -64,7 +62,6 @@ module stv_data_sched
 );
 
   localparam int unsigned RowBits = row_bits(Cfg);
-  localparam int unsigned HalfWords = LineWords;
 
   // Requesters after the loads, in their normal order
   localparam int unsigned ReqSdbRd = 0;
@@ -96,8 +93,10 @@ module stv_data_sched
     return bank_mask_t'(1) << bank;
   endfunction
 
-  function automatic bank_mask_t half_mask(logic [LineWords-1:0] words, logic half);
-    return half ? {words, HalfWords'(0)} : {HalfWords'(0), words};
+  function automatic logic load_holds(logic [1:0] valid, logic [1:0][BankBits-1:0] load_bank,
+                                      bank_mask_t stolen_banks, logic [BankBits-1:0] bank);
+    return ((valid[0] && load_bank[0] == bank) || (valid[1] && load_bank[1] == bank))
+        && !stolen_banks[bank];
   endfunction
 
   // ===========================================================================
@@ -123,11 +122,11 @@ module stv_data_sched
     request_write[ReqSdbWr] = 1'b1;
 
     for (int unsigned e = 0; e < LineReadPorts; e++) begin
-      request[ReqLineRd+e] = half_mask(line_rd_words_i[e], line_rd_half_i[e]);
+      request[ReqLineRd+e] = line_rd_banks_i[e];
       request_row[ReqLineRd+e] = line_rd_row_i[e];
     end
 
-    request[ReqLineWr] = half_mask(line_wr_words_i, line_wr_half_i);
+    request[ReqLineWr] = line_wr_banks_i;
     request_row[ReqLineWr] = line_wr_row_i;
     request_write[ReqLineWr] = 1'b1;
 
@@ -290,8 +289,14 @@ module stv_data_sched
     assign grant[r] = grant_free[r] & ~load_owned;
   end
 
-  assign post_rd_d = (grant_free[ReqSdbRd] & load_owned) != '0;
-  assign post_wr_d = (grant_free[ReqSdbWr] & load_owned) != '0;
+  // A requester of one bank compares it with the loads, which keeps the wide
+  // load mask off its grant and off sdb_read_o.
+  assign post_rd_d = grant_free[ReqSdbRd] != '0 && load_holds(
+      ld_valid_i, ld_bank_i, stolen, sdb_rd_bank_i
+  );
+  assign post_wr_d = grant_free[ReqSdbWr] != '0 && load_holds(
+      ld_valid_i, ld_bank_i, stolen, sdb_wr_bank_i
+  );
 
   always_comb begin
     bank_mask_t taken;
@@ -366,15 +371,17 @@ module stv_data_sched
   assign sdb_read_o = (sdb_rd_grant_o && !post_rd_d) || post_rd_q;
   assign sdb_read_bank_o = post_rd_q ? post_rd_bank_q : sdb_rd_bank_i;
   for (genvar e = 0; e < LineReadPorts; e++) begin : gen_line_rd_grant
-    assign line_rd_grant_o[e] = line_rd_half_i[e] ? grant[ReqLineRd+e][Banks-1:HalfWords]
-                                                   : grant[ReqLineRd+e][HalfWords-1:0];
+    assign line_rd_grant_o[e] = grant[ReqLineRd+e];
   end
-  assign line_wr_grant_o = line_wr_half_i ? grant[ReqLineWr][Banks-1:HalfWords]
-                                          : grant[ReqLineWr][HalfWords-1:0];
+  assign line_wr_grant_o = grant[ReqLineWr];
   for (genvar f = 0; f < FixSlots; f++) begin : gen_fix_grant
-    assign fix_grant_o[f] = grant[ReqFix+f] != '0;
+    assign fix_grant_o[f] = grant_free[ReqFix+f] != '0 && !load_holds(
+        ld_valid_i, ld_bank_i, stolen, fix_bank_i[f]
+    );
   end
-  assign scrub_grant_o = grant[ReqScrub] != '0;
+  assign scrub_grant_o = grant_free[ReqScrub] != '0 && !load_holds(
+      ld_valid_i, ld_bank_i, stolen, scrub_bank_i
+  );
 
   // ===========================================================================
   // Bank ports
@@ -404,7 +411,7 @@ module stv_data_sched
       end
       bank_wdata_o[b] = (grant_free[ReqSdbWr][b] ? sdb_wr_code_i : '0) |
           (post_wr_mask_q[b] ? post_wr_code_q : '0) |
-          (grant_free[ReqLineWr][b] ? line_wr_code_i[b%HalfWords] : '0);
+          (grant_free[ReqLineWr][b] ? line_wr_code_i[b%LineWords] : '0);
       for (int unsigned f = 0; f < FixSlots; f++) begin
         bank_wdata_o[b] = bank_wdata_o[b] | (grant_free[ReqFix+f][b] ? fix_code_i[f] : '0);
       end
@@ -445,6 +452,23 @@ module stv_data_sched
       seen = seen | grant[r];
     end
   end
+
+  for (genvar f = 0; f < FixSlots; f++) begin : gen_assert_fix_grant
+    a_fix_grant :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        fix_grant_o[f] == (grant[ReqFix+f] != '0));
+  end
+
+  a_scrub_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) scrub_grant_o == (grant[ReqScrub] != '0));
+
+  a_post_read_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      post_rd_d == ((grant_free[ReqSdbRd] & load_owned) != '0));
+
+  a_post_write_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      post_wr_d == ((grant_free[ReqSdbWr] & load_owned) != '0));
 
   // A posted access always gets its bank
   a_post_alone :
