@@ -95,23 +95,35 @@ module stv_data_fix
   assign syndrome_nz_o = |a_syndrome;
 
   // ===========================================================================
-  // T+3: correction
+  // T+3: corrected word
   // ===========================================================================
 
-  // The word is corrected from the syndrome registered in T+2, so that only
-  // the column match and the flip lie between the flops and the load pipe.
+  // The word is corrected in T+2 behind the syndrome and registered, so
+  // that the T+3 outputs leave from flops.
+  word_t                 a_data;
+  logic                  a_corrected;
+  logic                  a_uncorrectable;
+  logic                  a_poison;
   logic                  b_valid_q;
   logic   [BankBits-1:0] b_bank_q;
   row_t                  b_row_q;
   logic                  b_dirty_q;
   paddr_t                b_addr_q;
   logic                  b_cancel_q;
-  code_t                 b_code_q;
   logic   [         7:0] b_syndrome_q;
-  word_t                 b_data;
-  logic                  b_corrected;
-  logic                  b_uncorrectable;
-  logic                  b_poison;
+  word_t                 b_data_q;
+  logic                  b_corrected_q;
+  logic                  b_uncorrectable_q;
+  logic                  b_poison_q;
+
+  stv_data_correct u_correct (
+      .syndrome_i     (a_syndrome),
+      .data_i         (a_code[WordBits-1:0]),
+      .data_o         (a_data),
+      .corrected_o    (a_corrected),
+      .uncorrectable_o(a_uncorrectable),
+      .poison_o       (a_poison)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -127,26 +139,20 @@ module stv_data_fix
       b_row_q <= a_row_q;
       b_dirty_q <= a_dirty_q;
       b_addr_q <= {a_addr_q, 3'b000};
-      b_code_q <= a_code;
       b_syndrome_q <= a_syndrome;
       b_cancel_q <= written(bank_we_i, bank_row_i, a_bank_q, a_row_q);
+      b_data_q <= a_data;
+      b_corrected_q <= a_corrected;
+      b_uncorrectable_q <= a_uncorrectable;
+      b_poison_q <= a_poison;
     end
   end
 
-  stv_data_correct u_correct (
-      .syndrome_i     (b_syndrome_q),
-      .data_i         (b_code_q[WordBits-1:0]),
-      .data_o         (b_data),
-      .corrected_o    (b_corrected),
-      .uncorrectable_o(b_uncorrectable),
-      .poison_o       (b_poison)
-  );
-
   assign fix_valid_o = b_valid_q;
-  assign fix_data_o = b_data;
-  assign fix_corrected_o = b_valid_q && b_corrected;
-  assign fix_uncorrectable_o = b_valid_q && b_uncorrectable;
-  assign fix_poison_o = b_valid_q && b_poison;
+  assign fix_data_o = b_data_q;
+  assign fix_corrected_o = b_valid_q && b_corrected_q;
+  assign fix_uncorrectable_o = b_valid_q && b_uncorrectable_q;
+  assign fix_poison_o = b_valid_q && b_poison_q;
 
   // ===========================================================================
   // T+4: corrected word held for its write-back
@@ -164,7 +170,7 @@ module stv_data_fix
   logic                 c_poison_q;
   logic                 c_cancel;
 
-  assign repair = b_valid_q && (b_corrected || (b_uncorrectable && b_dirty_q));
+  assign repair = b_valid_q && (b_corrected_q || (b_uncorrectable_q && b_dirty_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -178,8 +184,8 @@ module stv_data_fix
     if (repair) begin
       c_bank_q   <= b_bank_q;
       c_row_q    <= b_row_q;
-      c_data_q   <= b_data;
-      c_poison_q <= b_uncorrectable;
+      c_data_q   <= b_data_q;
+      c_poison_q <= b_uncorrectable_q;
     end
   end
 
@@ -226,10 +232,10 @@ module stv_data_fix
   // Error event
   // ===========================================================================
 
-  assign event_valid_o = b_valid_q && (b_corrected || b_uncorrectable);
+  assign event_valid_o = b_valid_q && (b_corrected_q || b_uncorrectable_q);
   always_comb begin
     event_o = '0;
-    event_o.cls = b_corrected ? ERR_DATA_CE : ERR_DATA_UE;
+    event_o.cls = b_corrected_q ? ERR_DATA_CE : ERR_DATA_UE;
     event_o.unit = UNIT_DATA;
     event_o.addr_valid = 1'b1;
     event_o.addr = b_addr_q;
@@ -243,7 +249,7 @@ module stv_data_fix
 `ifndef SYNTHESIS
   // The assertions sample rst_ni as a condition, which is not a synchronous reset.
   // verilator lint_off SYNCASYNCNET
-  // The correction from the registered syndrome matches the full decoder
+  // The correction behind the syndrome matches the full decoder
   word_t ref_data;
   logic  ref_nonzero;
   logic  ref_corrected;
@@ -251,7 +257,7 @@ module stv_data_fix
   logic  ref_poison;
 
   stv_secded_dec u_ref_dec (
-      .code_i            (b_code_q),
+      .code_i            (a_code),
       .data_o            (ref_data),
       .syndrome_nonzero_o(ref_nonzero),
       .corrected_o       (ref_corrected),
@@ -261,8 +267,9 @@ module stv_data_fix
 
   a_fix_decode :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      b_valid_q |-> ref_nonzero && b_data == ref_data && b_corrected == ref_corrected
-      && b_uncorrectable == ref_uncorrectable && b_poison == ref_poison);
+      a_valid_q && syndrome_nz_o |-> ref_nonzero && a_data == ref_data
+      && a_corrected == ref_corrected && a_uncorrectable == ref_uncorrectable
+      && a_poison == ref_poison);
 
   // A write-back never reaches the slot past a write to its row
   a_slot_not_stale :
