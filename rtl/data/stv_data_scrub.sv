@@ -94,7 +94,6 @@ module stv_data_scrub
   logic       [      SetBits-1:0] set_q;
   logic       [      WayBits-1:0] way_q;
   logic       [WordIndexBits-1:0] word_q;
-  word_t                          read_q;
   syndrome_t                      syndrome_q;
   logic                           cancel_q;
   logic                           gone_q;
@@ -102,14 +101,26 @@ module stv_data_scrub
   logic       [    CountBits-1:0] count_q;
   logic                           invalidated_q;
   logic       [     BankBits-1:0] bank;
+  logic       [     BankBits-1:0] capture_bank_q;
   row_t                           row;
   logic                           written_now;
 
   assign set_o = set_t'(set_q);
   assign way_o = way_t'(way_q);
-  assign bank = {set_o[0], word_q};
-  assign row = row_t'(((32'(set_o) >> 1) << WayBits) | 32'(way_o));
-  assign written_now = bank_we_i[bank] && bank_row_i[bank] == row;
+  assign bank  = {set_o[0], word_q};
+  assign row   = row_t'(((32'(set_o) >> 1) << WayBits) | 32'(way_o));
+
+  // The bank read and the write checks after it select by their own copy of
+  // the bank, which keeps the wide selects off the bank outputs.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      capture_bank_q <= '0;
+    end else if (state_q == READ) begin
+      capture_bank_q <= bank;
+    end
+  end
+
+  assign written_now = bank_we_i[capture_bank_q] && bank_row_i[capture_bank_q] == row;
 
   // ===========================================================================
   // Word check
@@ -121,38 +132,24 @@ module stv_data_scrub
   logic    uncorrectable;
   logic    poison;
   code_t   repair_code;
+  code_t   repair_code_q;
   thread_t owner;
 
-  // The syndrome is taken as the word arrives, to keep the check bits off
-  // the action and event outputs
+  // The word is checked and corrected as it arrives, and encoded again from
+  // the flops in DECIDE, so that the actions and the event leave from flops.
   assign nonzero = |syndrome_q;
 
-  stv_data_correct u_correct (
-      .syndrome_i     (syndrome_q),
-      .data_i         (read_q),
-      .data_o         (data),
-      .corrected_o    (corrected),
-      .uncorrectable_o(uncorrectable),
-      .poison_o       (poison)
+  stv_secded_enc u_enc (
+      .data_i  (data),
+      .poison_i(uncorrectable),
+      .code_o  (repair_code)
   );
-
-  // The word is registered as it is decided on and encoded from the
-  // register, to keep the decoder and encoder out of one cycle.
-  word_t fixed_q;
-  logic  fixed_poison_q;
 
   always_ff @(posedge clk_i) begin
     if (state_q == DECIDE) begin
-      fixed_q <= data;
-      fixed_poison_q <= uncorrectable;
+      repair_code_q <= repair_code;
     end
   end
-
-  stv_secded_enc u_enc (
-      .data_i  (fixed_q),
-      .poison_i(fixed_poison_q),
-      .code_o  (repair_code)
-  );
 
   assign owner = state_i.wr[1] ? 1'b1 : 1'b0;
 
@@ -238,11 +235,29 @@ module stv_data_scrub
   logic reported_q;
   logic abort_missed;
 
+  // The event and write-back slots of stv_data are filled only from here, so
+  // a slot that was free in the last cycle and was not filled is still free.
+  // The readies are used from flops for that reason, which keeps the slots
+  // off the action outputs. A slot that frees in the cycle of an action
+  // delays it by one cycle.
+  logic event_ready_q;
+  logic wb_ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_ready_q <= 1'b0;
+      wb_ready_q <= 1'b0;
+    end else begin
+      event_ready_q <= event_ready_i && !event_valid_o;
+      wb_ready_q <= wb_ready_i && !wb_valid_o;
+    end
+  end
+
   assign act_report = state_q == ISSUE && plan_report_q;
   assign act_abort = act_report && plan_abort_q;
   assign act_fix = act_report && plan_fix_q;
   assign act_invalidate = act_report && plan_invalidate_q;
-  assign act_done = !act_report || ((reported_q || event_ready_i) && (!act_fix || wb_ready_i));
+  assign act_done = !act_report || ((reported_q || event_ready_q) && (!act_fix || wb_ready_q));
   assign abort_missed = act_abort && act_done && flash_i.commit[plan_owner_q];
 
   assign rd_valid_o = state_q == READ;
@@ -251,12 +266,12 @@ module stv_data_scrub
 
   assign tag_valid_o = state_q == TAG;
 
-  assign wb_valid_o = act_fix && (reported_q || event_ready_i);
+  assign wb_valid_o = act_fix && wb_ready_q && (reported_q || event_ready_q);
   assign wb_bank_o = bank;
   assign wb_row_o = row;
-  assign wb_code_o = repair_code;
+  assign wb_code_o = repair_code_q;
 
-  assign event_valid_o = act_report && !reported_q && (!act_fix || wb_ready_i);
+  assign event_valid_o = act_report && !reported_q && event_ready_q && (!act_fix || wb_ready_q);
   always_comb begin
     event_o = '0;
     event_o.cls = corrected ? ERR_DATA_CE : ERR_DATA_UE;
@@ -431,14 +446,32 @@ module stv_data_scrub
     end
   end
 
-  code_t arriving;
+  code_t     arriving;
+  syndrome_t arriving_syndrome;
+  word_t     arriving_data;
+  logic      arriving_corrected;
+  logic      arriving_uncorrectable;
+  logic      arriving_poison;
 
-  assign arriving = bank_rdata_i[bank];
+  assign arriving = bank_rdata_i[capture_bank_q];
+  assign arriving_syndrome = check_bits(arriving[WordBits-1:0]) ^ arriving[CodeBits-1:WordBits];
+
+  stv_data_correct u_correct (
+      .syndrome_i     (arriving_syndrome),
+      .data_i         (arriving[WordBits-1:0]),
+      .data_o         (arriving_data),
+      .corrected_o    (arriving_corrected),
+      .uncorrectable_o(arriving_uncorrectable),
+      .poison_o       (arriving_poison)
+  );
 
   always_ff @(posedge clk_i) begin
     if (state_q == CAPTURE) begin
-      read_q <= arriving[WordBits-1:0];
-      syndrome_q <= check_bits(arriving[WordBits-1:0]) ^ arriving[CodeBits-1:WordBits];
+      syndrome_q <= arriving_syndrome;
+      data <= arriving_data;
+      corrected <= arriving_corrected;
+      uncorrectable <= arriving_uncorrectable;
+      poison <= arriving_poison;
     end
   end
 
@@ -456,6 +489,14 @@ module stv_data_scrub
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {update_valid_o, abort_valid_o, wb_valid_o && wb_ready_i}
   ));
+
+  a_capture_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(state_q inside {WAIT, CHECK, READ}) |-> capture_bank_q == bank);
+
+  a_ready_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (event_ready_q |-> event_ready_i) and (wb_ready_q |-> wb_ready_i));
 
   a_poison_skipped :
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == ISSUE && act_report |-> !poison);
