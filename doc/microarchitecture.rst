@@ -59,8 +59,8 @@ Cycle  Work
 =====  ==============================================================================================
 T      request accepted, set index registered into the tag SRAM of the port, state words read, store queue of the thread searched and the youngest overlapping word registered
 T+1    tag compare, state words updated, victim buffer and store buffer search, cross-pipe compares, conflict rules, bank conflict with port 0, R update and sibling abort registered, bank row launched, queued word aligned
-T+2    bank read, alignment, forwarded bytes merged, syndrome non-zero flag, response registered, R update and sibling abort sent
-T+3    response valid, or correction of the raw word while the pipe holds
+T+2    bank read, alignment, forwarded bytes merged, syndrome non-zero flag, response registered, word corrected and registered, R update and sibling abort sent
+T+3    response valid, or corrected word sent while the pipe holds
 T+4    corrected response valid, corrected word registered for write-back, error policy update and abort sent
 T+5    corrected word encoded and queued for write-back
 =====  ==============================================================================================
@@ -68,11 +68,12 @@ T+5    corrected word encoded and queued for write-back
 The bank is address bits [6:3] and the row is set bits [6:1] with the way, so
 one bank row holds one word of every way of two sets. Only the non-zero flag
 of the syndrome sits on the T+2 path, which keeps the 2.35 ns cycle with the
-SRAM access in it. The syndrome itself is registered in T+2, so the T+3
-correction is only the column match and the bit flip. The corrected word is
-registered before it is encoded, and its write-back is cancelled by any other
-write to its bank row from the read up to its own write, including the T+4
-cycle. A load that misses is passed to stv_mshr in T+1 and
+SRAM access in it. The correction runs behind the syndrome in T+2 off the
+load path and is registered, so the T+3 word leaves ``stv_data`` from flops.
+The corrected word is registered again before it is encoded, and its
+write-back is cancelled by any other write to its bank row from the read up
+to its own write, including the T+4 cycle. A load that misses is passed to
+stv_mshr in T+1 and
 returns later through the same pipe, which then takes the port's T slot.
 stv_mshr answers the miss from a flop in the next cycle. The load's response
 slot of that cycle holds LD_REPLAY, which is sent when the miss is refused and
@@ -481,7 +482,10 @@ steps of the 3-cycle load hit, which crosses units in every cycle. The load pipe
 submodule ``stv_req_load_pipe`` is timed with the same splits on its matching
 ports, and so is ``stv_req_sdb`` on its grant inputs. The four forwarding
 rows join two submodules of ``stv_req`` and only apply when those submodules
-are timed alone.
+are timed alone. The last five rows join the submodules of ``stv_data`` in
+the same way. ``stv_data_sched`` and ``stv_data_fix`` also take the splits
+of ``stv_data`` on the ports that it wires straight to its load and store
+data buffer ports.
 
 .. list-table::
    :header-rows: 1
@@ -619,3 +623,42 @@ are timed alone.
      - The victim set is the request set, passed through one multiplexer
        with the repair set, and ``stv_txs`` registers it after the read
        multiplexer.
+   * - ``stv_data_line_rd`` and ``stv_data_line_wr`` ``banks_o``,
+       ``row_o``, ``codes_o``, ``stv_data_fix`` ``wb_*_o``,
+       ``stv_data_scrub`` ``rd_valid_o``, ``rd_bank_o``, ``rd_row_o``
+     - ``stv_data_sched`` ``line_rd_*_i``, ``line_wr_*_i``, ``fix_*_i``,
+       ``scrub_*_i``
+     - 75%
+     - 25%
+     - The bank requests leave flops of the engines, or one gate behind
+       them, and are granted against each other in the same cycle.
+   * - ``stv_data_sched`` ``line_rd_grant_o``, ``line_wr_grant_o``,
+       ``fix_grant_o``, ``scrub_grant_o``
+     - ``stv_data_line_rd`` and ``stv_data_line_wr`` ``grant_i``,
+       ``stv_data_fix`` ``wb_grant_i``, ``stv_data_scrub`` ``rd_grant_i``
+     - 25%
+     - 75%
+     - The grants come from the requests of the same cycle, and the engines
+       only register them.
+   * - ``stv_data_sched`` ``bank_req_o``, ``bank_we_o``, ``bank_row_o``,
+       ``bank_wdata_o``
+     - ``stv_ram_1rw`` ``req_i``, ``we_i``, ``addr_i``, ``wdata_i``, and
+       ``bank_we_i``, ``bank_row_i`` of ``stv_data_fix``,
+       ``stv_data_line_rd`` and ``stv_data_scrub``
+     - 25%
+     - 75%
+     - The bank ports drive the macro pins directly. The engines compare the
+       written rows with their own and register the result.
+   * - ``stv_data_sched`` ``sdb_read_o``, ``sdb_read_bank_o``
+     - read return flops of ``stv_data``
+     - 25%
+     - none
+     - A store data buffer read posted behind a load is released by the
+       loads of the cycle, and the read return only registers it.
+   * - ``stv_ram_1rw`` ``rdata_o``
+     - ``stv_data_fix`` ``bank_rdata_i``
+     - 75%
+     - 25%
+     - The word leaves the macro through the hold multiplexer, and the load
+       stage selects it and checks its syndrome in the same cycle. The
+       other bank readers keep the 30% input delay.

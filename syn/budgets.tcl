@@ -90,6 +90,69 @@ set stv_budget_splits {
 
   {stv_tag           victim_set_o       0.60}
   {stv_txs           victim_set_i       0.40}
+
+  {stv_data_sched    ld_valid_i         0.50}
+  {stv_data_sched    ld_row_i           0.50}
+  {stv_data_sched    sdb_rd_grant_o     0.40}
+  {stv_data_sched    sdb_wr_grant_o     0.40}
+  {stv_data_fix      bank_valid_i       0.50}
+  {stv_data_fix      row_i              0.50}
+  {stv_data_fix      dirty_i            0.50}
+  {stv_data_fix      code_o             0.50}
+  {stv_data_fix      syndrome_nz_o      0.35}
+
+  {stv_data_line_rd  banks_o            0.75}
+  {stv_data_line_rd  row_o              0.75}
+  {stv_data_line_wr  banks_o            0.75}
+  {stv_data_line_wr  row_o              0.75}
+  {stv_data_line_wr  codes_o            0.75}
+  {stv_data_fix      wb_valid_o         0.75}
+  {stv_data_fix      wb_bank_o          0.75}
+  {stv_data_fix      wb_row_o           0.75}
+  {stv_data_fix      wb_code_o          0.75}
+  {stv_data_scrub    rd_valid_o         0.75}
+  {stv_data_scrub    rd_bank_o          0.75}
+  {stv_data_scrub    rd_row_o           0.75}
+  {stv_data_sched    line_rd_banks_i    0.25}
+  {stv_data_sched    line_rd_row_i      0.25}
+  {stv_data_sched    line_wr_banks_i    0.25}
+  {stv_data_sched    line_wr_row_i      0.25}
+  {stv_data_sched    line_wr_code_i     0.25}
+  {stv_data_sched    fix_valid_i        0.25}
+  {stv_data_sched    fix_bank_i         0.25}
+  {stv_data_sched    fix_row_i          0.25}
+  {stv_data_sched    fix_code_i         0.25}
+  {stv_data_sched    scrub_valid_i      0.25}
+  {stv_data_sched    scrub_bank_i       0.25}
+  {stv_data_sched    scrub_row_i        0.25}
+
+  {stv_data_sched    line_rd_grant_o    0.25}
+  {stv_data_sched    line_wr_grant_o    0.25}
+  {stv_data_sched    fix_grant_o        0.25}
+  {stv_data_sched    scrub_grant_o      0.25}
+  {stv_data_sched    sdb_read_o         0.25}
+  {stv_data_sched    sdb_read_bank_o    0.25}
+  {stv_data_sched    bank_req_o         0.25}
+  {stv_data_sched    bank_we_o          0.25}
+  {stv_data_sched    bank_row_o         0.25}
+  {stv_data_sched    bank_wdata_o       0.25}
+  {stv_data_line_rd  grant_i            0.75}
+  {stv_data_line_wr  grant_i            0.75}
+  {stv_data_fix      wb_grant_i         0.75}
+  {stv_data_scrub    rd_grant_i         0.75}
+  {stv_ram_1rw       req_i              0.75}
+  {stv_ram_1rw       we_i               0.75}
+  {stv_ram_1rw       addr_i             0.75}
+  {stv_ram_1rw       wdata_i            0.75}
+  {stv_data_fix      bank_we_i          0.75}
+  {stv_data_fix      bank_row_i         0.75}
+  {stv_data_line_rd  bank_we_i          0.75}
+  {stv_data_line_rd  bank_row_i         0.75}
+  {stv_data_scrub    bank_we_i          0.75}
+  {stv_data_scrub    bank_row_i         0.75}
+
+  {stv_ram_1rw       rdata_o            0.75}
+  {stv_data_fix      bank_rdata_i       0.25}
 }
 
 # -----------------------------------------------------------------------------
