@@ -847,6 +847,49 @@ the submodules laid out so far.
      - +1,058.2
      - +1,335.9
 
+The table above was measured on the RTL of earlier rounds and under the
+inter-unit budget on every submodule port. The submodules of ``stv_data``
+were changed in the last round so that each meets the splits between
+submodules that ``syn/budgets.tcl`` now gives (section 6.1 of the
+microarchitecture document), with every flop-to-output path at least
++347.6 ps at WC, to leave room for the clock insertion delay of a layout.
+The buffered setup slack of ``make synth-unit-NAME`` before and after that
+change is given in the following table, in ps. None of them has been laid
+out since.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 19 19 40
+
+   * - Target
+     - Before, WC and BC
+     - After, WC and BC
+     - Worst path after
+   * - ``synth-unit-data_sched``
+     - −740.1 and −382.4
+     - +145.5 and +346.9
+     - ``ld_valid_i`` to ``line_wr_grant_o``
+   * - ``synth-unit-data_line_rd``
+     - −151.7 and +273.7
+     - +254.0 and +402.5
+     - ``bank_row_i`` to ``cancel_q``
+   * - ``synth-unit-data_fix``
+     - −608.0 and −316.1
+     - +196.0 and +374.7
+     - ``bank_row_i`` to a slot flop
+   * - ``synth-unit-data_scrub``
+     - −177.4 and −112.2
+     - +169.6 and +365.6
+     - ``bank_row_i`` to the plan flops
+   * - ``synth-unit-data_line_wr``
+     - +270.4 and +468.1
+     - +314.1 and +433.7
+     - ``grant_i`` to ``done_q``
+   * - ``synth-unit-data_bank``
+     - +380.7 and +409.3
+     - +263.1 and +291.6
+     - macro read to ``rdata_o``
+
 Each data bank holds two ``fakeram_32x46`` macros and the flops that keep the
 last word read, and one layout stands for all 16 banks. The two load pipes
 differ in ``Port``, because port 1 also checks the bank claimed by port 0,
