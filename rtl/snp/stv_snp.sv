@@ -133,6 +133,9 @@ module stv_snp
   fab_snp_op_e                 entry_op_q        [Depth];
   snoop_id_t                   entry_id_q        [Depth];
   line_addr_t                  entry_addr_q      [Depth];
+  fab_snp_op_e                 entry_op_d        [Depth];
+  snoop_id_t                   entry_id_d        [Depth];
+  line_addr_t                  entry_addr_d      [Depth];
   slot_mask_t                  entry_valid_q;
   slot_mask_t                  entry_looked_q;
   slot_mask_t                  entry_decided_q;
@@ -146,6 +149,10 @@ module stv_snp
   slot_mask_t                  entry_update_q;
   slot_mask_t                  entry_poison_q;
   way_t                        entry_way_q       [Depth];
+  data_source_e                entry_source_d    [Depth];
+  slot_mask_t                  entry_update_d;
+  slot_mask_t                  entry_poison_d;
+  way_t                        entry_way_d       [Depth];
 
   ptr_t                        tail_q;
   ptr_t                        look_q;
@@ -186,12 +193,21 @@ module stv_snp
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_comb begin
+    entry_op_d   = entry_op_q;
+    entry_id_d   = entry_id_q;
+    entry_addr_d = entry_addr_q;
     if (push) begin
-      entry_op_q[tail_q]   <= snp_i.op;
-      entry_id_q[tail_q]   <= snp_i.id;
-      entry_addr_q[tail_q] <= snp_i.addr;
+      entry_op_d[tail_q]   = snp_i.op;
+      entry_id_d[tail_q]   = snp_i.id;
+      entry_addr_d[tail_q] = snp_i.addr;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    entry_op_q   <= entry_op_d;
+    entry_id_q   <= entry_id_d;
+    entry_addr_q <= entry_addr_d;
   end
 
   // ===========================================================================
@@ -376,35 +392,27 @@ module stv_snp
   // the same transaction adds nothing, and one with a newer transaction
   // replaces the stale request.
   pending_abort_t [Threads-1:0] pending_q;
+  pending_abort_t [Threads-1:0] pending_d;
   logic           [Threads-1:0] new_request;
   logic           [Threads-1:0] new_signature;
-  logic                         send_thread;
+  logic           [Threads-1:0] pending_clear;
+  logic           [Threads-1:0] pending_load;
   logic                         last_sent_q;
+  logic                         last_sent_d;
+  logic                         send_thread_d;
   logic                         abort_quiet;
+
+  // Request flops
+  logic                         abort_valid_q;
+  thread_t                      abort_thread_q;
+  seq_t                         abort_seq_q;
+  logic                         abort_signature_q;
+  line_addr_t                   abort_addr_q;
 
   assign new_request   = (decide ? decide_request : '0) | (check_valid ? check_request : '0);
   assign new_signature = signature_only & ~hold;
 
-  always_comb begin
-    if (pending_q[0].valid && pending_q[1].valid) begin
-      send_thread = !last_sent_q;
-    end else begin
-      send_thread = pending_q[1].valid;
-    end
-  end
-
-  assign abort_valid_o = pending_q[0].valid || pending_q[1].valid;
-  assign abort_o.thread = send_thread;
-  assign abort_o.seq = pending_q[send_thread].seq;
-  assign abort_o.cause = CAUSE_CONFLICT_EXT;
-  assign abort_o.signature = pending_q[send_thread].signature;
-  assign abort_o.addr_valid = 1'b1;
-  assign abort_o.addr = pending_q[send_thread].addr;
-
-  assign abort_quiet = !abort_valid_o;
-
-  logic [Threads-1:0] pending_clear;
-  logic [Threads-1:0] pending_load;
+  assign abort_quiet   = !abort_valid_q;
 
   always_comb begin
     for (int unsigned thread = 0; thread < Threads; thread++) begin
@@ -412,7 +420,7 @@ module stv_snp
       logic ended;
       logic same_transaction;
 
-      sent = abort_valid_o && (send_thread == thread_t'(thread));
+      sent = abort_valid_q && (abort_thread_q == thread_t'(thread));
       ended = flash_i.commit[thread] || flash_i.rollback[thread] ||
           (thread_state_i[thread].doomed &&
            thread_state_i[thread].seq == pending_q[thread].seq);
@@ -421,30 +429,59 @@ module stv_snp
 
       pending_clear[thread] = sent || ended;
       pending_load[thread] = new_request[thread] && !(same_transaction && !sent);
+
+      pending_d[thread] = pending_q[thread];
+      if (pending_clear[thread]) begin
+        pending_d[thread].valid = 1'b0;
+      end
+      if (pending_load[thread]) begin
+        pending_d[thread].valid     = 1'b1;
+        pending_d[thread].seq       = thread_state_i[thread].seq;
+        pending_d[thread].signature = new_signature[thread];
+        pending_d[thread].addr      = rsp_addr;
+      end
+    end
+  end
+
+  // The next request is chosen from the next pending state, so that it
+  // leaves flops in the cycle it would have been offered.
+  assign last_sent_d = abort_valid_q ? abort_thread_q : last_sent_q;
+
+  always_comb begin
+    if (pending_d[0].valid && pending_d[1].valid) begin
+      send_thread_d = !last_sent_d;
+    end else begin
+      send_thread_d = pending_d[1].valid;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pending_q   <= '0;
-      last_sent_q <= 1'b0;
+      pending_q         <= '0;
+      last_sent_q       <= 1'b0;
+      abort_valid_q     <= 1'b0;
+      abort_thread_q    <= '0;
+      abort_seq_q       <= '0;
+      abort_signature_q <= 1'b0;
+      abort_addr_q      <= '0;
     end else begin
-      if (abort_valid_o) begin
-        last_sent_q <= send_thread;
-      end
-      for (int unsigned thread = 0; thread < Threads; thread++) begin
-        if (pending_clear[thread]) begin
-          pending_q[thread].valid <= 1'b0;
-        end
-        if (pending_load[thread]) begin
-          pending_q[thread].valid     <= 1'b1;
-          pending_q[thread].seq       <= thread_state_i[thread].seq;
-          pending_q[thread].signature <= new_signature[thread];
-          pending_q[thread].addr      <= rsp_addr;
-        end
-      end
+      pending_q         <= pending_d;
+      last_sent_q       <= last_sent_d;
+      abort_valid_q     <= pending_d[0].valid || pending_d[1].valid;
+      abort_thread_q    <= send_thread_d;
+      abort_seq_q       <= pending_d[send_thread_d].seq;
+      abort_signature_q <= pending_d[send_thread_d].signature;
+      abort_addr_q      <= pending_d[send_thread_d].addr;
     end
   end
+
+  assign abort_valid_o      = abort_valid_q;
+  assign abort_o.thread     = abort_thread_q;
+  assign abort_o.seq        = abort_seq_q;
+  assign abort_o.cause      = CAUSE_CONFLICT_EXT;
+  assign abort_o.signature  = abort_signature_q;
+  assign abort_o.addr_valid = 1'b1;
+  assign abort_o.addr       = abort_addr_q;
 
   // ===========================================================================
   // Action plan
@@ -541,17 +578,30 @@ module stv_snp
   assign check_plan = check_valid && !check_conflict;
   assign check_retry = check_valid && check_conflict && |hold;
 
+  always_comb begin
+    entry_source_d = entry_source_q;
+    entry_update_d = entry_update_q;
+    entry_poison_d = entry_poison_q;
+    entry_way_d    = entry_way_q;
+    if (check_plan) begin
+      entry_source_d[plan_rsp_index_q] = check_source;
+      entry_update_d[plan_rsp_index_q] = line_present;
+      entry_poison_d[plan_rsp_index_q] = check_source == SRC_L1 && line_poisoned;
+      entry_way_d[plan_rsp_index_q]    = lookup_rsp_i.way;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_source_q <= '{default: SRC_NONE};
       entry_update_q <= '0;
       entry_poison_q <= '0;
       entry_way_q    <= '{default: '0};
-    end else if (check_plan) begin
-      entry_source_q[plan_rsp_index_q] <= check_source;
-      entry_update_q[plan_rsp_index_q] <= line_present;
-      entry_poison_q[plan_rsp_index_q] <= check_source == SRC_L1 && line_poisoned;
-      entry_way_q[plan_rsp_index_q]    <= lookup_rsp_i.way;
+    end else begin
+      entry_source_q <= entry_source_d;
+      entry_update_q <= entry_update_d;
+      entry_poison_q <= entry_poison_d;
+      entry_way_q    <= entry_way_d;
     end
   end
 
@@ -642,11 +692,28 @@ module stv_snp
   logic         head_planned;
   logic         head_quick;
   logic         has_data_q;
+  logic         has_data_d;
   logic         answer_data;
   line_data_t   line_data_q;
   line_mask_t   line_poison_q;
   logic         store_wake_q;
   logic         credit_return_q;
+  logic         update_sent_q;
+  logic         update_sent_d;
+
+  // Output flops
+  logic         srsp_valid_q;
+  fab_srsp_op_e srsp_op_q;
+  logic         update_valid_q;
+  line_update_e update_kind_q;
+  logic         line_rd_valid_q;
+  logic         vb_read_valid_q;
+  logic         wb_read_valid_q;
+  logic         sdat_valid_q;
+  logic         sdat_beat_q;
+  snoop_id_t    answer_id_q;
+  line_addr_t   answer_addr_q;
+  way_t         answer_way_q;
 
   assign head_op = entry_op_q[head_q];
   assign head_addr = entry_addr_q[head_q];
@@ -669,7 +736,7 @@ module stv_snp
     if (!rst_ni) begin
       vb_read_asked_q <= 1'b0;
     end else begin
-      vb_read_asked_q <= vb_read_valid_o && !vb_read_ready_i && !vb_read_lost;
+      vb_read_asked_q <= vb_read_valid_q && !vb_read_ready_i && !vb_read_lost;
     end
   end
 
@@ -733,11 +800,22 @@ module stv_snp
     endcase
   end
 
-  assign srsp_valid_o = (answer_state_q == ANS_IDLE && head_quick) || answer_state_q == ANS_RESP;
-  assign respond = srsp_valid_o && srsp_ready_i;
+  assign respond = srsp_valid_q && srsp_ready_i;
   assign answer_data = answer_state_q == ANS_RESP && has_data_q;
   assign release_lock = respond;
   assign free_head = (respond && !answer_data) || (answer_state_q == ANS_BEAT1 && sdat_ready_i);
+
+  // A miss in the writeback buffer answers without data
+  always_comb begin
+    has_data_d = has_data_q;
+    if (answer_state_q == ANS_IDLE) begin
+      has_data_d = 1'b1;
+    end
+    if (answer_state_q == ANS_DATA && head_source == SRC_WB && wb_read_rsp_valid_i &&
+        !wb_read_rsp_i.hit) begin
+      has_data_d = 1'b0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -747,20 +825,14 @@ module stv_snp
       credit_return_q <= 1'b0;
     end else begin
       answer_state_q  <= answer_state_d;
+      has_data_q      <= has_data_d;
       store_wake_q    <= release_lock;
       credit_return_q <= free_head;
-
-      if (answer_state_q == ANS_IDLE) begin
-        has_data_q <= 1'b1;
-      end
-      if (answer_state_q == ANS_DATA && head_source == SRC_WB && wb_read_rsp_valid_i &&
-          !wb_read_rsp_i.hit) begin
-        has_data_q <= 1'b0;
-      end
     end
   end
 
-  // Line buffer
+  // Line buffer. The second beat is moved down once the first is taken, so
+  // the data port leaves the flops without a beat select.
   always_ff @(posedge clk_i) begin
     if (answer_state_q == ANS_DATA) begin
       if (head_source == SRC_L1 && line_rd_rsp_valid_i) begin
@@ -773,52 +845,23 @@ module stv_snp
         line_data_q   <= wb_read_rsp_i.data;
         line_poison_q <= wb_read_rsp_i.poison;
       end
+    end else if (answer_state_q == ANS_BEAT0 && sdat_ready_i) begin
+      line_data_q[FabDataBits-1:0]    <= line_data_q[LineBits-1:FabDataBits];
+      line_poison_q[FabBeatWords-1:0] <= line_poison_q[LineWords-1:FabBeatWords];
     end
   end
 
-  // Data reads
-  assign line_rd_valid_o = answer_state_q == ANS_READ && head_source == SRC_L1;
-  assign line_rd_o.kind  = LINE_RD_SNOOP;
-  assign line_rd_o.set   = set_t'(head_addr[SetBits-1:0]);
-  assign line_rd_o.way   = entry_way_q[head_q];
-  assign line_rd_o.addr  = head_addr;
-
-  assign vb_read_valid_o = answer_state_q == ANS_READ && head_source == SRC_VB;
-  assign vb_read_addr_o  = head_addr;
-
-  assign wb_read_valid_o = answer_state_q == ANS_READ && head_source == SRC_WB;
-  assign wb_read_addr_o  = head_addr;
-
   // State change, in the first cycle the response is offered. The line lock
   // stays up until the response leaves, so no reader meets the early change.
-  logic update_sent_q;
+  assign update_sent_d = (update_sent_q || update_valid_q) && !respond;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       update_sent_q <= 1'b0;
     end else begin
-      update_sent_q <= (update_sent_q || update_valid_o) && !respond;
+      update_sent_q <= update_sent_d;
     end
   end
-
-  assign update_valid_o = srsp_valid_o && !update_sent_q && entry_update_q[head_q] &&
-      !entry_retry_q[head_q];
-  assign update_o.kind = (head_op == SNP_INV || entry_poison_q[head_q]) ? UPD_INVALIDATE :
-      UPD_DOWNGRADE;
-  assign update_o.set = set_t'(head_addr[SetBits-1:0]);
-  assign update_o.way = entry_way_q[head_q];
-  assign update_o.thread = '0;
-  assign update_o.addr = head_addr;
-  assign update_o.excl = 1'b0;
-  assign update_o.rd = '0;
-  assign update_o.wr = '0;
-
-  // ===========================================================================
-  // Responses
-  // ===========================================================================
-
-  assign srsp_o.op = entry_retry_q[head_q] ? SRSP_RETRY : (answer_data ? SRSP_ACK_DATA : SRSP_ACK);
-  assign srsp_o.id = entry_id_q[head_q];
 
   // RETRY event to RAS
   logic retry_sent_q;
@@ -831,17 +874,125 @@ module stv_snp
     end
   end
 
-  assign retry_sent_o = retry_sent_q;
+  // ===========================================================================
+  // Output flops
+  // ===========================================================================
 
-  assign sdat_valid_o = answer_state_q == ANS_BEAT0 || answer_state_q == ANS_BEAT1;
+  // The answer ports leave flops. Each flop is loaded from the state that the
+  // queue, the head and the answer take at this edge, so that every port
+  // keeps its cycle.
+  typedef struct packed {
+    fab_snp_op_e  op;
+    snoop_id_t    id;
+    line_addr_t   addr;
+    data_source_e source;
+    way_t         way;
+    logic         planned;
+    logic         retry;
+    logic         update;
+    logic         poison;
+  } head_entry_t;
+
+  head_entry_t slot_next    [Depth];
+  head_entry_t head_next;
+  logic        next_quick;
+  logic        srsp_valid_d;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < Depth; slot++) begin
+      slot_next[slot].op = entry_op_d[slot];
+      slot_next[slot].id = entry_id_d[slot];
+      slot_next[slot].addr = entry_addr_d[slot];
+      slot_next[slot].source = entry_source_d[slot];
+      slot_next[slot].way = entry_way_d[slot];
+      slot_next[slot].planned = entry_valid_d[slot] && (entry_planned_d[slot] ||
+          (entry_decided_d[slot] && entry_retry_d[slot]));
+      slot_next[slot].retry = entry_retry_d[slot];
+      slot_next[slot].update = entry_update_d[slot];
+      slot_next[slot].poison = entry_poison_d[slot];
+    end
+  end
+
+  // The head moves on late in the cycle, so it picks one of two entries last
+  assign head_next = free_head ? slot_next[next_ptr(head_q)] : slot_next[head_q];
+
+  assign next_quick = head_next.planned && (head_next.retry || head_next.source == SRC_NONE);
+  assign srsp_valid_d = (answer_state_d == ANS_IDLE && next_quick) || answer_state_d == ANS_RESP;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      srsp_valid_q    <= 1'b0;
+      srsp_op_q       <= SRSP_ACK;
+      update_valid_q  <= 1'b0;
+      update_kind_q   <= UPD_DOWNGRADE;
+      line_rd_valid_q <= 1'b0;
+      vb_read_valid_q <= 1'b0;
+      wb_read_valid_q <= 1'b0;
+      sdat_valid_q    <= 1'b0;
+      sdat_beat_q     <= 1'b0;
+      answer_id_q     <= '0;
+      answer_addr_q   <= '0;
+      answer_way_q    <= '0;
+    end else begin
+      srsp_valid_q <= srsp_valid_d;
+      if (head_next.retry) begin
+        srsp_op_q <= SRSP_RETRY;
+      end else if (answer_state_d == ANS_RESP && has_data_d) begin
+        srsp_op_q <= SRSP_ACK_DATA;
+      end else begin
+        srsp_op_q <= SRSP_ACK;
+      end
+      update_valid_q <= srsp_valid_d && !update_sent_d && head_next.update && !head_next.retry;
+      update_kind_q <= (head_next.op == SNP_INV || head_next.poison) ? UPD_INVALIDATE :
+          UPD_DOWNGRADE;
+      line_rd_valid_q <= answer_state_d == ANS_READ && head_next.source == SRC_L1;
+      vb_read_valid_q <= answer_state_d == ANS_READ && head_next.source == SRC_VB;
+      wb_read_valid_q <= answer_state_d == ANS_READ && head_next.source == SRC_WB;
+      sdat_valid_q <= answer_state_d == ANS_BEAT0 || answer_state_d == ANS_BEAT1;
+      sdat_beat_q <= answer_state_d == ANS_BEAT1;
+      answer_id_q <= head_next.id;
+      answer_addr_q <= head_next.addr;
+      answer_way_q <= head_next.way;
+    end
+  end
+
+  // Data reads
+  assign line_rd_valid_o = line_rd_valid_q;
+  assign line_rd_o.kind = LINE_RD_SNOOP;
+  assign line_rd_o.set = set_t'(answer_addr_q[SetBits-1:0]);
+  assign line_rd_o.way = answer_way_q;
+  assign line_rd_o.addr = answer_addr_q;
+
+  assign vb_read_valid_o = vb_read_valid_q;
+  assign vb_read_addr_o = answer_addr_q;
+
+  assign wb_read_valid_o = wb_read_valid_q;
+  assign wb_read_addr_o = answer_addr_q;
+
+  // State change
+  assign update_valid_o = update_valid_q;
+  assign update_o.kind = update_kind_q;
+  assign update_o.set = set_t'(answer_addr_q[SetBits-1:0]);
+  assign update_o.way = answer_way_q;
+  assign update_o.thread = '0;
+  assign update_o.addr = answer_addr_q;
+  assign update_o.excl = 1'b0;
+  assign update_o.rd = '0;
+  assign update_o.wr = '0;
+
+  // Responses
+  assign srsp_valid_o = srsp_valid_q;
+  assign srsp_o.op = srsp_op_q;
+  assign srsp_o.id = answer_id_q;
+
+  assign sdat_valid_o = sdat_valid_q;
   assign sdat_o.snoop = 1'b1;
-  assign sdat_o.id = fab_id_t'(entry_id_q[head_q]);
-  assign sdat_o.beat = answer_state_q == ANS_BEAT1;
-  assign sdat_o.data = (answer_state_q == ANS_BEAT1) ? line_data_q[LineBits-1:FabDataBits] :
-      line_data_q[FabDataBits-1:0];
-  assign sdat_o.poison = (answer_state_q == ANS_BEAT1) ? line_poison_q[LineWords-1:FabBeatWords] :
-      line_poison_q[FabBeatWords-1:0];
+  assign sdat_o.id = fab_id_t'(answer_id_q);
+  assign sdat_o.beat = sdat_beat_q;
+  assign sdat_o.data = line_data_q[FabDataBits-1:0];
+  assign sdat_o.poison = line_poison_q[FabBeatWords-1:0];
 
+  assign retry_sent_o = retry_sent_q;
   assign snp_credit_return_o = credit_return_q;
   assign store_wake_o = store_wake_q;
 
@@ -1033,6 +1184,64 @@ module stv_snp
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       line_rd_valid_o && !line_rd_ready_i |=> line_rd_valid_o && $stable(
       line_rd_o
+  ));
+
+  // Output flops against the values they replace
+  logic send_thread;
+
+  assign send_thread = (pending_q[0].valid && pending_q[1].valid) ? !last_sent_q :
+      pending_q[1].valid;
+
+  a_abort_valid_flop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      abort_valid_o == (pending_q[0].valid || pending_q[1].valid));
+
+  a_abort_flop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      abort_valid_o |-> abort_o.thread == send_thread &&
+      abort_o.seq == pending_q[send_thread].seq &&
+      abort_o.signature == pending_q[send_thread].signature &&
+      abort_o.addr == pending_q[send_thread].addr);
+
+  a_srsp_valid_flop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      srsp_valid_o == ((answer_state_q == ANS_IDLE && head_quick) || answer_state_q == ANS_RESP));
+
+  a_srsp_op_flop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      srsp_o.op == (entry_retry_q[head_q] ? SRSP_RETRY : (answer_data ? SRSP_ACK_DATA : SRSP_ACK)));
+
+  a_update_valid_flop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      update_valid_o == (srsp_valid_o && !update_sent_q && entry_update_q[head_q] &&
+      !entry_retry_q[head_q]));
+
+  a_read_valid_flop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      line_rd_valid_o == (answer_state_q == ANS_READ && head_source == SRC_L1) &&
+      vb_read_valid_o == (answer_state_q == ANS_READ && head_source == SRC_VB) &&
+      wb_read_valid_o == (answer_state_q == ANS_READ && head_source == SRC_WB));
+
+  a_sdat_valid_flop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sdat_valid_o == (answer_state_q == ANS_BEAT0 || answer_state_q == ANS_BEAT1) &&
+      sdat_o.beat == (answer_state_q == ANS_BEAT1));
+
+  // The head copies are undefined until the head slot is first written
+  a_head_flop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      entry_valid_q[head_q] |-> answer_id_q == entry_id_q[head_q] &&
+      answer_addr_q == head_addr && answer_way_q == entry_way_q[head_q] &&
+      update_o.kind == ((head_op == SNP_INV || entry_poison_q[head_q]) ? UPD_INVALIDATE :
+      UPD_DOWNGRADE));
+
+  a_second_beat_moved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      answer_state_q == ANS_BEAT0 && sdat_ready_i |=>
+      sdat_o.data == $past(
+      line_data_q[LineBits-1:FabDataBits]
+  ) && sdat_o.poison == $past(
+      line_poison_q[LineWords-1:FabBeatWords]
   ));
 
   // verilator lint_on SYNCASYNCNET
