@@ -205,6 +205,11 @@ plans stay in queue order. The state change leaves in the first cycle in
 which the response is offered, and the line lock stays up until the
 response is taken.
 
+The answer ports and the abort request leave their own flops, which are
+loaded from the next state of the queue and the answer, and no port loses a
+cycle. The second data beat is moved into the lower half of the line buffer
+when the first beat is taken.
+
 The set locks leave flops and ``stv_mshr`` registers them, so a set lock is
 raised one cycle ahead of the cycles it must cover: in the first lookup
 cycle and in the plan lookup cycle. A waiting snoop yields its set lock one
