@@ -1415,8 +1415,10 @@ another RTL.
        words.
    * - ``stv_data``
      - −283.7, −48.5
-     - +76.2, +299.2 (pass)
-     - Read flop of a bank to ``sdb_rd_code_o``.
+     - +76.2, +304.5 (pass)
+     - Read flop of a bank to ``sdb_rd_code_o``. Run after the changes of
+       the data submodules for layout (section 4.3), which moved the BC
+       figure from +299.2.
    * - ``stv_req_sdb``
      - −1,193.8, −599.7
      - +14.7, +359.2 (pass)
@@ -1428,9 +1430,11 @@ another RTL.
        RTL, with the held copy REQ.
    * - ``stv_snp``
      - −402.9, −220.2
-     - +109.5, +391.6 (pass)
-     - ``head_q`` to ``update_valid_o``. Run on the branch of the lock
-       interlock, before the merge.
+     - +443.7, +558.5 (pass)
+     - ``lookup_req_o`` flop to ``wb_lookup_addr_o``. Run after the answer
+       and abort outputs were given flops of their own, for layout. Before
+       that change the figure was +109.5 and +391.6, from ``head_q`` to
+       ``update_valid_o``.
    * - ``stv_txs``
      - −171.9, +20.8
      - +55.5, +139.0 (pass)
