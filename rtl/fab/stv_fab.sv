@@ -122,53 +122,27 @@ module stv_fab
 
   // Nothing is taken while fab_reset_o is high, so the cycle after the block
   // leaves reset ignores the ports like the reset itself.
-  logic                                        snp_valid_q;
-  fab_snp_t                                    snp_q;
-  logic                                        rsp_valid_q;
-  fab_rsp_t                                    rsp_q;
-  logic                                        rdat_valid_q;
-  fab_rdat_t                                   rdat_q;
-  logic                                        req_credit_q;
-  logic                                        wdat_credit_q;
-  logic                                        srsp_credit_q;
-
-  // Answer ids decoded by generation and beat, and the RSP opcode decoded,
-  // so that the answer filter starts from one-hot flops
-  logic      [1:0][FabIdToken:0]               rsp_hit_q;
-  logic      [2:0]                             rsp_op_hot_q;
-  logic      [1:0][         1:0][FabIdToken:0] rdat_hit_q;
+  logic      snp_valid_q;
+  fab_snp_t  snp_q;
+  fab_rsp_t  rsp_q;
+  fab_rdat_t rdat_q;
+  logic      req_credit_q;
+  logic      wdat_credit_q;
+  logic      srsp_credit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       snp_valid_q   <= 1'b0;
       snp_q         <= '0;
-      rsp_valid_q   <= 1'b0;
       rsp_q         <= '0;
-      rdat_valid_q  <= 1'b0;
-      rsp_hit_q     <= '0;
-      rsp_op_hot_q  <= '0;
-      rdat_hit_q    <= '0;
       req_credit_q  <= 1'b0;
       wdat_credit_q <= 1'b0;
       srsp_credit_q <= 1'b0;
     end else begin
-      snp_valid_q <= fab_snp_valid_i && !fab_reset_q;
-      rsp_valid_q <= fab_rsp_valid_i && !fab_reset_q;
-      rdat_valid_q <= fab_rdat_valid_i && !fab_reset_q;
-      req_credit_q <= fab_req_credit_i && !fab_reset_q;
+      snp_valid_q   <= fab_snp_valid_i && !fab_reset_q;
+      req_credit_q  <= fab_req_credit_i && !fab_reset_q;
       wdat_credit_q <= fab_wdat_credit_i && !fab_reset_q;
       srsp_credit_q <= fab_srsp_credit_i && !fab_reset_q;
-      rsp_hit_q <= '0;
-      for (int unsigned op = 0; op < 3; op++) begin
-        rsp_op_hot_q[op] <= fab_rsp_i.op == fab_rsp_op_e'(op);
-      end
-      rdat_hit_q <= '0;
-      for (int unsigned i = 0; i <= FabIdToken; i++) begin
-        rsp_hit_q[fab_rsp_i.gen][i] <= fab_rsp_valid_i && !fab_reset_q &&
-            fab_rsp_i.id == fab_id_t'(i);
-        rdat_hit_q[fab_rdat_i.gen][fab_rdat_i.beat][i] <= fab_rdat_valid_i && !fab_reset_q &&
-            fab_rdat_i.id == fab_id_t'(i);
-      end
       if (fab_snp_valid_i) begin
         snp_q <= fab_snp_i;
       end
@@ -271,6 +245,17 @@ module stv_fab
   assign wdat_credit = wdat_credit_held || wdat_credit_q;
   assign srsp_credit = srsp_credit_held || srsp_credit_q;
 
+  // Credit of the next cycle, for the registered readies
+  logic [CreditBits-1:0] wdat_count_next;
+  logic [CreditBits-1:0] srsp_count_next;
+  logic                  wdat_credit_next;
+  logic                  srsp_credit_next;
+
+  assign wdat_count_next  = wdat_credit_count + CreditBits'(wdat_credit_q) - CreditBits'(wdat_take);
+  assign srsp_count_next  = srsp_credit_count + CreditBits'(srsp_credit_q) - CreditBits'(srsp_take);
+  assign wdat_credit_next = wdat_count_next != '0 || (fab_wdat_credit_i && !fab_reset_q);
+  assign srsp_credit_next = srsp_count_next != '0 || (fab_srsp_credit_i && !fab_reset_q);
+
   // ===========================================================================
   // Request channel
   // ===========================================================================
@@ -305,8 +290,10 @@ module stv_fab
   // the cycle, so its request always competes from the register, a cycle
   // later.
   logic                      mshr_hold_q;
+  logic                      mshr_hold_next;
   fab_req_t                  mshr_hold_req_q;
   logic                      wb_hold_q;
+  logic                      wb_hold_next;
   fab_req_t                  wb_hold_req_q;
   logic                      token_hold_q;
   logic                      token_hold_release_q;
@@ -411,6 +398,9 @@ module stv_fab
   end
 
   // Holding register update
+  assign mshr_hold_next = mshr_head_valid && !src_grant[SRC_MSHR];
+  assign wb_hold_next   = wb_head_valid && !src_grant[SRC_WB];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mshr_hold_q          <= 1'b0;
@@ -420,8 +410,8 @@ module stv_fab
       token_hold_q         <= 1'b0;
       token_hold_release_q <= 1'b0;
     end else begin
-      mshr_hold_q  <= mshr_head_valid && !src_grant[SRC_MSHR];
-      wb_hold_q    <= wb_head_valid && !src_grant[SRC_WB];
+      mshr_hold_q  <= mshr_hold_next;
+      wb_hold_q    <= wb_hold_next;
       token_hold_q <= token_head_valid && !src_grant[SRC_TOKEN];
       if (!mshr_hold_q) begin
         mshr_hold_req_q <= mshr_req_i;
@@ -451,10 +441,25 @@ module stv_fab
     end
   end
 
+  // The MSHR and writeback readies have flops of their own, because the
+  // holding flops also select the head requests
+  logic mshr_req_ready_q;
+  logic wb_req_ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mshr_req_ready_q <= 1'b1;
+      wb_req_ready_q   <= 1'b1;
+    end else begin
+      mshr_req_ready_q <= !mshr_hold_next;
+      wb_req_ready_q   <= !wb_hold_next;
+    end
+  end
+
   assign fab_req_valid_o  = req_valid_q;
   assign fab_req_o        = req_q;
-  assign mshr_req_ready_o = !mshr_hold_q;
-  assign wb_req_ready_o   = !wb_hold_q;
+  assign mshr_req_ready_o = mshr_req_ready_q;
+  assign wb_req_ready_o   = wb_req_ready_q;
   assign token_ready_o    = !token_hold_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -473,13 +478,6 @@ module stv_fab
   // Outstanding requests and answers
   // ===========================================================================
 
-  // The token's answers reach stv_abt through the token outputs, and RDAT
-  // for a writeback or token id is never routed
-  // verilator lint_off UNUSEDSIGNAL
-  logic [FabIdToken:0] rsp_take;
-  logic [FabIdToken:0] rdat_take;
-  // verilator lint_on UNUSEDSIGNAL
-
   stv_fab_track #(
       .fab_req_t     (fab_req_t),
       .fab_rsp_t     (fab_rsp_t),
@@ -495,15 +493,13 @@ module stv_fab
       .resend_valid_o      (resend_valid),
       .resend_o            (resend_req),
       .resend_sent_i       (src_grant[SRC_RESEND]),
-      .rsp_valid_i         (rsp_valid_q),
-      .rsp_i               (rsp_q),
-      .rsp_hit_i           (rsp_hit_q),
-      .rsp_op_hot_i        (rsp_op_hot_q),
-      .rdat_valid_i        (rdat_valid_q),
-      .rdat_i              (rdat_q),
-      .rdat_hit_i          (rdat_hit_q),
-      .rsp_take_o          (rsp_take),
-      .rdat_take_o         (rdat_take),
+      .rsp_valid_i         (fab_rsp_valid_i && !fab_reset_q),
+      .rsp_i               (fab_rsp_i),
+      .rdat_valid_i        (fab_rdat_valid_i && !fab_reset_q),
+      .rdat_i              (fab_rdat_i),
+      .mshr_rsp_valid_o    (mshr_rsp_valid_o),
+      .mshr_rdat_valid_o   (mshr_rdat_valid_o),
+      .wb_comp_valid_o     (wb_comp_valid_o),
       .token_grant_o       (token_grant_o),
       .token_release_done_o(token_release_done_o),
       .timeout_i           (ras_ctrl_i.fab_timeout),
@@ -513,12 +509,9 @@ module stv_fab
       .err_o               (err_o)
   );
 
-  assign mshr_rsp_valid_o  = |rsp_take[FabIdWbBase-1:0];
-  assign mshr_rsp_o        = rsp_q;
-  assign mshr_rdat_valid_o = |rdat_take[FabIdWbBase-1:0];
-  assign mshr_rdat_o       = rdat_q;
-  assign wb_comp_valid_o   = |rsp_take[FabIdToken-1:FabIdWbBase] && rsp_op_hot_q[RSP_COMP];
-  assign wb_comp_id_o      = rsp_q.id;
+  assign mshr_rsp_o   = rsp_q;
+  assign mshr_rdat_o  = rdat_q;
+  assign wb_comp_id_o = rsp_q.id;
 
   // ===========================================================================
   // Data channel
@@ -533,33 +526,24 @@ module stv_fab
   wdat_owner_e wdat_owner_q;
   logic        wdat_last_wb_q;
   logic        wb_turn_q;
-  logic        wb_first_clear_q;
-  logic        wdat_go;
+  logic        wb_wdat_ready_q;
+  logic        sdat_ready_q;
   logic        wdat_send;
   fab_wdat_t   wdat_next;
   logic        send_wb;
   logic        send_snoop;
-  logic        wb_first_blocked;
 
-  // The readies come from flops. One source holds the turn in each cycle.
-  // The turn is set at the end of the previous cycle from the line in
-  // progress and the beats left waiting, so neither ready depends on a valid
-  // of its own cycle.
-  //
-  // A writeback's first beat is not taken while its REQ waits in the
-  // holding register, so the data never leaves ahead of its request. A beat
-  // that waited in the last cycle is compared with the register then, and a
-  // new beat is held back for one cycle while any writeback REQ waits.
-  assign wb_first_blocked = wdat_owner_q == WDAT_FREE && wb_hold_q && !wb_first_clear_q;
-
-  assign wdat_go          = wdat_credit && !fab_reset_q;
-  assign wb_wdat_ready_o  = wdat_go && wb_turn_q && !wb_first_blocked;
-  assign sdat_ready_o     = wdat_go && !wb_turn_q;
-  assign send_wb          = wb_wdat_valid_i && wb_wdat_ready_o;
-  assign send_snoop       = sdat_valid_i && sdat_ready_o;
-  assign wdat_send        = send_wb || send_snoop;
-  assign wdat_take        = wdat_send;
-  assign wdat_next        = wb_turn_q ? wb_wdat_i : sdat_i;
+  // The readies are flops. One source holds the turn in each cycle. The
+  // turn is set at the end of the previous cycle from the line in progress
+  // and the beats left waiting, so neither ready depends on a valid of its
+  // own cycle.
+  assign wb_wdat_ready_o = wb_wdat_ready_q;
+  assign sdat_ready_o    = sdat_ready_q;
+  assign send_wb         = wb_wdat_valid_i && wb_wdat_ready_o;
+  assign send_snoop      = sdat_valid_i && sdat_ready_o;
+  assign wdat_send       = send_wb || send_snoop;
+  assign wdat_take       = wdat_send;
+  assign wdat_next       = wb_turn_q ? wb_wdat_i : sdat_i;
 
   // Next turn
   //
@@ -607,17 +591,32 @@ module stv_fab
     endcase
   end
 
+  // Next readies
+  //
+  // A writeback's first beat is not taken while its REQ waits in the
+  // holding register, so the data never leaves ahead of its request. A beat
+  // that waits in this cycle is compared with the register now, and a new
+  // beat is held back for one cycle while any writeback REQ waits.
+  logic wb_first_clear_next;
+  logic wb_first_blocked_next;
+
+  assign wb_first_clear_next = wb_wdat_valid_i && !send_wb && wb_head_id != wb_wdat_i.id;
+  assign wb_first_blocked_next = wdat_owner_next == WDAT_FREE && wb_hold_next &&
+      !wb_first_clear_next;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wdat_owner_q     <= WDAT_FREE;
-      wdat_last_wb_q   <= 1'b0;
-      wb_turn_q        <= 1'b1;
-      wb_first_clear_q <= 1'b0;
+      wdat_owner_q    <= WDAT_FREE;
+      wdat_last_wb_q  <= 1'b0;
+      wb_turn_q       <= 1'b1;
+      wb_wdat_ready_q <= 1'b0;
+      sdat_ready_q    <= 1'b0;
     end else begin
-      wdat_owner_q     <= wdat_owner_next;
-      wdat_last_wb_q   <= wdat_last_wb_next;
-      wb_turn_q        <= wb_turn_next;
-      wb_first_clear_q <= wb_wdat_valid_i && !send_wb && wb_head_id != wb_wdat_i.id;
+      wdat_owner_q    <= wdat_owner_next;
+      wdat_last_wb_q  <= wdat_last_wb_next;
+      wb_turn_q       <= wb_turn_next;
+      wb_wdat_ready_q <= wdat_credit_next && wb_turn_next && !wb_first_blocked_next;
+      sdat_ready_q    <= wdat_credit_next && !wb_turn_next;
     end
   end
 
@@ -646,17 +645,20 @@ module stv_fab
   // Snoop response channel
   // ===========================================================================
 
+  logic      srsp_ready_q;
   logic      srsp_valid_q;
   fab_srsp_t srsp_q;
 
-  assign srsp_ready_o = srsp_credit && !fab_reset_q;
+  assign srsp_ready_o = srsp_ready_q;
   assign srsp_take    = srsp_valid_i && srsp_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      srsp_ready_q <= 1'b0;
       srsp_valid_q <= 1'b0;
       srsp_q       <= '0;
     end else begin
+      srsp_ready_q <= srsp_credit_next;
       srsp_valid_q <= srsp_take;
       if (srsp_take) begin
         srsp_q <= srsp_i;
@@ -673,6 +675,8 @@ module stv_fab
 
 `ifndef SYNTHESIS
   logic                       wdat_first_snoop_q;
+  logic                       wb_first_clear_q;
+  logic                       wdat_go;
   fab_id_t                    wdat_first_id_q;
   logic    [SnoopCountBits:0] snoops_granted_q;
   logic    [    CreditBits:0] req_port_credits_q;
@@ -685,6 +689,16 @@ module stv_fab
       wdat_first_id_q    <= wdat_next.id;
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_first_clear_q <= 1'b0;
+    end else begin
+      wb_first_clear_q <= wb_first_clear_next;
+    end
+  end
+
+  assign wdat_go = wdat_credit && !fab_reset_q;
 
   // Credits and snoops as the fabric counts them at the ports
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -727,6 +741,13 @@ module stv_fab
   a_srsp_port_credit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fab_srsp_valid_o |-> srsp_port_credits_q != '0);
+
+  a_readies_registered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mshr_req_ready_o == !mshr_hold_q && wb_req_ready_o == !wb_hold_q &&
+      wb_wdat_ready_o == (wdat_go && wb_turn_q &&
+                          !(wdat_owner_q == WDAT_FREE && wb_hold_q && !wb_first_clear_q)) &&
+      sdat_ready_o == (wdat_go && !wb_turn_q) && srsp_ready_o == (srsp_credit && !fab_reset_q));
 
   a_nothing_sent_in_reset :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -8,8 +8,9 @@ module stv_fab_track
     parameter type         fab_req_t      = stv_pkg::fab_req_t,
     parameter type         fab_rsp_t      = stv_pkg::fab_rsp_t,
     parameter type         fab_rdat_t     = stv_pkg::fab_rdat_t,
-    // Flop stages between this tracker and the ports, out and back
-    parameter int unsigned BoundaryCycles = 0
+    // Flop stages between the ports and the state of this tracker, out and
+    // back, counting the answer flops of this tracker
+    parameter int unsigned BoundaryCycles = 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -28,22 +29,19 @@ module stv_fab_track
     output fab_req_t resend_o,
     input  logic     resend_sent_i,
 
-    // Answers from the fabric, with their ids decoded by generation (and
-    // beat for RDAT) and the RSP opcode decoded
-    input logic                                        rsp_valid_i,
-    input fab_rsp_t                                    rsp_i,
-    input logic      [1:0][FabIdToken:0]               rsp_hit_i,
-    input logic      [2:0]                             rsp_op_hot_i,
-    input logic                                        rdat_valid_i,
+    // Answers at the fabric port, masked during the fabric reset
+    input logic      rsp_valid_i,
+    input fab_rsp_t  rsp_i,
+    input logic      rdat_valid_i,
     // Data beats pass around this module, only their header is read
     // verilator lint_off UNUSEDSIGNAL
-    input fab_rdat_t                                   rdat_i,
+    input fab_rdat_t rdat_i,
     // verilator lint_on UNUSEDSIGNAL
-    input logic      [1:0][         1:0][FabIdToken:0] rdat_hit_i,
 
-    // Answers taken, by id
-    output logic [FabIdToken:0] rsp_take_o,
-    output logic [FabIdToken:0] rdat_take_o,
+    // Answers taken
+    output logic mshr_rsp_valid_o,
+    output logic mshr_rdat_valid_o,
+    output logic wb_comp_valid_o,
     output logic token_grant_o,
     output logic token_release_done_o,
 
@@ -56,6 +54,10 @@ module stv_fab_track
 );
 
   localparam int unsigned Ids = FabIdToken + 1;
+
+  if (BoundaryCycles == 0) begin : gen_boundary_error
+    $error("stv_fab_track: BoundaryCycles must be at least 1");
+  end
 
   typedef logic [16:0] timer_t;
 
@@ -77,13 +79,29 @@ module stv_fab_track
   fab_req_op_e [Ids-1:0]      op_q;
   line_addr_t  [Ids-1:0]      addr_q;
   timer_t      [Ids-1:0]      timer_q;
+  logic        [Ids-1:0]      id_busy_q;
 
-  assign id_busy_o = out_q | data_q | quar_q | resend_pend_q;
+  // Next state of the flags that the answer filter reads, before the
+  // request sent in this cycle is added
+  logic        [Ids-1:0]      out_d;
+  logic        [Ids-1:0]      resent_d;
+  logic        [Ids-1:0]      resend_pend_d;
+  logic        [Ids-1:0]      gen_d;
+  logic        [Ids-1:0]      data_d;
+  logic        [Ids-1:0]      take_gen_d;
+  logic        [Ids-1:0]      take_beat_d;
+  logic        [Ids-1:0]      quar_d;
+  logic        [Ids-1:0]      quar_gen_d;
+
+  // Answers taken in this cycle, registered from the filter of the last one
+  logic        [Ids-1:0]      rdat_first_hit;
+  logic        [Ids-1:0]      rdat_second_hit;
+  logic        [Ids-1:0]      rdat_quar_hit;
+  logic        [Ids-1:0]      rsp_first_hit;
+  logic        [Ids-1:0]      rsp_quar_hit;
+
+  assign id_busy_o = id_busy_q;
   assign id_gen_o  = gen_q;
-
-  // ===========================================================================
-  // Answer acceptance
-  // ===========================================================================
 
   logic        sent_tracked;
   int unsigned sent_id;
@@ -91,106 +109,54 @@ module stv_fab_track
   assign sent_tracked = sent_i && sent_req_i.op != REQ_COMP_ACK && int'(sent_req_i.id) < Ids;
   assign sent_id      = sent_tracked ? int'(sent_req_i.id) : 0;
 
-  // Acceptance is decided for every id and both generations at once and
-  // picked by the decoded answer, which keeps the answer's id and generation
-  // off the long paths to the completion valids. The hit vectors equal the
-  // fields of rsp_i and rdat_i.
-  logic [Ids-1:0]          rsp_hit;
-  logic [    1:0][Ids-1:0] rdat_hit_gen;
+  // ===========================================================================
+  // Answer decode
+  // ===========================================================================
+
+  // The answers at the port are decoded by id and generation (and beat for
+  // RDAT), and the RSP opcode one-hot. The filter below works on these and
+  // registers which answers are taken in the next cycle.
+  logic [1:0][Ids-1:0]          rsp_hit_next;
+  logic [2:0]                   rsp_op_hot_next;
+  logic [1:0][    1:0][Ids-1:0] rdat_hit_next;
+  logic [1:0][Ids-1:0]          rdat_hit_gen_next;
 
   always_comb begin
+    rsp_hit_next  = '0;
+    rdat_hit_next = '0;
+    for (int unsigned op = 0; op < 3; op++) begin
+      rsp_op_hot_next[op] = rsp_i.op == fab_rsp_op_e'(op);
+    end
     for (int unsigned i = 0; i < Ids; i++) begin
-      rsp_hit[i] = rsp_hit_i[0][i] || rsp_hit_i[1][i];
+      rsp_hit_next[rsp_i.gen][i] = rsp_valid_i && rsp_i.id == fab_id_t'(i);
+      rdat_hit_next[rdat_i.gen][rdat_i.beat][i] = rdat_valid_i && rdat_i.id == fab_id_t'(i);
       for (int unsigned gen = 0; gen < 2; gen++) begin
-        rdat_hit_gen[gen][i] = rdat_hit_i[gen][0][i] || rdat_hit_i[gen][1][i];
+        rdat_hit_gen_next[gen][i] = rdat_hit_next[gen][0][i] || rdat_hit_next[gen][1][i];
       end
     end
   end
 
-  // Dataless answers that a request can receive. Any other one is dropped,
-  // so the request times out instead of taking it.
-  function automatic logic answers(fab_req_op_e req, fab_rsp_op_e rsp);
-    unique case (req)
-      REQ_RD_SHARED, REQ_RD_UNIQUE: return rsp == RSP_RETRY;
-      REQ_UPGRADE: return rsp == RSP_GRANT_E || rsp == RSP_RETRY;
-      default: return rsp == RSP_COMP;
-    endcase
-  endfunction
+  // Headers of the answers in the cycle they are taken. These copies serve
+  // the state update only, so the answer flops of the unit drive its ports
+  // alone.
+  logic           rsp_gen_q;
+  logic           rdat_gen_q;
+  logic           rdat_beat_q;
+  logic [Ids-1:0] rsp_hit_q;
 
-  // An answer that reached the port before its request had left it is
-  // stale. Requests of the last BoundaryCycles cycles take no answer, so a
-  // late answer held in an input flop never matches a new use of its id.
-  logic [Ids-1:0] recent;
-
-  if (BoundaryCycles > 0) begin : gen_recent
-    logic [BoundaryCycles-1:0][Ids-1:0] recent_q;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        recent_q <= '0;
-      end else begin
-        recent_q[0] <= '0;
-        if (sent_tracked) begin
-          recent_q[0][sent_id] <= 1'b1;
-        end
-        for (int unsigned stage = 1; stage < BoundaryCycles; stage++) begin
-          recent_q[stage] <= recent_q[stage-1];
-        end
-      end
-    end
-
-    always_comb begin
-      recent = '0;
-      for (int unsigned stage = 0; stage < BoundaryCycles; stage++) begin
-        recent = recent | recent_q[stage];
-      end
-    end
-  end else begin : gen_no_recent
-    assign recent = '0;
-  end
-
-  // Generations a request takes. Once its resend has left it takes either,
-  // before that only the generation it was sent with, which the id held
-  // before the expiry flipped it.
-  //
-  // An RDAT beat and an RSP for one id in one cycle are two answers to one
-  // request. The data beat is taken, and the RSP counts as the other answer.
-  logic [    1:0][Ids-1:0] gen_ok;
-  logic [    2:0][Ids-1:0] fits;
-  logic [Ids-1:0]          rdat_first_hit;
-  logic [Ids-1:0]          rdat_second_hit;
-  logic [Ids-1:0]          rdat_quar_hit;
-  logic [Ids-1:0]          rsp_first_hit;
-  logic [Ids-1:0]          rsp_quar_hit;
-
-  always_comb begin
-    for (int unsigned i = 0; i < Ids; i++) begin
-      for (int unsigned gen = 0; gen < 2; gen++) begin
-        gen_ok[gen][i] = (resent_q[i] && !resend_pend_q[i]) ||
-            1'(gen) == (gen_q[i] ^ resend_pend_q[i]);
-      end
-      rdat_first_hit[i] = out_q[i] && !recent[i] &&
-          ((rdat_hit_gen[0][i] && gen_ok[0][i]) || (rdat_hit_gen[1][i] && gen_ok[1][i]));
-      rdat_second_hit[i] = !rdat_first_hit[i] && data_q[i] &&
-          rdat_hit_i[take_gen_q[i]][!take_beat_q[i]][i];
-      rdat_quar_hit[i] = !rdat_first_hit[i] && !rdat_second_hit[i] && quar_q[i] &&
-          !resend_pend_q[i] && rdat_hit_gen[quar_gen_q[i]][i];
-      for (int unsigned op = 0; op < 3; op++) begin
-        fits[op][i] = rsp_op_hot_i[op] && answers(op_q[i], fab_rsp_op_e'(op));
-      end
-      rsp_first_hit[i] = out_q[i] && !recent[i] && (fits[0][i] || fits[1][i] || fits[2][i]) &&
-          !rdat_first_hit[i] &&
-          ((rsp_hit_i[0][i] && gen_ok[0][i]) || (rsp_hit_i[1][i] && gen_ok[1][i]));
-      rsp_quar_hit[i] = !rsp_first_hit[i] && quar_q[i] && !resend_pend_q[i] &&
-          rsp_hit_i[quar_gen_q[i]][i];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_gen_q   <= 1'b0;
+      rdat_gen_q  <= 1'b0;
+      rdat_beat_q <= 1'b0;
+      rsp_hit_q   <= '0;
+    end else begin
+      rsp_gen_q   <= rsp_i.gen;
+      rdat_gen_q  <= rdat_i.gen;
+      rdat_beat_q <= rdat_i.beat;
+      rsp_hit_q   <= rsp_hit_next[0] | rsp_hit_next[1];
     end
   end
-
-  assign rdat_take_o = rdat_first_hit | rdat_second_hit;
-  assign rsp_take_o = rsp_first_hit;
-
-  assign token_grant_o = rsp_first_hit[FabIdToken] && rsp_op_hot_i[RSP_COMP] &&
-                         op_q[FabIdToken] == REQ_TOKEN_ACQ;
 
   // ===========================================================================
   // Timers
@@ -278,10 +244,108 @@ module stv_fab_track
   // State update
   // ===========================================================================
 
+  // Flags read by the answer filter
+  always_comb begin
+    out_d         = out_q;
+    resent_d      = resent_q;
+    resend_pend_d = resend_pend_q;
+    gen_d         = gen_q;
+    data_d        = data_q;
+    take_gen_d    = take_gen_q;
+    take_beat_d   = take_beat_q;
+    quar_d        = quar_q;
+    quar_gen_d    = quar_gen_q;
+
+    // End of rest
+    for (int unsigned i = 0; i < Ids; i++) begin
+      if (quar_expire[i]) begin
+        quar_d[i] = 1'b0;
+        gen_d[i]  = !quar_gen_q[i];
+      end
+    end
+
+    // Resend sent
+    if (resend_sent_i) begin
+      resend_pend_d[resend_id] = 1'b0;
+    end
+
+    // Expiry: first one resends, second one fails
+    if (expire_any) begin
+      if (!resent_q[expire_id]) begin
+        resent_d[expire_id]      = 1'b1;
+        resend_pend_d[expire_id] = 1'b1;
+        gen_d[expire_id]         = !gen_q[expire_id];
+      end else begin
+        out_d[expire_id] = 1'b0;
+      end
+    end
+
+    // First answer on RDAT
+    for (int unsigned i = 0; i < Ids; i++) begin
+      if (rdat_first_hit[i]) begin
+        out_d[i]       = 1'b0;
+        data_d[i]      = 1'b1;
+        take_gen_d[i]  = rdat_gen_q;
+        take_beat_d[i] = rdat_beat_q;
+
+        // A resent id moves to the generation of the answer it took, so a
+        // late other answer does not match its next request. While the
+        // resend still waits for a credit this is done when the rest ends,
+        // because the resend must leave with the flipped generation.
+        if (resent_q[i] && !resend_pend_q[i]) begin
+          gen_d[i] = rdat_gen_q;
+        end
+        if (resent_q[i]) begin
+          quar_d[i]     = resend_pend_q[i] || !rsp_hit_q[i];
+          quar_gen_d[i] = !rdat_gen_q;
+        end
+      end
+
+      if (rdat_second_hit[i]) begin
+        data_d[i] = 1'b0;
+      end
+
+      // The other answer ends the quarantine
+      if (rdat_quar_hit[i] && quar_beats_q[i][!rdat_beat_q]) begin
+        quar_d[i] = 1'b0;
+        gen_d[i]  = !quar_gen_q[i];
+      end
+    end
+
+    // First answer on RSP
+    for (int unsigned i = 0; i < Ids; i++) begin
+      if (rsp_first_hit[i]) begin
+        out_d[i] = 1'b0;
+        if (resent_q[i] && !resend_pend_q[i]) begin
+          gen_d[i] = rsp_gen_q;
+        end
+        if (resent_q[i]) begin
+          quar_d[i]     = 1'b1;
+          quar_gen_d[i] = !rsp_gen_q;
+        end
+      end
+
+      if (rsp_quar_hit[i]) begin
+        quar_d[i] = 1'b0;
+        gen_d[i]  = !quar_gen_q[i];
+      end
+    end
+  end
+
+  // The new request is added last. It takes a free id, so no other update of
+  // the cycle touches that id.
+  logic [Ids-1:0] sent_mask;
+
+  always_comb begin
+    sent_mask = '0;
+    if (sent_tracked) begin
+      sent_mask[sent_id] = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_q         <= '0;
-      timed_q       <= '0;
       resent_q      <= '0;
       resend_pend_q <= '0;
       gen_q         <= '0;
@@ -290,10 +354,29 @@ module stv_fab_track
       take_beat_q   <= '0;
       quar_q        <= '0;
       quar_gen_q    <= '0;
-      quar_beats_q  <= '0;
-      op_q          <= '{default: REQ_RD_SHARED};
-      addr_q        <= '0;
-      timer_q       <= '0;
+      id_busy_q     <= '0;
+    end else begin
+      out_q         <= out_d | sent_mask;
+      resent_q      <= resent_d & ~sent_mask;
+      resend_pend_q <= resend_pend_d;
+      gen_q         <= gen_d;
+      data_q        <= data_d;
+      take_gen_q    <= take_gen_d;
+      take_beat_q   <= take_beat_d;
+      quar_q        <= quar_d;
+      quar_gen_q    <= quar_gen_d;
+      id_busy_q     <= out_d | sent_mask | data_d | quar_d | resend_pend_d;
+    end
+  end
+
+  // Timers, addresses and quarantine beats
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timed_q      <= '0;
+      quar_beats_q <= '0;
+      op_q         <= '{default: REQ_RD_SHARED};
+      addr_q       <= '0;
+      timer_q      <= '0;
     end else begin
 
       // Timers run while waiting for an answer and during quarantine. A
@@ -303,105 +386,180 @@ module stv_fab_track
         if ((out_q[i] || quar_q[i]) && !resend_pend_q[i]) begin
           timer_q[i] <= timer_q[i] + 1'b1;
         end
-        if (quar_expire[i]) begin
-          quar_q[i] <= 1'b0;
-          gen_q[i]  <= !quar_gen_q[i];
-        end
       end
 
       // New request
       if (sent_tracked) begin
-        out_q[sent_id]    <= 1'b1;
-        timed_q[sent_id]  <= sent_req_i.op != REQ_TOKEN_ACQ;
-        resent_q[sent_id] <= 1'b0;
-        op_q[sent_id]     <= sent_req_i.op;
-        addr_q[sent_id]   <= sent_req_i.addr;
-        timer_q[sent_id]  <= '0;
+        timed_q[sent_id] <= sent_req_i.op != REQ_TOKEN_ACQ;
+        op_q[sent_id]    <= sent_req_i.op;
+        addr_q[sent_id]  <= sent_req_i.addr;
+        timer_q[sent_id] <= '0;
       end
 
-      // Resend sent
       if (resend_sent_i) begin
-        resend_pend_q[resend_id] <= 1'b0;
-        timer_q[resend_id]       <= '0;
+        timer_q[resend_id] <= '0;
       end
 
-      // Expiry: first one resends, second one fails
-      if (expire_any) begin
-        if (!resent_q[expire_id]) begin
-          resent_q[expire_id]      <= 1'b1;
-          resend_pend_q[expire_id] <= 1'b1;
-          gen_q[expire_id]         <= !gen_q[expire_id];
-          timer_q[expire_id]       <= '0;
-        end else begin
-          out_q[expire_id] <= 1'b0;
-        end
+      if (expire_any && !resent_q[expire_id]) begin
+        timer_q[expire_id] <= '0;
       end
 
-      // First answer on RDAT
+      // First answers of a resent id start its rest
       for (int unsigned i = 0; i < Ids; i++) begin
-        if (rdat_first_hit[i]) begin
-          out_q[i]       <= 1'b0;
-          data_q[i]      <= 1'b1;
-          take_gen_q[i]  <= rdat_i.gen;
-          take_beat_q[i] <= rdat_i.beat;
-
-          // A resent id moves to the generation of the answer it took, so a
-          // late other answer does not match its next request. While the
-          // resend still waits for a credit this is done when the rest ends,
-          // because the resend must leave with the flipped generation.
-          if (resent_q[i] && !resend_pend_q[i]) begin
-            gen_q[i] <= rdat_i.gen;
-          end
-          if (resent_q[i]) begin
-            quar_q[i]       <= resend_pend_q[i] || !rsp_hit[i];
-            quar_gen_q[i]   <= !rdat_i.gen;
-            quar_beats_q[i] <= '0;
-            timer_q[i]      <= '0;
-          end
+        if (rdat_first_hit[i] && resent_q[i]) begin
+          quar_beats_q[i] <= '0;
+          timer_q[i]      <= '0;
         end
 
-        if (rdat_second_hit[i]) begin
-          data_q[i] <= 1'b0;
-        end
-
-        // The other answer ends the quarantine
         if (rdat_quar_hit[i]) begin
-          quar_beats_q[i][rdat_i.beat] <= 1'b1;
-          if (quar_beats_q[i][!rdat_i.beat]) begin
-            quar_q[i] <= 1'b0;
-            gen_q[i]  <= !quar_gen_q[i];
-          end
+          quar_beats_q[i][rdat_beat_q] <= 1'b1;
         end
       end
 
-      // First answer on RSP
       for (int unsigned i = 0; i < Ids; i++) begin
-        if (rsp_first_hit[i]) begin
-          out_q[i] <= 1'b0;
-          if (resent_q[i] && !resend_pend_q[i]) begin
-            gen_q[i] <= rsp_i.gen;
-          end
-          if (resent_q[i]) begin
-            quar_q[i]       <= 1'b1;
-            quar_gen_q[i]   <= !rsp_i.gen;
-            quar_beats_q[i] <= '0;
-            timer_q[i]      <= '0;
-          end
-        end
-
-        if (rsp_quar_hit[i]) begin
-          quar_q[i] <= 1'b0;
-          gen_q[i]  <= !quar_gen_q[i];
+        if (rsp_first_hit[i] && resent_q[i]) begin
+          quar_beats_q[i] <= '0;
+          timer_q[i]      <= '0;
         end
       end
     end
   end
 
   // ===========================================================================
+  // Answer filter
+  // ===========================================================================
+
+  // The filter runs on the next state and the answers at the port, and its
+  // results are registered for the cycle in which the answers reach the
+  // input flops. The ports that other units read then leave flops.
+
+  // Dataless answers that a request can receive. Any other one is dropped,
+  // so the request times out instead of taking it.
+  function automatic logic answers(fab_req_op_e req, fab_rsp_op_e rsp);
+    unique case (req)
+      REQ_RD_SHARED, REQ_RD_UNIQUE: return rsp == RSP_RETRY;
+      REQ_UPGRADE: return rsp == RSP_GRANT_E || rsp == RSP_RETRY;
+      default: return rsp == RSP_COMP;
+    endcase
+  endfunction
+
+  // An answer that reached the port before its request had left it is
+  // stale. Requests of the last BoundaryCycles cycles take no answer, so a
+  // late answer held in an input flop never matches a new use of its id.
+  //
+  // The request sent in this cycle is recent in the next one, so the filter
+  // leaves it out. It goes out on a free id, and the filter reads the state
+  // from before it, opcode included.
+  logic [BoundaryCycles-1:0][Ids-1:0] recent_q;
+  logic [           Ids-1:0]          recent_next;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recent_q <= '0;
+    end else begin
+      recent_q[0] <= sent_mask;
+      for (int unsigned stage = 1; stage < BoundaryCycles; stage++) begin
+        recent_q[stage] <= recent_q[stage-1];
+      end
+    end
+  end
+
+  always_comb begin
+    recent_next = '0;
+    for (int unsigned stage = 0; stage + 1 < BoundaryCycles; stage++) begin
+      recent_next = recent_next | recent_q[stage];
+    end
+  end
+
+  // Generations a request takes. Once its resend has left it takes either,
+  // before that only the generation it was sent with, which the id held
+  // before the expiry flipped it.
+  //
+  // An RDAT beat and an RSP for one id in one cycle are two answers to one
+  // request. The data beat is taken, and the RSP counts as the other answer.
+  logic [    1:0][Ids-1:0] gen_ok_next;
+  logic [    2:0][Ids-1:0] fits_next;
+  logic [Ids-1:0]          rdat_first_hit_next;
+  logic [Ids-1:0]          rdat_second_hit_next;
+  logic [Ids-1:0]          rdat_quar_hit_next;
+  logic [Ids-1:0]          rsp_first_hit_next;
+  logic [Ids-1:0]          rsp_quar_hit_next;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Ids; i++) begin
+      for (int unsigned gen = 0; gen < 2; gen++) begin
+        gen_ok_next[gen][i] = (resent_d[i] && !resend_pend_d[i]) ||
+            1'(gen) == (gen_d[i] ^ resend_pend_d[i]);
+      end
+      rdat_first_hit_next[i] = out_d[i] && !recent_next[i] &&
+          ((rdat_hit_gen_next[0][i] && gen_ok_next[0][i]) ||
+           (rdat_hit_gen_next[1][i] && gen_ok_next[1][i]));
+      rdat_second_hit_next[i] = !rdat_first_hit_next[i] && data_d[i] &&
+          rdat_hit_next[take_gen_d[i]][!take_beat_d[i]][i];
+      rdat_quar_hit_next[i] = !rdat_first_hit_next[i] && !rdat_second_hit_next[i] && quar_d[i] &&
+          !resend_pend_d[i] && rdat_hit_gen_next[quar_gen_d[i]][i];
+      for (int unsigned op = 0; op < 3; op++) begin
+        fits_next[op][i] = rsp_op_hot_next[op] && answers(op_q[i], fab_rsp_op_e'(op));
+      end
+      rsp_first_hit_next[i] = out_d[i] && !recent_next[i] &&
+          (fits_next[0][i] || fits_next[1][i] || fits_next[2][i]) && !rdat_first_hit_next[i] &&
+          ((rsp_hit_next[0][i] && gen_ok_next[0][i]) || (rsp_hit_next[1][i] && gen_ok_next[1][i]));
+      rsp_quar_hit_next[i] = !rsp_first_hit_next[i] && quar_d[i] && !resend_pend_d[i] &&
+          rsp_hit_next[quar_gen_d[i]][i];
+    end
+  end
+
+  // Port flops
+  logic mshr_rsp_valid_q;
+  logic mshr_rdat_valid_q;
+  logic wb_comp_valid_q;
+  logic token_grant_q;
+  logic token_release_done_q;
+  logic fatal;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rdat_first_hit       <= '0;
+      rdat_second_hit      <= '0;
+      rdat_quar_hit        <= '0;
+      rsp_first_hit        <= '0;
+      rsp_quar_hit         <= '0;
+      mshr_rsp_valid_q     <= 1'b0;
+      mshr_rdat_valid_q    <= 1'b0;
+      wb_comp_valid_q      <= 1'b0;
+      token_grant_q        <= 1'b0;
+      token_release_done_q <= 1'b0;
+    end else begin
+      rdat_first_hit <= rdat_first_hit_next;
+      rdat_second_hit <= rdat_second_hit_next;
+      rdat_quar_hit <= rdat_quar_hit_next;
+      rsp_first_hit <= rsp_first_hit_next;
+      rsp_quar_hit <= rsp_quar_hit_next;
+      mshr_rsp_valid_q <= |rsp_first_hit_next[FabIdWbBase-1:0];
+      mshr_rdat_valid_q <= |(rdat_first_hit_next[FabIdWbBase-1:0] |
+                             rdat_second_hit_next[FabIdWbBase-1:0]);
+      wb_comp_valid_q <= |rsp_first_hit_next[FabIdToken-1:FabIdWbBase] && rsp_op_hot_next[RSP_COMP];
+      token_grant_q <= rsp_first_hit_next[FabIdToken] && rsp_op_hot_next[RSP_COMP] &&
+                       op_q[FabIdToken] == REQ_TOKEN_ACQ;
+
+      // A TOKEN_REL that fails leaves the token released
+      token_release_done_q <= (rsp_first_hit_next[FabIdToken] && rsp_op_hot_next[RSP_COMP] &&
+                               op_q[FabIdToken] == REQ_TOKEN_REL) ||
+                              (fatal && expire_id == FabIdToken &&
+                               op_q[FabIdToken] == REQ_TOKEN_REL);
+    end
+  end
+
+  assign mshr_rsp_valid_o     = mshr_rsp_valid_q;
+  assign mshr_rdat_valid_o    = mshr_rdat_valid_q;
+  assign wb_comp_valid_o      = wb_comp_valid_q;
+  assign token_grant_o        = token_grant_q;
+  assign token_release_done_o = token_release_done_q;
+
+  // ===========================================================================
   // Fatal timeouts and error events
   // ===========================================================================
 
-  logic    fatal;
   logic    fatal_valid_q;
   fab_id_t fatal_id_q;
 
@@ -424,12 +582,6 @@ module stv_fab_track
 
   assign fatal_valid_o = fatal_valid_q;
   assign fatal_id_o = fatal_id_q;
-
-  // A TOKEN_REL that fails leaves the token released
-  assign token_release_done_o = (rsp_first_hit[FabIdToken] && rsp_op_hot_i[RSP_COMP] &&
-                                 op_q[FabIdToken] == REQ_TOKEN_REL) ||
-                                (fatal_valid_q && fatal_id_q == fab_id_t'(FabIdToken) &&
-                                 op_q[FabIdToken] == REQ_TOKEN_REL);
 
   // The event leaves from flops, because the expiry pick, the address mux
   // and the port's output delay do not fit in one cycle
@@ -468,6 +620,65 @@ module stv_fab_track
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // Answer filter of this cycle recomputed from the state flops, to check
+  // the registered one
+  logic [    1:0][Ids-1:0]          rsp_hit_check_q;
+  logic [    2:0]                   rsp_op_hot_check_q;
+  logic [    1:0][    1:0][Ids-1:0] rdat_hit_check_q;
+  logic [    1:0][Ids-1:0]          gen_ok_check;
+  logic [Ids-1:0]                   rdat_first_check;
+  logic [Ids-1:0]                   rdat_second_check;
+  logic [Ids-1:0]                   rdat_quar_check;
+  logic [Ids-1:0]                   rsp_first_check;
+  logic [Ids-1:0]                   rsp_quar_check;
+  logic [Ids-1:0]                   recent;
+  logic                             fits_check;
+  logic                             release_done_check;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_hit_check_q    <= '0;
+      rsp_op_hot_check_q <= '0;
+      rdat_hit_check_q   <= '0;
+    end else begin
+      rsp_hit_check_q    <= rsp_hit_next;
+      rsp_op_hot_check_q <= rsp_op_hot_next;
+      rdat_hit_check_q   <= rdat_hit_next;
+    end
+  end
+
+  assign recent = recent_next | recent_q[BoundaryCycles-1];
+
+  always_comb begin
+    for (int unsigned i = 0; i < Ids; i++) begin
+      for (int unsigned gen = 0; gen < 2; gen++) begin
+        gen_ok_check[gen][i] = (resent_q[i] && !resend_pend_q[i]) ||
+            1'(gen) == (gen_q[i] ^ resend_pend_q[i]);
+      end
+      rdat_first_check[i] = out_q[i] && !recent[i] &&
+          (((rdat_hit_check_q[0][0][i] || rdat_hit_check_q[0][1][i]) && gen_ok_check[0][i]) ||
+           ((rdat_hit_check_q[1][0][i] || rdat_hit_check_q[1][1][i]) && gen_ok_check[1][i]));
+      rdat_second_check[i] = !rdat_first_check[i] && data_q[i] &&
+          rdat_hit_check_q[take_gen_q[i]][!take_beat_q[i]][i];
+      rdat_quar_check[i] = !rdat_first_check[i] && !rdat_second_check[i] && quar_q[i] &&
+          !resend_pend_q[i] && (rdat_hit_check_q[quar_gen_q[i]][0][i] ||
+          rdat_hit_check_q[quar_gen_q[i]][1][i]);
+      fits_check = 1'b0;
+      for (int unsigned op = 0; op < 3; op++) begin
+        fits_check = fits_check || (rsp_op_hot_check_q[op] && answers(op_q[i], fab_rsp_op_e'(op)));
+      end
+      rsp_first_check[i] = out_q[i] && !recent[i] && fits_check && !rdat_first_check[i] &&
+          ((rsp_hit_check_q[0][i] && gen_ok_check[0][i]) ||
+           (rsp_hit_check_q[1][i] && gen_ok_check[1][i]));
+      rsp_quar_check[i] = !rsp_first_check[i] && quar_q[i] && !resend_pend_q[i] &&
+          rsp_hit_check_q[quar_gen_q[i]][i];
+    end
+  end
+
+  assign release_done_check = op_q[FabIdToken] == REQ_TOKEN_REL &&
+      ((rsp_first_check[FabIdToken] && rsp_op_hot_check_q[RSP_COMP]) ||
+       (fatal_valid_q && fatal_id_q == fab_id_t'(FabIdToken)));
+
   // The assertions sample rst_ni as a condition, which is not a synchronous reset.
   // verilator lint_off SYNCASYNCNET
   a_new_request_on_free_id :
@@ -483,25 +694,26 @@ module stv_fab_track
   a_one_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (out_q & data_q) == '0);
 
-  logic rsp_known;
-  logic rdat_known;
-
-  assign rsp_known  = rsp_valid_i && int'(rsp_i.id) < Ids;
-  assign rdat_known = rdat_valid_i && int'(rdat_i.id) < Ids;
-
-  a_rsp_hit_decoded :
+  a_id_busy_registered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rsp_hit_i[rsp_i.gen] == (rsp_known ? Ids'(1) << rsp_i.id : '0) &&
-      rsp_hit_i[!rsp_i.gen] == '0);
+      id_busy_q == (out_q | data_q | quar_q | resend_pend_q));
 
-  a_rsp_op_decoded :
+  a_filter_registered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rsp_valid_i |-> rsp_op_hot_i == (int'(rsp_i.op) < 3 ? 3'(1) << rsp_i.op : '0));
+      rdat_first_hit == rdat_first_check && rdat_second_hit == rdat_second_check &&
+      rdat_quar_hit == rdat_quar_check && rsp_first_hit == rsp_first_check &&
+      rsp_quar_hit == rsp_quar_check);
 
-  a_rdat_hit_decoded :
+  a_ports_registered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rdat_hit_i[rdat_i.gen][rdat_i.beat] == (rdat_known ? Ids'(1) << rdat_i.id : '0) &&
-      rdat_hit_i[rdat_i.gen][!rdat_i.beat] == '0 && rdat_hit_i[!rdat_i.gen] == '0);
+      mshr_rsp_valid_o == |rsp_first_check[FabIdWbBase-1:0] &&
+      mshr_rdat_valid_o == |(rdat_first_check[FabIdWbBase-1:0] |
+                             rdat_second_check[FabIdWbBase-1:0]) &&
+      wb_comp_valid_o == (|rsp_first_check[FabIdToken-1:FabIdWbBase] &&
+                          rsp_op_hot_check_q[RSP_COMP]) &&
+      token_grant_o == (rsp_first_check[FabIdToken] && rsp_op_hot_check_q[RSP_COMP] &&
+                        op_q[FabIdToken] == REQ_TOKEN_ACQ) &&
+      token_release_done_o == release_done_check);
 
   a_fatal_after_resend :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -2750,6 +2750,9 @@ module tb_mshr;
   fab_rdat_t                 rest_rdat;
   logic       [FabIdToken:0] rest_rsp_take;
   logic       [FabIdToken:0] rest_rdat_take;
+  logic                      rest_mshr_rsp_valid;
+  logic                      rest_mshr_rdat_valid;
+  logic                      rest_wb_comp_valid;
   logic                      rest_token_grant;
   logic                      rest_token_done;
   logic                      rest_fatal_valid;
@@ -2757,22 +2760,10 @@ module tb_mshr;
   logic                      rest_err_valid;
   err_event_t                rest_err;
 
-  logic [1:0][FabIdToken:0]      rest_rsp_hit;
-  logic [1:0][1:0][FabIdToken:0] rest_rdat_hit;
-  logic [2:0]                    rest_rsp_op_hot;
-
-  always_comb begin
-    rest_rsp_hit  = '0;
-    rest_rdat_hit = '0;
-    for (int unsigned op = 0; op < 3; op++) begin
-      rest_rsp_op_hot[op] = rest_rsp.op == fab_rsp_op_e'(op);
-    end
-    for (int unsigned i = 0; i <= FabIdToken; i++) begin
-      rest_rsp_hit[rest_rsp.gen][i] = rest_rsp_valid && rest_rsp.id == fab_id_t'(i);
-      rest_rdat_hit[rest_rdat.gen][rest_rdat.beat][i] = rest_rdat_valid &&
-          rest_rdat.id == fab_id_t'(i);
-    end
-  end
+  // The tracker registers the answers it takes, so an answer driven in one
+  // cycle shows as taken in the next
+  assign rest_rsp_take  = u_track_rest.rsp_first_hit;
+  assign rest_rdat_take = u_track_rest.rdat_first_hit | u_track_rest.rdat_second_hit;
 
   stv_fab_track u_track_rest (
       .clk_i               (clk),
@@ -2786,13 +2777,11 @@ module tb_mshr;
       .resend_sent_i       (rest_resend_sent),
       .rsp_valid_i         (rest_rsp_valid),
       .rsp_i               (rest_rsp),
-      .rsp_hit_i           (rest_rsp_hit),
-      .rsp_op_hot_i        (rest_rsp_op_hot),
       .rdat_valid_i        (rest_rdat_valid),
       .rdat_i              (rest_rdat),
-      .rdat_hit_i          (rest_rdat_hit),
-      .rsp_take_o          (rest_rsp_take),
-      .rdat_take_o         (rest_rdat_take),
+      .mshr_rsp_valid_o    (rest_mshr_rsp_valid),
+      .mshr_rdat_valid_o   (rest_mshr_rdat_valid),
+      .wb_comp_valid_o     (rest_wb_comp_valid),
       .token_grant_o       (rest_token_grant),
       .token_release_done_o(rest_token_done),
       .timeout_i           (16'(RestTimeout)),
@@ -2849,17 +2838,16 @@ module tb_mshr;
     rest_resend_sent = 1'b0;
     run_cycles(1 + int'($urandom_range(4)));
 
-    // Answer of the resend generation
-    answered = cycle;
+    // Answer of the resend generation, taken in the cycle after it is driven
+    answered = cycle + 1;
     if (data) begin
       rest_rdat_valid = 1'b1;
       rest_rdat       = '0;
       rest_rdat.id    = fab_id_t'(id);
       rest_rdat.gen   = resend_gen;
       rest_rdat.beat  = 1'b0;
-      #1;
-      if (rest_rdat_take == '0) fail($sformatf("id %0d did not take the answer to its resend", id));
       one_cycle();
+      if (rest_rdat_take == '0) fail($sformatf("id %0d did not take the answer to its resend", id));
       rest_rdat.beat = 1'b1;
       one_cycle();
       rest_rdat_valid = 1'b0;
@@ -2869,10 +2857,9 @@ module tb_mshr;
       rest_rsp.op    = RSP_COMP;
       rest_rsp.id    = fab_id_t'(id);
       rest_rsp.gen   = resend_gen;
-      #1;
-      if (rest_rsp_take == '0) fail($sformatf("id %0d did not take the answer to its resend", id));
       one_cycle();
       rest_rsp_valid = 1'b0;
+      if (rest_rsp_take == '0) fail($sformatf("id %0d did not take the answer to its resend", id));
     end
 
     // The id rests for one timeout period after the answer, or until the
@@ -2887,27 +2874,25 @@ module tb_mshr;
              ));
         return;
       end
-      if (other_after > 0 && cycle >= answered + other_after) begin
+      if (other_after > 0 && cycle + 1 >= answered + other_after) begin
         if (data) begin
           rest_rdat_valid = 1'b1;
           rest_rdat.gen   = !resend_gen;
           rest_rdat.beat  = 1'b0;
-          #1;
-          if (rest_rdat_take) fail($sformatf("id %0d took the withheld answer", id));
           one_cycle();
-          rest_rdat.beat = 1'b1;
-          #1;
           if (rest_rdat_take) fail($sformatf("id %0d took the withheld answer", id));
+          rest_rdat.beat = 1'b1;
           one_cycle();
           rest_rdat_valid = 1'b0;
+          if (rest_rdat_take) fail($sformatf("id %0d took the withheld answer", id));
         end else begin
           rest_rsp_valid = 1'b1;
           rest_rsp.gen   = !resend_gen;
-          #1;
-          if (rest_rsp_take) fail($sformatf("id %0d took the withheld answer", id));
           one_cycle();
           rest_rsp_valid = 1'b0;
+          if (rest_rsp_take) fail($sformatf("id %0d took the withheld answer", id));
         end
+        one_cycle();
         if (rest_busy[id]) begin
           fail($sformatf("id %0d still rests after the other answer arrived", id));
         end
@@ -2941,16 +2926,14 @@ module tb_mshr;
     rest_rsp.op    = wrong;
     rest_rsp.id    = fab_id_t'(id);
     rest_rsp.gen   = rest_gen[id];
-    #1;
-    if (rest_rsp_take) fail($sformatf("id %0d took answer %s to %s", id, wrong.name(), op.name()));
     one_cycle();
+    if (rest_rsp_take) fail($sformatf("id %0d took answer %s to %s", id, wrong.name(), op.name()));
     rest_rsp.op = right;
-    #1;
+    one_cycle();
+    rest_rsp_valid = 1'b0;
     if (!rest_rsp_take) begin
       fail($sformatf("id %0d did not take answer %s to %s", id, right.name(), op.name()));
     end
-    one_cycle();
-    rest_rsp_valid = 1'b0;
   endtask
 
   task automatic test_id_rest();
