@@ -382,9 +382,15 @@ module stv_fab_track
       // Timers run while waiting for an answer and during quarantine. A
       // resend still waiting for a credit holds both, so the rest of an id
       // answered before its resend left is counted from the resend.
+      //
+      // The timer of an idle id is cleared instead of the timer of a new
+      // request, which keeps the send off the timer flops. A request only
+      // goes out on an idle id, and nothing reads the timer before it.
       for (int unsigned i = 0; i < Ids; i++) begin
         if ((out_q[i] || quar_q[i]) && !resend_pend_q[i]) begin
           timer_q[i] <= timer_q[i] + 1'b1;
+        end else if (!out_q[i] && !quar_q[i]) begin
+          timer_q[i] <= '0;
         end
       end
 
@@ -393,7 +399,6 @@ module stv_fab_track
         timed_q[sent_id] <= sent_req_i.op != REQ_TOKEN_ACQ;
         op_q[sent_id]    <= sent_req_i.op;
         addr_q[sent_id]  <= sent_req_i.addr;
-        timer_q[sent_id] <= '0;
       end
 
       if (resend_sent_i) begin
@@ -647,6 +652,19 @@ module stv_fab_track
     end
   end
 
+  logic        sent_check_q;
+  int unsigned sent_id_check_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_check_q    <= 1'b0;
+      sent_id_check_q <= 0;
+    end else begin
+      sent_check_q    <= sent_tracked;
+      sent_id_check_q <= sent_id;
+    end
+  end
+
   assign recent = recent_next | recent_q[BoundaryCycles-1];
 
   always_comb begin
@@ -683,6 +701,10 @@ module stv_fab_track
   // verilator lint_off SYNCASYNCNET
   a_new_request_on_free_id :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sent_tracked |-> !id_busy_o[sent_id]);
+
+  a_new_request_timer_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sent_check_q |-> timer_q[sent_id_check_q] == '0);
 
   a_resend_only_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) resend_sent_i |-> resent_q[resend_id]);
