@@ -1425,9 +1425,11 @@ another RTL.
      - The forwarding answer under its named splits.
    * - ``stv_fab``
      - −747.7, −392.5
-     - +114.7, +404.9 (pass)
-     - ``u_track/resend_pend_q`` to ``wb_comp_valid_o``. Run on the final
-       RTL, with the held copy REQ.
+     - +185.9, +589.2 (pass)
+     - ``mshr_req_i`` to ``u_track/addr_q``. Run after every output to
+       another unit was given a flop of its own, for layout. Before that
+       change the figure was +114.7 and +404.9, from
+       ``u_track/resend_pend_q`` to ``wb_comp_valid_o``.
    * - ``stv_snp``
      - −402.9, −220.2
      - +443.7, +558.5 (pass)
