@@ -67,14 +67,7 @@ void run_round(Env& env, FillHold& hold, const Round& r, Tally& tally) {
            r.store ? "store" : "load", r.reset_after ? ", then reset" : "");
 
   if (r.reset_after) {
-    env.run(uint64_t(r.reset_after - 1));
-    env.hold_reset(true);
-    env.run(4);
-    env.hold_reset(false);
-    env.run(4);
-    env.wait_idle();
-    tally.add(measured, "reset");
-    expect_clean_threads(env, what);
+    reset_after_meeting(env, r.reset_after, tally, measured, what);
   } else {
     env.wait(miss, 4000);
     env.run_until([&] { return env.ref.thread(0).doomed; }, 2000, "the abort");

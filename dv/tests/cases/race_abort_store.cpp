@@ -75,14 +75,7 @@ void run_round(Env& env, SnoopWrite& writer, const Round& r, Tally& tally) {
            r.busy_bank ? ", bank busy with loads" : "", r.reset_after ? ", then reset" : "");
 
   if (r.reset_after) {
-    env.run(uint64_t(r.reset_after - 1));
-    env.hold_reset(true);
-    env.run(4);
-    env.hold_reset(false);
-    env.run(4);
-    env.wait_idle();
-    tally.add(measured, "reset");
-    expect_clean_threads(env, what);
+    reset_after_meeting(env, r.reset_after, tally, measured, what);
   } else {
     env.run_until([&] { return env.ref.thread(0).doomed || (closer && closer->done); }, 2000, "the abort");
     if (!closer) closer = env.core.txop(0, OP_TXEND);

@@ -64,14 +64,7 @@ void run_round(Env& env, FillHold& hold, const Round& r, Tally& tally) {
            r.index, end_name(r.end), measured, r.reset_after ? ", then reset" : "");
 
   if (r.reset_after) {
-    env.run(uint64_t(r.reset_after - 1));
-    env.hold_reset(true);
-    env.run(4);
-    env.hold_reset(false);
-    env.run(4);
-    env.wait_idle();
-    tally.add(measured, "reset");
-    expect_clean_threads(env, what);
+    reset_after_meeting(env, r.reset_after, tally, measured, what);
     std::vector<uint64_t> lines;
     for (int i = 0; i <= kWays; ++i) lines.push_back(r.way(i));
     lines.push_back(r.spare());

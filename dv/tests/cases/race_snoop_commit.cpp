@@ -77,10 +77,7 @@ Seen meet(Env& env, PortWatch& watch, const Round& r) {
       });
   if (r.reset_after) {
     env.run(uint64_t(r.reset_after));
-    env.hold_reset(true);
-    env.run(4);
-    env.hold_reset(false);
-    env.run(4);
+    pulse_reset(env);
     seen.reset = true;
   } else {
     env.wait(seen.end);

@@ -186,5 +186,22 @@ inline void expect_clean_threads(Env& env, const char* what) {
   }
 }
 
+// Block reset held for four cycles, then four cycles out of reset
+inline void pulse_reset(Env& env) {
+  env.hold_reset(true);
+  env.run(4);
+  env.hold_reset(false);
+  env.run(4);
+}
+
+// Reset in the given cycle after the later event, then the checks of section 11
+inline void reset_after_meeting(Env& env, int after, Tally& tally, int measured, const char* what) {
+  env.run(uint64_t(after - 1));
+  pulse_reset(env);
+  env.wait_idle();
+  tally.add(measured, "reset");
+  expect_clean_threads(env, what);
+}
+
 }  // namespace cases
 }  // namespace stv

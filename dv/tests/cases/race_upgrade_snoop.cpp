@@ -55,14 +55,7 @@ void run_round(Env& env, PortWatch& watch, SnoopWrite& writer, const Round& r, T
            r.reset_after ? ", then reset" : "");
 
   if (r.reset_after) {
-    env.run(uint64_t(r.reset_after - 1));
-    env.hold_reset(true);
-    env.run(4);
-    env.hold_reset(false);
-    env.run(4);
-    env.wait_idle();
-    tally.add(measured, "reset");
-    expect_clean_threads(env, what);
+    reset_after_meeting(env, r.reset_after, tally, measured, what);
   } else {
     env.wait(store, 4000);
     env.do_tx(0, OP_TXSTAT);

@@ -40,10 +40,7 @@ void fill_set(Env& env, const Round& r) {
 
 void reset_block(Env& env, int after) {
   env.run(uint64_t(after));
-  env.hold_reset(true);
-  env.run(4);
-  env.hold_reset(false);
-  env.run(4);
+  pulse_reset(env);
 }
 
 // The abort that every round must see, then the image of the set
