@@ -578,8 +578,12 @@ void HomeNode::drive(DutInputs& in, uint64_t cycle) {
     IdState& s = ids_[in.rsp.id & 63];
     s.delivered = true;
     ++s.answers_seen;
-    if (!s.first_answer) took_answer(s, in.rsp.gen, cycle);
-    if (in.rsp.op == RSP_RETRY) retry_at_[in.rsp.id & 63] = cycle;
+    // The 32-cycle wait runs from the RSP_RETRY the L1 takes. The other
+    // answer of a resent request is dropped and may end the id's rest just
+    // before the request is issued again, so it starts no wait.
+    const bool taken = !s.first_answer;
+    if (taken) took_answer(s, in.rsp.gen, cycle);
+    if (in.rsp.op == RSP_RETRY && taken) retry_at_[in.rsp.id & 63] = cycle;
   }
   in.rdat_valid = false;
   if (!rdat_q_.empty() && rdat_q_.begin()->first <= cycle) {
