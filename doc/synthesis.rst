@@ -1124,8 +1124,9 @@ The tests run by default (``GATE_TESTS``) are given in the following table.
        to its read set. TXSTAT gives the cause, the conflict address and
        the retry hint, and TXEND returns aborted.
 
-The results of one run of each target at seed 11 on the RTL of section 5.1
-are given in the following table. The build times were measured on a machine
+The results of one run of each target at seed 11 are given in the following
+table. They are of the netlist of an earlier round, before the timing work,
+because ``make gate-harness`` was not repeated on the netlist of section 5.1. The build times were measured on a machine
 shared with three unit layouts and other builds, with ``GATE_JOBS`` 2.
 
 .. list-table::
@@ -1150,7 +1151,7 @@ The flat netlist has 59 flops with asynchronous reset fewer than the netlist,
 because flops whose outputs drive nothing are removed when it is flattened.
 
 On the RTL of an earlier revision, other tests were run by hand on both
-models, outside the make target, and were not repeated on the RTL of section 5.1.
+models, outside the make target, and were not repeated since.
 ``hit_load_port0``, ``hit_load_port1``, ``hit_sizes``, ``miss_fill``,
 ``abort_explicit``, ``suspend_resume``, ``txstat_fields``,
 ``regs_commit_counters``, ``doomed_access``, ``nest_depth_15``,
