@@ -1125,7 +1125,7 @@ The tests run by default (``GATE_TESTS``) are given in the following table.
        the retry hint, and TXEND returns aborted.
 
 The results of one run of each target at seed 11 are given in the following
-table. They are of the netlist of an earlier round, before the timing work,
+table. They are of the netlist of an earlier round,
 because ``make gate-harness`` was not repeated on the netlist of section 5.1. The build times were measured on a machine
 shared with three unit layouts and other builds, with ``GATE_JOBS`` 2.
 
