@@ -460,6 +460,54 @@ The worst setup path at WC of ``stv_abt`` runs from ``txop_i`` to
 microarchitecture document names, and that of ``stv_ras`` from ``apb_req_i``
 to ``apb_rsp_o``, within one cycle.
 
+Five more units were started on the current RTL, at ``NUM_CORES`` 2 on a
+machine shared with up to four layouts, a full-size synthesis and
+simulation builds. None of them has reached the timing report at the time
+of writing. The stage each reached and its worst WC setup slack there, with
+propagated clocks, are given in the following table. The layouts of
+``stv_sig`` and ``stv_wb`` were stopped in detailed routing to free memory.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 12 54
+
+   * - Target
+     - Stage
+     - Setup WC
+     - Worst path, and note
+   * - ``pnr-snp``
+     - after CTS
+     - +86.2
+     - Run after the answer and abort outputs were given flops of their
+       own. No negative slack after CTS.
+   * - ``pnr-tag``
+     - after global routing
+     - −293.9
+     - Tag copy read to ``lookup_rsp_o``, through the parity of the tag
+       entries, under the 60/40 split of the lookup answer.
+   * - ``pnr-txs``
+     - after global routing
+     - −211.9
+     - The flop ``sig_insert_o`` to its port. The 90/10 split of the
+       signature insert leaves the sender 235 ps, less than the clock
+       insertion delay of a unit laid out alone.
+   * - ``pnr-sig``
+     - after global routing, stopped
+     - −447.9
+     - ``vb_search_addr_i`` to ``vb_search_hit_o``, the combinational
+       committed-line search of a miss.
+   * - ``pnr-wb``
+     - after global routing, stopped
+     - −462.1
+     - ``search_addr_i`` to ``search_hit_o``, the same search in the
+       writeback buffer.
+
+Every flop-to-output path of a unit laid out alone loses the insertion
+delay of its clock tree, about 250 ps, against the ideal clock of
+``make synth-unit-NAME``, because the port delays are referenced to the
+clock source. An output must therefore leave its flop with more than about
+300 ps of slack in synthesis to pass layout.
+
 The units of the following table were laid out on the RTL of earlier
 rounds. Every one of them has changed since, except possibly ``data_bank``
 and ``data_line_wr``, so the table is not a figure of the current RTL.
