@@ -464,8 +464,11 @@ Five more units were started on the current RTL, at ``NUM_CORES`` 2 on a
 machine shared with up to four layouts, a full-size synthesis and
 simulation builds. None of them has reached the timing report at the time
 of writing. The stage each reached and its worst WC setup slack there, with
-propagated clocks, are given in the following table. The layouts of
-``stv_sig`` and ``stv_wb`` were stopped in detailed routing to free memory.
+propagated clocks, are given in the following table. The detailed routing
+of ``stv_txs`` was killed by the kernel for lack of memory at 8.6 GB, in its
+second iteration with 5,668 violations left, and the layouts of ``stv_sig``,
+``stv_wb`` and ``stv_tag`` were then stopped in detailed routing to free
+memory for the other runs.
 
 .. list-table::
    :header-rows: 1
@@ -481,12 +484,12 @@ propagated clocks, are given in the following table. The layouts of
      - Run after the answer and abort outputs were given flops of their
        own. No negative slack after CTS.
    * - ``pnr-tag``
-     - after global routing
+     - after global routing, stopped
      - −293.9
      - Tag copy read to ``lookup_rsp_o``, through the parity of the tag
        entries, under the 60/40 split of the lookup answer.
    * - ``pnr-txs``
-     - after global routing
+     - after global routing, killed
      - −211.9
      - The flop ``sig_insert_o`` to its port. The 90/10 split of the
        signature insert leaves the sender 235 ps, less than the clock
