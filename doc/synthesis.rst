@@ -1217,11 +1217,15 @@ configuration and the harness expects the default one.
 6.1 Current run
 ---------------
 
-``make synth`` was run on the current RTL, before the lookup read of
-``stv_txs`` moved into its own module, which changed no logic. The timing
-step buffers the mapped netlist with the pre-placement gain buffering of
-``repair_design`` at a fanout limit of 16, because without a placement
-``repair_design`` only resizes. The results are given in the following table.
+``make synth`` was run at ``NUM_CORES`` 1 on the RTL of the second round of
+timing work, before the output flops of ``stv_snp`` and ``stv_fab`` and the
+changes of the data submodules for layout, which are not on the paths
+below. The machine was shared with four unit layouts and simulation builds.
+The timing step buffers the mapped netlist with the pre-placement gain
+buffering of ``repair_design`` at a fanout limit of 16, because without a
+placement ``repair_design`` only resizes. The summary ends with
+``FAIL synth``, because the WC setup slack after buffering is negative. The
+results are given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -1230,79 +1234,106 @@ step buffers the mapped netlist with the pre-placement gain buffering of
    * - Figure
      - Value
    * - Standard cells
-     - 693,012
+     - 811,455
    * - Area, cells and macros
-     - 114,703 um²
+     - 128,732 um²
    * - Macros
      - 32 ``fakeram_256x64``, 16 ``fakeram_512x8``, 13 ``fakeram_32x46``,
        20 ``fakeregfile_128x64``, 25 ``fakeregfile_32x46``
    * - Setup slack, mapped netlist, WC and BC
-     - −9,636.4 ps and −1,932.4 ps
+     - −6,005.2 ps and −1,139.5 ps
    * - Setup slack after buffering, WC and BC
-     - −1,606.3 ps and +388.2 ps
+     - −428.8 ps and +476.8 ps
    * - Reset net setup slack, WC and BC
-     - −136,693.4 ps and −56,939.3 ps
+     - −156,009.2 ps and −65,113.6 ps
    * - Run time, synthesis and timing
-     - 66 min, on a shared machine
+     - 153 min, of which 133 min in yosys with 2.1 GB peak memory
 
-The same timing step on the netlist of the RTL at the start of this round
-gave −2,929.3 ps at WC and −355.0 ps at BC after buffering, with every
-unit's worst path starting at the lookup set flops that addressed the
-combinational state-word read. The worst path after buffering into each
-top-level instance at WC is given in the following table.
+The previous run, on the RTL before the second round, ended at 693,012
+cells and −1,606.3 ps at WC and +388.2 ps at BC after buffering. The ten
+worst endpoints at WC, from −428.8 to −413.9 ps, all run from ``commit_q``
+of the first thread in ``stv_abt`` to the registered victim answer
+``victim_rsp_o`` of ``stv_tag``. The worst path after buffering into each
+top-level instance at WC, and the cells of each unit summed over its kept
+modules, are given in the following table. The top level's own logic is
+279 cells.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 12 66
+   :widths: 20 10 12 58
 
    * - Instance
+     - Cells
      - Slack (ps)
      - From, to
-   * - ``u_data``
-     - −1,606.3
-     - ``u_req.gen_load[0].u_load/hold_q`` to ``gen_fix[1].u_fix/wb_code_o``
-   * - ``u_ras``
-     - −1,592.1
-     - ``u_mshr/u_file/state_q`` to ``u_counters/step_q``
-   * - ``u_sig``
-     - −1,486.1
-     - tag copy macro read to ``u_signature/parity_q``
-   * - ``u_txs``
-     - −1,448.1
-     - tag copy macro read to ``u_capacity/count_q``
-   * - ``u_mshr``
-     - −1,312.3
-     - ``u_req.gen_load[0].u_load/hold_q`` to ``u_install/u_seq/state_q``
-   * - ``u_req.u_sdb``
-     - −1,074.4
-     - ``u_req.gen_load[0].u_load/hold_q`` to ``older_q``
    * - ``u_tag``
-     - −822.8
-     - ``u_mshr/u_file/state_q`` to the tag copy macro write data
-   * - ``u_abt``
-     - −614.5
-     - tag copy macro read to ``gen_thread[0].u_thread/rsp_o``
+     - 47,474
+     - −428.8
+     - ``commit_q`` of ``stv_abt`` to ``victim_rsp_o``
+   * - ``u_txs``
+     - 343,606
+     - −247.7
+     - ``commit_q`` of ``stv_abt`` to ``capacity_q``
+   * - ``u_mshr``
+     - 81,281
+     - +21.2
+     - ``commit_q`` of ``stv_abt`` to ``u_install/u_wake/store_entry_q``
    * - top
-     - −402.9
-     - tag copy macro read to ``u_abt.u_token.state_q``
-   * - ``u_wb``
-     - −401.6
-     - ``u_mshr/u_file/state_q`` to ``spec_writer_q``
-   * - ``u_req.u_store``
-     - −235.5
-     - ``u_mshr/u_file/state_q`` to ``wake_mask_q``
-   * - ``u_req.u_miss_table``
-     - −100.5
-     - ``u_req.gen_load[0].u_load/inflight_t2_o`` to ``valid_q``
+     - 279
+     - +33.5
+     - ``apb_req_i`` to ``apb_rsp_o``
+   * - ``u_ras``
+     - 13,944
+     - +186.9
+     - ``apb_req_i`` to ``log_overflow_q``
+   * - ``u_sig``
+     - 100,964
+     - +259.6
+     - ``commit_q`` of ``stv_abt`` to ``u_victim/read_index_q``
+   * - ``u_data``
+     - 76,441
+     - +344.2
+     - tag copy macro read to the write data of a bank macro
+   * - ``u_req.u_sdb``
+     - in ``u_req``
+     - +400.4
+     - ``u_mshr/u_file/state_q`` to ``check_q``
    * - ``u_fab``
-     - +204.9
-     - ``u_mshr/u_file/hold_q`` to ``u_track/op_q``
+     - 26,262
+     - +452.6
+     - ``u_track/resend_pend_q`` to ``u_track/timer_q``
+   * - ``u_wb``
+     - 35,405
+     - +467.0
+     - ``u_mshr/u_file/state_q`` to ``spec_writer_q``
    * - ``u_req`` load pipes
-     - +222.7
-     - tag copy macro read to ``probe_t2_o``
+     - in ``u_req``
+     - +530.2
+     - tag copy macro read to ``update_valid_o``
+   * - ``u_abt``
+     - 5,291
+     - +838.1
+     - ``u_sig/last_sent_q`` to ``conflict_addr_q``
+   * - ``u_req.u_store``
+     - in ``u_req``
+     - +956.7
+     - ``u_mshr/u_file/state_q`` to ``copy_q``
    * - ``u_snp``
-     - +744.7
+     - 10,142
+     - +962.6
      - tag copy macro read to ``pending_q``
+   * - ``u_req.u_miss_table``
+     - in ``u_req``
+     - +987.7
+     - ``rsp_ctx_q`` of a load pipe to ``count_q``
+
+``u_req`` is 70,366 cells in all. At BC every instance has positive slack.
+The two failing paths start at the commit flop of a thread, whose flash
+fans out across the block, and end in the victim answer of ``stv_tag`` and
+the write-set count of ``stv_txs``. The unit budget runs of section 7 pass
+for ``stv_abt``, ``stv_tag`` and ``stv_txs``, but a unit timed alone drives
+one fixed load on each output, so they do not see the buffering of that
+fanout.
 
 6.2 Earlier run
 ---------------
