@@ -36,36 +36,35 @@ where each entry carries its reason. The file has no entries.
 -----------
 
 The figures below were measured by ``make coverage SEED=11 COV_JOBS=4`` on
-the 234 tests of the test list, in one run of ``.ci/run`` on a clean clone of
-the final main of the latest round. Four runs printed FAIL and contributed
+the 276 tests of the test list, in one run of ``.ci/run`` on a clean clone of
+the final main of the latest round. Three runs printed FAIL and contributed
 their data, the listed known failures ``perf_miss_bandwidth``,
-``copy_marked_line``, ``fabric_beyond_bound_resent_next`` and
-``vb_swap_back_drain_tracked``. The target counts a run as clean when it ends
-on its own and leaves its data file, and the tests' own verdicts are counted
-by ``make test``.
+``fabric_beyond_bound_resent_next`` and ``vb_swap_back_drain_tracked``. The
+target counts a run as clean when it ends on its own and leaves its data
+file, and the tests' own verdicts are counted by ``make test``.
 
 ========  ================  =======  ================  =======
 Unit      Lines             %        Branches          %
 ========  ================  =======  ================  =======
 abt       123 / 131         93.9     96 / 100          96.0
 common    25 / 25           100.0    18 / 18           100.0
-data      309 / 309         100.0    188 / 196         95.9
-fab       130 / 133         97.7     129 / 130         99.2
-mshr      783 / 808         96.9     443 / 468         94.7
+data      329 / 329         100.0    192 / 200         96.0
+fab       167 / 170         98.2     151 / 152         99.3
+mshr      786 / 808         97.3     443 / 468         94.7
 ras       107 / 107         100.0    49 / 52           94.2
 req       551 / 557         98.9     273 / 278         98.2
 sig       214 / 214         100.0    123 / 126         97.6
-snp       146 / 147         99.3     134 / 138         97.1
+snp       174 / 175         99.4     134 / 138         97.1
 tag       220 / 221         99.5     132 / 134         98.5
 top       3 / 3             100.0    0 / 0             n/a
 txs       215 / 217         99.1     84 / 86           97.7
 wb        120 / 123         97.6     88 / 94           93.6
-total     2946 / 2995       98.4     1757 / 1820       96.5
+total     3034 / 3080       98.5     1783 / 1846       96.6
 ========  ================  =======  ================  =======
 
 Line and branch coverage both meet the target, and all 13 cover properties of
-the test plan in the testbench top were hit. The 234 runs took 339 s with
-four jobs, on a machine shared with a unit layout.
+the test plan in the testbench top were hit. The 276 runs took 348 s with
+four jobs, on a machine shared with one unit layout.
 
 2 Mutants
 =========

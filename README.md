@@ -187,7 +187,7 @@ except where the row says otherwise.
 | Random run with 8 agents, conflicts and injection, with token and RETRY checks | serializable, pre-transaction image after every abort, exclusive token, bounded RETRY | passes: 1,242 and 1,259 L1 commits and 493 and 508 aborts of the two threads, 26 errors injected and handled, longest RETRY window 2,017 cycles, 4 token answers lost and 7 TOKEN_REL resends | `make test` (`random_agents8_inject`) |
 | Miss bandwidth, 16 MSHRs at a 128-cycle fabric latency | 8 B per cycle | 7.392 B per cycle (138.48 cycles per MSHR use, 9.15 of them in the L1); misses (known issue 1) | `make test` (`perf_miss_bandwidth`) |
 | Install rate at a 32-cycle fabric latency | not stated | 9.968 B per cycle (6.42 cycles per line) | `make test` (`perf_install_rate`) |
-| Line and branch coverage of `rtl/` | 90% | 98.4% of 2,995 lines, 96.5% of 1,820 branch arms, no exclusions | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% | 98.5% of 3,080 lines, 96.6% of 1,846 branch arms, no exclusions | `make coverage` |
 | Test-plan cover points | all hit | 13 of 13 | `make coverage` |
 | Mutants, 30 one-line faults across the units | every one killed, proved equivalent or waived (at most two) | in the last complete run, of the previous round, 28 killed and 2 proved equivalent by eqy, none waived. Six rows were redrawn this round for rewritten lines and all six were killed in runs of their own, row 37 after `inject_state_parity` was added to its tests (section 2.2 of `doc/signoff.rst`) | `make mutants` |
 | Commit atomicity, 2 sets and 2 ways | proved | proved unbounded (abc pdr) | `make formal` (`formal-abt`) |
