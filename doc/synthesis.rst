@@ -408,10 +408,11 @@ The columns and their sources are given in the following table.
      - Pass when DRC, antenna and unrouted nets are 0 and every slack is at
        least 0
 
-Two units were laid out on the RTL of this round, and neither changed
-during it. Their table, printed by ``make pnr-table``, is given below. The
-runs were made at ``NUM_CORES`` 2 on a machine shared with other layouts,
-unit timing runs and simulation builds, which accounts for the wall times.
+Three units are laid out to the end on the current RTL. Their table,
+printed by ``make pnr-table``, is given below. The runs were made at
+``NUM_CORES`` 2 on a machine shared with other layouts, unit timing runs and
+simulation builds, which accounts for the wall times. ``stv_snp`` was laid
+out after its answer and abort outputs were given flops of their own.
 
 .. list-table::
    :header-rows: 1
@@ -454,16 +455,27 @@ unit timing runs and simulation builds, which accounts for the wall times.
      - +31.4
      - 139 min
      - pass
+   * - ``pnr-snp``
+     - 14,584
+     - 15,461
+     - 0
+     - 0
+     - 0
+     - +129.6
+     - +33.6
+     - +400.6
+     - +25.1
+     - 81 min
+     - pass
 
 The worst setup path at WC of ``stv_abt`` runs from ``txop_i`` to
 ``txop_ready_o`` within one cycle, under the split that section 6.1 of the
 microarchitecture document names, and that of ``stv_ras`` from ``apb_req_i``
 to ``apb_rsp_o``, within one cycle.
 
-Five more units were started on the current RTL, at ``NUM_CORES`` 2 on a
+Four more units were started on the current RTL, at ``NUM_CORES`` 2 on a
 machine shared with up to four layouts, a full-size synthesis and
-simulation builds. None of them has reached the timing report at the time
-of writing. The stage each reached and its worst WC setup slack there, with
+simulation builds. None of them reached the timing report. The stage each reached and its worst WC setup slack there, with
 propagated clocks, are given in the following table. The detailed routing
 of ``stv_txs`` was killed by the kernel for lack of memory at 8.6 GB, in its
 second iteration with 5,668 violations left, and the layouts of ``stv_sig``,
@@ -478,11 +490,6 @@ memory for the other runs.
      - Stage
      - Setup WC
      - Worst path, and note
-   * - ``pnr-snp``
-     - after CTS
-     - +86.2
-     - Run after the answer and abort outputs were given flops of their
-       own. No negative slack after CTS.
    * - ``pnr-tag``
      - after global routing, stopped
      - −293.9
