@@ -470,8 +470,9 @@ out after its answer and abort outputs were given flops of their own.
 
 The worst setup path at WC of ``stv_abt`` runs from ``txop_i`` to
 ``txop_ready_o`` within one cycle, under the split that section 6.1 of the
-microarchitecture document names, and that of ``stv_ras`` from ``apb_req_i``
-to ``apb_rsp_o``, within one cycle.
+microarchitecture document names, that of ``stv_ras`` from ``apb_req_i``
+to ``apb_rsp_o``, within one cycle, and that of ``stv_snp`` from the clock
+through the flop of ``lookup_req_o`` to ``wb_lookup_addr_o``.
 
 Four more units were started on the current RTL, at ``NUM_CORES`` 2 on a
 machine shared with up to four layouts, a full-size synthesis and
