@@ -131,55 +131,60 @@ difference that no port or register can see.
 2.2 Results
 -----------
 
-The results of rows 1 to 34 below were measured by ``make mutants
-MUTANT_JOBS=4 MUTANT_BUILD=2`` in the CI run of the previous round on a clean
-clone, with all eleven units in ``MUTANT_UNITS``, and their lines are those
-at which the runner found each row's old text in that run. That run ended
-with 30 passed and 0 failed, rows 13 and 27 proved equivalent by eqy and the
-other 28 killed.
+The results below were measured by ``make mutants MUTANT_JOBS=4
+MUTANT_BUILD=2`` in the run of ``.ci/run`` on a clean clone of the final main
+of the latest round, with all eleven units in ``MUTANT_UNITS``, and their
+lines are those at which the runner found each row's old text in that run.
+The run ended with 30 passed and 0 failed, row 13 proved equivalent by eqy
+and the other 29 killed.
 
-Rows 8, 9, 21, 27, 32 and 33 left the table in the latest round, because the
-timing work rewrote their lines. Rows 35 to 40 replaced them, each drawn with
-``scripts/mutants.py draw --replace UNIT:KIND`` from the unit and kind of the
-row it replaced, and were run alone with ``scripts/mutants.py run`` on the
-current RTL. All six were killed. Row 37 first survived ``unit-txs-abt``,
-because the unit bench does not check which marked line the first-line
-search of a state plane names, so ``inject_state_parity``, which checks that
-the marked line is flushed poisoned, was added to its tests and killed it.
-The mutant run of the latest CI run on a clean clone had not finished when
-this table was written, so no figure of it is given.
+In the CI run of the round before, row 34 survived ``unit-mshr``. The row
+reverses the rotating order in which the MSHRs that wait on the writeback
+buffer are searched, and after the poll was retimed no bench case kept
+enough of them waiting to see the order. The case ``wb_poll_rotate`` of the
+MSHR bench now holds two of three waited-on writebacks open and checks that
+the third miss is sent within the bound of section 3.4 of the
+microarchitecture document, and kills the row.
+
+Rows 8, 9, 21, 27, 32 and 33 left the table in the round before, because
+the timing work rewrote their lines. Rows 35 to 40 replaced them, each
+drawn with ``scripts/mutants.py draw --replace UNIT:KIND`` from the unit and
+kind of the row it replaced. Row 37 first survived ``unit-txs-abt``, because
+the unit bench does not check which marked line the first-line search of a
+state plane names, so ``inject_state_parity``, which checks that the marked
+line is flushed poisoned, was added to its tests.
 
 ==  ====  =======  ===========================  ===============  ================================================  ==========
 ID  Unit  Kind     Line                         Operator         Tests                                             Result
 ==  ====  =======  ===========================  ===============  ================================================  ==========
-1   req   control  stv_req_sdb.sv:381           true-to-false    ecc_partial_store_uncorrectable                   killed
-2   req   control  stv_req_sdb.sv:125           and-to-or        unit-core hit_store hit_sizes                     killed
-3   req   data     stv_req_store_pipe.sv:293    drop-not         unit-core                                         killed
-4   req   data     stv_req_miss_table.sv:47     eq-to-ne         unit-core hit_both_ports_same_cycle miss_fill     killed
-5   data  control  stv_data_sched.sv:131        zeros-to-ones    unit-core hit_store bank_conflict                 killed
-6   data  control  stv_data_line_rd.sv:246      bitor-to-bitand  ecc_line_read_single_bit                          killed
-7   data  data     stv_data.sv:522              zeros-to-ones    unit-core hit_load_port0 inject_single_bit        killed
-12  abt   control  stv_abt_thread.sv:152        true-to-false    unit-txs-abt                                      killed
-13  abt   data     stv_abt_thread.sv:164        zeros-to-ones    unit-txs-abt                                      equivalent
-14  sig   control  stv_sig.sv:189               true-to-false    unit-snp                                          killed
-15  sig   data     stv_sig_victim.sv:255        zeros-to-ones    unit-snp vb_two_entries_readback                  killed
-16  sig   data     stv_sig_victim.sv:330        eq-to-ne         unit-snp                                          killed
-17  mshr  control  stv_mshr_file.sv:781         eq-to-ne         unit-mshr                                         killed
-18  mshr  control  stv_mshr_file.sv:663         true-to-false    unit-mshr                                         killed
-19  mshr  data     stv_mshr_install.sv:604      false-to-true    unit-mshr                                         killed
-22  wb    data     stv_wb.sv:149                drop-not         unit-mshr                                         killed
-23  fab   control  stv_fab.sv:301               and-to-or        unit-mshr                                         killed
-24  fab   control  stv_fab_track.sv:430         eq-to-ne         unit-mshr                                         killed
-25  fab   data     stv_fab_track.sv:390         zeros-to-ones    unit-mshr                                         killed
-28  snp   data     stv_snp.sv:713               true-to-false    unit-snp                                          killed
+1   req   control  stv_req_sdb.sv:406           true-to-false    ecc_partial_store_uncorrectable                   killed
+2   req   control  stv_req_sdb.sv:150           and-to-or        unit-core hit_store hit_sizes                     killed
+3   req   data     stv_req_store_pipe.sv:339    drop-not         unit-core                                         killed
+4   req   data     stv_req_miss_table.sv:53     eq-to-ne         unit-core hit_both_ports_same_cycle miss_fill     killed
+5   data  control  stv_data_sched.sv:120        zeros-to-ones    unit-core hit_store bank_conflict                 killed
+6   data  control  stv_data_line_rd.sv:317      bitor-to-bitand  ecc_line_read_single_bit                          killed
+7   data  data     stv_data.sv:525              zeros-to-ones    unit-core hit_load_port0 inject_single_bit        killed
+12  abt   control  stv_abt_thread.sv:153        true-to-false    unit-txs-abt                                      killed
+13  abt   data     stv_abt_thread.sv:165        zeros-to-ones    unit-txs-abt                                      equivalent
+14  sig   control  stv_sig.sv:190               true-to-false    unit-snp                                          killed
+15  sig   data     stv_sig_victim.sv:181        zeros-to-ones    unit-snp vb_two_entries_readback                  killed
+16  sig   data     stv_sig_victim.sv:389        eq-to-ne         unit-snp                                          killed
+17  mshr  control  stv_mshr_file.sv:1084        eq-to-ne         unit-mshr                                         killed
+18  mshr  control  stv_mshr_file.sv:966         true-to-false    unit-mshr                                         killed
+19  mshr  data     stv_mshr_install.sv:606      false-to-true    unit-mshr                                         killed
+22  wb    data     stv_wb.sv:202                drop-not         unit-mshr                                         killed
+23  fab   control  stv_fab.sv:363               and-to-or        unit-mshr                                         killed
+24  fab   control  stv_fab_track.sv:557         eq-to-ne         unit-mshr                                         killed
+25  fab   data     stv_fab_track.sv:421         zeros-to-ones    unit-mshr                                         killed
+28  snp   data     stv_snp.sv:989               true-to-false    unit-snp                                          killed
 29  ras   control  stv_ras.sv:129               true-to-false    unit-snp                                          killed
 30  ras   data     stv_ras.sv:192               ne-to-eq         unit-snp                                          killed
-31  txs   control  stv_txs.sv:316               bitand-to-bitor  unit-txs-abt                                      killed
-34  mshr  data     stv_mshr_file.sv:305         plus-to-minus    unit-mshr                                         killed
+31  txs   control  stv_txs.sv:334               bitand-to-bitor  unit-txs-abt                                      killed
+34  mshr  data     stv_mshr_file.sv:558         plus-to-minus    unit-mshr                                         killed
 35  wb    control  stv_wb.sv:599                and-to-or        unit-mshr                                         killed
-36  snp   data     stv_snp.sv:879               and-to-or        unit-snp                                          killed
+36  snp   data     stv_snp.sv:1030              and-to-or        unit-snp                                          killed
 37  txs   data     stv_txs_first.sv:45          zeros-to-ones    unit-txs-abt inject_state_parity                  killed
-38  snp   control  stv_snp.sv:658               eq-to-ne         unit-snp                                          killed
+38  snp   control  stv_snp.sv:725               eq-to-ne         unit-snp                                          killed
 39  tag   control  stv_tag.sv:771               zeros-to-ones    unit-txs-abt                                      killed
 40  tag   data     stv_tag_victim.sv:34         false-to-true    unit-txs-abt                                      killed
 ==  ====  =======  ===========================  ===============  ================================================  ==========
@@ -190,12 +195,10 @@ None of the rows is waived.
 ===========
 
 The run of ``.ci/run`` on a clean clone of the final main of the latest round
-was made on an 8-core machine shared with one unit timing run and one unit
-layout. Lint and elab passed, ``make test`` ended 237 passed and 0 failed
-with the four listed known failures, ``make coverage`` with four jobs took
-339 s for 234 runs after its build, and ``make formal`` passed, all within
-about 31 minutes of the start. Its ``make mutants`` had finished its
-baselines and 6 of its 30 rows, all of them killed or proved equivalent,
-about 50 minutes after the start, when this section was written, so the
-run's total time and its last line are not given here. The previous round's
-run took 72 minutes, of which ``make mutants`` took 2,185 s.
+was made on an 8-core machine shared with one unit layout and, until its
+test stage, a full-size synthesis. Lint and elab passed, ``make test`` ended
+280 passed and 0 failed with the three listed known failures,
+``make coverage`` with four jobs took 348 s for 276 runs after its build,
+``make formal`` passed, and ``make mutants`` took 2,521 s for its 30 rows
+with four jobs. The run ended with ``316 passed, 0 failed`` about 81 minutes
+after its start.
