@@ -183,8 +183,8 @@ except where the row says otherwise.
 | Hit throughput, random hits in transactions, 20,000 cycles, a load on both ports and a store offered in every cycle | at least 1.9 loads and 1 store per cycle | 1.920 loads, 1.000 stores per cycle with no idle slot (160 clean copies, 0.008 per store); 1,592 load replays, 1,208 of them port-1 bank conflicts | `make test` (`perf_hit_throughput`) |
 | Abort latency, snoop accept to abort note | 12 cycles or fewer at write sets of 1 and 400 lines | 5 and 5 cycles | `make test` (`perf_abort_latency_1`, `perf_abort_latency_400`) |
 | Error injection, one per 1,000 accesses over 200,000 accesses | no silent corruption, every single-bit error corrected | 200 injected, 200 handled as specified, none missed | `make test` (`inject_errors`) |
-| Progress, 8 agents on one line | every escalated constrained transaction commits within 5 attempts | worst 5 attempts (542 escalated L1 commits) | `make test` (`progress_one_line`) |
-| Random run with 8 agents, conflicts and injection, with token and RETRY checks | serializable, pre-transaction image after every abort, exclusive token, bounded RETRY | passes: 1,242 and 1,259 L1 commits and 493 and 508 aborts of the two threads, 26 errors injected and handled, longest RETRY window 2,017 cycles, 4 token answers lost and 7 TOKEN_REL resends | `make test` (`random_agents8_inject`) |
+| Progress, 8 agents on one line | every escalated constrained transaction commits within 5 attempts | worst 5 attempts (577 escalated L1 commits) | `make test` (`progress_one_line`) |
+| Random run with 8 agents, conflicts and injection, with token and RETRY checks | serializable, pre-transaction image after every abort, exclusive token, bounded RETRY | passes: 1,085 and 1,151 L1 commits and 541 and 504 aborts of the two threads, 24 errors injected and handled, longest RETRY window 2,033 cycles, 5 late token answers and 3 TOKEN_REL resends | `make test` (`random_agents8_inject`) |
 | Miss bandwidth, 16 MSHRs at a 128-cycle fabric latency | 8 B per cycle | 7.392 B per cycle (138.48 cycles per MSHR use, 9.15 of them in the L1); misses (known issue 1) | `make test` (`perf_miss_bandwidth`) |
 | Install rate at a 32-cycle fabric latency | not stated | 9.968 B per cycle (6.42 cycles per line) | `make test` (`perf_install_rate`) |
 | Line and branch coverage of `rtl/` | 90% | 98.5% of 3,080 lines, 96.6% of 1,846 branch arms, no exclusions | `make coverage` |
