@@ -408,11 +408,14 @@ The columns and their sources are given in the following table.
      - Pass when DRC, antenna and unrouted nets are 0 and every slack is at
        least 0
 
-Three units are laid out to the end on the current RTL. Their table,
-printed by ``make pnr-table``, is given below. The runs were made at
-``NUM_CORES`` 2 on a machine shared with other layouts, unit timing runs and
-simulation builds, which accounts for the wall times. ``stv_snp`` was laid
-out after its answer and abort outputs were given flops of their own.
+Three units and two submodules of ``stv_data`` are laid out to the end on
+the current RTL. Their table, printed by ``make pnr-table``, is given below.
+The unit runs were made at ``NUM_CORES`` 2 on a machine shared with other
+layouts, unit timing runs and simulation builds, which accounts for their
+wall times, and the two submodule runs at ``NUM_CORES`` 3 on a quiet
+machine. ``stv_snp`` was laid out after its answer and abort outputs were
+given flops of their own, and the submodules after their changes for
+layout (section 4.3).
 
 .. list-table::
    :header-rows: 1
@@ -466,6 +469,30 @@ out after its answer and abort outputs were given flops of their own.
      - +400.6
      - +25.1
      - 81 min
+     - pass
+   * - ``pnr-data_fix``
+     - 6,866
+     - 7,773
+     - 0
+     - 0
+     - 0
+     - +117.2
+     - +57.1
+     - +353.1
+     - +35.4
+     - 23 min
+     - pass
+   * - ``pnr-data_line_wr``
+     - 5,766
+     - 5,904
+     - 0
+     - 0
+     - 0
+     - +194.0
+     - +50.0
+     - +376.7
+     - +38.1
+     - 20 min
      - pass
 
 The worst setup path at WC of ``stv_abt`` runs from ``txop_i`` to
@@ -913,8 +940,8 @@ submodules that ``syn/budgets.tcl`` now gives (section 6.1 of the
 microarchitecture document), with every flop-to-output path at least
 +347.6 ps at WC, to leave room for the clock insertion delay of a layout.
 The buffered setup slack of ``make synth-unit-NAME`` before and after that
-change is given in the following table, in ps. None of them has been laid
-out since.
+change is given in the following table, in ps. ``data_fix`` and ``data_line_wr`` have
+been laid out since (section 4.1), and the others not.
 
 .. list-table::
    :header-rows: 1
