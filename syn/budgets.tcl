@@ -42,6 +42,7 @@ set stv_budget_splits {
   {stv_tag           lookup_rsp_o     0.60}
   {stv_req           lookup_rsp_i     0.40}
   {stv_req_load_pipe lookup_rsp_i     0.40}
+  {stv_req_store_pipe lookup_rsp_i    0.40}
   {stv_mshr          lookup_rsp_i     0.40}
   {stv_snp           lookup_rsp_i     0.40}
 
@@ -64,6 +65,7 @@ set stv_budget_splits {
 
   {stv_abt           txop_ready_o     0.60}
   {stv_req           txop_ready_i     0.40}
+  {stv_req_store_pipe txop_ready_i    0.40}
 
   {stv_txs           sig_insert_valid_o 0.90}
   {stv_txs           sig_insert_o       0.90}
