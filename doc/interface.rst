@@ -304,8 +304,9 @@ the same cycle. Responses and notifications have no backpressure.
 ``ld_req_ready_o[p]`` is low only in reset, in a cycle where a load that missed
 is issued again through pipe p (section 4.3), and in a cycle where pipe p holds
 for a correction (section 4.2). ``st_req_ready_o[t]`` is low only in reset,
-while the store queue of thread t is full, and while thread t has a TX
-operation that was accepted and not yet answered.
+while the store queue of thread t is full, and from the cycle after a TX
+operation of thread t is accepted up to and including the cycle of its TX
+response.
 
 4.2 Load timing
 ---------------
@@ -347,8 +348,11 @@ line is installed. The cache then issues the load again through pipe p,
 holding ``ld_req_ready_o[p]`` low in that cycle, and the response follows
 three advances later with any status of section 4.4. A miss to a line that
 already has a miss outstanding, or whose fill waits in the install buffer, is
-answered after that install and sends no request. A load whose MSHR meets a
-second fabric timeout returns LD_ERROR (section 7.6).
+answered after that install and sends no request. A load that joined an
+UPGRADE which completes without changing any line (section 8) finds no line
+when it is issued again. It misses again, joins the new request of the store
+and is answered after that install. A load whose MSHR meets a second fabric
+timeout returns LD_ERROR (section 7.6).
 
 An install never chooses as its victim a way that has store data waiting in
 the store data buffer, or a way whose line is held by a clean copy that is
@@ -397,6 +401,10 @@ LD_POISON   the word read is poisoned, or an uncorrectable error was found in a 
 LD_ABORTED  the load is tracked and its transaction has aborted (section 5.2)
 LD_ERROR    the load's MSHR failed after the fabric resend (section 7.6)
 ==========  ==========================================================================================
+
+A hit that takes every byte it names from a store of its thread that has not
+been performed (section 4.2) returns LD_OK with those bytes, also when its
+word is poisoned in its bank.
 
 A load returns LD_REPLAY in exactly these cases:
 
@@ -572,8 +580,9 @@ Accesses between TXSUSPEND and TXRESUME are untracked and are performed
 normally, doomed or not.
 
 A tracked load returns LD_ABORTED when its response leaves in or after the
-cycle in which ``abort_valid_o[t]`` is high for its transaction. A tracked load
-that responds earlier returns the data of the transaction's own view.
+cycle in which ``abort_valid_o[t]`` is high for its transaction, except that a
+load of a failed MSHR returns LD_ERROR (section 7.6). A tracked load that
+responds earlier returns the data of the transaction's own view.
 
 5.3 Conflicts
 -------------
@@ -708,9 +717,10 @@ so a snoop answered SRSP_RETRY never aborts the holder.
 
 No SRSP_RETRY answers a snoop whose conflict is decided after the window has
 closed, and the snoop conflict decision is at most 6 cycles after the snoop is
-accepted. The window covers about 15 serial misses at the
-128-cycle fabric latency. The token is released with TOKEN_REL when the
-escalated transaction commits or aborts.
+accepted, unless a tag parity error in the snoop tag copy replays its lookup
+(section 9.2). The window covers about 15 serial misses at the 128-cycle
+fabric latency. The token is released with TOKEN_REL when the escalated
+transaction commits or aborts.
 
 5.8 Cause priority and status
 -----------------------------
@@ -760,11 +770,12 @@ point.
 6.2 Abort
 ---------
 
-An abort, in one cycle, clears the valid bit of every line with W set for the
-thread, clears R and W of the thread, clears its signature, frees its victim
-buffer entries, drops its tracked stores that have not been written into a
-bank and stops its MSHR targets from setting R or W. The notification is
-valid in the next cycle. A clean copy that has started for a store of the
+An abort takes effect in the cycle in which it is decided. Its flash, in the
+next cycle, clears the valid bit of every line with W set for the thread,
+clears R and W of the thread, clears its signature, frees its victim buffer
+entries, drops its tracked stores that have not been written into a bank and
+stops its MSHR targets from setting R or W. The notification is valid in the
+cycle of the flash. A clean copy that has started for a store of the
 thread is finished and sent, because its data is not speculative
 (section 6.3). If the thread held the token, TOKEN_REL is sent.
 
@@ -847,13 +858,15 @@ for a rollback, as given below, and offers the poisoned WB_FULL if the flush
 names the line in that time.
 
 The REQ of a WB_KEEP_EXCL entry is not offered to the fabric in the cycle of
-a rollback of either thread or in the 3 cycles after it. A rollback checks the
-state word of every line it clears, and an upset written in its own cycle is
-found one cycle later, so the hold lets such a mark reach the copy engine
-while the entry still waits. A WB_KEEP_EXCL REQ that ``stv_fab`` took before
-the rollback is not sent from its holding register in these 4 cycles either.
-It therefore leaves at ``fab_req_o`` in the rollback cycle at the latest, or
-5 cycles after it at the earliest.
+a rollback flash of either thread or in the 3 cycles after it. The rollback
+flash of an abort is in the cycle of its notification (section 6.2), and that
+of a commit turned into a rollback is in the cycle before its notification.
+A rollback checks the state word of every line it clears, and an upset
+written in its own cycle is found one cycle later, so the hold lets such a
+mark reach the copy engine while the entry still waits. A WB_KEEP_EXCL REQ
+that ``stv_fab`` took before the flash is not sent from its holding register
+in these 4 cycles either. It therefore leaves at ``fab_req_o`` in the flash
+cycle at the latest, or 5 cycles after it at the earliest.
 
 A poisoned WB_FULL offered for a line whose WB_KEEP_EXCL entry is still in
 the buffer is taken into that entry, by the copy engine's offer or by the
@@ -1035,10 +1048,10 @@ beats belong to the original request, and the writeback buffer entry keeps its
 line until both beats have left, even when its RSP_COMP or a failed timeout
 ends the request first.
 
-COMP_ACK carries the id, gen and line address of the request it completes, and
-the home node matches it by address. It is sent for every grant (RDAT or
-RSP_GRANT_E), after R or W of the installing transaction has been set, and it
-is not sent after RSP_RETRY.
+COMP_ACK carries the id and line address of the request it completes and the
+generation of the grant it acknowledges, and the home node matches it by
+address. It is sent for every grant (RDAT or RSP_GRANT_E), after R or W of the
+installing transaction has been set, and it is not sent after RSP_RETRY.
 
 7.4 Snoops
 ----------
@@ -1101,7 +1114,10 @@ The home node obeys the following rules, and the L1 relies on them:
    the L1's own requests.
 8. An agent that answers SNP_SHARED stays recorded as a sharer whatever its
    answer, and the requester gets GRANT_S. Only SNP_INV, WB_FULL or a reset of
-   the agent removes it.
+   the agent removes it. A snoop of an agent that the home node does not
+   record as holding the line records nothing, and the home node discards the
+   data of its answer, because that data can come from a writeback buffer
+   entry older than another agent's write (section 7.4).
 9. A writeback to a busy line is accepted and answered RSP_COMP at once. The
    home node keeps its data until the snoop of that line is answered, and
    newer snoop data replaces it.
@@ -1173,7 +1189,8 @@ TOKEN_REL leaves the token released in the L1. The first timeout of a request
 is logged and counted as FAB_TIMEOUT.
 
 After RSP_RETRY, the MSHR issues the same request again as a new request
-(resend low) 32 cycles later, and its loads keep waiting.
+(resend low), and its loads keep waiting. The request leaves 36 cycles after
+the RSP_RETRY arrives at the earliest.
 
 7.7 Reset handshake
 -------------------
@@ -1604,7 +1621,10 @@ it.
        an uncorrectable data error
      - The home node still counts the L1 as a sharer and answers RSP_GRANT_E
        without data. The UPGRADE completes without changing any line, its
-       COMP_ACK is sent, and the parked store misses again with RD_UNIQUE.
+       COMP_ACK is sent, and the parked store misses again with RD_UNIQUE. A
+       load that joined the UPGRADE misses again when it is issued again and
+       is answered after the install of the store's new request (section
+       4.3).
      - ``upgrade_lost_evicted``, ``upgrade_lost_invalidated``,
        ``upgrade_lost_after_abort``, ``mshr_upgrade_invalidate_sweep``,
        ``store_wake_lineless``
@@ -1788,19 +1808,21 @@ and logged again on its next read.
 
 A word received on RDAT with its poison bit set is stored poisoned and counted
 as DATA_POISON. A full 8-byte store replaces a poisoned word with good data. A
-partial store into a poisoned word leaves it poisoned, and a partial store
-into an uncorrectable word is handled by the policy of section 9.2 before it
-is merged. A poisoned word, or a word of a dirty line found uncorrectable,
-leaves on WDAT with its poison bit set. A word found uncorrectable by a load
-of a dirty line or by a whole-line read stays poisoned in its bank
-(section 9.2). Every word of a line written back after a state-word parity
-error is poisoned.
+partial store into a poisoned word leaves it poisoned. A partial store into an
+uncorrectable word is handled by the policy of section 9.2 for the line as the
+store leaves it. The store has already made the line dirty when it is merged,
+so outside the write sets the word is poisoned in place and logged as DATA_UE,
+also in a line that was clean. A poisoned word, or a word of a dirty line
+found uncorrectable, leaves on WDAT with its poison bit set. A word found
+uncorrectable by a load of a dirty line or by a whole-line read stays poisoned
+in its bank (section 9.2). Every word of a line written back after a
+state-word parity error is poisoned.
 
 9.4 Scrubber
 ------------
 
 When CTRL.SCRUB_EN is set, the scrubber starts one line every SCRUB_INTERVAL
-cycles (a value of 0 acts as 1), visiting line indices set x Ways + way in
+cycles (a value below 2 acts as 2), visiting line indices set x Ways + way in
 increasing order and wrapping. An invalid line is skipped without bank
 accesses. The words of a valid line are read in bank cycles that no access
 needs, or in the cycle after a read has been refused 8 times in a row, when it
@@ -1856,12 +1878,12 @@ increments the counter of its class, so several events of one class in one
 cycle increment it by their number. Each abort increments the counter of its
 thread and recorded cause, each commit point increments the commit counter of
 its thread, and each abort whose conflict was found only in the thread's
-signature increments its signature-hit counter. CNT_RETRY_SENT counts
-SRSP_RETRY answers and CNT_TOKEN_ACQ counts token grants. Writing 1 to
-CTRL.CNT_CLEAR clears every counter. An event in the cycle of the clear or in
-the cycle before it is lost, and an event in the cycle after it is counted.
-The event of an abort is in the cycle of its notification (section 6.2), one
-cycle after the abort takes effect.
+signature increments its signature-hit counter. CNT_RETRY_SENT counts each
+SRSP_RETRY in the cycle in which it is at ``fab_srsp_o``, and CNT_TOKEN_ACQ
+counts token grants. Writing 1 to CTRL.CNT_CLEAR clears every counter. An
+event in the cycle of the clear or in the cycle before it is lost, and an
+event in the cycle after it is counted. The event of an abort is in the cycle
+of its notification (section 6.2), one cycle after the abort takes effect.
 A counter includes an event from the second cycle after it, so a read in the
 cycle after the event returns the count from before it.
 
@@ -1873,20 +1895,24 @@ Software writes INJ_POS and then INJ_CTRL with ARM set. On the next write to
 the target array, the bit at POS0 is inverted if FLIP[0] is set and the bit at
 POS1 if FLIP[1] is set (once if both name one bit). ARM clears in the next
 cycle for the DATA target and one cycle later for the STATE, TAG, SIG and
-VB targets, whose flips are reported from a flop. A write of INJ_CTRL with ARM clear disarms. When a write covers several
-words, the bits go into the lowest-numbered word written. A position beyond
-the width of the target word inverts nothing. The targets and their bit
-positions are given in the following table.
+VB targets, whose flips are reported from a flop. A write of INJ_CTRL with
+ARM clear disarms. When a write covers several words, the bits go into the
+lowest-numbered word written in its cycle, which for the DATA target is the
+word of the lowest-numbered bank written. An install writes every word whose
+bank is free, so its flips go into word 0 of the line unless another access
+holds that bank in the install's first write cycle. A position beyond the
+width of the target word inverts nothing. The targets and their bit positions
+are given in the following table.
 
-======  =====  =================================================  ===================================================================
+======  =====  =================================================  ===================================================================================
 Target  Value  Next write                                         Bit positions
-======  =====  =================================================  ===================================================================
+======  =====  =================================================  ===================================================================================
 DATA    1      any bank write (store, install, correction, swap)  codeword bits 0 to 71, check bits at 64 to 71
-TAG     2      any tag write, in the copies selected by COPIES    tag 0 to 30 (address bits [43:13]), parity 31
+TAG     2      any tag write, in the copies selected by COPIES    tag from 0 (address bits [43:6+log2(Sets)]), parity just above it (31, or 34 at layout)
 STATE   3      a single-line state word write (not a flash)       W0 0, W1 1, R0 2, R1 3, error mark 4, exclusive 5, dirty 6, valid 7, parity 8
 SIG     4      a signature insertion (the word of hash 0)         data 0 to 63, parity 64
 VB      5      a victim buffer insertion (word 0 of the line)     codeword bits 0 to 71, check bits at 64 to 71
-======  =====  =================================================  ===================================================================
+======  =====  =================================================  ===================================================================================
 
 Target values 0, 6 and 7 flip nothing, and ARM clears at once. COPIES bit c
 selects tag copy c: load port 0 (0), load port 1 (1), store (2) and snoop (3).
@@ -1969,9 +1995,9 @@ The IRQ_STATUS and IRQ_ENABLE bits are given in the following table. A status
 bit is set by its event and cleared by software. ``irq_o`` is registered and is
 high in the cycle after any bit is set in both IRQ_STATUS and IRQ_ENABLE.
 
-=====  ============  ===================================================
+=====  ============  ======================================================================
 Bit    Name          Set by
-=====  ============  ===================================================
+=====  ============  ======================================================================
 0      CE            DATA_CE
 1      UE            DATA_UE, VB_UE or WB_UE
 2      PARITY        TAG_PARITY, STATE_PARITY or SIG_PARITY
@@ -1979,8 +2005,11 @@ Bit    Name          Set by
 4      TIMEOUT       FAB_TIMEOUT
 5      POISON_IN     DATA_POISON
 6      LOG_OVERFLOW  an error event while ERR_STATUS.VALID is set
-7      INJ_DONE      an armed injection has flipped its bits
-=====  ============  ===================================================
+7      INJ_DONE      an armed injection has taken its write, also when it inverts no bit
+=====  ============  ======================================================================
+
+The PARITY bit of a state-word error is set when the error is logged
+(section 9.5), not when it is found.
 
 11 Reset
 ========
