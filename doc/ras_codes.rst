@@ -157,9 +157,9 @@ event without an address carries ADDR_VALID low and reads as address zero.
 
 The address each source gives is listed in the following table.
 
-========================================  ====  =========================================================
+========================================  ====  ===================================================================
 Event                                     Unit  Address
-========================================  ====  =========================================================
+========================================  ====  ===================================================================
 DATA_CE or DATA_UE found by a load        DATA  word read by the load
 DATA_CE or DATA_UE under a store merge    DATA  word the store data buffer read for the merge
 DATA_CE or DATA_UE in a whole-line read   DATA  each word in error, one event per word
@@ -170,10 +170,10 @@ DATA_CE or WB_UE in a writeback entry     WB    lowest word in error of the entr
 TAG_PARITY, one copy repaired             TAG   line of the repaired entry
 TAG_PARITY or TAG_FATAL, every copy       TAG   line named by the tag bits of copy 0
 TAG_FATAL of an install victim            MSHR  line named by the victim's tag bits
-STATE_PARITY                              TXS   none
+STATE_PARITY                              TXS   line of the lowest failing set and way, from the snoop tag copy
 SIG_PARITY                                SIG   none
 FAB_TIMEOUT or FAB_FATAL                  FAB   line of the request, none for TOKEN_ACQ and TOKEN_REL
-========================================  ====  =========================================================
+========================================  ====  ===================================================================
 
 A tag that fails parity in every copy cannot be corrected, so the address is
 taken from its tag bits as stored. It is exact when the parity bit itself
