@@ -43,7 +43,10 @@ stv_ras   APB registers, error log, counters, injection, interrupt              
 The shared modules in ``rtl/common`` are the package, the RAM wrappers
 (``stv_ram_1rw``, ``stv_ram_1r1w``), the reset synchronizer, the SECDED
 encoder and decoder, the H3 hash with its generated table, a FIFO and a
-credit counter.
+credit counter. The FIFO (``stv_fifo``) holds its entries in flops and offers
+the oldest at its pop port. A flush empties it and drops a push of its cycle.
+``push_ready_o`` is low while the FIFO is full, whatever ``pop_ready_i``, and
+while ``rst_ni`` is asserted.
 
 3 Pipelines
 ===========
@@ -199,8 +202,10 @@ Plan     waits for stv_abt to resolve any abort it asked for and for older snoop
 Answer   in queue order, downgrades or invalidates, reads the data after the store buffer drains, sends SRSP and WDAT
 =======  =========================================================================================
 
-Lookup never stalls, so the conflict decision is at most 6 cycles after the
-snoop is accepted (3 snoops ahead of it, then P0 and P1). The next snoop is
+The first lookup never stalls, so the conflict decision is at most 6 cycles
+after the snoop is accepted (3 snoops ahead of it, then P0 and P1). A tag
+parity error in the snoop tag copy leaves the decision to the plan lookup,
+which follows the repair. The next snoop is
 planned while the previous one answers, and RETRY and answers without data
 leave straight from the plan stage. Each snoop uses the snoop tag copy twice, so
 the pipe sustains one snoop every two cycles. The interlock holds the line
