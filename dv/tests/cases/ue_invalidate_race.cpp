@@ -272,8 +272,9 @@ STV_TEST(ue_invalidate_doomed_signature) {
   OpP other = env.do_load(1, kOtherLine);
   EXPECT(env, other->ld_rsp.status == LD_OK, "thread 1's tracked load of 0x%llx returned %s",
          (unsigned long long)kOtherLine, status_name(other->ld_rsp.status));
-  env.do_store(0, kLineB, later);
-  OpP stat = env.do_tx(0, OP_TXSTAT);
+  env.core.store(0, kLineB, later);
+  OpP stat = env.core.txop(0, OP_TXSTAT);
+  env.run_until([&] { return stat->done; }, kStatBound, "thread 0's TXSTAT behind its second store to the line");
   EXPECT(env, stat->tx_rsp.status == TX_OK, "thread 0's TXSTAT behind its second store returned status %d",
          stat->tx_rsp.status);
   env.run(20);
