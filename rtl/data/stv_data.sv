@@ -27,6 +27,7 @@ module stv_data
     output logic   [      1:0]                    ld_fix_corrected_o,
     output logic   [      1:0]                    ld_fix_uncorrectable_o,
     output logic   [      1:0]                    ld_fix_poison_o,
+    input  logic   [      1:0]                    ld_dirty_late_i,
     output logic   [Banks-1:0]                    ld_bank_steal_o,
 
     // Store data buffer bank access
@@ -254,6 +255,7 @@ module stv_data
         .fix_corrected_o    (ld_fix_corrected_o[p]),
         .fix_uncorrectable_o(ld_fix_uncorrectable_o[p]),
         .fix_poison_o       (ld_fix_poison_o[p]),
+        .dirty_late_i       (ld_dirty_late_i[p]),
         .wb_valid_o         (fix_valid[p]),
         .wb_bank_o          (fix_bank[p]),
         .wb_row_o           (fix_row[p]),

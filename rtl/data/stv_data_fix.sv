@@ -31,12 +31,13 @@ module stv_data_fix
     output code_t code_o,
     output logic  syndrome_nz_o,
 
-    // T+3 corrected word
+    // T+3 corrected word and the late dirty flag of its line
     output logic  fix_valid_o,
     output word_t fix_data_o,
     output logic  fix_corrected_o,
     output logic  fix_uncorrectable_o,
     output logic  fix_poison_o,
+    input  logic  dirty_late_i,
 
     // Write-back of the corrected or poisoned word
     output logic                      wb_valid_o,
@@ -159,9 +160,10 @@ module stv_data_fix
   // ===========================================================================
 
   // A corrected word goes back re-encoded, and an uncorrectable word of a
-  // dirty line goes back poisoned. The word is registered here and encoded
-  // in the next cycle. Any other write to its bank row from the read to the
-  // slot's own write cancels it, this added cycle included.
+  // dirty line goes back poisoned. A line made dirty by a store after the
+  // load's lookup is flagged by the load pipe in T+3. The word is registered
+  // here and encoded in the next cycle. Any other write to its bank row from
+  // the read to the slot's own write cancels it, this added cycle included.
   logic                 repair;
   logic                 c_valid_q;
   logic  [BankBits-1:0] c_bank_q;
@@ -170,7 +172,8 @@ module stv_data_fix
   logic                 c_poison_q;
   logic                 c_cancel;
 
-  assign repair = b_valid_q && (b_corrected_q || (b_uncorrectable_q && b_dirty_q));
+  assign repair = b_valid_q && (b_corrected_q
+                                || (b_uncorrectable_q && (b_dirty_q || dirty_late_i)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -92,6 +92,7 @@ module stv_req
     input  logic   [      1:0]                    ld_fix_corrected_i,
     input  logic   [      1:0]                    ld_fix_uncorrectable_i,
     input  logic   [      1:0]                    ld_fix_poison_i,
+    output logic   [      1:0]                    ld_dirty_late_o,
 
     // Store data buffer bank access
     output logic                           sdb_rd_valid_o,
@@ -261,7 +262,8 @@ module stv_req
         .syndrome_nz_i      (ld_syndrome_nz_i[p]),
         .fix_data_i         (ld_fix_data_i[p]),
         .fix_uncorrectable_i(ld_fix_uncorrectable_i[p]),
-        .fix_poison_i       (ld_fix_poison_i[p])
+        .fix_poison_i       (ld_fix_poison_i[p]),
+        .dirty_late_o       (ld_dirty_late_o[p])
     );
   end
 

@@ -111,7 +111,9 @@ module stv_req_load_pipe
     input  logic                       syndrome_nz_i,
     input  word_t                      fix_data_i,
     input  logic                       fix_uncorrectable_i,
-    input  logic                       fix_poison_i
+    input  logic                       fix_poison_i,
+    // The line of the T+3 word was made dirty after the lookup
+    output logic                       dirty_late_o
 );
 
   localparam int unsigned SetBits = set_bits(Cfg);
@@ -178,6 +180,8 @@ module stv_req_load_pipe
   logic         s2_valid_q;
   stage2_t      s2_q;
   logic         s2_held_q;
+  logic         s2_stored_q;
+  logic         s2_tx_stored_q;
   code_t        held_code_q;
   logic         held_nz_q;
   forward_t     held_forward_q;
@@ -188,6 +192,8 @@ module stv_req_load_pipe
   // verilator lint_off UNUSEDSIGNAL
   stage2_t      rsp_ctx_q;
   // verilator lint_on UNUSEDSIGNAL
+  logic         rsp_late_dirty_q;
+  logic         rsp_tx_stored_q;
   byte_mask_t   rsp_forward_mask_q;
   word_t        rsp_forward_data_q;
   load_status_e rsp_status_q;
@@ -201,6 +207,7 @@ module stv_req_load_pipe
   word_t        fix_data;
   thread_t      fix_owner;
   logic         fix_collision;
+  logic         fix_dirty;
 
   logic         advance;
   logic         accept;
@@ -380,6 +387,7 @@ module stv_req_load_pipe
   logic                      bank_ready;
   logic                      bank_read;
   logic                      line_dropped;
+  logic                      s1_stored;
   logic                      s1_replay;
   kind_e                     s1_kind;
   stage2_t                   s2_d;
@@ -463,6 +471,9 @@ module stv_req_load_pipe
                          && update_o.addr == s1_line)
                         || (peer_update_valid_i && peer_update_i.kind == UPD_INVALIDATE
                             && peer_update_i.addr == s1_line);
+
+  // A store performed now writes the line after this lookup
+  assign s1_stored = store_probe_i.valid && store_probe_i.perform && store_probe_i.addr == s1_line;
 
   assign s1_replay = line_error || locked || locked_q || conflict || bank_conflict || bank_stolen
                      || store_overlap || line_dropped;
@@ -626,6 +637,8 @@ module stv_req_load_pipe
   always_ff @(posedge clk_i) begin
     if (advance && s1_valid_q) begin
       s2_q <= s2_d;
+      s2_stored_q <= s1_stored;
+      s2_tx_stored_q <= s1_stored && store_probe_i.tracked;
     end
   end
 
@@ -646,6 +659,10 @@ module stv_req_load_pipe
   logic         complete;
   load_status_e s2_status;
   word_t        s2_data;
+  line_addr_t   s2_line;
+  logic         s2_store_now;
+  logic         s2_tx_stored;
+  logic         s2_late_dirty;
 
   // A load held in T+2 keeps the forwarding answer of its hold cycle, so
   // that a store performed during the hold, and ordered after the load,
@@ -723,6 +740,15 @@ module stv_req_load_pipe
 
   assign hold_d = complete && needs_fix;
 
+  // Stores performed on the line since its lookup. A line that was outside
+  // write sets and has taken only untracked stores is dirty now and still
+  // outside them.
+  assign s2_line = line_of(s2_q.addr);
+  assign s2_store_now = store_probe_i.valid && store_probe_i.perform
+                        && store_probe_i.addr == s2_line;
+  assign s2_tx_stored = s2_tx_stored_q || (s2_store_now && store_probe_i.tracked);
+  assign s2_late_dirty = (s2_stored_q || s2_store_now) && !s2_tx_stored && s2_q.wr == '0;
+
   // A T+1 load that was held runs a cycle late, so a store of its thread
   // accepted in its own cycle could reach S2 now. That store gives way.
   assign probe_late_o.valid = s1_valid_q && s2_held_q;
@@ -765,10 +791,16 @@ module stv_req_load_pipe
   // T+3: corrected word and error policy
   // ===========================================================================
 
-  // When another port touches the line in this cycle, the invalidate is
-  // skipped and the error is found again on the replay. The invalidate itself
-  // goes out in the next cycle, and a store that reaches S2 then gives way.
-  assign fix_collision = (peer_probe_i.valid && peer_probe_i.addr == line_of(
+  // The lookup state is stale when a store was performed on the line in
+  // T+1 or T+2. After untracked stores only, the line takes the dirty-line
+  // policy and its word is poisoned in place. After a tracked store, the
+  // line is in a write set, so the invalidate is skipped as it is when
+  // another port touches the line in this cycle, and the replay finds the
+  // error again under the current state. The invalidate itself goes out in
+  // the next cycle, and a store that reaches S2 then gives way.
+  assign fix_dirty = rsp_ctx_q.dirty || rsp_late_dirty_q;
+  assign dirty_late_o = rsp_pending_q && rsp_late_dirty_q;
+  assign fix_collision = rsp_tx_stored_q || (peer_probe_i.valid && peer_probe_i.addr == line_of(
       rsp_ctx_q.addr
   )) || (store_probe_i.valid && store_probe_i.perform && store_probe_i.addr == line_of(
       rsp_ctx_q.addr
@@ -795,7 +827,7 @@ module stv_req_load_pipe
       fix_abort_valid = 1'b1;
       fix_abort.thread = fix_owner;
       fix_abort.seq = thread_state_i[fix_owner].seq;
-    end else if (fix_uncorrectable_i && rsp_ctx_q.dirty) begin
+    end else if (fix_uncorrectable_i && fix_dirty) begin
       fix_status = LD_POISON;
       fix_abort_valid = rsp_ctx_q.tracked;
     end else if (fix_uncorrectable_i) begin
@@ -839,6 +871,8 @@ module stv_req_load_pipe
       rsp_data_q   <= fix_data;
     end else if (complete) begin
       rsp_ctx_q <= s2_q;
+      rsp_late_dirty_q <= s2_late_dirty;
+      rsp_tx_stored_q <= s2_tx_stored;
       rsp_forward_mask_q <= forward_mask;
       rsp_forward_data_q <= forward.data;
       rsp_status_q <= s2_status;
@@ -930,6 +964,11 @@ module stv_req_load_pipe
   a_refused_miss_responds :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rsp_miss_q && !miss_accept_i |-> ld_rsp_valid_o && rsp_status_q == LD_REPLAY);
+
+  // A line written since the lookup is never invalidated for its error
+  a_stored_line_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hold_q && rsp_pending_q && (rsp_late_dirty_q || rsp_tx_stored_q) |-> !fix_update_valid);
 
   a_response_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ld_rsp_valid_o |-> !$isunknown(ld_rsp_o));

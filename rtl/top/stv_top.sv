@@ -156,6 +156,7 @@ module stv_top
   logic             [1:0]                          ld_fix_corrected;
   logic             [1:0]                          ld_fix_uncorrectable;
   logic             [1:0]                          ld_fix_poison;
+  logic             [1:0]                          ld_dirty_late;
   logic                                            sdb_rd_valid;
   logic             [BankBits-1:0]                 sdb_rd_bank;
   logic             [row_bits(Cfg)-1:0]            sdb_rd_row;
@@ -375,6 +376,7 @@ module stv_top
       .ld_fix_corrected_i    (ld_fix_corrected),
       .ld_fix_uncorrectable_i(ld_fix_uncorrectable),
       .ld_fix_poison_i       (ld_fix_poison),
+      .ld_dirty_late_o       (ld_dirty_late),
       .sdb_rd_valid_o        (sdb_rd_valid),
       .sdb_rd_line_o         (sdb_rd_line),
       .sdb_rd_bank_o         (sdb_rd_bank),
@@ -408,6 +410,7 @@ module stv_top
       .ld_fix_corrected_o    (ld_fix_corrected),
       .ld_fix_uncorrectable_o(ld_fix_uncorrectable),
       .ld_fix_poison_o       (ld_fix_poison),
+      .ld_dirty_late_i       (ld_dirty_late),
       .ld_bank_steal_o       (ld_bank_steal),
       .sdb_rd_valid_i        (sdb_rd_valid),
       .sdb_rd_line_i         (sdb_rd_line),
