@@ -95,6 +95,7 @@ module tb_core
   logic            [                       1:0]                    ld_fix_corrected;
   logic            [                       1:0]                    ld_fix_uncorrectable;
   logic            [                       1:0]                    ld_fix_poison;
+  logic            [                       1:0]                    ld_dirty_late;
   logic                                                            sdb_rd_valid;
   logic            [              BankBits-1:0]                    sdb_rd_bank;
   logic            [         row_bits(Cfg)-1:0]                    sdb_rd_row;
@@ -215,6 +216,7 @@ module tb_core
       .ld_fix_corrected_i    (ld_fix_corrected),
       .ld_fix_uncorrectable_i(ld_fix_uncorrectable),
       .ld_fix_poison_i       (ld_fix_poison),
+      .ld_dirty_late_o       (ld_dirty_late),
       .sdb_rd_valid_o        (sdb_rd_valid),
       .sdb_rd_line_o         (sdb_rd_line),
       .sdb_rd_bank_o         (sdb_rd_bank),
@@ -248,6 +250,7 @@ module tb_core
       .ld_fix_corrected_o    (ld_fix_corrected),
       .ld_fix_uncorrectable_o(ld_fix_uncorrectable),
       .ld_fix_poison_o       (ld_fix_poison),
+      .ld_dirty_late_i       (ld_dirty_late),
       .ld_bank_steal_o       (ld_bank_steal),
       .sdb_rd_valid_i        (sdb_rd_valid),
       .sdb_rd_line_i         (sdb_rd_line),
@@ -736,6 +739,7 @@ module tb_core
 
   // Traffic controls
   logic               traffic;
+  logic               direct_ports;
   logic               stores_on;
   logic               conflict_mode;
   int unsigned        load_percent;
@@ -789,7 +793,7 @@ module tb_core
 
   always @(posedge clk) begin
     if (!traffic) begin
-      ld_req_valid <= '0;
+      if (!direct_ports) ld_req_valid <= '0;
     end else begin
       for (int unsigned p = 0; p < 2; p++) begin
         if (!ld_req_valid[p] || ld_req_ready[p]) begin
@@ -869,7 +873,7 @@ module tb_core
       st_req_valid <= script.size() != 0;
       if (script.size() != 0) st_req <= script[0];
     end else if (!traffic || !stores_on) begin
-      st_req_valid <= 1'b0;
+      if (!direct_ports) st_req_valid <= 1'b0;
     end else begin
       thread_t thread;
       logic [7:0] mask;
@@ -1187,6 +1191,19 @@ module tb_core
     end
   end
 
+  // Accept cycle of a directed load and perform cycle of a directed store
+  int unsigned direct_load_cycle;
+  int unsigned direct_store_cycle;
+
+  always @(posedge clk) begin
+    if (rst_n && direct_ports) begin
+      if (ld_req_valid[0] && ld_req_ready[0]) direct_load_cycle = cycle;
+      if (update_valid[UpdateSt] && update[UpdateSt].kind == UPD_SET_WRITE) begin
+        direct_store_cycle = cycle;
+      end
+    end
+  end
+
   // Longest refusal run of a store data buffer port
   int unsigned sdb_refused_run     [2];
   int unsigned sdb_refused_longest;
@@ -1267,6 +1284,32 @@ module tb_core
     op_pending = 1'b0;
   endtask
 
+  // One load of thread 1 on port 0, driven outside the random traffic. The
+  // store, when given, is presented offset cycles after the load.
+  task automatic direct_load(paddr_t addr, logic with_store, int offset, store_req_t store);
+    load_req_t request;
+    request.thread = 1'b1;
+    request.id = load_id_t'(next_id[0]);
+    request.addr = addr;
+    request.size = SIZE_8;
+    next_id[0]++;
+    direct_load_cycle = 0;
+    direct_store_cycle = 0;
+    direct_ports = 1'b1;
+    @(posedge clk);
+    ld_req[0] <= request;
+    st_req <= store;
+    for (int step = -1; step <= 1; step++) begin
+      ld_req_valid <= {1'b0, step == 0};
+      st_req_valid <= with_store && step == offset;
+      @(posedge clk);
+    end
+    ld_req_valid <= '0;
+    st_req_valid <= 1'b0;
+    repeat (4) @(posedge clk);
+    direct_ports = 1'b0;
+  endtask
+
   task automatic arm_injection(logic [1:0] bits, int unsigned pos0, int unsigned pos1);
     inject.target <= INJ_DATA;
     inject.bits   <= bits;
@@ -1337,6 +1380,7 @@ module tb_core
     errors = 0;
     cycle = 0;
     traffic = 1'b0;
+    direct_ports = 1'b0;
     stores_on = 1'b1;
     loads_on = 2'b11;
     conflict_mode = 1'b0;
@@ -1879,6 +1923,83 @@ module tb_core
       traffic = 1'b0;
       wait_quiet();
       check_pending("double-bit dirty");
+    end
+
+    // Double-bit error in a clean line that a store of the sibling makes
+    // dirty in T+1, T+2 or T+3 of the load that finds the error. The line
+    // must keep the store. A line made dirty before the correction stage
+    // takes the dirty-line policy, so the load returns LD_POISON and the
+    // word is poisoned in place. A store of the correction cycle itself may
+    // instead replay the load, and its next read finds the line dirty.
+    for (int unsigned delay = 1; delay <= 3; delay++) begin
+      int unsigned set;
+      int unsigned ue_before;
+      int unsigned poison_before;
+      store_req_t  store;
+      set = 15 + delay;
+      wait_quiet();
+      ras_ctrl.scrub_enable = 1'b0;
+      states[set][0] = '0;
+      arm_injection(2'b11, 14, 41);
+      install(set, 0);
+      wait_quiet();
+      if (inject_valid) begin
+        $display("FAIL unit-core: injection not taken by the install of line %0d/0", set);
+        errors++;
+      end
+      ue_before = ue_count;
+      poison_before = poison_count;
+      poisoned[set][0][0] = 1'b1;
+      store = '0;
+      store.thread = 1'b0;
+      store.op = OP_ST;
+      store.addr = {line_addr(set, 0), 3'd1, 3'd0};
+      store.data = {$urandom, $urandom};
+      store.mask = 8'hFF;
+      direct_load({line_addr(set, 0), 6'd0}, 1'b1, int'(delay) - 2, store);
+      wait_quiet();
+      if (direct_load_cycle == 0 || direct_store_cycle != direct_load_cycle + delay) begin
+        $display(
+            "FAIL unit-core: store in T+%0d: load accepted in cycle %0d, store performed in %0d",
+            delay, direct_load_cycle, direct_store_cycle);
+        errors++;
+      end
+      if (ue_count != ue_before + 1) begin
+        $display("FAIL unit-core: store in T+%0d: %0d uncorrectable words logged, 1 expected",
+                 delay, ue_count - ue_before);
+        errors++;
+      end
+      if (delay < 3 && poison_count != poison_before + 1) begin
+        $display(
+            "FAIL unit-core: store in T+%0d: the load of the bad word did not return LD_POISON",
+            delay);
+        errors++;
+      end
+      $display("unit-core: store in T+%0d of a clean-line error: line valid %0d dirty %0d", delay,
+               states[set][0].valid, states[set][0].dirty);
+      if (!states[set][0].valid || !states[set][0].dirty) begin
+        $display(
+            "FAIL unit-core: store in T+%0d of a clean-line error: the line and its store were dropped",
+            delay);
+        errors++;
+        poisoned[set][0][0] = 1'b0;
+      end else begin
+        ue_before = ue_count;
+        poison_before = poison_count;
+        direct_load({line_addr(set, 0), 6'd0}, 1'b0, 0, '0);
+        wait_quiet();
+        if (poison_count != poison_before + 1) begin
+          $display(
+              "FAIL unit-core: store in T+%0d: the bad word of the kept line did not read poisoned",
+              delay);
+          errors++;
+        end
+        if (delay < 3 && ue_count != ue_before) begin
+          $display("FAIL unit-core: store in T+%0d: the bad word was not poisoned in place", delay);
+          errors++;
+        end
+      end
+      ras_ctrl.scrub_enable = 1'b1;
     end
     stores_on = 1'b1;
 
