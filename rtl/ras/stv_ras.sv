@@ -471,10 +471,18 @@ module stv_ras
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       apb_rsp_o.pslverr |-> apb_req_i.psel && apb_req_i.penable && apb_rsp_o.pready);
 
+  // INJ_POS can be rewritten while an injection is armed, and the target
+  // then flips the new positions
   a_inject_held_until_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       inject_valid_o && !inject_done && !inject_ctrl_write |=> inject_valid_o && $stable(
-      inject_o
+      {inject_o.target, inject_o.copies, inject_o.bits}
+  ));
+
+  a_inject_pos_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(write && word_addr == AddrInjPos) |=> $stable(
+      {inject_o.pos0, inject_o.pos1}
   ));
 
   a_log_holds_first :
