@@ -24,6 +24,9 @@ UNIT_TESTS  :=
 include dv/unit/common.mk
 UNIT_TESTS  += unit-secded unit-h3 unit-ram
 
+include dv/unit/fifo/fifo.mk
+UNIT_TESTS  += unit-fifo
+
 include dv/unit/core/core.mk
 UNIT_TESTS  += unit-core
 

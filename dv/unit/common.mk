@@ -22,12 +22,10 @@ COMMON_H3_SRC := rtl/common/stv_h3_table_pkg.sv \
 
 COMMON_RAM_SRC := rtl/common/stv_ram_1rw.sv \
                   rtl/common/stv_ram_1r1w.sv \
-                  rtl/common/stv_fifo.sv \
                   rtl/common/stv_credit_counter.sv \
                   rtl/common/stv_rst_sync.sv \
                   dv/unit/ram/tb_ram_1rw_check.sv \
                   dv/unit/ram/tb_ram_1r1w_check.sv \
-                  dv/unit/ram/tb_fifo_check.sv \
                   dv/unit/ram/tb_credit_check.sv \
                   dv/unit/ram/tb_rst_sync_check.sv \
                   dv/unit/ram/tb_ram.sv

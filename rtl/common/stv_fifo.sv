@@ -33,15 +33,27 @@ module stv_fifo #(
   ptr_t write_ptr_q;
   ptr_t read_ptr_q;
   count_t count_q;
+  logic ready_q;
   logic push;
   logic pop;
   logic full;
   logic empty;
 
+  // The ready comes from a reset flop rather than from rst_ni, so it stays
+  // low in reset and in the first cycle after it without a path from the
+  // reset pin.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
   // Handshakes
   assign full = count_q == count_t'(Depth);
   assign empty = count_q == '0;
-  assign push_ready_o = !full;
+  assign push_ready_o = ready_q && !full;
   assign pop_valid_o = !empty;
   assign push = push_valid_i && push_ready_o;
   assign pop = pop_valid_o && pop_ready_i;
@@ -88,6 +100,12 @@ module stv_fifo #(
 `ifndef SYNTHESIS
   // The assertions sample rst_ni as a condition, which is not a synchronous reset.
   // verilator lint_off SYNCASYNCNET
+  a_push_ready_low_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !push_ready_o && !pop_valid_o);
+
+  a_push_ready_low_when_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) full |-> !push_ready_o);
+
   a_no_push_when_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> count_q < count_t'(Depth));
 

@@ -1,10 +1,10 @@
 // =============================================================================
-// tb_ram.sv : RAM wrapper, FIFO, credit and reset sync tests
+// tb_ram.sv : RAM wrapper, credit and reset sync tests
 // =============================================================================
 
 module tb_ram;
 
-  localparam int unsigned Checks = 23;
+  localparam int unsigned Checks = 18;
   localparam int unsigned TimeoutCycles = 200000;
 
   logic               clk;
@@ -86,8 +86,8 @@ module tb_ram;
       .TileWriteRegs(1'b1)
   ) u_1r1w_18x512_tile_regs (
       .clk_i   (clk),
-      .done_o  (done[22]),
-      .errors_o(errors[22])
+      .done_o  (done[17]),
+      .errors_o(errors[17])
   );
 
   tb_ram_1r1w_check #(
@@ -109,50 +109,6 @@ module tb_ram;
   );
 
   // --------------------------------------------------------------------------
-  // FIFO depths
-  // --------------------------------------------------------------------------
-
-  tb_fifo_check #(
-      .Depth(1)
-  ) u_fifo_1 (
-      .clk_i   (clk),
-      .done_o  (done[8]),
-      .errors_o(errors[8])
-  );
-
-  tb_fifo_check #(
-      .Depth(2)
-  ) u_fifo_2 (
-      .clk_i   (clk),
-      .done_o  (done[9]),
-      .errors_o(errors[9])
-  );
-
-  tb_fifo_check #(
-      .Depth(3)
-  ) u_fifo_3 (
-      .clk_i   (clk),
-      .done_o  (done[10]),
-      .errors_o(errors[10])
-  );
-
-  tb_fifo_check #(
-      .Depth(4)
-  ) u_fifo_4 (
-      .clk_i   (clk),
-      .done_o  (done[11]),
-      .errors_o(errors[11])
-  );
-
-  tb_fifo_check #(
-      .Depth(16)
-  ) u_fifo_16 (
-      .clk_i   (clk),
-      .done_o  (done[12]),
-      .errors_o(errors[12])
-  );
-
-  // --------------------------------------------------------------------------
   // Credit counters and reset synchronizer
   // --------------------------------------------------------------------------
 
@@ -160,30 +116,30 @@ module tb_ram;
       .MaxCredits(1)
   ) u_credit_1 (
       .clk_i   (clk),
-      .done_o  (done[13]),
-      .errors_o(errors[13])
+      .done_o  (done[8]),
+      .errors_o(errors[8])
   );
 
   tb_credit_check #(
       .MaxCredits(4)
   ) u_credit_4 (
       .clk_i   (clk),
-      .done_o  (done[14]),
-      .errors_o(errors[14])
+      .done_o  (done[9]),
+      .errors_o(errors[9])
   );
 
   tb_credit_check #(
       .MaxCredits(16)
   ) u_credit_16 (
       .clk_i   (clk),
-      .done_o  (done[15]),
-      .errors_o(errors[15])
+      .done_o  (done[10]),
+      .errors_o(errors[10])
   );
 
   tb_rst_sync_check u_rst_sync (
       .clk_i   (clk),
-      .done_o  (done[16]),
-      .errors_o(errors[16])
+      .done_o  (done[11]),
+      .errors_o(errors[11])
   );
 
   // --------------------------------------------------------------------------
@@ -195,8 +151,8 @@ module tb_ram;
       .Width(72)
   ) u_1rw_32x72 (
       .clk_i   (clk),
-      .done_o  (done[17]),
-      .errors_o(errors[17])
+      .done_o  (done[12]),
+      .errors_o(errors[12])
   );
 
   tb_ram_1rw_check #(
@@ -204,8 +160,8 @@ module tb_ram;
       .Width(576)
   ) u_1rw_4x576 (
       .clk_i   (clk),
-      .done_o  (done[18]),
-      .errors_o(errors[18])
+      .done_o  (done[13]),
+      .errors_o(errors[13])
   );
 
   tb_ram_1r1w_check #(
@@ -213,8 +169,8 @@ module tb_ram;
       .Width(144)
   ) u_1r1w_16x144 (
       .clk_i   (clk),
-      .done_o  (done[19]),
-      .errors_o(errors[19])
+      .done_o  (done[14]),
+      .errors_o(errors[14])
   );
 
   tb_ram_1r1w_check #(
@@ -222,8 +178,8 @@ module tb_ram;
       .Width(512)
   ) u_1r1w_6x512 (
       .clk_i   (clk),
-      .done_o  (done[20]),
-      .errors_o(errors[20])
+      .done_o  (done[15]),
+      .errors_o(errors[15])
   );
 
   tb_ram_1r1w_check #(
@@ -231,8 +187,8 @@ module tb_ram;
       .Width(576)
   ) u_1r1w_4x576 (
       .clk_i   (clk),
-      .done_o  (done[21]),
-      .errors_o(errors[21])
+      .done_o  (done[16]),
+      .errors_o(errors[16])
   );
 
   // --------------------------------------------------------------------------
