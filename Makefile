@@ -27,6 +27,9 @@ UNIT_TESTS  += unit-secded unit-h3 unit-ram
 include dv/unit/fifo/fifo.mk
 UNIT_TESTS  += unit-fifo
 
+include dv/unit/miss_table/miss_table.mk
+UNIT_TESTS  += unit-miss-table
+
 include dv/unit/core/core.mk
 UNIT_TESTS  += unit-core
 

@@ -143,6 +143,7 @@ module stv_req
   logic         [        1:0]                          miss_counted;
   logic         [        1:0]                          wake_done;
   thread_t      [        1:0]                          miss_thread;
+  load_id_t     [        1:0]                          miss_id;
   line_addr_t   [        1:0]                          miss_line;
   logic         [        1:0]                          miss_wait;
   logic         [        1:0]                          miss_refused;
@@ -221,6 +222,7 @@ module stv_req
         .miss_wait_o        (miss_wait[p]),
         .miss_refused_o     (miss_refused[p]),
         .miss_thread_o      (miss_thread[p]),
+        .miss_id_o          (miss_id[p]),
         .miss_line_o        (miss_line[p]),
         .miss_o             (miss_o[p]),
         .miss_accept_i      (miss_accept_i[p]),
@@ -364,6 +366,7 @@ module stv_req
       .miss_i        (miss_counted),
       .done_i        (wake_done),
       .thread_i      (miss_thread),
+      .id_i          (miss_id),
       .line_i        (miss_line),
       .wait_i        (miss_wait),
       .refused_i     (miss_refused),

@@ -55,6 +55,7 @@ module stv_req_load_pipe
     output logic       miss_wait_o,
     output logic       miss_refused_o,
     output thread_t    miss_thread_o,
+    output load_id_t   miss_id_o,
     output line_addr_t miss_line_o,
 
     // Interlocks and cross-pipe state
@@ -875,6 +876,7 @@ module stv_req_load_pipe
   assign miss_wait_o    = rsp_miss_q && !rsp_ctx_q.wake;
   assign miss_refused_o = rsp_miss_q && !miss_accept_i;
   assign miss_thread_o  = rsp_ctx_q.thread;
+  assign miss_id_o      = rsp_ctx_q.id;
   assign miss_line_o    = line_of(rsp_ctx_q.addr);
 
   assign ld_rsp_valid_o = rsp_valid_q && !rsp_pending_q && !rsp_taken;

@@ -14,6 +14,7 @@ module stv_req_miss_table
     input logic       [1:0] miss_i,
     input logic       [1:0] done_i,
     input thread_t    [1:0] thread_i,
+    input load_id_t   [1:0] id_i,
     input line_addr_t [1:0] line_i,
     // A miss of that line and thread waiting for the MSHR's answer, and a
     // refused one
@@ -30,6 +31,7 @@ module stv_req_miss_table
 );
 
   localparam int unsigned CountBits = 8;
+  localparam int unsigned LoadIds = 1 << LoadIdBits;
 
   typedef logic [Entries-1:0] entry_mask_t;
   typedef logic [CountBits-1:0] count_t;
@@ -90,27 +92,53 @@ module stv_req_miss_table
   // ===========================================================================
 
   // A miss that finds no free entry is counted for its whole thread, and
-  // holds every store of that thread until its load has been woken.
-  count_t [Threads-1:0] overflow_q;
-  logic   [        1:0] overflow_miss;
-  logic   [        1:0] overflow_done;
+  // holds every store of that thread until its load has been woken. Every
+  // load keeps a flag of where it was counted, and its wake is charged there.
+  // A match on the line is not enough, because a later miss of the same line
+  // can take an entry while the overflowed load still waits.
+  count_t [Threads-1:0]              overflow_q;
+  logic   [Threads-1:0][LoadIds-1:0] overflowed_q;
+  logic   [        1:0]              overflow_miss;
+  logic   [        1:0]              overflow_done;
+  logic   [        1:0]              entry_done;
+
+  // A second miss of the first one's new line goes where the first went
+  assign overflow_miss[0] = need_alloc[0] && alloc[0] == '0;
+  assign overflow_miss[1] = (need_alloc[1] && alloc[1] == '0)
+                            || (miss_i[1] && need_alloc[0] && same_line && alloc[0] == '0);
 
   for (genvar p = 0; p < 2; p++) begin : gen_overflow
-    assign overflow_miss[p] = need_alloc[p] && alloc[p] == '0;
-    assign overflow_done[p] = done_i[p] && match[p] == '0;
+    assign overflow_done[p] = done_i[p] && overflowed_q[thread_i[p]][id_i[p]];
+    assign entry_done[p]    = done_i[p] && !overflowed_q[thread_i[p]][id_i[p]];
   end
 
-  count_t [Threads-1:0] overflow_next;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      overflowed_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < 2; p++) begin
+        if (miss_i[p]) begin
+          overflowed_q[thread_i[p]][id_i[p]] <= overflow_miss[p];
+        end
+      end
+    end
+  end
+
+  count_t [Threads-1:0]      overflow_next;
+  logic   [Threads-1:0][1:0] overflow_up;
+  logic   [Threads-1:0][1:0] overflow_down;
 
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
-      overflow_next[t] = overflow_q[t];
+      overflow_up[t]   = '0;
+      overflow_down[t] = '0;
       for (int unsigned p = 0; p < 2; p++) begin
         if (thread_i[p] == thread_t'(t)) begin
-          overflow_next[t] = overflow_next[t] + count_t'(overflow_miss[p])
-                             - count_t'(overflow_done[p]);
+          overflow_up[t]   = overflow_up[t] + 2'(overflow_miss[p]);
+          overflow_down[t] = overflow_down[t] + 2'(overflow_done[p]);
         end
       end
+      overflow_next[t] = overflow_q[t] + count_t'(overflow_up[t]) - count_t'(overflow_down[t]);
     end
   end
 
@@ -126,22 +154,26 @@ module stv_req_miss_table
   // Counts
   // ===========================================================================
 
-  entry_mask_t               release_mask;
-  entry_mask_t               clear;
-  count_t      [Entries-1:0] count_next;
-  logic                      released_q;
+  entry_mask_t                    release_mask;
+  entry_mask_t                    clear;
+  count_t      [Entries-1:0]      count_next;
+  logic        [Entries-1:0][1:0] count_up;
+  logic        [Entries-1:0][1:0] count_down;
+  logic                           released_q;
 
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) begin
-      count_next[e] = count_q[e];
+      count_up[e]   = '0;
+      count_down[e] = '0;
       for (int unsigned p = 0; p < 2; p++) begin
         if (miss_i[p] && (match[p][e] || alloc[p][e] || (p == 1 && same_line && alloc[0][e]))) begin
-          count_next[e] = count_next[e] + 1'b1;
+          count_up[e] = count_up[e] + 1'b1;
         end
-        if (done_i[p] && match[p][e]) begin
-          count_next[e] = count_next[e] - 1'b1;
+        if (entry_done[p] && match[p][e]) begin
+          count_down[e] = count_down[e] + 1'b1;
         end
       end
+      count_next[e] = count_q[e] + count_t'(count_up[e]) - count_t'(count_down[e]);
     end
   end
 
@@ -154,7 +186,7 @@ module stv_req_miss_table
       logic [1:0] done;
       logic [3:0] step;
       added = 2'(miss_i[0] && match[0][e]) + 2'(miss_i[1] && match[1][e]);
-      done  = 2'(done_i[0] && match[0][e]) + 2'(done_i[1] && match[1][e]);
+      done  = count_down[e];
       step  = {added, done};
       unique case (step)
         4'b00_00, 4'b01_01, 4'b10_10: clear[e] = count_q[e] == count_t'(0);
@@ -227,8 +259,7 @@ module stv_req_miss_table
   for (genvar p = 0; p < 2; p++) begin : gen_assert
     // A woken load was counted when it missed
     a_done_counted :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        done_i[p] |-> match[p] != '0 || overflow_q[thread_i[p]] != '0);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) entry_done[p] |-> match[p] != '0);
   end
 
   // New entries are taken only from free ones
@@ -238,14 +269,30 @@ module stv_req_miss_table
   a_alloc_distinct :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (alloc[0] & alloc[1]) == '0);
 
+  // No count wraps, and none holds more loads than a thread has load ids
+  typedef logic [CountBits+1:0] wide_count_t;
+
   for (genvar t = 0; t < Threads; t++) begin : gen_assert_overflow
+    a_overflow_no_wrap :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        wide_count_t'(overflow_q[t]) + wide_count_t'(overflow_up[t])
+        - wide_count_t'(overflow_down[t]) <= wide_count_t'(LoadIds));
+
     a_overflow_bound :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) overflow_q[t] != '1);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) overflow_q[t] <= count_t'(LoadIds));
   end
 
   for (genvar e = 0; e < Entries; e++) begin : gen_assert_count
+    a_count_no_wrap :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        wide_count_t'(count_q[e]) + wide_count_t'(count_up[e])
+        - wide_count_t'(count_down[e]) <= wide_count_t'(LoadIds));
+
     a_count_bound :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[e] |-> count_q[e] != '1);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) count_q[e] <= count_t'(LoadIds));
+
+    a_free_entry_empty :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !valid_q[e] |-> count_q[e] == '0);
   end
   // verilator lint_on SYNCASYNCNET
 `endif

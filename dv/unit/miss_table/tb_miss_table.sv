@@ -1,0 +1,254 @@
+// =============================================================================
+// tb_miss_table.sv : stv_req_miss_table against a model of waiting loads
+// =============================================================================
+
+module tb_miss_table;
+  import stv_pkg::*;
+
+  localparam int unsigned Entries = 4;
+  localparam int unsigned Lines = 6;
+  localparam int unsigned Rounds = 400;
+  localparam int unsigned BurstCycles = 60;
+  localparam int unsigned DrainCycles = 400;
+  localparam int unsigned LoadIds = 1 << LoadIdBits;
+
+  logic             clk;
+  logic             rst_n;
+  logic       [1:0] miss;
+  logic       [1:0] done;
+  thread_t    [1:0] thread;
+  load_id_t   [1:0] id;
+  line_addr_t [1:0] line;
+  logic       [1:0] wait_answer;
+  logic       [1:0] refused;
+  thread_t          query_thread;
+  line_addr_t       query_line;
+  logic             query_hit;
+  logic             released;
+
+  stv_req_miss_table #(
+      .Entries(Entries)
+  ) u_dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .miss_i        (miss),
+      .done_i        (done),
+      .thread_i      (thread),
+      .id_i          (id),
+      .line_i        (line),
+      .wait_i        (wait_answer),
+      .refused_i     (refused),
+      .query_thread_i(query_thread),
+      .query_line_i  (query_line),
+      .query_hit_o   (query_hit),
+      .released_o    (released)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  // ===========================================================================
+  // Model
+  // ===========================================================================
+
+  // Line of every counted load by thread and id, and the lines in use
+  int          waiting        [Threads] [LoadIds];
+  line_addr_t  line_set       [  Lines];
+  int          errors;
+  int unsigned counted;
+  int unsigned paired_wakes;
+  int unsigned wake_with_miss;
+  logic        release_due;
+
+  function automatic int pending(thread_t t, line_addr_t l);
+    int n = 0;
+    for (int i = 0; i < LoadIds; i++) begin
+      if (waiting[t][i] >= 0 && line_set[waiting[t][i]] == l) n++;
+    end
+    return n;
+  endfunction
+
+  function automatic int pending_all();
+    int n = 0;
+    for (int t = 0; t < Threads; t++) begin
+      for (int i = 0; i < LoadIds; i++) begin
+        if (waiting[t][i] >= 0) n++;
+      end
+    end
+    return n;
+  endfunction
+
+  task automatic fail(string what);
+    if (errors < 10) $display("ERROR: time %0t %s", $time, what);
+    errors++;
+  endtask
+
+  // A waiting load of the queried thread and line must hold the store, and
+  // the wake of the last one must release the table in the next cycle
+  task automatic check_query();
+    if (release_due && !released) begin
+      fail("no release after the last load of a line was woken");
+    end
+    if (pending(query_thread, query_line) != 0 && !query_hit) begin
+      fail($sformatf(
+           "thread %0d line 0x%0h has %0d loads waiting but no hit",
+           query_thread,
+           query_line,
+           pending(
+               query_thread, query_line
+           )
+           ));
+    end
+  endtask
+
+  // ===========================================================================
+  // Stimulus
+  // ===========================================================================
+
+  // One port's event of the cycle. A miss takes a free id of its thread, and
+  // a wake picks a waiting load that the other port has not taken.
+  task automatic pick(int p, bit allow_miss, int other_thread, int other_id);
+    int t;
+    int i;
+    int start;
+    miss[p] = 1'b0;
+    done[p] = 1'b0;
+    t = $urandom() % Threads;
+    start = $urandom() % LoadIds;
+    if (allow_miss && ($urandom() % 2) == 0) begin
+      for (int k = 0; k < LoadIds; k++) begin
+        i = (start + k) % LoadIds;
+        if (waiting[t][i] < 0 && !(t == other_thread && i == other_id)) begin
+          miss[p] = 1'b1;
+          thread[p] = thread_t'(t);
+          id[p] = load_id_t'(i);
+          // The second port often takes the first one's line
+          if (p == 1 && miss[0] && ($urandom() % 2) == 0) begin
+            line[p] = line[0];
+          end else begin
+            line[p] = line_set[$urandom()%Lines];
+          end
+          return;
+        end
+      end
+    end
+    if (($urandom() % 3) != 0) begin
+      for (int k = 0; k < LoadIds; k++) begin
+        i = (start + k) % LoadIds;
+        if (waiting[t][i] >= 0 && !(t == other_thread && i == other_id)) begin
+          done[p] = 1'b1;
+          thread[p] = thread_t'(t);
+          id[p] = load_id_t'(i);
+          line[p] = line_set[waiting[t][i]];
+          return;
+        end
+      end
+    end
+  endtask
+
+  function automatic int line_index(line_addr_t l);
+    for (int k = 0; k < Lines; k++) begin
+      if (line_set[k] == l) return k;
+    end
+    return -1;
+  endfunction
+
+  initial begin
+    errors = 0;
+    counted = 0;
+    paired_wakes = 0;
+    wake_with_miss = 0;
+    release_due = 1'b0;
+    for (int t = 0; t < Threads; t++) begin
+      for (int i = 0; i < LoadIds; i++) waiting[t][i] = -1;
+    end
+    for (int k = 0; k < Lines; k++)
+    line_set[k] = line_addr_t'(38'h0E20_5480 >> 6) + line_addr_t'(k * 3);
+    rst_n = 1'b1;
+    miss = '0;
+    done = '0;
+    thread = '0;
+    id = '0;
+    line = '0;
+    wait_answer = '0;
+    refused = '0;
+    query_thread = '0;
+    query_line = '0;
+    #1 rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    for (int round = 0; round < Rounds; round++) begin
+      // Misses and wakes of up to two loads a cycle, then wakes alone until
+      // every load has been woken
+      for (int cycle = 0; cycle < BurstCycles + DrainCycles; cycle++) begin
+        @(negedge clk);
+        pick(0, cycle < BurstCycles, -1, -1);
+        pick(1, cycle < BurstCycles, miss[0] || done[0] ? int'(thread[0]) : -1,
+             miss[0] || done[0] ? int'(id[0]) : -1);
+        if (miss[0] && miss[1] && thread[0] == thread[1] && id[0] == id[1]) miss[1] = 1'b0;
+        query_thread = thread_t'($urandom() % Threads);
+        query_line   = line_set[$urandom()%Lines];
+        #1;
+        check_query();
+
+        if (done[0] && done[1] && thread[0] == thread[1] && line[0] == line[1]) paired_wakes++;
+        if ((done[0] && miss[1] || done[1] && miss[0]) && thread[0] == thread[1]
+            && line[0] == line[1]) begin
+          wake_with_miss++;
+        end
+        for (int p = 0; p < 2; p++) begin
+          if (miss[p]) begin
+            waiting[thread[p]][id[p]] = line_index(line[p]);
+            counted++;
+          end
+          if (done[p]) waiting[thread[p]][id[p]] = -1;
+        end
+        release_due = 1'b0;
+        for (int p = 0; p < 2; p++) begin
+          if (done[p] && pending(thread[p], line[p]) == 0) release_due = 1'b1;
+        end
+        if (cycle >= BurstCycles && pending_all() == 0) break;
+      end
+
+      // Every load has been woken, so nothing may hold a store
+      @(negedge clk);
+      miss = '0;
+      done = '0;
+      #1;
+      check_query();
+      release_due = 1'b0;
+      repeat (2) @(negedge clk);
+      for (int t = 0; t < Threads; t++) begin
+        for (int k = 0; k < Lines; k++) begin
+          query_thread = thread_t'(t);
+          query_line   = line_set[k];
+          #1;
+          if (query_hit) begin
+            fail($sformatf(
+                 "round %0d: thread %0d line 0x%0h still held with no load waiting",
+                 round,
+                 t,
+                 line_set[k]
+                 ));
+          end
+        end
+      end
+    end
+
+    $display("miss table: %0d loads counted, %0d paired wakes, %0d wakes beside a miss", counted,
+             paired_wakes, wake_with_miss);
+    if (paired_wakes == 0 || wake_with_miss == 0) begin
+      fail("the paired wake or the wake beside a miss was never reached");
+    end
+    if (errors != 0) begin
+      $display("FAIL unit-miss-table (%0d errors)", errors);
+      $fatal(1);
+    end
+    $display("PASS unit-miss-table");
+    $finish;
+  end
+
+endmodule
