@@ -46,5 +46,17 @@ inline uint64_t err_addr(Env& env) {
   return uint64_t(read(env, reg::kErrAddrLo)) | (uint64_t(read(env, reg::kErrAddrHi) & 0xfff) << 32);
 }
 
+// The first error log holds the state-word error with the set and address of
+// its line
+inline void expect_state_parity_log(Env& env, uint64_t line) {
+  uint32_t status = read(env, reg::kErrStatus);
+  uint64_t addr = err_addr(env);
+  uint32_t set = uint32_t(line / kLineBytes) % uint32_t(kSets);
+  EXPECT(env, (status & 1) && ((status >> 4) & 15) == uint32_t(reg::kStateParity) && ((status >> 8) & 7) == 3 &&
+                  (status & 4) && ((status >> 24) & 0x7f) == set && addr == line,
+         "ERR_STATUS 0x%08x ERR_ADDR 0x%llx, STATE_PARITY in unit TXS at set %u and 0x%llx expected", status,
+         (unsigned long long)addr, set, (unsigned long long)line);
+}
+
 }  // namespace cases
 }  // namespace stv

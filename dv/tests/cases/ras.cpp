@@ -182,18 +182,6 @@ STV_TEST(inject_tag_parity) {
 // A state word with bad parity, found by the commit flash that clears it:
 // both threads in a transaction abort with TXS_PARITY, the abort wins over
 // the commit, and the line leaves poisoned
-// The first error log holds the state-word error with the set and address of
-// its line
-static void expect_state_parity_log(Env& env, uint64_t line) {
-  uint32_t status = read(env, reg::kErrStatus);
-  uint64_t addr = err_addr(env);
-  uint32_t set = uint32_t(line / kLineBytes) % uint32_t(kSets);
-  EXPECT(env, (status & 1) && ((status >> 4) & 15) == uint32_t(reg::kStateParity) && ((status >> 8) & 7) == 3 &&
-                  (status & 4) && ((status >> 24) & 0x7f) == set && addr == line,
-         "ERR_STATUS 0x%08x ERR_ADDR 0x%llx, STATE_PARITY in unit TXS at set %u and 0x%llx expected", status,
-         (unsigned long long)addr, set, (unsigned long long)line);
-}
-
 STV_TEST(inject_state_parity) {
   bring_up(env);
   Injector inj(env);
