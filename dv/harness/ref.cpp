@@ -355,9 +355,12 @@ void RefModel::load_response(uint64_t cycle, const OpP& op) {
     STV_FAIL(cycle, "ref: load 0x%llx returned %s with data 0x%016llx, zero expected",
              (unsigned long long)op->ld.addr, status_name(rsp.status), (unsigned long long)rsp.data);
 
+  // With tag parity injected, a replayed load may have met a failing tag
+  // copy, which finds no line and so decides no conflict (sections 4.4, 9.2)
   RefThread& holder = th_[1 - t];
-  if (op->holder_serial && rsp.status != LD_ABORTED && holder.serial == op->holder_serial && holder.depth > 0 &&
-      !holder.doomed)
+  const bool looked_up = !(provoked.tag && rsp.status == LD_REPLAY);
+  if (op->holder_serial && looked_up && rsp.status != LD_ABORTED && holder.serial == op->holder_serial &&
+      holder.depth > 0 && !holder.doomed)
     require_abort(1 - t, CAUSE_CONFLICT_SIB,
                   "a sibling load of line 0x" + hexs(line_of(op->ld.addr)) + " was accepted at cycle " +
                       std::to_string(op->accept_cycle) + " while the line was in its write set",

@@ -20,6 +20,7 @@ struct Provocations {
   bool parity = false;     // state-word or signature parity injected
   bool fabric = false;     // answers held back past two timeouts
   bool poison = false;     // poison sent on RDAT
+  bool tag = false;        // tag parity injected
 };
 
 struct RefThread {

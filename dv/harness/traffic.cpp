@@ -23,6 +23,14 @@ AgentConfig Traffic::agent_config(double conflict) const {
   return a;
 }
 
+std::vector<uint64_t> Traffic::lines() const {
+  std::vector<uint64_t> all;
+  for (int i = 0; i < cfg_.tx_lines; ++i) all.push_back((kTxRegion >> kOffsetBits) + uint64_t(i));
+  for (int i = 0; i < cfg_.plain_lines; ++i) all.push_back((kPlainRegion >> kOffsetBits) + uint64_t(i));
+  for (int i = 0; i < cfg_.crowd_lines; ++i) all.push_back(crowd_line(uint64_t(i)));
+  return all;
+}
+
 uint64_t Traffic::value(int t) {
   ++counter_;
   return (uint64_t(0xC0 + t) << 56) | (counter_ << 8) | rng_.below(256);

@@ -3,6 +3,8 @@
 // =============================================================================
 #pragma once
 
+#include <vector>
+
 #include "env.h"
 
 namespace stv {
@@ -45,6 +47,8 @@ class Traffic {
   void resume() { stopping_ = false; }
   bool drained() const;
   AgentConfig agent_config(double conflict) const;
+  // Every line the programs can touch
+  std::vector<uint64_t> lines() const;
 
   uint64_t units = 0;
   uint64_t txs = 0;
