@@ -465,12 +465,14 @@ module stv_mshr_install_seq
     end
   end
 
-  // R bits of a thread outside a transaction can only come from an upset, so
-  // they are not inserted into its signature
+  // R bits of a thread outside a live transaction can only come from an
+  // upset. They are not inserted, because a doomed thread gets no flash when
+  // it closes and the entry would reach its next transaction.
   always_comb begin
     for (int unsigned c = 0; c < Contexts; c++) begin
       for (int unsigned t = 0; t < Threads; t++) begin
-        readers_active[c][t] = readers_left[c][t] && thread_state_i[t].active;
+        readers_active[c][t] = readers_left[c][t] && thread_state_i[t].active &&
+            !thread_state_i[t].doomed;
       end
     end
   end

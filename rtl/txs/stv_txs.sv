@@ -298,6 +298,34 @@ module stv_txs
     end
   end
 
+  // Valid flip of the last edge
+  //
+  // A flipped valid bit would hide a dirty line from the lookups, the victim
+  // choice and the flush, or send a line that was just invalidated to memory.
+  // The flop takes the flip so that the parity check sees it, but every
+  // reader and the next-state logic undo it on the line written, and the seal
+  // at the next edge writes the valid bit back as it was written.
+  logic       valid_flip_q;
+  set_index_t valid_flip_set_q;
+  way_index_t valid_flip_way_q;
+  plane_t     valid_unflip;
+  plane_t     valid_word;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_flip_q     <= 1'b0;
+      valid_flip_set_q <= '0;
+      valid_flip_way_q <= '0;
+    end else begin
+      valid_flip_q     <= inject_here && inject_flip[PosValid];
+      valid_flip_set_q <= set_of(inject_set);
+      valid_flip_way_q <= way_of(inject_way);
+    end
+  end
+
+  assign valid_unflip = decode(valid_flip_q, set_t'(valid_flip_set_q), way_t'(valid_flip_way_q));
+  assign valid_word   = valid_q ^ valid_unflip;
+
   // ===========================================================================
   // Next state
   // ===========================================================================
@@ -316,6 +344,7 @@ module stv_txs
   plane_t               wipe;
   plane_t               parity_sum;
   plane_t               keep;
+  plane_t               valid_next;
 
   // Each line's requests, as an AND-OR over the ports that hit it
   always_comb begin
@@ -372,7 +401,7 @@ module stv_txs
 
     // A tag kill and the flashes override the other ports of their cycle
     wipe    = invalidate | kill_line;
-    valid_d = ((valid_q & ~fresh) | set_valid) & ~wipe;
+    valid_d = ((valid_word & ~fresh) | set_valid) & ~wipe;
     dirty_d = ((dirty_q & ~(fresh | clean)) | set_dirty) & ~wipe;
     // An UPGRADE loses to an invalidate from another port in its cycle
     excl_d  = ((excl_q & ~(fresh | downgrade)) | (set_excl & ~(fresh & ~set_valid))) & ~wipe;
@@ -390,7 +419,8 @@ module stv_txs
     for (int thread = 0; thread < Threads; thread++) begin
       parity_sum = parity_sum ^ rd_d[thread] ^ wr_d[thread];
     end
-    parity_d = parity_sum;
+    parity_d   = parity_sum;
+    valid_next = valid_d;
 
     // Injected flips land after the parity is formed
     for (int thread = 0; thread < Threads; thread++) begin
@@ -413,7 +443,7 @@ module stv_txs
 
   for (genvar set = 0; set < Cfg.Sets; set++) begin : gen_word_set
     for (genvar way = 0; way < Cfg.Ways; way++) begin : gen_word_way
-      assign words[set][way].valid = valid_q[set][way];
+      assign words[set][way].valid = valid_word[set][way];
       assign words[set][way].dirty = dirty_q[set][way];
       assign words[set][way].excl  = excl_q[set][way];
       assign words[set][way].error = error_q[set][way];
@@ -428,6 +458,8 @@ module stv_txs
   // Lookup reads
   // ===========================================================================
 
+  // The reads replay every injected flip but that of the valid bit, which
+  // only the parity check sees
   line_state_t inject_mask;
   logic        inject_odd;
 
@@ -439,7 +471,7 @@ module stv_txs
     inject_mask.error = inject_flip[PosError];
     inject_mask.excl  = inject_flip[PosExcl];
     inject_mask.dirty = inject_flip[PosDirty];
-    inject_mask.valid = inject_flip[PosValid];
+    inject_mask.valid = 1'b0;
   end
 
   assign inject_odd = ^inject_flip;
@@ -578,10 +610,16 @@ module stv_txs
   // ===========================================================================
 
   // An invalidated line takes its R bits to the signatures, so that a later
-  // snoop of the line still finds the reader. R bits of a thread outside a
-  // transaction can only come from an upset and are not inserted.
-  // The inserts leave flops a cycle after their invalidation.
-  logic        [    Threads-1:0]              reader_active;
+  // snoop of the line still finds the reader. The inserts leave flops a cycle
+  // after their invalidation, and stv_sig drops a thread whose flash comes in
+  // either of the two cycles that follow.
+  //
+  // A flash in the invalidation cycle has already cleared the signature when
+  // the insert arrives, and a doomed thread gets no further flash before its
+  // next transaction, so such an insert must be dropped here. stv_abt shows
+  // the thread doomed or inactive from the cycle of its flash on, which
+  // covers the flash without a path from flash_i.
+  logic        [    Threads-1:0]              reader_live;
   logic        [UpdatePorts-1:0][Threads-1:0] insert_threads;
   logic        [UpdatePorts-1:0]              insert_valid;
   sig_insert_t [UpdatePorts-1:0]              insert;
@@ -590,10 +628,10 @@ module stv_txs
 
   always_comb begin
     for (int thread = 0; thread < Threads; thread++) begin
-      reader_active[thread] = thread_state_i[thread].active;
+      reader_live[thread] = thread_state_i[thread].active && !thread_state_i[thread].doomed;
     end
     for (int port = 0; port < UpdatePorts; port++) begin
-      insert_threads[port] = old_rd[port] & reader_active;
+      insert_threads[port] = old_rd[port] & reader_live;
       insert_valid[port] = update_valid_i[port] && port_fresh[port] && !port_valid[port] &&
           |insert_threads[port];
       insert[port].thread = insert_threads[port];
@@ -620,6 +658,7 @@ module stv_txs
 
   // The lowest valid line with the error mark. It is found on the next-state
   // planes and registered, so the request names the marked line of the flops.
+  // The valid bit is taken as written, ahead of any injected flip.
   plane_t     marked;
   logic       flush_found;
   set_index_t flush_set;
@@ -628,7 +667,7 @@ module stv_txs
   set_index_t flush_set_q;
   way_index_t flush_way_q;
 
-  assign marked = valid_d & error_d;
+  assign marked = valid_next & error_d;
 
   stv_txs_first #(
       .Cfg(Cfg)
@@ -664,7 +703,7 @@ module stv_txs
   logic [Threads-1:0] kill_line_bits;
   logic [Threads-1:0] kill_abort;
 
-  assign kill_line_valid = valid_q[set_of(kill_set_i)][way_of(kill_way_i)];
+  assign kill_line_valid = valid_word[set_of(kill_set_i)][way_of(kill_way_i)];
 
   always_comb begin
     for (int thread = 0; thread < Threads; thread++) begin
@@ -889,13 +928,16 @@ module stv_txs
     end
   end
 
+  // The words show the valid bit as written, so the check of the stored
+  // word puts a valid flip back in
   always_comb begin
     for (int port = 0; port < LookupPorts; port++) begin
       direct_error[port] = 1'b0;
       for (int way = 0; way < Cfg.Ways; way++) begin
         direct_state[port][way] = words[lookup_set_q[port]][way];
         direct_error[port] = direct_error[port] ||
-            ^{direct_state[port][way], parity_q[lookup_set_q[port]][way]};
+            ^{direct_state[port][way], parity_q[lookup_set_q[port]][way],
+              valid_unflip[lookup_set_q[port]][way]};
       end
     end
   end
@@ -923,11 +965,17 @@ module stv_txs
   a_parity_reported_at_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) |bad |-> &abort_valid_o);
 
-  // An insert names exactly the readers of the line it clears
+  // An insert names readers of the line it clears, and only threads whose
+  // transaction outlives the edge that sends it
   for (genvar port = 0; port < UpdatePorts; port++) begin : gen_insert_check
     a_insert_readers :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         insert_valid[port] |-> (hit[port] & (rd_q[0] | rd_q[1])) != '0);
+
+    a_insert_live :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        insert_valid[port] |->
+        (insert[port].thread & (flash_i.commit | flash_i.rollback)) == '0);
   end
 
   // Victim, scrub and flush outputs match a direct read of the flops
@@ -945,7 +993,7 @@ module stv_txs
     end
   end
 
-  assign marked_q = valid_q & error_q;
+  assign marked_q = valid_word & error_q;
 
   a_victim_word :
   assert property (@(posedge clk_i) disable iff (!rst_ni) victim_state_o == words[victim_set_q]);

@@ -88,6 +88,9 @@ module tb_txs_abt;
   logic                                                 locate_rsp_valid;
   line_addr_t                                           locate_addr;
   logic                                                 locate_tag_error;
+  logic                                                 flush_valid;
+  set_t                                                 flush_set;
+  way_t                                                 flush_way;
 
   stv_tag #(
       .Cfg(Cfg)
@@ -154,6 +157,9 @@ module tb_txs_abt;
       .abort_valid_o     (txs_abort_valid),
       .abort_o           (txs_abort),
       .parity_error_o    (txs_parity_error),
+      .flush_valid_o     (flush_valid),
+      .flush_set_o       (flush_set),
+      .flush_way_o       (flush_way),
       .locate_valid_o    (locate_valid),
       .locate_set_o      (locate_set),
       .locate_way_o      (locate_way),
@@ -690,7 +696,8 @@ module tb_txs_abt;
     end
 
     // An invalidation takes the R bits of its line to the signatures, and the
-    // insert leaves stv_txs in the next cycle
+    // insert leaves stv_txs in the next cycle. A transaction that has ended,
+    // doomed or closed, gets no insert.
     for (int port = 0; port < UpdatePorts; port++) begin
       expect_eq($sformatf("sig insert[%0d]", port), sig_insert_valid[port],
                 prev_insert_valid[port]);
@@ -706,7 +713,7 @@ module tb_txs_abt;
       int index = line_of(update[port].set, update[port].way);
       logic [Threads-1:0] readers;
       for (int t = 0; t < Threads; t++) begin
-        readers[t] = lines[index].rd[t] && threads[t].depth != 0;
+        readers[t] = lines[index].rd[t] && threads[t].depth != 0 && !threads[t].doomed;
       end
       prev_insert_valid[port] = update_valid[port] && update[port].kind == UPD_INVALIDATE &&
           readers != 0;

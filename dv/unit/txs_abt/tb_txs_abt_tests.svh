@@ -905,6 +905,161 @@ task automatic test_invalidate_insert();
   sweep();
 endtask
 
+// An invalidation in the cycle of its reader's flash, or later while the
+// reader is doomed, sends no insert, because the signature it would reach has
+// already been cleared
+task automatic wait_flash(int t);
+  int waited = 0;
+  while (!(flash.commit[t] || flash.rollback[t]) && waited < 20) begin
+    step();
+    waited++;
+  end
+  expect_eq($sformatf("flash[%0d] seen", t), flash.commit[t] || flash.rollback[t], 1);
+endtask
+
+task automatic test_insert_after_flash();
+  phase = "insert after flash";
+  fill_cache();
+  begin_tx(0);
+  begin_tx(1);
+  set_bits(UpdateLd0, UPD_SET_READ, 2, 2'b10, 2'b00);
+  set_bits(UpdateLd1, UPD_SET_READ, 6, 2'b10, 2'b00);
+  step();
+  set_bits(UpdateLd0, UPD_SET_READ, 10, 2'b10, 2'b00);
+  set_bits(UpdateLd1, UPD_SET_READ, 14, 2'b01, 2'b00);
+  step();
+  sweep();
+
+  // The cycle before the rollback still inserts, and stv_sig drops it on
+  // arrival
+  request_abort(AbortSt, 1, CAUSE_CONFLICT_SIB, 0, lines[2].addr, 1);
+  invalidate_line(UpdateLd0, 2);
+  step();
+  expect_eq("rollback after the request", flash.rollback[1], 1);
+  expect_eq("insert before the rollback", sig_insert_valid[UpdateLd0], 1);
+  expect_eq("insert thread before the rollback", sig_insert[UpdateLd0].thread, 2'b10);
+  invalidate_line(UpdateData, 6);
+  step();
+  expect_eq("no insert in the rollback cycle", sig_insert_valid[UpdateData], 0);
+  expect_eq("doomed reader", threads[1].doomed, 1);
+  invalidate_line(UpdateLd1, 10);
+  step();
+  expect_eq("no insert for a doomed reader", sig_insert_valid[UpdateLd1], 0);
+  close_thread(1);
+
+  // The same for a commit
+  store_empty[0] = 0;
+  op(0, OP_TXEND);
+  step();
+  idle(2);
+  store_empty[0] = 1;
+  wait_flash(0);
+  expect_eq("commit flash", flash.commit[0], 1);
+  invalidate_line(UpdateSnp, 14);
+  step();
+  expect_eq("no insert in the commit cycle", sig_insert_valid[UpdateSnp], 0);
+  expect_eq("inserts in all", sig_inserts, 1);
+  sweep();
+endtask
+
+// ===========================================================================
+// Valid bit upsets
+// ===========================================================================
+
+// Arm a flip of the valid bit for the next single-line write
+task automatic arm_valid_flip();
+  inject_valid = 1;
+  inject = '0;
+  inject.target = INJ_STATE;
+  inject.bits = 2'b01;
+  inject.pos0 = 7'd7;
+endtask
+
+// Lookups of the line and victim requests of its set in every cycle around
+// the flip, so that a way taken for invalid shows as a miss or a victim
+task automatic probe_line(int index, line_addr_t addr, int cycles);
+  repeat (cycles) begin
+    lookup_valid[LookupLd0] = 1;
+    lookup_req[LookupLd0].addr = addr;
+    lookup_valid[LookupSt] = 1;
+    lookup_req[LookupSt].addr = addr;
+    if (victim_ready) begin
+      victim_valid = 1;
+      victim.set   = set_t'(index / Ways);
+    end
+    step();
+  end
+endtask
+
+task automatic flip_valid(int index, int port, line_update_e kind, bit [1:0] rd, bit [1:0] wr);
+  line_addr_t addr = lines[index].addr;
+  arm_valid_flip();
+  set_bits(port, kind, index, rd, wr);
+  update[port].addr = addr;
+  lookup_valid[LookupLd0] = 1;
+  lookup_req[LookupLd0].addr = addr;
+  step();
+  expect_eq("state error beside the flip", lookup_rsp[LookupLd0].state_error, 1);
+  seal_line = index;
+  seal_at = cycle;
+  expect_parity = '1;
+  probe_line(index, addr, 1);
+  expect_eq("valid inject done", inject_valid, 0);
+  expect_parity = '1;
+  probe_line(index, addr, 4);
+  idle(3);
+endtask
+
+task automatic test_valid_flip();
+  int dirty_line = 9;
+  int clean_line = 22;
+  int gone_line = 41;
+  phase = "valid flip";
+  fill_cache();
+  check_lookups = 1;
+
+  // A plain store makes the line dirty, and the R bit of a tracked load
+  // carries the flip. The line stays valid, is marked and is flushed.
+  set_bits(UpdateSt, UPD_SET_WRITE, dirty_line, 2'b00, 2'b00);
+  step();
+  begin_tx(0);
+  flip_valid(dirty_line, UpdateLd0, UPD_SET_READ, 2'b01, 2'b00);
+  expect_last(0, CAUSE_TXS_PARITY);
+  expect_eq("tracked load line valid", lines[dirty_line].valid, 1);
+  expect_eq("tracked load line marked", lines[dirty_line].error, 1);
+  expect_eq("tracked load line flushed", flush_valid, 1);
+  expect_eq("flush set", flush_set, dirty_line / Ways);
+  expect_eq("flush way", flush_way, dirty_line % Ways);
+  close_thread(0);
+
+  // The flush invalidates the line
+  invalidate_line(UpdateMshr, dirty_line);
+  step();
+  step();
+  expect_eq("flushed line gone", flush_valid, 0);
+  sweep();
+
+  // The first plain store to an exclusive clean line carries the flip
+  flip_valid(clean_line, UpdateSt, UPD_SET_WRITE, 2'b00, 2'b00);
+  expect_eq("stored line valid", lines[clean_line].valid, 1);
+  expect_eq("stored line dirty", lines[clean_line].dirty, 1);
+  expect_eq("stored line flushed", flush_valid, 1);
+  expect_eq("stored line flush set", flush_set, clean_line / Ways);
+  expect_eq("stored line flush way", flush_way, clean_line % Ways);
+  invalidate_line(UpdateMshr, clean_line);
+  step();
+  step();
+  sweep();
+
+  // A flip that came with the invalidation is logged and aborts, but the
+  // line stays invalid and nothing is flushed
+  flip_valid(gone_line, UpdateSnp, UPD_INVALIDATE, 2'b00, 2'b00);
+  expect_eq("invalidated line", lines[gone_line].valid, 0);
+  expect_eq("invalidated line not flushed", flush_valid, 0);
+  sweep();
+  expect_eq("valid flip events", txs_events, 3);
+endtask
+
 // ===========================================================================
 // Sequence
 // ===========================================================================
@@ -987,6 +1142,10 @@ initial begin
   test_state_parity();
   reset_dut();
   test_invalidate_insert();
+  reset_dut();
+  test_insert_after_flash();
+  reset_dut();
+  test_valid_flip();
   reset_dut();
   test_lookup();
   reset_dut();
