@@ -516,7 +516,6 @@ package stv_pkg;
     way_t        way;
     line_state_t state;
     line_addr_t  addr;
-    logic        tag_error;
   } victim_rsp_t;
 
   // ===========================================================================

@@ -108,11 +108,7 @@ module stv_mshr
     input  thread_state_t [Threads-1:0] thread_state_i,
     input  flash_t                      flash_i,
     output logic                        abort_valid_o,
-    output abort_req_t                  abort_o,
-
-    // RAS
-    output logic       err_valid_o,
-    output err_event_t err_o
+    output abort_req_t                  abort_o
 );
 
 
@@ -397,8 +393,6 @@ module stv_mshr
   line_update_t   install_update;
   logic           install_store_wake;
   line_addr_t     install_store_line;
-  logic           install_err_valid;
-  err_event_t     install_err;
   logic           install_abort_valid;
   abort_req_t     install_abort;
 
@@ -487,9 +481,7 @@ module stv_mshr
       .thread_state_i     (thread_state_i),
       .flash_i            (flash_i),
       .abort_valid_o      (install_abort_valid),
-      .abort_o            (install_abort),
-      .err_valid_o        (install_err_valid),
-      .err_o              (install_err)
+      .abort_o            (install_abort)
   );
 
   // ===========================================================================
@@ -654,26 +646,7 @@ module stv_mshr
   assign line_wake_valid_o = install_store_wake;
   assign line_wake_addr_o  = install_store_line;
 
-  // Error events leave from flops
-  logic       err_valid_q;
-  err_event_t err_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_valid_q <= 1'b0;
-      err_q       <= '0;
-    end else begin
-      err_valid_q <= install_err_valid;
-      if (install_err_valid) begin
-        err_q <= install_err;
-      end
-    end
-  end
-
-  assign err_valid_o = err_valid_q;
-  assign err_o       = err_q;
-
-  // Abort requests leave from flops too. The sequence number is taken in the
+  // Abort requests leave from flops. The sequence number is taken in the
   // cycle of the error, so a request that arrives after its transaction has
   // ended is dropped as stale.
   logic       abort_valid_q;

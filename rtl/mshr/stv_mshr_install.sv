@@ -116,11 +116,7 @@ module stv_mshr_install
     input  thread_state_t [Threads-1:0] thread_state_i,
     input  flash_t                      flash_i,
     output logic                        abort_valid_o,
-    output abort_req_t                  abort_o,
-
-    // RAS
-    output logic       err_valid_o,
-    output err_event_t err_o
+    output abort_req_t                  abort_o
 );
 
   typedef logic [InstallIndexBits-1:0] entry_t;
@@ -268,9 +264,7 @@ module stv_mshr_install
       .flash_i            (flash_i),
       .ecc_abort_o        (ecc_abort),
       .ecc_abort_thread_o (ecc_abort_thread),
-      .ecc_abort_addr_o   (ecc_abort_addr),
-      .err_valid_o        (err_valid_o),
-      .err_o              (err_o)
+      .ecc_abort_addr_o   (ecc_abort_addr)
   );
 
   // ===========================================================================

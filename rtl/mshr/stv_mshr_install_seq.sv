@@ -98,11 +98,7 @@ module stv_mshr_install_seq
     input  flash_t                      flash_i,
     output logic                        ecc_abort_o,
     output thread_t                     ecc_abort_thread_o,
-    output line_addr_t                  ecc_abort_addr_o,
-
-    // RAS
-    output logic       err_valid_o,
-    output err_event_t err_o
+    output line_addr_t                  ecc_abort_addr_o
 );
 
   localparam int unsigned SetBits = set_bits(Cfg);
@@ -322,7 +318,6 @@ module stv_mshr_install_seq
   line_state_t [Contexts-1:0]              victim_next;
   logic        [Contexts-1:0]              victim_valid;
   thread_t     [Contexts-1:0]              victim_owner;
-  logic        [Contexts-1:0]              victim_bad_tag;
   logic        [Contexts-1:0][Threads-1:0] readers_left;
   logic        [Contexts-1:0][Threads-1:0] readers_active;
   logic        [Contexts-1:0]              victim_marked;
@@ -362,7 +357,6 @@ module stv_mshr_install_seq
       .victim_next_o      (victim_next),
       .victim_valid_o     (victim_valid),
       .victim_owner_o     (victim_owner),
-      .victim_bad_tag_o   (victim_bad_tag),
       .readers_left_o     (readers_left),
       .victim_marked_o    (victim_marked),
       .victim_flush_o     (victim_flush),
@@ -386,9 +380,7 @@ module stv_mshr_install_seq
       .hold_claim_index_o (hold_claim_index),
       .ecc_abort_o        (ecc_abort),
       .hold_data_o        (hold_data),
-      .hold_poison_o      (hold_poison),
-      .err_valid_o        (err_valid_o),
-      .err_o              (err_o)
+      .hold_poison_o      (hold_poison)
   );
 
   // Refused victim answers, and requests behind another install of the set
@@ -622,13 +614,12 @@ module stv_mshr_install_seq
           I_VWAIT: state_q[c] <= I_VRSP;
 
           I_VRSP: begin
-            victim_q[c].way       <= victim_rsp_i.way;
-            victim_q[c].addr      <= victim_rsp_i.addr;
-            victim_q[c].tag_error <= victim_rsp_i.tag_error;
+            victim_q[c].way  <= victim_rsp_i.way;
+            victim_q[c].addr <= victim_rsp_i.addr;
             if (yielding[c]) begin
               state_q[c] <= I_IDLE;
             end else if (refused[c]) begin
-              // No way, or the clean copy or a pending wake holds this line
+              // No answer, or the clean copy or a pending wake holds this line
               state_q[c] <= I_VREQ;
             end else if (is_flush[c] &&
                          !(victim_rsp_i.state.valid && victim_rsp_i.state.error)) begin
@@ -638,7 +629,7 @@ module stv_mshr_install_seq
               // was set, so the flush needs no settling time
               lock_valid_q[c] <= 1'b1;
               lock_addr_q[c]  <= victim_rsp_i.addr;
-              state_q[c]      <= victim_rsp_i.tag_error ? I_DECIDE : I_READ;
+              state_q[c]      <= I_READ;
             end else if (!victim_rsp_i.state.valid) begin
               state_q[c] <= I_FILL;
             end else begin
@@ -666,8 +657,6 @@ module stv_mshr_install_seq
               if (hold_claim && hold_claim_index == context_t'(c)) begin
                 state_q[c] <= I_READ;
               end
-            end else if (is_flush[c]) begin
-              state_q[c] <= I_COMMIT;
             end else begin
               state_q[c] <= fill_grant[c] ? I_WRITE : I_FILL;
             end
@@ -871,7 +860,7 @@ module stv_mshr_install_seq
   // Error-marked lines
   a_marked_written_back :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      |(fire & victim_marked & ~victim_bad_tag) |-> wb_done_q[update_index]);
+      |(fire & victim_marked) |-> wb_done_q[update_index]);
 
   a_marked_wb_poisoned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -40,7 +40,6 @@ module stv_mshr_victim
     output line_state_t [Contexts-1:0]              victim_next_o,
     output logic        [Contexts-1:0]              victim_valid_o,
     output thread_t     [Contexts-1:0]              victim_owner_o,
-    output logic        [Contexts-1:0]              victim_bad_tag_o,
     output logic        [Contexts-1:0][Threads-1:0] readers_left_o,
     output logic        [Contexts-1:0]              victim_marked_o,
     output logic        [Contexts-1:0]              victim_flush_o,
@@ -69,27 +68,12 @@ module stv_mshr_victim
     output logic           [ContextBits-1:0] hold_claim_index_o,
     output logic                             ecc_abort_o,
     output line_data_t                       hold_data_o,
-    output line_mask_t                       hold_poison_o,
-
-    // RAS
-    output logic       err_valid_o,
-    output err_event_t err_o
+    output line_mask_t                       hold_poison_o
 );
 
   localparam int unsigned FlushContext = Installs;
 
   typedef logic [ContextBits-1:0] context_t;
-
-  function automatic context_t index_of(logic [Contexts-1:0] onehot);
-    context_t index;
-    index = '0;
-    for (int unsigned c = 0; c < Contexts; c++) begin
-      if (onehot[c]) begin
-        index = context_t'(c);
-      end
-    end
-    return index;
-  endfunction
 
   // ===========================================================================
   // Victim state, followed from its answer until the install
@@ -149,15 +133,13 @@ module stv_mshr_victim
       victim_valid_o[c] = victim_i[c].state.valid;
       victim_writers[c] = victim_i[c].state.wr;
       victim_owner_o[c] = victim_writers[c][1];
-      victim_bad_tag_o[c] = victim_i[c].tag_error &&
-                          (victim_i[c].state.dirty || |victim_writers[c] || victim_i[c].state.error);
       readers_left_o[c] = victim_i[c].state.rd & ~(flash_i.commit | flash_i.rollback);
       victim_marked_o[c] = victim_valid_o[c] && victim_i[c].state.error;
-      victim_flush_o[c]   = victim_valid_o[c] && !victim_bad_tag_o[c] &&
-                          ((victim_i[c].state.dirty && !(|victim_writers[c])) || victim_marked_o[c]);
-      need_read_o[c]      = victim_valid_o[c] && !victim_bad_tag_o[c] &&
-                          (victim_i[c].state.dirty || |victim_writers[c] || victim_flush_o[c]);
-      need_vb_o[c] = victim_valid_o[c] && |victim_writers[c] && !victim_bad_tag_o[c] && !victim_marked_o[c];
+      victim_flush_o[c] = victim_valid_o[c] &&
+          ((victim_i[c].state.dirty && !(|victim_writers[c])) || victim_marked_o[c]);
+      need_read_o[c] = victim_valid_o[c] &&
+          (victim_i[c].state.dirty || |victim_writers[c] || victim_flush_o[c]);
+      need_vb_o[c] = victim_valid_o[c] && |victim_writers[c] && !victim_marked_o[c];
       need_late_wb_o[c] = victim_flush_o[c] && !wb_done_i[c];
     end
   end
@@ -190,8 +172,7 @@ module stv_mshr_victim
   logic flush_read;
 
   assign flush_read = state_i[FlushContext] == I_VRSP && victim_rsp_valid_i && !copy_conflict_o &&
-                      !fresh_victim_o && victim_rsp_i.state.valid && victim_rsp_i.state.error &&
-                      !victim_rsp_i.tag_error;
+                      !fresh_victim_o && victim_rsp_i.state.valid && victim_rsp_i.state.error;
 
   // One context at a time reads its victim and keeps the data
   always_comb begin
@@ -236,38 +217,16 @@ module stv_mshr_victim
   end
 
   // ===========================================================================
-  // Tag errors
-  // ===========================================================================
-
-  // A dirty or written victim whose tag failed parity leaves without its data
-  logic     [Contexts-1:0] tag_fatal;
-  context_t                tag_fatal_index;
-
-  always_comb begin
-    for (int unsigned c = 0; c < Contexts; c++) begin
-      tag_fatal[c] = state_i[c] == I_DECIDE && victim_valid_o[c] && victim_bad_tag_o[c];
-    end
-  end
-
-  assign tag_fatal_index = index_of(tag_fatal);
-  assign err_valid_o     = |tag_fatal;
-  always_comb begin
-    err_o            = '0;
-    err_o.cls        = ERR_TAG_FATAL;
-    err_o.unit       = UNIT_MSHR;
-    err_o.addr_valid = 1'b1;
-    err_o.addr       = {victim_i[tag_fatal_index].addr, OffsetBits'(0)};
-  end
-
-  // ===========================================================================
   // Assertions
   // ===========================================================================
 
 `ifndef SYNTHESIS
   // The assertions sample rst_ni as a condition, which is not a synchronous reset.
   // verilator lint_off SYNCASYNCNET
-  a_one_tag_fatal :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(tag_fatal));
+  for (genvar c = 0; c < Contexts; c++) begin : gen_check
+    a_vb_or_flush :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(need_vb_o[c] && victim_flush_o[c]));
+  end
   // verilator lint_on SYNCASYNCNET
 `endif
 

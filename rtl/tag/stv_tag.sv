@@ -459,6 +459,7 @@ module stv_tag
   );
 
   logic        [WayBits-1:0] victim_pick;
+  way_mask_t                 victim_unsure;
   logic                      victim_answer;
   logic                      victim_rsp_valid_q;
   victim_rsp_t               victim_rsp_q;
@@ -466,7 +467,18 @@ module stv_tag
   // A forced request is answered for its own way, whatever its class, once no
   // store data waits for that way and no clean copy holds it
   assign victim_pick = victim_forced_q ? victim_forced_way_q : victim_way;
-  assign victim_answer = victim_accept_q && !victim_lost_q &&
+
+  // A picked line that fails parity in the snoop copy is not answered,
+  // because the copies not read here may still hold its tag. The install asks
+  // again, while the repair started by this read rewrites the entry from a
+  // passing copy, or kills the line when none passes.
+  always_comb begin
+    for (int way = 0; way < Cfg.Ways; way++) begin
+      victim_unsure[way] = victim_state[way].valid && entry_bad(copy_rd_data[LookupSnp][way]);
+    end
+  end
+
+  assign victim_answer = victim_accept_q && !victim_lost_q && !victim_unsure[victim_pick] &&
       (victim_forced_q ? !victim_blocked_q[victim_forced_way_q] : victim_found);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -476,10 +488,9 @@ module stv_tag
     end else begin
       victim_rsp_valid_q <= victim_answer;
       if (victim_accept_q) begin
-        victim_rsp_q.way       <= way_t'(victim_pick);
-        victim_rsp_q.state     <= victim_state[victim_pick];
-        victim_rsp_q.addr      <= {copy_rd_data[LookupSnp][victim_pick][TagBits-1:0], victim_set_q};
-        victim_rsp_q.tag_error <= victim_bad[victim_pick];
+        victim_rsp_q.way   <= way_t'(victim_pick);
+        victim_rsp_q.state <= victim_state[victim_pick];
+        victim_rsp_q.addr  <= {copy_rd_data[LookupSnp][victim_pick][TagBits-1:0], victim_set_q};
       end
     end
   end
@@ -803,11 +814,19 @@ module stv_tag
     end
   end
 
+  // A stolen lookup compares the tags of the repair's set with the valid bits
+  // of its own, so it may match several ways. It answers without a hit.
   for (genvar port = 0; port < LookupPorts; port++) begin : gen_lookup_check
     a_hit_one_way :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_valid_q[port] |-> $onehot0(
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lookup_valid_q[port] && !lookup_stolen_q[port] |-> $onehot0(
         lookup_match[port]
     ));
+
+    a_stolen_no_hit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lookup_stolen_q[port] |-> !lookup_hit[port] && lookup_tag_error[port] &&
+        lookup_state[port] == '0);
   end
 
   a_scrub_one_reader :

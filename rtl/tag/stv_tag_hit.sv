@@ -38,8 +38,9 @@ module stv_tag_hit
     end
   end
 
-  // At most one valid way matches, as a_hit_one_way checks in stv_tag, so the
-  // way and the state are formed by OR instead of a priority chain
+  // At most one valid way matches unless the read was stolen, as
+  // a_hit_one_way checks in stv_tag, so the way and the state are formed by OR
+  // instead of a priority chain. A stolen lookup has no hit and no state.
   always_comb begin
     way_o   = '0;
     state_o = '0;

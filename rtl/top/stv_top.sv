@@ -695,10 +695,13 @@ module stv_top
       .thread_state_i     (thread_state),
       .flash_i            (flash),
       .abort_valid_o      (abort_valid[AbortMshr]),
-      .abort_o            (abort_req[AbortMshr]),
-      .err_valid_o        (err_valid[ErrSrcMshr]),
-      .err_o              (err[ErrSrcMshr])
+      .abort_o            (abort_req[AbortMshr])
   );
+
+  // The MSHRs raise no error events. A victim whose tag fails in every copy
+  // is killed and logged by stv_tag before an install can take its way.
+  assign err_valid[ErrSrcMshr] = 1'b0;
+  assign err[ErrSrcMshr]       = '0;
 
   stv_wb #(
       .Cfg(Cfg)

@@ -119,8 +119,6 @@ module tb_mshr;
   flash_t                            flash;
   logic                              abort_valid;
   abort_req_t                        abort_req;
-  logic                              mshr_err_valid;
-  err_event_t                        mshr_err;
 
   logic                              wb_req_valid;
   fab_req_t                          wb_req;
@@ -245,9 +243,7 @@ module tb_mshr;
       .thread_state_i     (thread_state),
       .flash_i            (flash),
       .abort_valid_o      (abort_valid),
-      .abort_o            (abort_req),
-      .err_valid_o        (mshr_err_valid),
-      .err_o              (mshr_err)
+      .abort_o            (abort_req)
   );
 
   stv_wb #(

@@ -70,8 +70,6 @@ module tb_mshr_held;
   fab_rdat_t                        rdat;
   logic                             abort_valid;
   abort_req_t                       abort_req;
-  logic                             err_valid;
-  err_event_t                       err;
 
   stv_mshr #(
       .Cfg(Cfg)
@@ -146,9 +144,7 @@ module tb_mshr_held;
       .thread_state_i     ('0),
       .flash_i            ('0),
       .abort_valid_o      (abort_valid),
-      .abort_o            (abort_req),
-      .err_valid_o        (err_valid),
-      .err_o              (err)
+      .abort_o            (abort_req)
   );
 
   assign lookup_rsp    = '0;
