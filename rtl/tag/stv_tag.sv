@@ -460,6 +460,7 @@ module stv_tag
 
   logic        [WayBits-1:0] victim_pick;
   way_mask_t                 victim_unsure;
+  way_mask_t                 victim_answerable;
   logic                      victim_answer;
   logic                      victim_rsp_valid_q;
   victim_rsp_t               victim_rsp_q;
@@ -478,8 +479,17 @@ module stv_tag
     end
   end
 
-  assign victim_answer = victim_accept_q && !victim_lost_q && !victim_unsure[victim_pick] &&
-      (victim_forced_q ? !victim_blocked_q[victim_forced_way_q] : victim_found);
+  // The terms are formed per way and selected last, so the late way choice
+  // meets a single select on its way to the valid flop, as it does for the
+  // answer fields
+  always_comb begin
+    for (int way = 0; way < Cfg.Ways; way++) begin
+      victim_answerable[way] = victim_accept_q && !victim_lost_q && !victim_unsure[way] &&
+          (victim_forced_q ? !victim_blocked_q[way] : victim_found);
+    end
+  end
+
+  assign victim_answer = victim_answerable[victim_pick];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
