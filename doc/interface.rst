@@ -343,7 +343,8 @@ LD_ABORTED (section 5.2).
 ----------
 
 A load miss is answered later on the same port with its thread and load id,
-after the line has been filled and installed. A tracked miss sets R when the
+after the line has been filled and installed. A thread must not present a
+load with a load id that it still has outstanding. A tracked miss sets R when the
 line is installed. The cache then issues the load again through pipe p,
 holding ``ld_req_ready_o[p]`` low in that cycle, and the response follows
 three advances later with any status of section 4.4. A miss to a line that
@@ -1343,6 +1344,13 @@ it.
        and reads in the next free cycle.
      - ``unit-txs-abt`` (victim phase) for the victim request, no test for
        the locate and scrub reads
+   * - A victim request whose chosen way holds a valid line that fails
+       parity in the snoop tag copy
+     - The request is taken without an answer, and its read starts the
+       repair of section 9.2. The install asks again, and finds the entry
+       rewritten from a passing copy, or the line invalidated when no copy
+       passes. A victim answer never carries a tag error.
+     - ``tag_snoop_copy_victim``, ``tag_upset_stolen_lookup``
    * - A line lost to a tag error in every copy and an install of its way
      - The line is invalidated, and its readers and writer aborted, in the
        cycle after the repair check that found it. An install of the way in
@@ -1779,11 +1787,20 @@ error found again before its corrected word is written back is counted
 again. A flash checks the state-word parity of every line it clears
 (section 8).
 
+A load's uncorrectable word is judged by the line state at its correction
+stage, not at its lookup. A clean line that an untracked store has made dirty
+since the lookup takes the dirty-line policy, so the load returns LD_POISON
+and the word is poisoned in place. A line that a tracked store has put in a
+write set since the lookup is not invalidated, and the load returns
+LD_REPLAY and finds the error again under the new state.
+
 A state word can fail parity on a line that is no longer valid, when the
 upset came with the write that invalidated the line. The error is logged and
 aborts the transactions as the table gives, but nothing is written back,
 because the L1 holds no data of the line. A snoop that made that write has
-answered with the data it read before it.
+answered with the data it read before it. An upset of the valid bit that came
+with any other write leaves the line valid, so the line is written back
+poisoned as the table gives.
 
 A whole-line read (clean copy, eviction, snoop data) logs each word it finds
 in error once and writes the word back into its bank, corrected or poisoned.
@@ -1891,7 +1908,8 @@ cycle after the event returns the count from before it.
 -------------
 
 An armed injection inverts chosen bits on the next write to a chosen array.
-Software writes INJ_POS and then INJ_CTRL with ARM set. On the next write to
+Software writes INJ_POS and then INJ_CTRL with ARM set. INJ_POS can also be
+written while an injection is armed, which then inverts the new positions. On the next write to
 the target array, the bit at POS0 is inverted if FLIP[0] is set and the bit at
 POS1 if FLIP[1] is set (once if both name one bit). ARM clears in the next
 cycle for the DATA target and one cycle later for the STATE, TAG, SIG and

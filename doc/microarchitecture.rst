@@ -73,8 +73,11 @@ one bank row holds one word of every way of two sets. Only the non-zero flag
 of the syndrome sits on the T+2 path, which keeps the 2.35 ns cycle with the
 SRAM access in it. The correction runs behind the syndrome in T+2 off the
 load path and is registered, so the T+3 word leaves ``stv_data`` from flops.
-The corrected word is registered again before it is encoded, and its
-write-back is cancelled by any other write to its bank row from the read up
+The error policy of T+4 takes the line as dirty when a store was performed
+on it in T+1 or T+2, and the load pipe then tells stv_data to poison the word
+in place (``ld_dirty_late``). After a tracked store in those cycles the line
+is kept and the load replays. The corrected word is registered again before
+it is encoded, and its write-back is cancelled by any other write to its bank row from the read up
 to its own write, including the T+4 cycle. A load that misses is passed to
 stv_mshr in T+1 and
 returns later through the same pipe, which then takes the port's T slot.
@@ -84,7 +87,10 @@ dropped when it is taken, so the answer reaches the core port through one gate.
 The miss table learns of a taken miss in the same cycle, and a store that
 meets a miss of its thread and line still waiting for its answer parks as if
 the miss were taken. A refused miss counts as a release of the table, which
-runs such a store again.
+runs such a store again. A miss that finds no free entry is counted for its
+thread as a whole. Every counted load keeps a flag, by thread and load id,
+of where it was counted, and its wake is charged to that count or to its
+line's entry.
 
 The R update and the sibling abort decided in T+1 leave the load pipe from
 flops in T+2, because the tag answer arrives too late in T+1 for an input of
@@ -321,7 +327,10 @@ being chosen.
 When every way of the set is held, stv_tag gives no answer and the install
 asks again. The victim ready leaves flops, so a request taken in the cycle of
 a snoop lookup, which has the snoop tag copy first, also gets no answer and
-is asked again. A copy request that arrives after the victim request was taken is
+is asked again. A request whose chosen way holds a valid line that fails
+parity in the snoop tag copy gets no answer either. Its read starts a repair,
+which rewrites the entry from a passing copy or invalidates the line, and the
+install asks again. A copy request that arrives after the victim request was taken is
 still caught on the answer, where every copy request and the copy under way
 are compared with the chosen way. A store performed as copy-waiting in the
 cycle of the answer shows its request only in the next cycle, so the install
@@ -335,7 +344,11 @@ threads with R on it by stv_txs. That insert leaves a flop in the cycle
 after the invalidation, and a signature test answered in that cycle matches
 it by address, so the reader is found as if the insert had already been
 made. stv_sig holds every insert in a register for one cycle before it
-writes the signature and its parity. A store or snoop test answered in that
+writes the signature and its parity. No insert is sent for a thread that is
+doomed or outside a transaction in the cycle of the invalidation or eviction.
+stv_abt shows a thread so from the cycle of its flash, and stv_sig drops the
+insert of a thread whose flash comes while the insert is held, so no insert
+reaches a signature after the flash that ended its transaction. A store or snoop test answered in that
 cycle also compares the hash positions of the held insert, so a line counts
 as inserted from the cycle after its insert arrives.
 
@@ -409,7 +422,10 @@ the repair set in the read cycle of a repair), and the scrubber holds its line
 for a cycle before it first reads the word. A line whose tag fails parity in
 every copy is killed from stv_tag flops in the cycle after the repair check.
 An install of that line in the kill cycle wins over the kill, and a victim
-choice in the kill cycle applies the kill to its state words. The error flush request is found
+choice in the kill cycle applies the kill to its state words. An injected flip of the valid bit is
+recorded for the cycle in which its word is first held. The parity check sees
+it, but the reads, the flush and the next-state logic take the valid bit as
+written, and the next edge stores it so. The error flush request is found
 on the next-state planes and registered, so it names the lowest marked line of
 the flops in every cycle. The constrained-line count of section 5.6 of the
 interface specification adds the lines of each cycle one edge later, and the

@@ -169,7 +169,6 @@ DATA_CE or VB_UE in the victim buffer     SIG   word in error
 DATA_CE or WB_UE in a writeback entry     WB    lowest word in error of the entry
 TAG_PARITY, one copy repaired             TAG   line of the repaired entry
 TAG_PARITY or TAG_FATAL, every copy       TAG   line named by the tag bits of copy 0
-TAG_FATAL of an install victim            MSHR  line named by the victim's tag bits
 STATE_PARITY                              TXS   line of the lowest failing set and way, from the snoop tag copy
 SIG_PARITY                                SIG   none
 FAB_TIMEOUT or FAB_FATAL                  FAB   line of the request, none for TOKEN_ACQ and TOKEN_REL
