@@ -15,6 +15,7 @@ constexpr uint64_t kLineA = 0x802d4000ull;
 constexpr uint64_t kLineB = 0x802d8000ull;
 constexpr uint64_t kSweepBase = 0x802e0000ull;
 constexpr uint64_t kOtherLine = 0x802dc000ull;
+constexpr uint64_t kTrackedLine = 0x802da000ull;
 constexpr int kFlip0 = 14;
 constexpr int kFlip1 = 41;
 constexpr int kLatencyA = 21;
@@ -176,6 +177,39 @@ STV_TEST(ue_invalidate_after_store) { store_then_decision(env, "ue_invalidate_af
 // stored value, word 0 loads LD_POISON and leaves the L1 poisoned.
 STV_TEST(ue_invalidate_after_store_other_word) {
   store_then_decision(env, "ue_invalidate_after_store_other_word", kLineA + 8);
+}
+
+// The same with thread 0 in a transaction, so its store to word 1 sets W
+// before the load's decision. The line is then in a write set with an
+// uncorrectable word: thread 0 must abort with ECC at the line, the abort
+// drops the line, and the load returns the word from memory. Memory ends
+// with the pre-transaction image.
+STV_TEST(ue_invalidate_after_tracked_store) {
+  const char* test = "ue_invalidate_after_tracked_store";
+  quiet_setup(env, kLatencyA);
+  PortWatch watch(env);
+  const uint64_t value = 0x5a0f000000000000ull;
+
+  env.do_tx(0, OP_TXBEGIN);
+  if (!arm(env, reg::kInjData, 3, kFlip0, kFlip1)) return;
+  Race r = launch(env, kTrackedLine, kTrackedLine + 8, value, 0);
+  env.run_until([&] { return r.load->done && r.stat->done; }, kRaceBound, "the load and thread 0's TXSTAT");
+  if (!r.load->done || !r.stat->done) return;
+  print_timeline(test, watch, r, kTrackedLine);
+  if (!injected(env)) return;
+
+  env.run_until([&] { return env.ref.thread(0).doomed; }, kStatBound, "the ECC abort of thread 0");
+  if (Log::get().stopped()) return;
+  OpP closer = env.do_tx(0, OP_TXABORT);
+  EXPECT(env, closer->tx_rsp.status == TX_ABORTED && closer->tx_rsp.cause == CAUSE_ECC &&
+                  closer->tx_rsp.conflict_valid && closer->tx_rsp.conflict_addr == kTrackedLine,
+         "thread 0's TXABORT returned status %d cause %s at 0x%llx, ECC at 0x%llx expected", closer->tx_rsp.status,
+         cause_name(closer->tx_rsp.cause), (unsigned long long)closer->tx_rsp.conflict_addr,
+         (unsigned long long)kTrackedLine);
+  EXPECT(env, r.load->ld_rsp.status == LD_OK, "the load of the word in error returned %s after %d replays",
+         status_name(r.load->ld_rsp.status), r.load->replays);
+  settle(env);
+  expect_image(env, kTrackedLine, 0, test);
 }
 
 // =============================================================================
