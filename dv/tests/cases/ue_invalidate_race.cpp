@@ -131,12 +131,14 @@ void store_then_decision(Env& env, const char* test, uint64_t store_addr) {
 
   // No refetch of a dirty line
   const uint64_t line = line_of(load_addr);
-  const uint64_t fetched = watch.first(REQ_RD_UNIQUE, line, r.start);
-  const uint64_t shared = watch.first(REQ_RD_SHARED, line, fetched + 1);
-  const uint64_t unique = watch.first(REQ_RD_UNIQUE, line, fetched + 1);
+  auto first_read = [&](uint64_t from) {
+    const uint64_t shared = watch.first(REQ_RD_SHARED, line, from);
+    const uint64_t unique = watch.first(REQ_RD_UNIQUE, line, from);
+    return shared && (!unique || shared < unique) ? shared : unique;
+  };
   EXPECT(env, watch.reads(line, r.start) == 1,
          "the line was requested again in cycle %llu after the store was performed on it",
-         (unsigned long long)(shared && (!unique || shared < unique) ? shared : unique));
+         (unsigned long long)first_read(first_read(r.start) + 1));
   const uint32_t ue1 = read(env, reg::cnt_err(reg::kDataUe));
   const uint64_t logged = err_addr(env);
   EXPECT(env, ue1 == ue0 + 1, "CNT_ERR_DATA_UE rose by %u, 1 expected", ue1 - ue0);
