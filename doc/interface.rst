@@ -1791,8 +1791,8 @@ A load's uncorrectable word is judged by the line state at its correction
 stage, not at its lookup. A clean line that an untracked store has made dirty
 since the lookup takes the dirty-line policy, so the load returns LD_POISON
 and the word is poisoned in place. A line that a tracked store has put in a
-write set since the lookup is not invalidated, and the load returns
-LD_REPLAY and finds the error again under the new state.
+write set since the lookup takes the write-set policy, with the thread of
+that store as the owner.
 
 A state word can fail parity on a line that is no longer valid, when the
 upset came with the write that invalidated the line. The error is logged and

@@ -75,8 +75,8 @@ SRAM access in it. The correction runs behind the syndrome in T+2 off the
 load path and is registered, so the T+3 word leaves ``stv_data`` from flops.
 The error policy of T+4 takes the line as dirty when a store was performed
 on it in T+1 or T+2, and the load pipe then tells stv_data to poison the word
-in place (``ld_dirty_late``). After a tracked store in those cycles the line
-is kept and the load replays. The corrected word is registered again before
+in place (``ld_dirty_late``). After a tracked store in those cycles the
+store's thread is aborted with ECC as the owner of the line. The corrected word is registered again before
 it is encoded, and its write-back is cancelled by any other write to its bank row from the read up
 to its own write, including the T+4 cycle. A load that misses is passed to
 stv_mshr in T+1 and

@@ -183,6 +183,7 @@ module stv_req_load_pipe
   logic         s2_held_q;
   logic         s2_stored_q;
   logic         s2_tx_stored_q;
+  thread_t      s2_tx_writer_q;
   code_t        held_code_q;
   logic         held_nz_q;
   forward_t     held_forward_q;
@@ -195,6 +196,7 @@ module stv_req_load_pipe
   // verilator lint_on UNUSEDSIGNAL
   logic         rsp_late_dirty_q;
   logic         rsp_tx_stored_q;
+  thread_t      rsp_tx_writer_q;
   byte_mask_t   rsp_forward_mask_q;
   word_t        rsp_forward_data_q;
   load_status_e rsp_status_q;
@@ -640,6 +642,7 @@ module stv_req_load_pipe
       s2_q <= s2_d;
       s2_stored_q <= s1_stored;
       s2_tx_stored_q <= s1_stored && store_probe_i.tracked;
+      s2_tx_writer_q <= store_probe_i.thread;
     end
   end
 
@@ -663,6 +666,7 @@ module stv_req_load_pipe
   line_addr_t   s2_line;
   logic         s2_store_now;
   logic         s2_tx_stored;
+  thread_t      s2_tx_writer;
   logic         s2_late_dirty;
 
   // A load held in T+2 keeps the forwarding answer of its hold cycle, so
@@ -748,6 +752,8 @@ module stv_req_load_pipe
   assign s2_store_now = store_probe_i.valid && store_probe_i.perform
                         && store_probe_i.addr == s2_line;
   assign s2_tx_stored = s2_tx_stored_q || (s2_store_now && store_probe_i.tracked);
+  assign s2_tx_writer = s2_store_now && store_probe_i.tracked ? store_probe_i.thread
+                                                             : s2_tx_writer_q;
   assign s2_late_dirty = (s2_stored_q || s2_store_now) && !s2_tx_stored && s2_q.wr == '0;
 
   // A T+1 load that was held runs a cycle late, so a store of its thread
@@ -795,18 +801,19 @@ module stv_req_load_pipe
   // The lookup state is stale when a store was performed on the line in
   // T+1 or T+2. After untracked stores only, the line takes the dirty-line
   // policy and its word is poisoned in place. After a tracked store, the
-  // line is in a write set, so the invalidate is skipped as it is when
-  // another port touches the line in this cycle, and the replay finds the
-  // error again under the current state. The invalidate itself goes out in
-  // the next cycle, and a store that reaches S2 then gives way.
+  // line is in the write set of the store's thread, which is aborted as the
+  // owner. When another port touches the line in this cycle, the invalidate
+  // is skipped and the error is found again on the replay. The invalidate
+  // itself goes out in the next cycle, and a store that reaches S2 then
+  // gives way.
   assign fix_dirty = rsp_ctx_q.dirty || rsp_late_dirty_q;
   assign dirty_late_o = rsp_pending_q && rsp_late_dirty_q;
-  assign fix_collision = rsp_tx_stored_q || (peer_probe_i.valid && peer_probe_i.addr == line_of(
+  assign fix_collision = (peer_probe_i.valid && peer_probe_i.addr == line_of(
       rsp_ctx_q.addr
   )) || (store_probe_i.valid && store_probe_i.perform && store_probe_i.addr == line_of(
       rsp_ctx_q.addr
   ));
-  assign fix_owner = rsp_ctx_q.wr[1] ? 1'b1 : 1'b0;
+  assign fix_owner = rsp_ctx_q.wr != '0 ? thread_t'(rsp_ctx_q.wr[1]) : rsp_tx_writer_q;
 
   always_comb begin
     fix_status = LD_OK;
@@ -823,7 +830,7 @@ module stv_req_load_pipe
     if (fix_poison_i) begin
       fix_status = LD_POISON;
       fix_abort_valid = rsp_ctx_q.tracked;
-    end else if (fix_uncorrectable_i && rsp_ctx_q.wr != '0) begin
+    end else if (fix_uncorrectable_i && (rsp_ctx_q.wr != '0 || rsp_tx_stored_q)) begin
       fix_status = LD_REPLAY;
       fix_abort_valid = 1'b1;
       fix_abort.thread = fix_owner;
@@ -874,6 +881,7 @@ module stv_req_load_pipe
       rsp_ctx_q <= s2_q;
       rsp_late_dirty_q <= s2_late_dirty;
       rsp_tx_stored_q <= s2_tx_stored;
+      rsp_tx_writer_q <= s2_tx_writer;
       rsp_forward_mask_q <= forward_mask;
       rsp_forward_data_q <= forward.data;
       rsp_status_q <= s2_status;
