@@ -1326,3 +1326,82 @@ failing case before it was fixed.
        exclusive bit of the upgraded way (section 3.4 of the
        microarchitecture document).
      - ``lock_upgrade_snoop_line``, ``lock_upgrade_snoop_set`` (seed 11)
+   * - 89
+     - A store performed on a clean line between a load's lookup and its
+       uncorrectable-error decision was dropped, because the decision took
+       the clean policy from the state of the lookup and invalidated the
+       line with the store's data in it.
+     - high
+     - The load pipe records the stores performed on its line in T+1 and
+       T+2. After untracked stores the line takes the dirty-line policy and
+       ``stv_data`` poisons the word in place. After a tracked store the
+       store's thread is aborted with ECC as the owner.
+     - ``ue_invalidate_after_store``, ``ue_invalidate_after_store_other_word``,
+       ``ue_invalidate_after_store_sweep``,
+       ``ue_invalidate_after_tracked_store``, ``unit-core``
+   * - 90
+     - The signature insert of a line invalidated in the cycle of its
+       reader's abort reached the signature after the flash had cleared it.
+       The doomed thread got no further flash, so the entry stayed, a store
+       of the other thread found it in every pass and its TXSTAT was never
+       answered.
+     - high
+     - ``stv_txs`` and the install's eviction inserts send no insert for a
+       thread that is doomed or outside a transaction. ``stv_abt`` shows a
+       thread so from the cycle of its flash.
+     - ``ue_invalidate_doomed_signature``, ``unit-txs-abt``
+       (test_insert_after_flash)
+   * - 91
+     - A load wake was charged to any miss-table entry of its thread and
+       line, so a load counted in the thread's overflow count was charged to
+       an entry made after it. The entry never emptied, the overflow count
+       never returned to zero and the thread's stores waited for ever.
+     - high
+     - Each counted load keeps a flag, by thread and load id, of where it
+       was counted. A second miss of a new line beside an overflowed one in
+       the same cycle is counted in the overflow count too.
+     - ``miss_burst_overflow_stores``, ``unit-miss-table``
+   * - 92
+     - An injected upset of the valid bit on a write that did not invalidate
+       the line hid a dirty line from the flush, so no poisoned WB_FULL left
+       and a later load returned memory's old data with LD_OK.
+     - high
+     - The reads, the flush and the next-state logic of ``stv_txs`` take the
+       valid bit as written, and the parity check still sees the flip.
+     - ``inject_state_valid_bit_tracked_load``,
+       ``inject_state_valid_bit_first_store``, ``unit-txs-abt``
+       (test_valid_flip)
+   * - 93
+     - A victim read that failed parity in the snoop tag copy alone was
+       treated as a tag lost in every copy. The install overwrote a dirty
+       line without a writeback and logged TAG_FATAL.
+     - high
+     - ``stv_tag`` gives no victim answer for a valid line that fails parity
+       in the snoop copy, and the install asks again after the repair. The
+       victim answer carries no tag error.
+     - ``tag_snoop_copy_victim``, ``tag_upset_stolen_lookup``
+   * - 94
+     - ``a_hit_one_way`` fired for a lookup whose copy read was taken by a
+       repair of another set, and ``a_inject_held_until_done`` for an
+       INJ_POS write while an injection was armed. The design was right in
+       both cases.
+     - low
+     - The first assertion leaves stolen lookups out, and a new one checks
+       that they answer with a tag error and no hit. The second holds only
+       the target, copies and flips, and a new one checks that the
+       positions change only on an INJ_POS write.
+     - ``tag_upset_stolen_lookup``, ``inject_pos_rewrite_armed``
+   * - 95
+     - ``stv_fifo`` raised ``push_ready_o`` in reset, so a push offered then
+       was lost.
+     - low
+     - The ready comes from a reset flop and is low in reset and in the
+       first cycle after it.
+     - ``unit-fifo``
+   * - 96
+     - The store pipe kept the default 30% input delay on ``lookup_rsp_i``
+       and ``txop_ready_i`` when timed alone, while the senders used 60% of
+       the period, so the budgets did not compose.
+     - low
+     - ``syn/budgets.tcl`` gives both inputs the 40% of the load pipe.
+     - ``make synth-budget-req_store_pipe``

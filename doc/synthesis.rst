@@ -1020,11 +1020,11 @@ delay than the block does.
 -----------
 
 The netlist of this section was written by one run of ``make synth-layout``
-at ``NUM_CORES`` 1 on the RTL of the second round of timing work, on a
-machine shared with four unit layouts and simulation builds. The runs of
-sections 5.2 and 5.3 used the same netlist. Its figures are given in the
-following table. The summary ends with ``PASS synth``, because the setup
-slack after buffering is positive at both corners.
+at ``NUM_CORES`` 1 on the current RTL, on a machine shared with three unit
+layouts and simulation builds. The runs of sections 5.2 and 5.3 used the
+same netlist. Its figures are given in the following table. The summary ends
+with ``FAIL synth``, because the setup slack after buffering is negative at
+WC.
 
 .. list-table::
    :header-rows: 1
@@ -1033,92 +1033,92 @@ slack after buffering is positive at both corners.
    * - Figure
      - Value
    * - Standard cells
-     - 332,989
+     - 333,952
    * - Area, cells and macros
-     - 47,437 um²
+     - 47,271 um²
    * - Macros
      - 45 ``fakeram_32x46``, 41 ``fakeregfile_32x46``
    * - Setup slack, mapped netlist, WC and BC
      - −7,920.2 ps and −1,430.4 ps
    * - Setup slack after buffering, WC and BC
-     - +31.6 ps and +529.7 ps
+     - −6.6 ps and +529.7 ps
    * - Reset net setup slack, WC and BC
-     - −68,981.6 ps and −27,971.0 ps
+     - −70,468.1 ps and −28,560.5 ps
    * - Wall time, synthesis and timing
-     - 37 min, of which 20 min in yosys
+     - 10 min, of which 7 min in yosys
    * - Peak memory
-     - 1.0 GB in yosys
+     - 1.2 GB
 
 The reset net figure is that of the unbuffered synchronized reset, which
-the layout flow buffers as a tree. The ten worst endpoints at WC, all
-between +31.6 and +36.5 ps, run from ``commit_q`` of the second thread in
-``stv_abt`` to the registered victim answer ``victim_rsp_o`` of ``stv_tag``.
+the layout flow buffers as a tree. The six failing endpoints at WC, from
+−6.6 to −0.7 ps, run from ``commit_q`` of the second thread in ``stv_abt``
+through the install's line-state update in ``stv_mshr`` and the victim
+choice of ``stv_tag`` to the registered victim answer ``victim_rsp_o``. This
+is the path of known issue 2 of the README. On the RTL of the second round of
+timing work the same path had +31.6 ps, before the victim answer was held
+back for a line that fails parity in the snoop tag copy.
 
-Cells per unit are summed over the kept modules of ``synth_stat.txt`` and
-given in the following table, with the worst WC setup path after buffering
-into each top-level instance. The top level's own logic is 279 cells.
+The worst WC setup path after buffering into each top-level instance is
+given in the following table.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 10 12 60
+   :widths: 24 12 64
 
    * - Instance
-     - Cells
      - Slack WC (ps)
      - From, to
-   * - ``u_data``
-     - 72,622
-     - +419.2
-     - tag copy macro read to the write data of a bank macro
-   * - ``u_req``
-     - 56,593
-     - +500.9
-     - ``u_mshr/u_file/state_q`` to ``u_sdb/check_q``
-   * - ``u_mshr``
-     - 42,809
-     - +260.5
-     - ``commit_q`` of ``stv_abt`` to ``u_install/u_wake.store_line_o``
-   * - ``u_sig``
-     - 40,442
-     - +592.6
-     - ``u_store/inflight_s2_o`` to ``u_signature/test_hit_q``
-   * - ``u_txs``
-     - 26,943
-     - +205.0
-     - ``commit_q`` of ``stv_abt`` to ``parity_next_q``
-   * - ``u_fab``
-     - 26,340
-     - +524.3
-     - ``u_track/resend_pend_q`` to ``u_track/timer_q``
-   * - ``u_wb``
-     - 19,717
-     - +671.8
-     - ``u_mshr/u_file/state_q`` to ``spec_writer_q``
    * - ``u_tag``
-     - 18,568
-     - +31.6
+     - −6.6
      - ``commit_q`` of ``stv_abt`` to ``victim_rsp_o``
    * - ``u_ras``
-     - 13,945
-     - +159.7
+     - +158.9
      - ``apb_req_i`` to ``log_overflow_q``
-   * - ``u_snp``
-     - 9,809
-     - +941.1
-     - tag copy macro read to ``pending_q``
-   * - ``u_abt``
-     - 4,922
-     - +860.8
-     - ``u_sig/pending_q`` to ``rsp_o`` of the second thread
    * - top
-     - 279
      - +142.0
      - ``apb_req_i`` to ``apb_rsp_o``
+   * - ``u_txs``
+     - +188.5
+     - ``commit_q`` of ``stv_abt`` to ``capacity_q``
+   * - ``u_mshr``
+     - +282.3
+     - ``commit_q`` of ``stv_abt`` to ``u_install/u_wake.store_line_o``
+   * - ``u_data``
+     - +317.3
+     - tag copy macro read to the write data of a bank macro
+   * - ``u_fab``
+     - +381.6
+     - ``u_track/timer_q`` to ``u_track/mshr_rsp_valid_o``
+   * - ``u_sig``
+     - +588.5
+     - ``commit_q`` of ``stv_abt`` to ``u_signature/test_hit_q``
+   * - ``u_req`` load pipes
+     - +667.1
+     - tag copy macro read to ``update_o`` of the port 1 pipe
+   * - ``u_req`` store data buffer
+     - +690.9
+     - ``u_mshr/u_file/state_q`` to ``check_q``
+   * - ``u_snp``
+     - +762.7
+     - tag copy macro read to ``update_valid_o``
+   * - ``u_wb``
+     - +776.2
+     - ``commit_q`` of ``stv_abt`` to ``spec_writer_q``
+   * - ``u_abt``
+     - +861.0
+     - ``u_sig/pending_q`` to ``rsp_o`` of the second thread
+   * - ``u_req`` store pipe
+     - +1,048.2
+     - ``st_req_i`` to a store queue flop
+   * - ``u_req`` miss table
+     - +1,184.1
+     - ``miss_line_o`` of port 0 to ``overflow_q``
 
 At BC every instance has positive slack, and the worst path runs from
-``apb_req_i`` to ``apb_rsp_o`` (+529.7 ps). ``u_mshr`` and ``u_sig`` are
-above 40,000 cells at the layout configuration, as ``u_data`` and ``u_req``
-are.
+``apb_req_i`` to ``apb_rsp_o`` (+529.7 ps). The cells of each unit were not
+summed for this netlist, and section 3.2 gives them for an earlier one. On
+the netlist of the second round of timing work ``u_data``, ``u_req``,
+``u_mshr`` and ``u_sig`` were above 40,000 cells each.
 
 5.2 Reset and first miss
 ------------------------
@@ -1155,9 +1155,8 @@ cycles.
    * - Run
      - Result
    * - ``make gate``
-     - Pass, in 4 minutes. No control output unknown from reset onwards. The
-       load miss was answered 21 cycles after acceptance and the hit 3
-       cycles after.
+     - Pass. No control output unknown from reset onwards. The load miss was
+       answered 21 cycles after acceptance and the hit 3 cycles after.
    * - ``make gate-rtl``
      - Not repeated on this RTL. On the RTL of the earlier round it passed
        with the cycle counts of ``make gate``.
@@ -1584,7 +1583,10 @@ another RTL.
      - −698.4, −364.2
      - ``snp_lock_i`` to ``ecc_abort_taken_o``, ``miss_valid_o`` and
        ``update_valid_o``, the S2 outcome from the same-cycle locks. Inside
-       ``stv_req`` the same outputs are the paths above.
+       ``stv_req`` the same outputs are the paths above. Run again on the
+       current RTL after ``lookup_rsp_i`` and ``txop_ready_i`` were given the
+       40% input delay of the load pipe in ``syn/budgets.tcl``, with the same
+       figures and the same ten worst endpoints.
    * - ``stv_mshr``
      - −1,598.0, −790.3
      - −877.5, −446.0
