@@ -1158,8 +1158,7 @@ cycles.
      - Pass. No control output unknown from reset onwards. The load miss was
        answered 21 cycles after acceptance and the hit 3 cycles after.
    * - ``make gate-rtl``
-     - Not repeated on this RTL. On the RTL of the earlier round it passed
-       with the cycle counts of ``make gate``.
+     - Pass on the current RTL, with the cycle counts of ``make gate``.
 
 5.3 Harness tests on the netlist
 --------------------------------
@@ -1209,10 +1208,13 @@ The tests run by default (``GATE_TESTS``) are given in the following table.
        to its read set. TXSTAT gives the cause, the conflict address and
        the retry hint, and TXEND returns aborted.
 
-The results of one run of each target at seed 11 are given in the following
-table. They are of the netlist of an earlier round,
-because ``make gate-harness`` was not repeated on the netlist of section 5.1. The build times were measured on a machine
-shared with three unit layouts and other builds, with ``GATE_JOBS`` 2.
+The results at seed 11 on the netlist of section 5.1 are given in the
+following table. The machine was shared with two unit layouts and a CI run,
+with ``GATE_JOBS`` 2. The first build was killed by the kernel for lack of
+memory at 9.5 GB, during the C++ compile that follows the Verilator pass.
+The second run reused the Verilator output of the first, which Verilator
+skips when its inputs are unchanged, so its build time and memory are those
+of the C++ compile alone.
 
 .. list-table::
    :header-rows: 1
@@ -1221,19 +1223,20 @@ shared with three unit layouts and other builds, with ``GATE_JOBS`` 2.
    * - Run
      - Result
    * - ``make gate-harness``, flattening
-     - 558 s, 8.1 GB peak memory in yosys. The flat netlist holds 16,726
-       flops without reset, 9,144 with asynchronous reset and the 86 macros.
+     - 218 s.
    * - ``make gate-harness``, build
-     - 1,556 s, 8.6 GB peak memory in Verilator.
+     - 203 s and 1.2 GB peak memory for the C++ compile. The Verilator pass of
+       the first run took about 13 minutes and reached 9.5 GB.
    * - ``make gate-harness``, tests
-     - Pass for all three tests, each in at most 1 s. The whole target took
-       35 minutes.
+     - Pass for all three tests, each in at most 1 s.
    * - ``make gate-harness-rtl``
-     - Pass for all three tests, build and tests in 4 minutes with 1.6 GB
+     - Not repeated on the current RTL. On the RTL of an earlier round it
+       passed for all three tests, build and tests in 4 minutes with 1.6 GB
        peak memory.
 
-The flat netlist has 59 flops with asynchronous reset fewer than the netlist,
-because flops whose outputs drive nothing are removed when it is flattened.
+On the netlist of an earlier round the flat netlist had 59 flops with
+asynchronous reset fewer than the netlist, because flops whose outputs drive
+nothing are removed when it is flattened. This was not counted again.
 
 On the RTL of an earlier revision, other tests were run by hand on both
 models, outside the make target, and were not repeated since.
