@@ -408,14 +408,13 @@ The columns and their sources are given in the following table.
      - Pass when DRC, antenna and unrouted nets are 0 and every slack is at
        least 0
 
-Three units and two submodules of ``stv_data`` are laid out to the end on
-the current RTL. Their table, printed by ``make pnr-table``, is given below.
-The unit runs were made at ``NUM_CORES`` 2 on a machine shared with other
-layouts, unit timing runs and simulation builds, which accounts for their
-wall times, and the two submodule runs at ``NUM_CORES`` 3 on a quiet
-machine. ``stv_snp`` was laid out after its answer and abort outputs were
-given flops of their own, and the submodules after their changes for
-layout (section 4.3).
+The units and submodules of the following table are laid out to the end on
+the current RTL. The RTL of ``stv_abt``, ``stv_snp`` and ``data_line_wr``
+has not changed since their runs, and that of ``stv_ras`` only in its
+assertions, so their rows come from earlier runs. The other rows come from
+runs of this release, at ``NUM_CORES`` 2 on a machine shared with up to
+three other layouts, a CI run and simulation builds, which accounts for
+their wall times. The table is printed by ``make pnr-table``.
 
 .. list-table::
    :header-rows: 1
@@ -433,7 +432,6 @@ layout (section 4.3).
      - Hold BC
      - Wall time
      - Result
-
    * - ``pnr-abt``
      - 6,242
      - 6,351
@@ -470,18 +468,6 @@ layout (section 4.3).
      - +25.1
      - 81 min
      - pass
-   * - ``pnr-data_fix``
-     - 6,866
-     - 7,773
-     - 0
-     - 0
-     - 0
-     - +117.2
-     - +57.1
-     - +353.1
-     - +35.4
-     - 23 min
-     - pass
    * - ``pnr-data_line_wr``
      - 5,766
      - 5,904
@@ -494,6 +480,111 @@ layout (section 4.3).
      - +38.1
      - 20 min
      - pass
+   * - ``pnr-data_bank``
+     - 650
+     - 625
+     - 0
+     - 0
+     - 0
+     - +64.4
+     - +69.3
+     - +232.9
+     - +40.9
+     - 3 min
+     - pass
+   * - ``pnr-data_fix``
+     - 6,780
+     - 7,690
+     - 0
+     - 0
+     - 0
+     - +154.4
+     - +56.5
+     - +367.3
+     - +35.4
+     - 11 min
+     - pass
+   * - ``pnr-data_line_rd``
+     - 12,487
+     - 13,127
+     - 0
+     - 0
+     - 0
+     - +199.2
+     - +76.0
+     - +372.8
+     - +31.5
+     - 20 min
+     - pass
+   * - ``pnr-data_sched``
+     - 17,630
+     - 18,042
+     - 0
+     - 0
+     - 0
+     - −0.6
+     - +46.9
+     - +321.5
+     - +34.6
+     - 72 min
+     - fail
+   * - ``pnr-data_scrub``
+     - 7,615
+     - 8,847
+     - 0
+     - 0
+     - 0
+     - +96.9
+     - +75.3
+     - +333.5
+     - +27.6
+     - 17 min
+     - pass
+   * - ``pnr-fab``
+     - 32,629
+     - 32,027
+     - 0
+     - 0
+     - 0
+     - +126.3
+     - +55.0
+     - +422.8
+     - +23.5
+     - 69 min
+     - pass
+   * - ``pnr-req_miss_table``
+     - 7,483
+     - 7,134
+     - 0
+     - 0
+     - 0
+     - −496.2
+     - +58.9
+     - −262.2
+     - +33.9
+     - 20 min
+     - fail
+PNR_PENDING
+
+Every unit and submodule of the table routes every net with no DRC or
+antenna violation and meets hold at both corners. The worst setup path at
+WC of each failing run is given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Target
+     - Worst setup path at WC
+   * - ``pnr-data_sched``
+     - The flop of ``ld_steal_o`` to its port, 0.6 ps short of the 30% left
+       by the output delay once the clock insertion delay is paid.
+   * - ``pnr-req_miss_table``
+     - ``query_line_i`` to ``query_hit_o``, the combinational query of a
+       pending load by the store pipe's S2 line. Both ends keep the default
+       budget, so the path has no time between the port delays. It was the
+       same path on earlier RTL.
+PNR_PENDING_PATHS
 
 The worst setup path at WC of ``stv_abt`` runs from ``txop_i`` to
 ``txop_ready_o`` within one cycle, under the split that section 6.1 of the
@@ -501,14 +592,14 @@ microarchitecture document names, that of ``stv_ras`` from ``apb_req_i``
 to ``apb_rsp_o``, within one cycle, and that of ``stv_snp`` from the clock
 through the flop of ``lookup_req_o`` to ``wb_lookup_addr_o``.
 
-Four more units were started on the current RTL, at ``NUM_CORES`` 2 on a
-machine shared with up to four layouts, a full-size synthesis and
-simulation builds. None of them reached the timing report. The stage each reached and its worst WC setup slack there, with
-propagated clocks, are given in the following table. The detailed routing
-of ``stv_txs`` was killed by the kernel for lack of memory at 8.6 GB, in its
-second iteration with 5,668 violations left, and the layouts of ``stv_sig``,
-``stv_wb`` and ``stv_tag`` were then stopped in detailed routing to free
-memory for the other runs.
+The layouts that did not reach the timing report are given in the following
+table, with the stage each reached and its worst WC setup slack there, with
+propagated clocks. ``stv_tag`` was run on the current RTL and stopped in
+detailed routing to free memory for ``make gate-harness``. The other rows
+are of the RTL before this release. ``stv_sig`` and ``stv_wb`` have not
+changed since, and ``stv_txs`` has (the valid-bit flip and the live-thread
+filter of the signature inserts). The detailed routing of ``stv_txs`` was
+killed by the kernel for lack of memory at 8.6 GB.
 
 .. list-table::
    :header-rows: 1
@@ -520,25 +611,29 @@ memory for the other runs.
      - Worst path, and note
    * - ``pnr-tag``
      - after global routing, stopped
-     - −293.9
+     - −305.2
      - Tag copy read to ``lookup_rsp_o``, through the parity of the tag
-       entries, under the 60/40 split of the lookup answer.
+       entries, under the 60/40 split of the lookup answer. The run of the
+       earlier RTL reached −293.9 on the same path.
    * - ``pnr-txs``
-     - after global routing, killed
+     - after global routing, killed, earlier RTL
      - −211.9
      - The flop ``sig_insert_o`` to its port. The 90/10 split of the
        signature insert leaves the sender 235 ps, less than the clock
        insertion delay of a unit laid out alone.
    * - ``pnr-sig``
-     - after global routing, stopped
+     - after global routing, stopped, unchanged RTL
      - −447.9
      - ``vb_search_addr_i`` to ``vb_search_hit_o``, the combinational
        committed-line search of a miss.
    * - ``pnr-wb``
-     - after global routing, stopped
+     - after global routing, stopped, unchanged RTL
      - −462.1
      - ``search_addr_i`` to ``search_hit_o``, the same search in the
        writeback buffer.
+
+``mshr_install``, which holds the install sequences, the victim handling and
+the clean-copy engine's requests, was not laid out.
 
 Every flop-to-output path of a unit laid out alone loses the insertion
 delay of its clock tree, about 250 ps, against the ideal clock of
@@ -1613,24 +1708,17 @@ the README.
 8 Not run
 =========
 
-The following were not run to the end, so no figure is given for them:
+The following were not run on the current RTL, so no figure of it is given:
 
-* Layout of every unit other than ``stv_abt`` and ``stv_ras`` on the RTL of
-  this round (section 4.1). A layout of ``stv_fab`` on the RTL of this
-  round, before the held copy REQ was added, had −155.3 ps WC setup slack
-  after global routing, to ``mshr_rsp_valid_o``, and was stopped in detailed
-  routing.
-* Layout of ``stv_mshr`` by submodule (``mshr_file``, ``mshr_install``), and
-  of ``stv_sig``, ``stv_wb`` and ``stv_txs``.
-* Layout of the submodules ``data_line_rd``, ``data_sched``, ``data_scrub``,
-  ``req_load_pipe0``, ``req_load_pipe1``, ``req_sdb`` and
-  ``req_store_pipe``. Section 4.3 gives their synthesis figures.
-* ``make synth-budget-NAME`` on the final RTL of this round for every unit
-  but ``stv_fab``. Section 7 names the RTL of each figure.
-* ``make synth`` at full size on the RTL of this round, so section 6 is of
-  earlier RTL.
-* The figures of section 3 from the current RTL.
-* ``make synth-layout``, ``make gate`` and ``make gate-harness`` on the
-  current RTL. Section 5 names the RTL of their runs.
+* Layout of ``mshr_install``, and of ``stv_txs``, ``stv_sig`` and ``stv_wb``
+  to the end (section 4.1). ``stv_tag`` was stopped in detailed routing.
+* Layout of ``req_load_pipe1`` and ``req_sdb``. Section 4.3 gives their
+  synthesis figures on earlier RTL.
+* ``make synth-budget-NAME`` for every unit but ``stv_req_store_pipe``.
+  Section 7 names the RTL of each figure.
+* ``make synth`` at full size, so section 6 is of the RTL of the second
+  round of timing work.
+* The figures of section 3 and the cells per unit of section 5.1.
+* ``make gate-harness-rtl``.
 * Harness tests on the netlist with the ASAP7 Verilog cell models, which
   Verilator could not build. ``make gate`` is the only run that uses them.

@@ -64,9 +64,9 @@ PNR_UTILIZATION_snp := 20
 PNR_UTILIZATION_data_scrub := 25
 
 # A load pipe has 2,690 pins, which need a die edge of 258.2 um against
-# 245.4 um at the default utilization
-PNR_UTILIZATION_req_load_pipe0 := 35
-PNR_UTILIZATION_req_load_pipe1 := 35
+# 245.4 um at the default utilization, and the pin placer wants some room above that
+PNR_UTILIZATION_req_load_pipe0 := 30
+PNR_UTILIZATION_req_load_pipe1 := 30
 
 # Flow call of one unit: work folder, then unit name
 pnr_flow = $(SYN_FLOW) WORK_HOME=$(abspath $(1)) \
