@@ -63,8 +63,8 @@ PNR_UTILIZATION_snp := 20
 # of 200.5 um, against 161.4 um at the default utilization
 PNR_UTILIZATION_data_scrub := 25
 
-# A load pipe has 2,690 pins, which need a die edge of 258.2 um against
-# 245.4 um at the default utilization, and the pin placer wants some room above that
+# A load pipe has 2,690 pins. Its die edge holds 2,492 pin positions at the
+# default utilization, and 2,656 at 35%.
 PNR_UTILIZATION_req_load_pipe0 := 30
 PNR_UTILIZATION_req_load_pipe1 := 30
 
