@@ -564,7 +564,42 @@ their wall times. The table is printed by ``make pnr-table``.
      - +33.9
      - 20 min
      - fail
-PNR_PENDING
+   * - ``pnr-mshr_file``
+     - 22,098
+     - 21,894
+     - 0
+     - 0
+     - 0
+     - −668.2
+     - +35.9
+     - −334.8
+     - +19.7
+     - 62 min
+     - fail
+   * - ``pnr-req_load_pipe0``
+     - 13,969
+     - 14,941
+     - 0
+     - 0
+     - 0
+     - −506.4
+     - +76.1
+     - −351.8
+     - +34.2
+     - 23 min
+     - fail
+   * - ``pnr-req_store_pipe``
+     - 23,419
+     - 23,434
+     - 0
+     - 0
+     - 0
+     - −602.9
+     - +43.5
+     - −314.7
+     - +27.5
+     - 55 min
+     - fail
 
 Every unit and submodule of the table routes every net with no DRC or
 antenna violation and meets hold at both corners. The worst setup path at
@@ -584,7 +619,19 @@ WC of each failing run is given in the following table.
        pending load by the store pipe's S2 line. Both ends keep the default
        budget, so the path has no time between the port delays. It was the
        same path on earlier RTL.
-PNR_PENDING_PATHS
+   * - ``pnr-mshr_file``
+     - ``update_all_i`` to ``move_o``, combinational from the line-state
+       updates to the MSHR moves. Both ends keep the default budget.
+   * - ``pnr-req_load_pipe0``
+     - ``thread_state_i`` to ``ld_rsp_o``, the liveness check of a tracked
+       load's transaction on its way to the response port, at 30% in and
+       30% out. At BC ``lookup_rsp_i`` to ``probe_t1_o`` fails. The
+       utilization is 30% (``PNR_UTILIZATION_req_load_pipe0``), because the
+       2,690 pins do not fit the die edge at the default.
+   * - ``pnr-req_store_pipe``
+     - ``mshr_lock_i`` to ``miss_valid_o``, the S2 outcome from same-cycle
+       locks of known issue 2 of the README. At BC ``mshr_lock_i`` to
+       ``sdb_push_valid_o`` fails.
 
 The worst setup path at WC of ``stv_abt`` runs from ``txop_i`` to
 ``txop_ready_o`` within one cycle, under the split that section 6.1 of the
@@ -1035,8 +1082,8 @@ submodules that ``syn/budgets.tcl`` now gives (section 6.1 of the
 microarchitecture document), with every flop-to-output path at least
 +347.6 ps at WC, to leave room for the clock insertion delay of a layout.
 The buffered setup slack of ``make synth-unit-NAME`` before and after that
-change is given in the following table, in ps. ``data_fix`` and ``data_line_wr`` have
-been laid out since (section 4.1), and the others not.
+change is given in the following table, in ps. Every one of them has been
+laid out since (section 4.1).
 
 .. list-table::
    :header-rows: 1
