@@ -1344,12 +1344,14 @@ it.
        and reads in the next free cycle.
      - ``unit-txs-abt`` (victim phase) for the victim request, no test for
        the locate and scrub reads
-   * - A victim request whose chosen way holds a valid line that fails
-       parity in the snoop tag copy
-     - The request is taken without an answer, and its read starts the
-       repair of section 9.2. The install asks again, and finds the entry
-       rewritten from a passing copy, or the line invalidated when no copy
-       passes. A victim answer never carries a tag error.
+   * - A victim request for a set in which a valid line fails parity in the
+       snoop tag copy
+     - The way of that line is left out of the choice, as a held way is, and
+       the read starts the repair of section 9.2. When no way is left, or a
+       forced request names that way, the request is taken without an answer
+       and the install asks again. It then finds the entry rewritten from a
+       passing copy, or the line invalidated when no copy passes. A victim
+       answer never carries a tag error.
      - ``tag_snoop_copy_victim``, ``tag_upset_stolen_lookup``
    * - A line lost to a tag error in every copy and an install of its way
      - The line is invalidated, and its readers and writer aborted, in the
@@ -1381,9 +1383,11 @@ it.
      - ``retime_scrub_commit_meet``
    * - An upset W bit during a flash
      - Every line the flash clears has its state-word parity checked. A line
-       that fails keeps its valid bit with a sticky error mark, both threads
-       abort with TXS_PARITY, and the line is written back poisoned as
-       WB_FULL and then invalidated. Loads of it meanwhile return LD_REPLAY.
+       that fails takes a sticky error mark and both threads abort with
+       TXS_PARITY. A line taken as valid by the rule of section 9.2, which
+       includes every line with W, keeps its valid bit and is written back
+       poisoned as WB_FULL and then invalidated. Loads of it meanwhile return
+       LD_REPLAY.
        A commit flash in the cycle in which the word fails becomes a
        rollback, and its TXEND returns ABORTED at depth 0 with TXS_PARITY. A
        rollback flash in that cycle keeps the cause it was decided with.
@@ -1773,7 +1777,7 @@ Uncorrectable in the victim buffer              owner of a speculative entry abo
 Uncorrectable in the writeback buffer           written back poisoned, logged as WB_UE
 Tag parity in one copy                          the access is replayed, the entry rewritten from a copy that passes, logged as TAG_PARITY
 Tag parity in every copy                        line invalidated, logged as TAG_PARITY if clean and as TAG_FATAL if dirty, threads with R or W on it abort with ECC
-State word parity                               both threads abort with TXS_PARITY, line written back poisoned as WB_FULL and invalidated, logged as STATE_PARITY
+State word parity                               both threads abort with TXS_PARITY, a line taken as valid written back poisoned as WB_FULL and invalidated, logged as STATE_PARITY
 Signature word parity                           both threads abort with TXS_PARITY, logged as SIG_PARITY
 Fabric timeout                                  resent once and logged as FAB_TIMEOUT, then logged as FAB_FATAL (section 7.6)
 ==============================================  ==========================================================================================
@@ -1794,13 +1798,20 @@ and the word is poisoned in place. A line that a tracked store has put in a
 write set since the lookup takes the write-set policy, with the thread of
 that store as the owner.
 
-A state word can fail parity on a line that is no longer valid, when the
-upset came with the write that invalidated the line. The error is logged and
-aborts the transactions as the table gives, but nothing is written back,
-because the L1 holds no data of the line. A snoop that made that write has
-answered with the data it read before it. An upset of the valid bit that came
-with any other write leaves the line valid, so the line is written back
-poisoned as the table gives.
+A state word that fails parity is taken as a valid line when at least two of
+its valid, dirty and exclusive bits are set, and as an invalid line otherwise.
+Every read of the word (lookup, victim choice, scrub, flush) follows this
+rule, and the next write of the word keeps it, clearing the dirty and
+exclusive bits of a word taken as invalid. A dirty line is always exclusive,
+and an invalidation clears all three bits, so one upset of any bit of a word,
+its valid bit included, leaves a modified line valid and an invalid line
+invalid, whether the upset came with a write or struck the word between
+writes. A line taken as valid is written back poisoned as the table gives. A
+line taken as invalid holds no data that memory lacks, because it was invalid
+or clean (shared or exclusive) before the upset. Its error is logged and
+aborts the transactions as the table gives, but nothing is written back, and
+a later access to the line misses. A snoop whose invalidating write took the
+upset has answered with the data it read before it.
 
 A whole-line read (clean copy, eviction, snoop data) logs each word it finds
 in error once and writes the word back into its bank, corrected or poisoned.

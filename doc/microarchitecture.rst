@@ -327,10 +327,13 @@ being chosen.
 When every way of the set is held, stv_tag gives no answer and the install
 asks again. The victim ready leaves flops, so a request taken in the cycle of
 a snoop lookup, which has the snoop tag copy first, also gets no answer and
-is asked again. A request whose chosen way holds a valid line that fails
-parity in the snoop tag copy gets no answer either. Its read starts a repair,
-which rewrites the entry from a passing copy or invalidates the line, and the
-install asks again. A copy request that arrives after the victim request was taken is
+is asked again. A valid line that fails parity in the snoop tag copy is left
+out of the choice like a held way, and the read starts a repair, which
+rewrites the entry from a passing copy or invalidates the line. The check
+takes the state words as read, ahead of the updates of the choice cycle, so
+the parity tree stays off the late way choice. When no way is left, or a
+forced request names that line, there is no answer and the install asks
+again. A copy request that arrives after the victim request was taken is
 still caught on the answer, where every copy request and the copy under way
 are compared with the chosen way. A store performed as copy-waiting in the
 cycle of the answer shows its request only in the next cycle, so the install
@@ -422,10 +425,13 @@ the repair set in the read cycle of a repair), and the scrubber holds its line
 for a cycle before it first reads the word. A line whose tag fails parity in
 every copy is killed from stv_tag flops in the cycle after the repair check.
 An install of that line in the kill cycle wins over the kill, and a victim
-choice in the kill cycle applies the kill to its state words. An injected flip of the valid bit is
-recorded for the cycle in which its word is first held. The parity check sees
-it, but the reads, the flush and the next-state logic take the valid bit as
-written, and the next edge stores it so. The error flush request is found
+choice in the kill cycle applies the kill to its state words. A word that
+fails parity shows the vote of its valid, dirty and exclusive bits as its
+valid bit to every read, the flush and the next-state logic, and the next
+edge stores it so, with the dirty and exclusive bits cleared when the vote is
+invalid. The replay of a lookup takes the vote of the registered word and,
+after an odd injected flip, of the flipped word. A real upset and an injected
+flip are therefore treated alike. The error flush request is found
 on the next-state planes and registered, so it names the lowest marked line of
 the flops in every cycle. The constrained-line count of section 5.6 of the
 interface specification adds the lines of each cycle one edge later, and the

@@ -322,6 +322,7 @@ module stv_tag
   way_mask_t                  victim_blocked_d;
   way_mask_t                  victim_blocked_q;
   way_mask_t                  victim_bad;
+  way_mask_t                  victim_passed;
   line_state_t [Cfg.Ways-1:0] victim_state;
   logic        [Cfg.Ways-2:0] victim_plru;
   logic                       victim_found;
@@ -370,11 +371,17 @@ module stv_tag
   // so the request set is passed on whether or not a request is offered.
   assign victim_set_o = repair_read ? set_t'(repair_set) : victim_i.set;
 
+  // A valid line that fails parity in the snoop copy is passed over like a
+  // held way, because the copies not read here may still hold its tag. Its
+  // read starts the repair. The check takes the state words as read, ahead
+  // of this cycle's updates, to keep the parity tree off the late choice.
   always_comb begin
     for (int way = 0; way < Cfg.Ways; way++) begin
       victim_bad[way] = victim_state_i[way].valid && entry_bad(copy_rd_data[LookupSnp][way]);
     end
   end
+
+  assign victim_passed = victim_blocked_q | victim_bad;
 
   // The answer leaves flops a cycle after the choice, so the choice takes the
   // state words with this cycle's updates and flashes applied, as the install
@@ -453,43 +460,21 @@ module stv_tag
   ) u_victim (
       .state_i  (victim_state),
       .plru_i   (victim_plru),
-      .blocked_i(victim_blocked_q),
+      .blocked_i(victim_passed),
       .found_o  (victim_found),
       .way_o    (victim_way)
   );
 
   logic        [WayBits-1:0] victim_pick;
-  way_mask_t                 victim_unsure;
-  way_mask_t                 victim_answerable;
   logic                      victim_answer;
   logic                      victim_rsp_valid_q;
   victim_rsp_t               victim_rsp_q;
 
   // A forced request is answered for its own way, whatever its class, once no
-  // store data waits for that way and no clean copy holds it
+  // store data waits for that way, no clean copy holds it and its entry passes
   assign victim_pick = victim_forced_q ? victim_forced_way_q : victim_way;
-
-  // A picked line that fails parity in the snoop copy is not answered,
-  // because the copies not read here may still hold its tag. The install asks
-  // again, while the repair started by this read rewrites the entry from a
-  // passing copy, or kills the line when none passes.
-  always_comb begin
-    for (int way = 0; way < Cfg.Ways; way++) begin
-      victim_unsure[way] = victim_state[way].valid && entry_bad(copy_rd_data[LookupSnp][way]);
-    end
-  end
-
-  // The terms are formed per way and selected last, so the late way choice
-  // meets a single select on its way to the valid flop, as it does for the
-  // answer fields
-  always_comb begin
-    for (int way = 0; way < Cfg.Ways; way++) begin
-      victim_answerable[way] = victim_accept_q && !victim_lost_q && !victim_unsure[way] &&
-          (victim_forced_q ? !victim_blocked_q[way] : victim_found);
-    end
-  end
-
-  assign victim_answer = victim_answerable[victim_pick];
+  assign victim_answer = victim_accept_q && !victim_lost_q &&
+      (victim_forced_q ? !victim_passed[victim_forced_way_q] : victim_found);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -888,7 +873,17 @@ module stv_tag
 
   a_victim_not_blocked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      victim_answer |-> !victim_blocked_q[victim_way]);
+      victim_answer |-> !victim_blocked_q[victim_pick]);
+
+  // No answer names a valid line whose snoop copy entry fails parity
+  logic victim_pick_bad;
+
+  assign victim_pick_bad = victim_state[victim_pick].valid && entry_bad(
+      copy_rd_data[LookupSnp][victim_pick]
+  );
+
+  a_victim_entry_passes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) victim_answer |-> !victim_pick_bad);
 
   // The registered blocked ways must cover every slot present at the choice
   way_mask_t victim_live_blocked;
@@ -906,10 +901,10 @@ module stv_tag
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       victim_answer |-> !victim_live_blocked[victim_pick]);
 
-  // A W way is chosen only when every other way is blocked or also has W
+  // A W way is chosen only when every other way is passed over or also has W
   a_victim_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      victim_answer && victim_written[victim_way] |-> (victim_blocked_q | victim_written) == '1);
+      victim_answer && victim_written[victim_way] |-> (victim_passed | victim_written) == '1);
 
   a_one_install :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(install_valid) <= 1);

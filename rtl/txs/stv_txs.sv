@@ -298,33 +298,21 @@ module stv_txs
     end
   end
 
-  // Valid flip of the last edge
+  // Valid bit of a word that fails parity
   //
-  // A flipped valid bit would hide a dirty line from the lookups, the victim
-  // choice and the flush, or send a line that was just invalidated to memory.
-  // The flop takes the flip so that the parity check sees it, but every
-  // reader and the next-state logic undo it on the line written, and the seal
-  // at the next edge writes the valid bit back as it was written.
-  logic       valid_flip_q;
-  set_index_t valid_flip_set_q;
-  way_index_t valid_flip_way_q;
-  plane_t     valid_unflip;
-  plane_t     valid_word;
+  // A dirty line is always exclusive, and an invalidation clears the valid,
+  // dirty and exclusive bits together. A word that fails parity is therefore
+  // taken as valid when two of the three are set, which keeps a modified line
+  // valid and an invalid line invalid under any single upset, the valid bit's
+  // own included. A clean line taken as invalid is dropped, which memory
+  // covers.
+  plane_t valid_word;
+  plane_t valid_vote;
+  plane_t drop;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_flip_q     <= 1'b0;
-      valid_flip_set_q <= '0;
-      valid_flip_way_q <= '0;
-    end else begin
-      valid_flip_q     <= inject_here && inject_flip[PosValid];
-      valid_flip_set_q <= set_of(inject_set);
-      valid_flip_way_q <= way_of(inject_way);
-    end
-  end
-
-  assign valid_unflip = decode(valid_flip_q, set_t'(valid_flip_set_q), way_t'(valid_flip_way_q));
-  assign valid_word   = valid_q ^ valid_unflip;
+  assign valid_vote = (valid_q & dirty_q) | (valid_q & excl_q) | (dirty_q & excl_q);
+  assign valid_word = (valid_q & ~bad) | (valid_vote & bad);
+  assign drop       = bad & ~valid_vote;
 
   // ===========================================================================
   // Next state
@@ -402,9 +390,9 @@ module stv_txs
     // A tag kill and the flashes override the other ports of their cycle
     wipe    = invalidate | kill_line;
     valid_d = ((valid_word & ~fresh) | set_valid) & ~wipe;
-    dirty_d = ((dirty_q & ~(fresh | clean)) | set_dirty) & ~wipe;
+    dirty_d = ((dirty_q & ~(fresh | clean | drop)) | set_dirty) & ~wipe;
     // An UPGRADE loses to an invalidate from another port in its cycle
-    excl_d  = ((excl_q & ~(fresh | downgrade)) | (set_excl & ~(fresh & ~set_valid))) & ~wipe;
+    excl_d  = ((excl_q & ~(fresh | downgrade | drop)) | (set_excl & ~(fresh & ~set_valid))) & ~wipe;
     for (int thread = 0; thread < Threads; thread++) begin
       if (flash_i.rollback[thread] || flash_i.commit[thread]) begin
         rd_d[thread] = '0;
@@ -458,8 +446,7 @@ module stv_txs
   // Lookup reads
   // ===========================================================================
 
-  // The reads replay every injected flip but that of the valid bit, which
-  // only the parity check sees
+  // The reads replay every injected flip
   line_state_t inject_mask;
   logic        inject_odd;
 
@@ -471,7 +458,7 @@ module stv_txs
     inject_mask.error = inject_flip[PosError];
     inject_mask.excl  = inject_flip[PosExcl];
     inject_mask.dirty = inject_flip[PosDirty];
-    inject_mask.valid = 1'b0;
+    inject_mask.valid = inject_flip[PosValid];
   end
 
   assign inject_odd = ^inject_flip;
@@ -658,7 +645,8 @@ module stv_txs
 
   // The lowest valid line with the error mark. It is found on the next-state
   // planes and registered, so the request names the marked line of the flops.
-  // The valid bit is taken as written, ahead of any injected flip.
+  // An injected flip of the valid bit lands after the search and is judged by
+  // the vote in the next cycle.
   plane_t     marked;
   logic       flush_found;
   set_index_t flush_set;
@@ -877,6 +865,11 @@ module stv_txs
     )) != '0);
   end
 
+  // A dirty line is exclusive, which the vote on a failing word relies on
+  a_dirty_exclusive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (valid_q & dirty_q & ~excl_q & checked) == '0);
+
   // At most one thread holds W on a line, and no bits on an invalid line
   a_one_writer :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (wr_q[0] & wr_q[1] & checked) == '0);
@@ -928,17 +921,10 @@ module stv_txs
     end
   end
 
-  // The words show the valid bit as written, so the check of the stored
-  // word puts a valid flip back in
   always_comb begin
     for (int port = 0; port < LookupPorts; port++) begin
-      direct_error[port] = 1'b0;
-      for (int way = 0; way < Cfg.Ways; way++) begin
-        direct_state[port][way] = words[lookup_set_q[port]][way];
-        direct_error[port] = direct_error[port] ||
-            ^{direct_state[port][way], parity_q[lookup_set_q[port]][way],
-              valid_unflip[lookup_set_q[port]][way]};
-      end
+      direct_state[port] = words[lookup_set_q[port]];
+      direct_error[port] = bad[lookup_set_q[port]] != '0;
     end
   end
 

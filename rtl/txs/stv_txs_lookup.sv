@@ -91,12 +91,19 @@ module stv_txs_lookup
     logic               keep;
   } line_edit_t;
 
+  // A failing word is taken as valid when two of its valid, dirty and
+  // exclusive bits are set, as in stv_txs
+  function automatic logic vote(logic valid, logic dirty, logic excl);
+    return (valid && dirty) || (valid && excl) || (dirty && excl);
+  endfunction
+
   function automatic line_state_t replay(line_state_t old, logic old_bad, line_edit_t edit,
-                                         flash_t flash, line_state_t flip);
+                                         flash_t flash, line_state_t flip, logic flip_odd);
     line_state_t               word;
     logic        [Threads-1:0] line_written;
     logic                      line_invalidate;
     logic                      line_wipe;
+    logic                      line_drop;
 
     line_written = (old.wr & {Threads{~edit.fresh}}) | edit.wr;
     word.error = (old.error | old_bad) & ~(edit.fresh | edit.kill);
@@ -108,10 +115,12 @@ module stv_txs_lookup
       end
     end
 
+    // The valid bit of the old word is already the vote of a failing word
     line_wipe  = line_invalidate | edit.kill;
+    line_drop  = old_bad & ~old.valid;
     word.valid = ((old.valid & ~edit.fresh) | edit.valid) & ~line_wipe;
-    word.dirty = ((old.dirty & ~(edit.fresh | edit.clean)) | edit.dirty) & ~line_wipe;
-    word.excl  = ((old.excl & ~(edit.fresh | edit.downgrade)) | edit.excl) & ~line_wipe;
+    word.dirty = ((old.dirty & ~(edit.fresh | edit.clean | line_drop)) | edit.dirty) & ~line_wipe;
+    word.excl  = ((old.excl & ~(edit.fresh | edit.downgrade | line_drop)) | edit.excl) & ~line_wipe;
     for (int thread = 0; thread < Threads; thread++) begin
       if (flash.rollback[thread] || flash.commit[thread]) begin
         word.rd[thread] = 1'b0;
@@ -124,6 +133,9 @@ module stv_txs_lookup
 
     if (edit.inject) begin
       word = word ^ flip;
+      if (flip_odd) begin
+        word.valid = vote(word.valid, word.dirty, word.excl);
+      end
     end
     return word;
   endfunction
@@ -225,7 +237,7 @@ module stv_txs_lookup
     // check only when an odd flip was injected into it at the last edge
     for (genvar way = 0; way < Cfg.Ways; way++) begin : gen_replay
       assign state_o[port][way] = replay(
-          word_q[way], bad_q[way], edit_q[way], read_flash_q, read_flip_q
+          word_q[way], bad_q[way], edit_q[way], read_flash_q, read_flip_q, read_flip_odd_q
       );
       assign way_bad[way] = edit_q[way].inject && read_flip_odd_q;
     end
