@@ -305,7 +305,8 @@ module stv_txs
   // taken as valid when two of the three are set, which keeps a modified line
   // valid and an invalid line invalid under any single upset, the valid bit's
   // own included. A clean line taken as invalid is dropped, which memory
-  // covers.
+  // covers. The readers also see a failing word with its error mark, so that
+  // a dirty bit it may have lost is never acted on.
   plane_t valid_word;
   plane_t valid_vote;
   plane_t drop;
@@ -434,7 +435,7 @@ module stv_txs
       assign words[set][way].valid = valid_word[set][way];
       assign words[set][way].dirty = dirty_q[set][way];
       assign words[set][way].excl  = excl_q[set][way];
-      assign words[set][way].error = error_q[set][way];
+      assign words[set][way].error = error_q[set][way] || bad[set][way];
       for (genvar thread = 0; thread < Threads; thread++) begin : gen_thread
         assign words[set][way].rd[thread] = rd_q[thread][set][way];
         assign words[set][way].wr[thread] = wr_q[thread][set][way];

@@ -92,7 +92,7 @@ module stv_txs_lookup
   } line_edit_t;
 
   // A failing word is taken as valid when two of its valid, dirty and
-  // exclusive bits are set, as in stv_txs
+  // exclusive bits are set, and shows its error mark, as in stv_txs
   function automatic logic vote(logic valid, logic dirty, logic excl);
     return (valid && dirty) || (valid && excl) || (dirty && excl);
   endfunction
@@ -135,6 +135,7 @@ module stv_txs_lookup
       word = word ^ flip;
       if (flip_odd) begin
         word.valid = vote(word.valid, word.dirty, word.excl);
+        word.error = 1'b1;
       end
     end
     return word;

@@ -106,8 +106,14 @@ class Monitor {
     }
 
     // Grants
-    if (in.rdat_valid && read_line_.count(in.rdat.id) && ++beats_[in.rdat.id] == 2) grant(in.rdat.id, c);
-    if (in.rsp_valid && in.rsp.op == RSP_GRANT_E && read_line_.count(in.rsp.id)) grant(in.rsp.id, c);
+    if (in.rdat_valid && read_line_.count(in.rdat.id)) {
+      if (in.rdat.beat == 0) sharing.emplace(read_line_[in.rdat.id], std::make_pair(c, !in.rdat.exclusive));
+      if (++beats_[in.rdat.id] == 2) grant(in.rdat.id, c);
+    }
+    if (in.rsp_valid && in.rsp.op == RSP_GRANT_E && read_line_.count(in.rsp.id)) {
+      sharing.emplace(read_line_[in.rsp.id], std::make_pair(c, false));
+      grant(in.rsp.id, c);
+    }
     if (in.rsp_valid && in.rsp.op == RSP_RETRY && read_line_.count(in.rsp.id)) read_line_.erase(in.rsp.id);
 
     // Snoops and their data
@@ -118,6 +124,8 @@ class Monitor {
     if (out.srsp_valid) {
       ++srsp[out.srsp.op & 3];
       if (snoop_inv_[out.srsp.id] && out.srsp.op != SRSP_RETRY) invalidated.emplace(snoop_line_[out.srsp.id], c);
+      if (!snoop_inv_[out.srsp.id] && out.srsp.op != SRSP_RETRY)
+        sharing.emplace(snoop_line_[out.srsp.id], std::make_pair(c, true));
       if (out.srsp.op == SRSP_ACK_DATA) snoop_poison_[out.srsp.id] = 0;
     }
     if (out.wdat_valid && out.wdat.snoop && snoop_poison_.count(out.wdat.id)) {
@@ -128,6 +136,21 @@ class Monitor {
         snoop_poison_.erase(out.wdat.id);
       }
     }
+  }
+
+  // Whether the L1 last held the line shared before cycle c, from the fills
+  // and the SNP_SHARED answers
+  bool shared_before(uint64_t line, uint64_t c) const {
+    uint64_t latest = 0;
+    bool shared = false;
+    auto range = sharing.equal_range(line);
+    for (auto it = range.first; it != range.second; ++it) {
+      if (it->second.first < c && it->second.first >= latest) {
+        latest = it->second.first;
+        shared = it->second.second;
+      }
+    }
+    return shared;
   }
 
   // Fills granted and not yet acknowledged, as a text for the report
@@ -150,6 +173,7 @@ class Monitor {
   uint64_t srsp[4] = {0, 0, 0, 0};
   std::multimap<uint64_t, uint64_t> grants_by_line;  // line -> cycle
   std::multimap<uint64_t, uint64_t> invalidated;     // line -> SRSP cycle of an SNP_INV
+  std::multimap<uint64_t, std::pair<uint64_t, bool>> sharing;  // line -> (cycle, held shared from then)
   std::vector<uint64_t> inject_writes;  // cycle of each flipped write, three before irq_o rises for INJ_DONE
   int held_copy_faults = 0;
   std::string first_held_copy;
@@ -542,10 +566,11 @@ STV_TEST(stress_held_sets) {
 // poisoned, or answer a snoop with every word poisoned, and no WB_KEEP_EXCL of
 // it may follow that WB_FULL before the line is filled again. A line whose
 // flipped write was the invalidation of an SNP_INV is only counted, because
-// the L1 then holds nothing of it to write back. That write is taken to be
-// three cycles before irq_o rises for INJ_DONE, and the snoop answers within
-// two cycles of it. Poisoned words in memory at the end must belong to lines
-// found in error.
+// the L1 then holds nothing of it to write back, and so is a line held
+// shared at the flipped write, which is taken as invalid and dropped
+// (section 9.2). That write is taken to be three cycles before irq_o rises
+// for INJ_DONE, and the snoop answers within two cycles of it. Poisoned words
+// in memory at the end must belong to lines found in error.
 STV_TEST(stress_marked_copies) {
   const char* name = "stress_marked_copies";
   bring_up(env);
@@ -656,9 +681,9 @@ STV_TEST(stress_marked_copies) {
   int copies_after = 0;
   int copied_then_full = 0;
   int on_invalidated = 0;
+  int on_shared = 0;
   std::set<uint64_t> explained;
   for (const Mark& m : marks) {
-    explained.insert(m.line);
 
     // An upset carried by an SNP_INV's own state write lands on a line the
     // L1 no longer holds, so nothing is left to write back
@@ -669,8 +694,22 @@ STV_TEST(stress_marked_copies) {
         gone |= w >= m.start && w <= m.cycle && it->second >= w && it->second <= w + 2;
     if (gone) {
       ++on_invalidated;
+      explained.insert(m.line);
       continue;
     }
+
+    // A parity flip of a shared line's word leaves only its valid bit of the
+    // three, so the line is taken as invalid and dropped, which memory covers.
+    // The flipped write can be the downgrade of an SNP_SHARED, whose answer
+    // comes up to two cycles later.
+    bool dropped = false;
+    for (uint64_t w : monitor.inject_writes)
+      dropped |= w >= m.start && w <= m.cycle && monitor.shared_before(m.line, w + 3);
+    if (dropped) {
+      ++on_shared;
+      continue;
+    }
+    explained.insert(m.line);
 
     const Monitor::Writeback* full = nullptr;
     for (const auto& w : monitor.writebacks)
@@ -701,8 +740,9 @@ STV_TEST(stress_marked_copies) {
   int unexplained = 0;
   for (uint64_t line : poisoned) unexplained += !explained.count(line);
   printf("%s: %d logged lines with a WB_KEEP_EXCL in the 2,000 cycles before their poisoned WB_FULL, %d after it, %d "
-         "logged lines whose upset came with a snoop's invalidation, %d poisoned lines not logged\n",
-         name, copied_then_full, copies_after, on_invalidated, unexplained);
+         "logged lines whose upset came with a snoop's invalidation, %d shared lines dropped, %d poisoned lines not "
+         "logged\n",
+         name, copied_then_full, copies_after, on_invalidated, on_shared, unexplained);
   EXPECT(env, uint32_t(unexplained) <= events - uint32_t(marks.size()),
          "%s: %d lines end with poisoned words in memory, but only %u STATE_PARITY events were not logged with a line",
          name, unexplained, events - uint32_t(marks.size()));
