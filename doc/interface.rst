@@ -1352,7 +1352,10 @@ it.
        and the install asks again. It then finds the entry rewritten from a
        passing copy, or the line invalidated when no copy passes. A victim
        answer never carries a tag error.
-     - ``tag_snoop_copy_victim``, ``tag_upset_stolen_lookup``
+     - ``tag_snoop_copy_victim``, ``tag_upset_stolen_lookup``,
+       ``tag_victim_pass_dirty``, ``tag_victim_pass_clean``,
+       ``tag_victim_pass_read_set``, ``tag_victim_pass_held_ways``,
+       ``tag_victim_pass_burst``
    * - A line lost to a tag error in every copy and an install of its way
      - The line is invalidated, and its readers and writer aborted, in the
        cycle after the repair check that found it. An install of the way in
