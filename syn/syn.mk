@@ -68,6 +68,10 @@ PNR_UTILIZATION_data_scrub := 25
 PNR_UTILIZATION_req_load_pipe0 := 30
 PNR_UTILIZATION_req_load_pipe1 := 30
 
+# stv_mshr_install has 4,393 pins against 2,788 pin positions at the default
+# utilization, and about 4,550 at 15%
+PNR_UTILIZATION_mshr_install := 15
+
 # Flow call of one unit: work folder, then unit name
 pnr_flow = $(SYN_FLOW) WORK_HOME=$(abspath $(1)) \
              DESIGN_NAME=$(or $(PNR_DESIGN_$(2)),stv_$(2)) \
