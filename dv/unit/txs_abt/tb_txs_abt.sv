@@ -246,6 +246,7 @@ module tb_txs_abt;
   } model_thread_t;
 
   model_line_t                                lines               [  Lines];
+  bit                                         snoop_entry_bad     [  Lines];
   model_thread_t                              threads             [Threads];
 
   longint                                     cycle;
@@ -292,6 +293,8 @@ module tb_txs_abt;
   int                                         tag_events;
   int                                         txs_events;
   int                                         sig_inserts;
+  int                                         random_stores;
+  int                                         random_upgrades;
   int                                         wakes;
   int                                         acquired;
   logic                                       check_lookups;
@@ -649,9 +652,14 @@ module tb_txs_abt;
       end
     end
 
-    // A word that failed parity is marked at the end of the cycle after its write
+    // A word that failed parity is marked at the end of the cycle after its
+    // write, and loses dirty and exclusive when taken as invalid
     if (seal_line >= 0 && cycle == seal_at) begin
       lines[seal_line].error = 1;
+      if (!lines[seal_line].valid) begin
+        lines[seal_line].dirty = 0;
+        lines[seal_line].excl  = 0;
+      end
       seal_line = -1;
     end
 
@@ -825,7 +833,8 @@ module tb_txs_abt;
     end
   endtask
 
-  // The victim comes from the best class that has an unblocked way
+  // The victim comes from the best class that has an unblocked way. A forced
+  // request is answered for its own way when that way is not blocked.
   function automatic int victim_class(model_line_t line);
     if (!line.valid) return 0;
     if (line.rd == 0 && line.wr == 0) return 1;
@@ -850,6 +859,10 @@ module tb_txs_abt;
           int'(choice_store.way) == way) begin
         blocked[way] = 1;
       end
+      if (choice_victim.held[way]) blocked[way] = 1;
+      // A valid line whose snoop copy entry fails parity is passed over
+      if (lines[set*Ways+way].valid && snoop_entry_bad[set*Ways+way]) blocked[way] = 1;
+      if (choice_victim.forced && way != int'(choice_victim.way)) continue;
       if (!blocked[way] && victim_class(lines[set*Ways+way]) < best) begin
         best = victim_class(lines[set*Ways+way]);
       end
@@ -861,7 +874,10 @@ module tb_txs_abt;
       fail($sformatf("no victim in set %0d", set));
     end else begin
       int way = int'(victim_rsp.way);
-      if (blocked[way]) fail($sformatf("victim way %0d has a pending store", way));
+      if (blocked[way]) fail($sformatf("victim way %0d is blocked", way));
+      if (choice_victim.forced && way != int'(choice_victim.way)) begin
+        fail($sformatf("forced victim way %0d, expected %0d", way, choice_victim.way));
+      end
       if (victim_class(lines[set*Ways+way]) != best) begin
         fail($sformatf(
              "victim way %0d of class %0d, best class %0d",

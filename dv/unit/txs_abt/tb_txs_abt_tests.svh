@@ -25,6 +25,11 @@ task automatic expect_last(int t, abort_cause_e cause);
   expect_eq($sformatf("last cause[%0d]", t), threads[t].cause, cause);
 endtask
 
+// Valid bit of a word that fails parity
+function automatic bit valid_vote(bit valid, bit dirty, bit excl);
+  return (valid && dirty) || (valid && excl) || (dirty && excl);
+endfunction
+
 task automatic invalidate_line(int port, int index);
   set_bits(port, UPD_INVALIDATE, index, 2'b00, 2'b00);
   update[port].addr = lines[index].addr;
@@ -492,6 +497,7 @@ task automatic test_state_parity();
   lookup_req[LookupSnp].addr = lines[index].addr;
   step();
   lines[index].excl = !lines[index].excl;
+  lines[index].valid = valid_vote(lines[index].valid, lines[index].dirty, lines[index].excl);
   seal_line = index;
   seal_at = cycle;
   for (int wait_cycle = 0; wait_cycle < 4; wait_cycle++) begin
@@ -781,6 +787,7 @@ task automatic random_cycle(int cycles);
   for (int count = 0; count < cycles; count++) begin
     int t = $urandom_range(0, 1);
     int used[int];
+    bit upgraded;
 
     // TX operations, weighted towards TXBEGIN and TXEND
     if (!threads[t].pending && $urandom_range(0, 3) == 0) begin
@@ -803,11 +810,13 @@ task automatic random_cycle(int cycles);
     end
 
     // Line updates that keep the port and ownership rules
+    upgraded = 0;
     for (int port = 0; port < UpdatePorts; port++) begin
       int index = $urandom_range(0, Lines - 1);
       int owner = $urandom_range(0, 1);
       bit tracked;
       if (used.exists(index) || $urandom_range(0, 2) != 0) continue;
+      if (port == UpdateMshr && upgraded) continue;
       tracked = threads[owner].depth != 0 && !threads[owner].doomed && !threads[owner].suspended;
       case (port)
         UpdateLd0, UpdateLd1: begin
@@ -816,13 +825,24 @@ task automatic random_cycle(int cycles);
             used[index] = 1;
           end
         end
+        // A store hits only an exclusive line. A shared line it finds is
+        // upgraded through the MSHR port, and the store tries one more line.
         UpdateSt: begin
-          if (lines[index].valid && lines[index].wr[!owner] == 0 &&
+          if (lines[index].valid && !lines[index].excl) begin
+            set_bits(UpdateMshr, UPD_UPGRADE, index, 2'b00, 2'b00);
+            used[index] = 1;
+            upgraded = 1;
+            random_upgrades++;
+            index = $urandom_range(0, Lines - 1);
+            if (used.exists(index)) continue;
+          end
+          if (lines[index].valid && lines[index].excl && lines[index].wr[!owner] == 0 &&
                 lines[index].rd[!owner] == 0 && !(threads[owner].pending &&
                 threads[owner].op.op == OP_TXEND)) begin
             set_bits(port, UPD_SET_WRITE, index, 2'b00,
                      tracked ? (owner == 0 ? 2'b01 : 2'b10) : 2'b00);
             used[index] = 1;
+            random_stores++;
           end
         end
         UpdateSnp: begin
@@ -864,6 +884,9 @@ task automatic test_random(int cycles);
   phase = "random";
   fill_cache();
   random_cycle(cycles);
+  $display("txs_abt: %0d stores and %0d store upgrades in the random test", random_stores,
+           random_upgrades);
+  $display("txs_abt: %0d signature inserts in the random test", sig_inserts);
   store_empty = '1;
   close_thread(0);
   close_thread(1);
@@ -1061,11 +1084,270 @@ task automatic test_valid_flip();
 endtask
 
 // ===========================================================================
+// Victim choice beside a failing snoop copy entry
+// ===========================================================================
+
+// Install a line whose snoop copy entry fails parity
+task automatic install_bad_entry(int set, int way, line_addr_t addr);
+  inject_valid = 1;
+  inject = '0;
+  inject.target = INJ_TAG;
+  inject.copies = 4'b1000;
+  inject.bits = 2'b01;
+  inject.pos0 = 7'd3;
+  install(set, way, addr);
+  step();
+  snoop_entry_bad[set*Ways+way] = 1;
+  step();
+  expect_eq("snoop entry inject done", inject_valid, 0);
+endtask
+
+// Ask for a victim and step to the cycle of its answer
+task automatic ask_victim(int set, bit forced = 0, int way = 0, logic [Ways-1:0] held = '0);
+  while (!victim_ready) step();
+  victim_valid = 1;
+  victim.set = set_t'(set);
+  victim.forced = forced;
+  victim.way = way_t'(way);
+  victim.held[Ways-1:0] = held;
+  step();
+  step();
+endtask
+
+task automatic expect_victim(string name, int way);
+  checks++;
+  if (way < 0 && victim_rsp_valid) begin
+    fail($sformatf("%s answered way %0d, expected no answer", name, victim_rsp.way));
+  end else if (way >= 0 && !victim_rsp_valid) begin
+    fail($sformatf("%s not answered, expected way %0d", name, way));
+  end else if (way >= 0 && int'(victim_rsp.way) != way) begin
+    fail($sformatf("%s answered way %0d, expected %0d", name, victim_rsp.way, way));
+  end
+endtask
+
+// The read of a failing entry starts its repair, after which the way can be
+// chosen again
+task automatic wait_entry_repair(string name, int index, int events);
+  idle(8);
+  snoop_entry_bad[index] = 0;
+  expect_eq({name, " repair events"}, tag_events, events);
+  expect_eq({name, " no kill"}, kills, 0);
+endtask
+
+task automatic test_victim_bad_entry();
+  int set = 11;
+  int bad_way = 1;
+  int index = set * Ways + bad_way;
+  logic [Ways-1:0] others = ~(Ways'(1) << bad_way);
+  phase = "victim bad entry";
+  fill_cache();
+  check_lookups = 1;
+  begin_tx(0);
+
+  // Every other way of the set read by thread 0, so the untracked line is
+  // the best choice whenever its entry passes
+  for (int way = 0; way < Ways; way++) begin
+    if (way == bad_way) continue;
+    set_bits(UpdateLd0, UPD_SET_READ, set * Ways + way, 2'b01, 2'b00);
+    step();
+  end
+
+  // A plain request takes another way
+  install_bad_entry(set, bad_way, addr_for(set, 5001));
+  ask_victim(set);
+  checks++;
+  if (!victim_rsp_valid) fail("plain request beside a bad entry not answered");
+  else if (int'(victim_rsp.way) == bad_way) fail("plain request answered the bad entry");
+  wait_entry_repair("plain", index, 1);
+  ask_victim(set);
+  expect_victim("plain request after the repair", bad_way);
+
+  // A forced request for another way is answered, one for the bad way is not
+  install_bad_entry(set, bad_way, addr_for(set, 5002));
+  ask_victim(set, 1, 3);
+  expect_victim("forced request beside a bad entry", 3);
+  wait_entry_repair("forced beside", index, 2);
+  install_bad_entry(set, bad_way, addr_for(set, 5003));
+  ask_victim(set, 1, bad_way);
+  expect_victim("forced request for a bad entry", -1);
+  wait_entry_repair("forced", index, 3);
+  ask_victim(set, 1, bad_way);
+  expect_victim("forced request after the repair", bad_way);
+
+  // With every other way held nothing is left
+  install_bad_entry(set, bad_way, addr_for(set, 5004));
+  ask_victim(set, 0, 0, others);
+  expect_victim("held request beside a bad entry", -1);
+  wait_entry_repair("held", index, 4);
+  ask_victim(set, 0, 0, others);
+  expect_victim("held request after the repair", bad_way);
+
+  close_thread(0);
+  check_lookups = 0;
+endtask
+
+// ===========================================================================
+// State flop upsets between writes
+// ===========================================================================
+
+typedef logic [Sets-1:0][Ways-1:0] line_plane_t;
+
+// Invert one flop of a line's state word, numbered as by the STATE injection
+// target. The flop keeps the value until the next edge writes the word.
+task automatic upset_flop(int index, int position);
+  line_plane_t hit = '0;
+  hit[index/Ways][index%Ways] = 1'b1;
+  case (position)
+    0: u_txs.wr_q[0] = u_txs.wr_q[0] ^ hit;
+    1: u_txs.wr_q[1] = u_txs.wr_q[1] ^ hit;
+    2: u_txs.rd_q[0] = u_txs.rd_q[0] ^ hit;
+    3: u_txs.rd_q[1] = u_txs.rd_q[1] ^ hit;
+    4: u_txs.error_q = u_txs.error_q ^ hit;
+    5: u_txs.excl_q = u_txs.excl_q ^ hit;
+    6: u_txs.dirty_q = u_txs.dirty_q ^ hit;
+    7: u_txs.valid_q = u_txs.valid_q ^ hit;
+    default: u_txs.parity_q = u_txs.parity_q ^ hit;
+  endcase
+endtask
+
+// The word as every read takes it from the cycle of the upset, sealed at its
+// end
+task automatic upset_model(int index, int position);
+  model_line_t line = lines[index];
+  bit valid = line.valid;
+  case (position)
+    0: line.wr[0] = !line.wr[0];
+    1: line.wr[1] = !line.wr[1];
+    2: line.rd[0] = !line.rd[0];
+    3: line.rd[1] = !line.rd[1];
+    4: line.error = !line.error;
+    5: line.excl = !line.excl;
+    6: line.dirty = !line.dirty;
+    7: valid = !valid;
+    default: ;
+  endcase
+  line.valid = valid_vote(valid, line.dirty, line.excl);
+  lines[index] = line;
+  seal_line = index;
+  seal_at = cycle;
+endtask
+
+// The registered reads taken in the cycle before an upset cannot see it, so
+// the lookup ports and the scrub read are kept off the line in that cycle
+task automatic park_reads(int index);
+  line_addr_t other = lines[(index+Ways)%Lines].addr;
+  do begin
+    for (int port = 0; port < LookupPorts; port++) begin
+      lookup_valid[port] = 1;
+      lookup_req[port].addr = other;
+    end
+    step();
+  end while ((cycle - 1) % Lines == index);
+endtask
+
+// Upset one bit of a line, by a flop inversion between writes or through the
+// injection port on a write, with both threads in a transaction
+task automatic upset_case(string name, int index, int position, bit by_port, bit kept,
+                          bit tag_known);
+  line_addr_t addr = lines[index].addr;
+  int events = txs_events;
+  begin_tx(0);
+  begin_tx(1);
+  if (by_port) begin
+    inject_valid = 1;
+    inject = '0;
+    inject.target = INJ_STATE;
+    inject.bits = 2'b01;
+    inject.pos0 = 7'(position);
+    set_bits(UpdateLd0, UPD_SET_READ, index, 2'b00, 2'b00);
+    update[UpdateLd0].addr = addr;
+    step();
+  end else begin
+    park_reads(index);
+    upset_flop(index, position);
+  end
+  upset_model(index, position);
+
+  // Both threads are asked to abort in the cycle in which the flops hold the
+  // failing word, so that a commit flash of that cycle becomes a rollback
+  expect_parity = '1;
+  probe_line(index, addr, 1);
+  expect_parity = '1;
+  expect_eq({name, " hit after the upset"}, lookup_rsp[LookupLd0].hit, kept);
+  if (kept) expect_eq({name, " error mark seen"}, lookup_rsp[LookupLd0].state.error, 1);
+  probe_line(index, addr, 4);
+  idle(6);
+
+  expect_last(0, CAUSE_TXS_PARITY);
+  expect_last(1, CAUSE_TXS_PARITY);
+  lookup_valid[LookupLd1] = 1;
+  lookup_req[LookupLd1].addr = addr;
+  step();
+  expect_eq({name, " hit after the seal"}, lookup_rsp[LookupLd1].hit, kept);
+  expect_eq({name, " flush"}, flush_valid, kept);
+  if (kept) begin
+    expect_eq({name, " flush set"}, flush_set, index / Ways);
+    expect_eq({name, " flush way"}, flush_way, index % Ways);
+  end
+  expect_eq({name, " parity event"}, txs_events, events + 1);
+  expect_eq({name, " event set"}, last_txs_err.set, index / Ways);
+  expect_eq({name, " event way"}, last_txs_err.way, index % Ways);
+  if (tag_known) begin
+    expect_eq({name, " event address known"}, last_txs_err.addr_valid, 1);
+    expect_eq({name, " event address"}, last_txs_err.addr, {addr, 6'd0});
+  end
+  close_thread(0);
+  close_thread(1);
+
+  // The flush ends with the invalidation of the line
+  if (kept) begin
+    invalidate_line(UpdateMshr, index);
+    step();
+    step();
+    expect_eq({name, " flush done"}, flush_valid, 0);
+  end
+  sweep();
+endtask
+
+task automatic test_valid_upset();
+  phase = "valid upset";
+  fill_cache();
+  check_lookups = 1;
+
+  // A modified line stays valid when its valid or dirty bit is upset
+  set_bits(UpdateSt, UPD_SET_WRITE, 9, 2'b00, 2'b00);
+  set_bits(UpdateMshr, UPD_SET_WRITE, 13, 2'b00, 2'b00);
+  step();
+  upset_case("modified valid", 9, 7, 0, 1, 1);
+  upset_case("modified dirty", 13, 6, 0, 1, 1);
+
+  // An exclusive clean line is dropped
+  upset_case("exclusive valid", 22, 7, 0, 0, 1);
+
+  // An invalid line stays invalid
+  invalidate_line(UpdateSnp, 26);
+  step();
+  upset_case("invalid valid", 26, 7, 0, 0, 0);
+
+  // A shared clean line is dropped when an R bit is upset
+  set_bits(UpdateSnp, UPD_DOWNGRADE, 35, 2'b00, 2'b00);
+  step();
+  upset_case("shared read", 35, 2, 0, 0, 1);
+
+  // The injection port gives the same outcome on a modified line
+  set_bits(UpdateSt, UPD_SET_WRITE, 45, 2'b00, 2'b00);
+  step();
+  upset_case("injected modified valid", 45, 7, 1, 1, 1);
+  check_lookups = 0;
+endtask
+
+// ===========================================================================
 // Sequence
 // ===========================================================================
 
 task automatic reset_model();
   foreach (lines[index]) lines[index] = '{default: 0};
+  foreach (snoop_entry_bad[index]) snoop_entry_bad[index] = 0;
   foreach (threads[t]) threads[t] = '{default: 0};
   prev_abort_valid = '0;
   prev_txs_valid = '0;
@@ -1155,12 +1437,15 @@ initial begin
   reset_dut();
   test_tag_repair();
   reset_dut();
+  test_victim_bad_entry();
+  reset_dut();
   test_random(cycles);
+  reset_dut();
+  test_valid_upset();
 
   $display("txs_abt: seed %0d, %0d cycles, %0d checks", seed, cycle, checks);
   $display("txs_abt: %0d commits, %0d escalations, %0d windows opened", count_commits,
            count_escalated, count_held);
-  $display("txs_abt: %0d signature inserts in the random test", sig_inserts);
   for (int cause = 1; cause < 10; cause++) begin
     $display("txs_abt: %0d aborts with %s", count_aborts[cause], abort_cause_e'(cause));
   end
