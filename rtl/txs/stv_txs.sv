@@ -309,11 +309,9 @@ module stv_txs
   // a dirty bit it may have lost is never acted on.
   plane_t valid_word;
   plane_t valid_vote;
-  plane_t drop;
 
   assign valid_vote = (valid_q & dirty_q) | (valid_q & excl_q) | (dirty_q & excl_q);
   assign valid_word = (valid_q & ~bad) | (valid_vote & bad);
-  assign drop       = bad & ~valid_vote;
 
   // ===========================================================================
   // Next state
@@ -333,6 +331,7 @@ module stv_txs
   plane_t               wipe;
   plane_t               parity_sum;
   plane_t               keep;
+  plane_t               drop;
   plane_t               valid_next;
 
   // Each line's requests, as an AND-OR over the ports that hit it
@@ -388,9 +387,13 @@ module stv_txs
       end
     end
 
+    // A store hit the line before its word failed, so a store write keeps
+    // the line valid, and it leaves poisoned with the error mark
+    drop    = bad & ~valid_vote & ~set_dirty;
+
     // A tag kill and the flashes override the other ports of their cycle
     wipe    = invalidate | kill_line;
-    valid_d = ((valid_word & ~fresh) | set_valid) & ~wipe;
+    valid_d = ((valid_word & ~fresh) | set_valid | set_dirty) & ~wipe;
     dirty_d = ((dirty_q & ~(fresh | clean | drop)) | set_dirty) & ~wipe;
     // An UPGRADE loses to an invalidate from another port in its cycle
     excl_d  = ((excl_q & ~(fresh | downgrade | drop)) | (set_excl & ~(fresh & ~set_valid))) & ~wipe;
@@ -866,6 +869,11 @@ module stv_txs
     )) != '0);
   end
 
+  // A store writes a valid line, or one whose word has failed since its hit
+  a_store_on_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (set_dirty & ~set_valid & ~valid_word & ~error_q & ~bad) == '0);
+
   // A dirty line is exclusive, which the vote on a failing word relies on
   a_dirty_exclusive :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -949,8 +957,10 @@ module stv_txs
   a_parity_port_copy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) parity_error_o == parity_abort);
 
+  // A word written failing is reported in the cycle in which the flops hold
+  // it, and an upset between writes one cycle later
   a_parity_reported_at_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) |bad |-> &abort_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) |bad_next |=> &abort_valid_o);
 
   // An insert names readers of the line it clears, and only threads whose
   // transaction outlives the edge that sends it

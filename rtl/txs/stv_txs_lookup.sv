@@ -117,8 +117,8 @@ module stv_txs_lookup
 
     // The valid bit of the old word is already the vote of a failing word
     line_wipe  = line_invalidate | edit.kill;
-    line_drop  = old_bad & ~old.valid;
-    word.valid = ((old.valid & ~edit.fresh) | edit.valid) & ~line_wipe;
+    line_drop  = old_bad & ~old.valid & ~edit.dirty;
+    word.valid = ((old.valid & ~edit.fresh) | edit.valid | edit.dirty) & ~line_wipe;
     word.dirty = ((old.dirty & ~(edit.fresh | edit.clean | line_drop)) | edit.dirty) & ~line_wipe;
     word.excl  = ((old.excl & ~(edit.fresh | edit.downgrade | line_drop)) | edit.excl) & ~line_wipe;
     for (int thread = 0; thread < Threads; thread++) begin

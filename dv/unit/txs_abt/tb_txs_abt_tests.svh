@@ -1268,9 +1268,11 @@ task automatic upset_case(string name, int index, int position, bit by_port, bit
   end
   upset_model(index, position);
 
-  // Both threads are asked to abort in the cycle in which the flops hold the
-  // failing word, so that a commit flash of that cycle becomes a rollback
-  expect_parity = '1;
+  // A word written failing aborts both threads in the cycle in which the
+  // flops hold it, so that a commit flash of that cycle becomes a rollback.
+  // An upset between writes is found by the check of the stored words, a
+  // cycle later.
+  expect_parity = by_port ? '1 : '0;
   probe_line(index, addr, 1);
   expect_parity = '1;
   expect_eq({name, " hit after the upset"}, lookup_rsp[LookupLd0].hit, kept);
