@@ -491,7 +491,10 @@ task automatic test_state_parity();
   lookup_valid[LookupSnp] = 1;
   lookup_req[LookupSnp].addr = lines[index].addr;
   step();
-  lines[index].excl = !lines[index].excl;
+  // The exclusive clean line keeps only its valid bit, so it is taken as
+  // invalid
+  lines[index].valid = 0;
+  lines[index].excl  = 0;
   seal_line = index;
   seal_at = cycle;
   for (int wait_cycle = 0; wait_cycle < 4; wait_cycle++) begin
@@ -816,8 +819,10 @@ task automatic random_cycle(int cycles);
             used[index] = 1;
           end
         end
+        // A store needs an exclusive line, which keeps every dirty line
+        // exclusive
         UpdateSt: begin
-          if (lines[index].valid && lines[index].wr[!owner] == 0 &&
+          if (lines[index].valid && lines[index].excl && lines[index].wr[!owner] == 0 &&
                 lines[index].rd[!owner] == 0 && !(threads[owner].pending &&
                 threads[owner].op.op == OP_TXEND)) begin
             set_bits(port, UPD_SET_WRITE, index, 2'b00,
