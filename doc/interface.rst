@@ -1801,8 +1801,10 @@ that store as the owner.
 A state word that fails parity is taken as a valid line when at least two of
 its valid, dirty and exclusive bits are set, and as an invalid line otherwise.
 Every read of the word (lookup, victim choice, scrub, flush) follows this
-rule, and the next write of the word keeps it, clearing the dirty and
-exclusive bits of a word taken as invalid. A dirty line is always exclusive,
+rule and shows the line with its error mark from the cycle in which the word
+fails. The next write of the word keeps the rule, clearing the dirty and
+exclusive bits of a word taken as invalid, and a SET_WRITE or UPGRADE leaves
+a line taken as invalid with both bits clear. A dirty line is always exclusive,
 and an invalidation clears all three bits, so one upset of any bit of a word,
 its valid bit included, leaves a modified line valid and an invalid line
 invalid, whether the upset came with a write or struck the word between

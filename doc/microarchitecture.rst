@@ -429,9 +429,13 @@ choice in the kill cycle applies the kill to its state words. A word that
 fails parity shows the vote of its valid, dirty and exclusive bits as its
 valid bit to every read, the flush and the next-state logic, and the next
 edge stores it so, with the dirty and exclusive bits cleared when the vote is
-invalid. The replay of a lookup takes the vote of the registered word and,
-after an odd injected flip, of the flipped word. A real upset and an injected
-flip are therefore treated alike. The error flush request is found
+invalid. The reads also show the error mark of a failing word in the cycle in
+which it fails, so a victim chosen then leaves poisoned. The dirty and
+exclusive bits are set only on a line that stays valid, which also makes an
+UPGRADE lose to an invalidate of its cycle. The replay of a lookup takes the
+vote of the registered word and, after an odd injected flip, of the flipped
+word. A real upset and an injected flip are therefore treated alike. The
+error flush request is found
 on the next-state planes and registered, so it names the lowest marked line of
 the flops in every cycle. The constrained-line count of section 5.6 of the
 interface specification adds the lines of each cycle one edge later, and the

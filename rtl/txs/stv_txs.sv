@@ -330,6 +330,7 @@ module stv_txs
   plane_t               invalidate;
   plane_t               kill_line;
   plane_t               wipe;
+  plane_t               live;
   plane_t               parity_sum;
   plane_t               keep;
   plane_t               valid_next;
@@ -387,12 +388,15 @@ module stv_txs
       end
     end
 
-    // A tag kill and the flashes override the other ports of their cycle
+    // A tag kill and the flashes override the other ports of their cycle.
+    // Dirty and exclusive are set only on a line that stays valid, so an
+    // UPGRADE loses to an invalidate from another port in its cycle, and a
+    // line taken as invalid keeps both clear whatever reaches it later.
     wipe    = invalidate | kill_line;
-    valid_d = ((valid_word & ~fresh) | set_valid) & ~wipe;
-    dirty_d = ((dirty_q & ~(fresh | clean | drop)) | set_dirty) & ~wipe;
-    // An UPGRADE loses to an invalidate from another port in its cycle
-    excl_d  = ((excl_q & ~(fresh | downgrade | drop)) | (set_excl & ~(fresh & ~set_valid))) & ~wipe;
+    live    = (valid_word & ~fresh) | set_valid;
+    valid_d = live & ~wipe;
+    dirty_d = ((dirty_q & ~(fresh | clean | drop)) | (set_dirty & live)) & ~wipe;
+    excl_d  = ((excl_q & ~(fresh | downgrade | drop)) | (set_excl & live)) & ~wipe;
     for (int thread = 0; thread < Threads; thread++) begin
       if (flash_i.rollback[thread] || flash_i.commit[thread]) begin
         rd_d[thread] = '0;
@@ -426,7 +430,9 @@ module stv_txs
   // Reads
   // ===========================================================================
 
-  // State word of every line, gathered from the planes
+  // State word of every line, gathered from the planes. A word that fails
+  // parity shows the mark it takes at the next edge, so that a victim chosen
+  // in that cycle leaves poisoned.
   line_state_t [Cfg.Sets-1:0][Cfg.Ways-1:0] words;
 
   for (genvar set = 0; set < Cfg.Sets; set++) begin : gen_word_set
@@ -434,7 +440,7 @@ module stv_txs
       assign words[set][way].valid = valid_word[set][way];
       assign words[set][way].dirty = dirty_q[set][way];
       assign words[set][way].excl  = excl_q[set][way];
-      assign words[set][way].error = error_q[set][way];
+      assign words[set][way].error = error_q[set][way] | bad[set][way];
       for (genvar thread = 0; thread < Threads; thread++) begin : gen_thread
         assign words[set][way].rd[thread] = rd_q[thread][set][way];
         assign words[set][way].wr[thread] = wr_q[thread][set][way];

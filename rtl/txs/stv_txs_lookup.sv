@@ -104,6 +104,7 @@ module stv_txs_lookup
     logic                      line_invalidate;
     logic                      line_wipe;
     logic                      line_drop;
+    logic                      line_live;
 
     line_written = (old.wr & {Threads{~edit.fresh}}) | edit.wr;
     word.error = (old.error | old_bad) & ~(edit.fresh | edit.kill);
@@ -118,9 +119,12 @@ module stv_txs_lookup
     // The valid bit of the old word is already the vote of a failing word
     line_wipe  = line_invalidate | edit.kill;
     line_drop  = old_bad & ~old.valid;
-    word.valid = ((old.valid & ~edit.fresh) | edit.valid) & ~line_wipe;
-    word.dirty = ((old.dirty & ~(edit.fresh | edit.clean | line_drop)) | edit.dirty) & ~line_wipe;
-    word.excl  = ((old.excl & ~(edit.fresh | edit.downgrade | line_drop)) | edit.excl) & ~line_wipe;
+    line_live  = (old.valid & ~edit.fresh) | edit.valid;
+    word.valid = line_live & ~line_wipe;
+    word.dirty = ((old.dirty & ~(edit.fresh | edit.clean | line_drop)) | (edit.dirty & line_live)) &
+        ~line_wipe;
+    word.excl = ((old.excl & ~(edit.fresh | edit.downgrade | line_drop)) | (edit.excl & line_live)) &
+        ~line_wipe;
     for (int thread = 0; thread < Threads; thread++) begin
       if (flash.rollback[thread] || flash.commit[thread]) begin
         word.rd[thread] = 1'b0;
@@ -135,6 +139,7 @@ module stv_txs_lookup
       word = word ^ flip;
       if (flip_odd) begin
         word.valid = vote(word.valid, word.dirty, word.excl);
+        word.error = 1'b1;
       end
     end
     return word;

@@ -348,8 +348,9 @@ module tb_txs_abt;
     model_line_t next = line;
     case (upd.kind)
       UPD_SET_READ: next.rd = line.rd | upd.rd;
+      // A line taken as invalid takes no dirty or exclusive bit
       UPD_SET_WRITE: begin
-        next.dirty = 1;
+        next.dirty = line.dirty || line.valid;
         next.wr = line.wr | upd.wr;
       end
       UPD_CLEAN: next.dirty = 0;
@@ -369,7 +370,7 @@ module tb_txs_abt;
         next.error = 0;
         next.addr = upd.addr;
       end
-      UPD_UPGRADE: next.excl = 1;
+      UPD_UPGRADE: next.excl = line.valid || line.excl;
       default: ;
     endcase
     return next;
@@ -638,6 +639,12 @@ module tb_txs_abt;
     if (store_wake) wakes++;
     if (tm_event.token_acquired) acquired++;
 
+    // A word that fails parity reads as marked from the cycle after its write
+    if (seal_line >= 0 && cycle == seal_at) begin
+      lines[seal_line].error = 1;
+      seal_line = -1;
+    end
+
     // Line state seen by the scrub read port, a cycle after its line
     begin
       int index = prev_scrub_line;
@@ -647,12 +654,6 @@ module tb_txs_abt;
           scrub_state.rd != lines[index].rd || scrub_state.wr != lines[index].wr) begin
         fail($sformatf("line %0d state %p, expected %p", index, scrub_state, lines[index]));
       end
-    end
-
-    // A word that failed parity is marked at the end of the cycle after its write
-    if (seal_line >= 0 && cycle == seal_at) begin
-      lines[seal_line].error = 1;
-      seal_line = -1;
     end
 
     // Lookups issued in the previous cycle

@@ -1066,6 +1066,136 @@ task automatic test_valid_flip();
 endtask
 
 // ===========================================================================
+// Readers of a failing word
+// ===========================================================================
+
+// Arm a flip of one state-word bit for the next single-line write
+task automatic arm_flip(int pos);
+  inject_valid = 1;
+  inject = '0;
+  inject.target = INJ_STATE;
+  inject.bits = 2'b01;
+  inject.pos0 = 7'(pos);
+endtask
+
+// The flip rides on a load's write of the line, and the word fails in the
+// next cycle, which the caller is then in
+task automatic flip_bit(int index, int pos);
+  arm_flip(pos);
+  set_bits(UpdateLd0, UPD_SET_READ, index, 2'b00, 2'b00);
+  update[UpdateLd0].addr = lines[index].addr;
+  step();
+  seal_line = index;
+  seal_at = cycle;
+  expect_parity = '1;
+endtask
+
+// The lookup answer of a line's way, for a lookup set in the last cycle
+function automatic line_state_t answered(int index);
+  return state_word[LookupLd0][index % Ways];
+endfunction
+
+task automatic test_failing_word();
+  int set = 11;
+  int modified = set * Ways;
+  int shared_line = 12 * Ways + 1;
+  int upgraded = 13 * Ways + 2;
+  int stored = 14 * Ways + 3;
+  line_addr_t addr;
+  phase = "failing word";
+  fill_cache();
+  check_lookups = 1;
+  begin_tx(1);
+
+  // Ways 1 to 3 read by thread 1 and way 0 modified, so that way 0 is the victim
+  for (int way = 1; way < Ways; way++) begin
+    set_bits(UpdateLd0, UPD_SET_READ, set * Ways + way, 2'b10, 2'b00);
+    step();
+  end
+  set_bits(UpdateSt, UPD_SET_WRITE, modified, 2'b00, 2'b00);
+  step();
+  idle(2);
+
+  // The dirty bit of the modified line flips in the cycle its set's victim
+  // request is taken, so the choice reads the failing word. The vote keeps
+  // the line valid, and the answer must carry the mark, because the line
+  // leaves only as the poisoned WB_FULL.
+  while (!victim_ready) step();
+  victim_valid = 1;
+  victim.set   = set_t'(set);
+  flip_bit(modified, 6);
+  lines[modified].dirty = 0;
+  step();
+  expect_parity = '1;
+  checks++;
+  if (!victim_rsp_valid || int'(victim_rsp.way) != 0) begin
+    fail($sformatf("no victim answer for way 0 of set %0d", set));
+  end else begin
+    expect_eq("failing victim valid", victim_rsp.state.valid, 1);
+    expect_eq("failing victim marked", victim_rsp.state.error, 1);
+  end
+  idle(5);
+  expect_last(1, CAUSE_TXS_PARITY);
+  close_thread(1);
+  invalidate_line(UpdateMshr, modified);
+  step();
+  sweep();
+
+  // An UPGRADE that meets an invalidation leaves the exclusive bit clear, in
+  // the lookup answer as in the flops
+  set_bits(UpdateSnp, UPD_DOWNGRADE, shared_line, 2'b00, 2'b00);
+  step();
+  addr = lines[shared_line].addr;
+  lookup_valid[LookupLd0] = 1;
+  lookup_req[LookupLd0].addr = addr;
+  invalidate_line(UpdateSnp, shared_line);
+  set_bits(UpdateMshr, UPD_UPGRADE, shared_line, 2'b00, 2'b00);
+  update[UpdateMshr].addr = addr;
+  step();
+  expect_eq("upgrade beside an invalidation, valid", answered(shared_line).valid, 0);
+  expect_eq("upgrade beside an invalidation, exclusive", answered(shared_line).excl, 0);
+  sweep();
+
+  // A shared line whose valid bit flips is taken as invalid, and an UPGRADE
+  // in the cycle of the failing word or after it gives it no exclusive bit
+  set_bits(UpdateSnp, UPD_DOWNGRADE, upgraded, 2'b00, 2'b00);
+  step();
+  addr = lines[upgraded].addr;
+  flip_bit(upgraded, 7);
+  lines[upgraded].valid = 0;
+  for (int round = 0; round < 2; round++) begin
+    set_bits(UpdateMshr, UPD_UPGRADE, upgraded, 2'b00, 2'b00);
+    update[UpdateMshr].addr = addr;
+    lookup_valid[LookupLd0] = 1;
+    lookup_req[LookupLd0].addr = addr;
+    step();
+    if (round == 0) expect_parity = '1;
+    expect_eq("upgrade of a line taken as invalid, valid", answered(upgraded).valid, 0);
+    expect_eq("upgrade of a line taken as invalid, exclusive", answered(upgraded).excl, 0);
+  end
+  idle(4);
+  sweep();
+
+  // An exclusive line whose exclusive bit flips is taken as invalid, and a
+  // store's write in the cycle of the failing word gives it no dirty bit
+  addr = lines[stored].addr;
+  flip_bit(stored, 5);
+  lines[stored].valid = 0;
+  lines[stored].excl  = 0;
+  set_bits(UpdateSt, UPD_SET_WRITE, stored, 2'b00, 2'b00);
+  update[UpdateSt].addr = addr;
+  lookup_valid[LookupLd0] = 1;
+  lookup_req[LookupLd0].addr = addr;
+  step();
+  expect_parity = '1;
+  expect_eq("store to a line taken as invalid, valid", answered(stored).valid, 0);
+  expect_eq("store to a line taken as invalid, dirty", answered(stored).dirty, 0);
+  idle(4);
+  sweep();
+  expect_eq("failing word events", txs_events, 3);
+endtask
+
+// ===========================================================================
 // Sequence
 // ===========================================================================
 
@@ -1151,6 +1281,8 @@ initial begin
   test_insert_after_flash();
   reset_dut();
   test_valid_flip();
+  reset_dut();
+  test_failing_word();
   reset_dut();
   test_lookup();
   reset_dut();
