@@ -1804,8 +1804,16 @@ that store as the owner.
 A state word that fails parity is taken as a valid line when at least two of
 its valid, dirty and exclusive bits are set, and as an invalid line otherwise.
 Every read of the word (lookup, victim choice, scrub, flush) follows this
-rule, and the next write of the word keeps it, clearing the dirty and
-exclusive bits of a word taken as invalid. A dirty line is always exclusive,
+rule and shows the line with its error mark from the cycle in which the word
+fails. The next write of the word keeps the rule, clearing the dirty and
+exclusive bits of a word taken as invalid. A store that hit the line before
+the upset and writes it in or after the cycle in which its word fails keeps
+the line valid, so the store's data leaves with the poisoned WB_FULL. An
+UPGRADE gives no exclusive bit to a line taken as invalid. An install whose
+victim answer was given before the word failed evicts the line as that answer
+showed it, because the line's data is not touched by the upset (a dirty line
+leaves as a WB_FULL with its data, a clean one is dropped), and the install
+then clears the mark. A dirty line is always exclusive,
 and an invalidation clears all three bits, so one upset of any bit of a word,
 its valid bit included, leaves a modified line valid and an invalid line
 invalid, whether the upset came with a write or struck the word between

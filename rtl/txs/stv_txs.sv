@@ -332,6 +332,7 @@ module stv_txs
   plane_t               parity_sum;
   plane_t               keep;
   plane_t               drop;
+  plane_t               live;
   plane_t               valid_next;
 
   // Each line's requests, as an AND-OR over the ports that hit it
@@ -388,15 +389,17 @@ module stv_txs
     end
 
     // A store hit the line before its word failed, so a store write keeps
-    // the line valid, and it leaves poisoned with the error mark
+    // the line valid, and it leaves poisoned with the error mark. An UPGRADE
+    // sets exclusive only on a line that stays valid, so it loses to an
+    // invalidate from another port in its cycle and to the vote.
     drop    = bad & ~valid_vote & ~set_dirty;
+    live    = (valid_word & ~fresh) | set_valid | set_dirty;
 
     // A tag kill and the flashes override the other ports of their cycle
     wipe    = invalidate | kill_line;
-    valid_d = ((valid_word & ~fresh) | set_valid | set_dirty) & ~wipe;
+    valid_d = live & ~wipe;
     dirty_d = ((dirty_q & ~(fresh | clean | drop)) | set_dirty) & ~wipe;
-    // An UPGRADE loses to an invalidate from another port in its cycle
-    excl_d  = ((excl_q & ~(fresh | downgrade | drop)) | (set_excl & ~(fresh & ~set_valid))) & ~wipe;
+    excl_d  = ((excl_q & ~(fresh | downgrade | drop)) | (set_excl & live)) & ~wipe;
     for (int thread = 0; thread < Threads; thread++) begin
       if (flash_i.rollback[thread] || flash_i.commit[thread]) begin
         rd_d[thread] = '0;

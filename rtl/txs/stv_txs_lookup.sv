@@ -104,6 +104,7 @@ module stv_txs_lookup
     logic                      line_invalidate;
     logic                      line_wipe;
     logic                      line_drop;
+    logic                      line_live;
 
     line_written = (old.wr & {Threads{~edit.fresh}}) | edit.wr;
     word.error = (old.error | old_bad) & ~(edit.fresh | edit.kill);
@@ -116,11 +117,13 @@ module stv_txs_lookup
     end
 
     // The valid bit of the old word is already the vote of a failing word
-    line_wipe  = line_invalidate | edit.kill;
-    line_drop  = old_bad & ~old.valid & ~edit.dirty;
-    word.valid = ((old.valid & ~edit.fresh) | edit.valid | edit.dirty) & ~line_wipe;
+    line_wipe = line_invalidate | edit.kill;
+    line_drop = old_bad & ~old.valid & ~edit.dirty;
+    line_live = (old.valid & ~edit.fresh) | edit.valid | edit.dirty;
+    word.valid = line_live & ~line_wipe;
     word.dirty = ((old.dirty & ~(edit.fresh | edit.clean | line_drop)) | edit.dirty) & ~line_wipe;
-    word.excl  = ((old.excl & ~(edit.fresh | edit.downgrade | line_drop)) | edit.excl) & ~line_wipe;
+    word.excl  = ((old.excl & ~(edit.fresh | edit.downgrade | line_drop)) | (edit.excl & line_live)) &
+        ~line_wipe;
     for (int thread = 0; thread < Threads; thread++) begin
       if (flash.rollback[thread] || flash.commit[thread]) begin
         word.rd[thread] = 1'b0;

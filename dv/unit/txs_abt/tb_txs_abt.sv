@@ -351,7 +351,11 @@ module tb_txs_abt;
     model_line_t next = line;
     case (upd.kind)
       UPD_SET_READ: next.rd = line.rd | upd.rd;
+      // A store hit its line, so its write keeps the line valid even when
+      // the word has since failed and been taken as invalid. An UPGRADE
+      // gives no exclusive bit to a line taken as invalid.
       UPD_SET_WRITE: begin
+        next.valid = 1;
         next.dirty = 1;
         next.wr = line.wr | upd.wr;
       end
@@ -372,7 +376,7 @@ module tb_txs_abt;
         next.error = 0;
         next.addr = upd.addr;
       end
-      UPD_UPGRADE: next.excl = 1;
+      UPD_UPGRADE: next.excl = line.valid || line.excl;
       default: ;
     endcase
     return next;
@@ -641,6 +645,9 @@ module tb_txs_abt;
     if (store_wake) wakes++;
     if (tm_event.token_acquired) acquired++;
 
+    // A word that fails parity reads as marked from the cycle after its write
+    if (seal_line >= 0 && cycle == seal_at) lines[seal_line].error = 1;
+
     // Line state seen by the scrub read port, a cycle after its line
     begin
       int index = prev_scrub_line;
@@ -652,10 +659,9 @@ module tb_txs_abt;
       end
     end
 
-    // A word that failed parity is marked at the end of the cycle after its
-    // write, and loses dirty and exclusive when taken as invalid
+    // The next edge keeps the mark, and clears dirty and exclusive of a word
+    // taken as invalid
     if (seal_line >= 0 && cycle == seal_at) begin
-      lines[seal_line].error = 1;
       if (!lines[seal_line].valid) begin
         lines[seal_line].dirty = 0;
         lines[seal_line].excl  = 0;
