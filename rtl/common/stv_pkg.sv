@@ -499,6 +499,7 @@ package stv_pkg;
     thread_t            thread;
     line_addr_t         addr;
     logic               excl;
+    logic               dirty;
     logic [Threads-1:0] rd;
     logic [Threads-1:0] wr;
   } line_update_t;

@@ -291,7 +291,10 @@ module stv_mshr_install_write
     end else if (fire_o[update_index_o]) begin
       update_valid_o = 1'b1;
       update_o.kind = UPD_INSTALL;
+      // A swap-back holds data that memory lacks, committed or not, so it is
+      // installed dirty and never shows a clean exclusive word to an upset
       update_o.excl = upd_rec.excl || upd_rec.kind == INSTALL_VB;
+      update_o.dirty = upd_rec.kind == INSTALL_VB;
       update_o.rd = upd_rec.kind == INSTALL_VB ? '0 : install_readers;
       update_o.wr    = (upd_rec.kind == INSTALL_VB && owner_write) ?
                        (Threads'(1) << upd_rec.owner) : '0;

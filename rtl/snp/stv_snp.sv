@@ -977,6 +977,7 @@ module stv_snp
   assign update_o.thread = '0;
   assign update_o.addr = answer_addr_q;
   assign update_o.excl = 1'b0;
+  assign update_o.dirty = 1'b0;
   assign update_o.rd = '0;
   assign update_o.wr = '0;
 

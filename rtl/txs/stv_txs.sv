@@ -227,9 +227,7 @@ module stv_txs
     assign port_clean[port] = kind[UPD_CLEAN] || kind[UPD_DOWNGRADE];
     assign port_downgrade[port] = kind[UPD_DOWNGRADE];
     assign port_valid[port] = kind[UPD_INSTALL];
-    // An install with W set is a victim-buffer swap, so the line comes back
-    // dirty
-    assign port_dirty[port] = kind[UPD_SET_WRITE] || (kind[UPD_INSTALL] && |update_i[port].wr);
+    assign port_dirty[port] = kind[UPD_SET_WRITE] || (kind[UPD_INSTALL] && update_i[port].dirty);
     assign port_excl[port] = kind[UPD_UPGRADE] || (kind[UPD_INSTALL] && update_i[port].excl);
     assign port_rd[port] = (kind[UPD_INSTALL] || kind[UPD_SET_READ]) ? update_i[port].rd : '0;
     assign port_wr[port] = (kind[UPD_INSTALL] || kind[UPD_SET_WRITE]) ? update_i[port].wr : '0;

@@ -1431,6 +1431,7 @@ module tb_mshr;
             fail($sformatf("line %h swapped back with the wrong data", upd.addr));
           end
           if (!upd.excl) fail("swap-back installed without exclusive");
+          if (!upd.dirty) fail("swap-back installed clean");
           if (upd.wr != 0 && upd.wr != (Threads'(1) << swap[upd.addr].owner)) begin
             fail("swap-back installed with W of another thread");
           end

@@ -370,7 +370,7 @@ module tb_txs_abt;
       UPD_INSTALL: begin
         next.valid = 1;
         next.excl = upd.excl;
-        next.dirty = upd.wr != 0;
+        next.dirty = upd.dirty;
         next.rd = upd.rd;
         next.wr = upd.wr;
         next.error = 0;
@@ -1040,6 +1040,7 @@ module tb_txs_abt;
     update[UpdateMshr].way = way_t'(way);
     update[UpdateMshr].addr = addr;
     update[UpdateMshr].excl = excl;
+    update[UpdateMshr].dirty = wr != 0;
     update[UpdateMshr].rd = rd;
     update[UpdateMshr].wr = wr;
   endtask
