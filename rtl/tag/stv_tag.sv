@@ -465,10 +465,13 @@ module stv_tag
       .way_o    (victim_way)
   );
 
-  logic        [WayBits-1:0] victim_pick;
-  logic                      victim_answer;
-  logic                      victim_rsp_valid_q;
-  victim_rsp_t               victim_rsp_q;
+  logic        [ WayBits-1:0] victim_pick;
+  logic                       victim_answer;
+  logic                       victim_rsp_valid_q;
+  logic        [ WayBits-1:0] victim_pick_q;
+  set_index_t                 victim_rsp_set_q;
+  line_state_t [Cfg.Ways-1:0] victim_states_q;
+  tag_t        [Cfg.Ways-1:0] victim_tags_q;
 
   // A forced request is answered for its own way, whatever its class, once no
   // store data waits for that way, no clean copy holds it and its entry passes
@@ -476,22 +479,33 @@ module stv_tag
   assign victim_answer = victim_accept_q && !victim_lost_q &&
       (victim_forced_q ? !victim_passed[victim_forced_way_q] : victim_found);
 
+  // Every way's state and tag are registered with the choice, and the chosen
+  // way is selected behind the flops, which keeps the late way choice off a
+  // wide multiplexer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       victim_rsp_valid_q <= 1'b0;
-      victim_rsp_q       <= '0;
+      victim_pick_q      <= '0;
+      victim_rsp_set_q   <= '0;
+      victim_states_q    <= '0;
+      victim_tags_q      <= '0;
     end else begin
       victim_rsp_valid_q <= victim_answer;
       if (victim_accept_q) begin
-        victim_rsp_q.way   <= way_t'(victim_pick);
-        victim_rsp_q.state <= victim_state[victim_pick];
-        victim_rsp_q.addr  <= {copy_rd_data[LookupSnp][victim_pick][TagBits-1:0], victim_set_q};
+        victim_pick_q    <= victim_pick;
+        victim_rsp_set_q <= victim_set_q;
+        victim_states_q  <= victim_state;
+        for (int way = 0; way < Cfg.Ways; way++) begin
+          victim_tags_q[way] <= copy_rd_data[LookupSnp][way][TagBits-1:0];
+        end
       end
     end
   end
 
   assign victim_rsp_valid_o = victim_rsp_valid_q;
-  assign victim_rsp_o       = victim_rsp_q;
+  assign victim_rsp_o.way   = way_t'(victim_pick_q);
+  assign victim_rsp_o.state = victim_states_q[victim_pick_q];
+  assign victim_rsp_o.addr  = {victim_tags_q[victim_pick_q], victim_rsp_set_q};
 
   // ===========================================================================
   // Scrub tag read
