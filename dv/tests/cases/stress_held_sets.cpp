@@ -69,6 +69,8 @@ class Monitor {
         beats_[q.id] = 0;
         in_flight.insert(q.line);
       }
+      if (q.op == REQ_WB_FULL) held.emplace(q.line, std::make_pair(c, kGone));
+      if (q.op == REQ_WB_KEEP_SHARED) held.emplace(q.line, std::make_pair(c, kShared));
       if (is_wb(q.op)) {
         Writeback w;
         w.op = q.op;
@@ -106,8 +108,14 @@ class Monitor {
     }
 
     // Grants
-    if (in.rdat_valid && read_line_.count(in.rdat.id) && ++beats_[in.rdat.id] == 2) grant(in.rdat.id, c);
-    if (in.rsp_valid && in.rsp.op == RSP_GRANT_E && read_line_.count(in.rsp.id)) grant(in.rsp.id, c);
+    if (in.rdat_valid && read_line_.count(in.rdat.id) && ++beats_[in.rdat.id] == 2) {
+      held.emplace(read_line_[in.rdat.id], std::make_pair(c, in.rdat.exclusive ? kExclusive : kShared));
+      grant(in.rdat.id, c);
+    }
+    if (in.rsp_valid && in.rsp.op == RSP_GRANT_E && read_line_.count(in.rsp.id)) {
+      held.emplace(read_line_[in.rsp.id], std::make_pair(c, kExclusive));
+      grant(in.rsp.id, c);
+    }
     if (in.rsp_valid && in.rsp.op == RSP_RETRY && read_line_.count(in.rsp.id)) read_line_.erase(in.rsp.id);
 
     // Snoops and their data
@@ -118,6 +126,8 @@ class Monitor {
     if (out.srsp_valid) {
       ++srsp[out.srsp.op & 3];
       if (snoop_inv_[out.srsp.id] && out.srsp.op != SRSP_RETRY) invalidated.emplace(snoop_line_[out.srsp.id], c);
+      if (out.srsp.op != SRSP_RETRY)
+        held.emplace(snoop_line_[out.srsp.id], std::make_pair(c, snoop_inv_[out.srsp.id] ? kGone : kShared));
       if (out.srsp.op == SRSP_ACK_DATA) snoop_poison_[out.srsp.id] = 0;
     }
     if (out.wdat_valid && out.wdat.snoop && snoop_poison_.count(out.wdat.id)) {
@@ -128,6 +138,19 @@ class Monitor {
         snoop_poison_.erase(out.wdat.id);
       }
     }
+  }
+
+  // What the fabric last left the L1 holding of a line by a cycle
+  int holding(uint64_t line, uint64_t by) const {
+    int state = kGone;
+    uint64_t latest = 0;
+    auto range = held.equal_range(line);
+    for (auto it = range.first; it != range.second; ++it)
+      if (it->second.first <= by && it->second.first >= latest) {
+        latest = it->second.first;
+        state = it->second.second;
+      }
+    return state;
   }
 
   // Fills granted and not yet acknowledged, as a text for the report
@@ -148,6 +171,10 @@ class Monitor {
   uint64_t longest_install = 0;
   uint64_t total_install = 0;
   uint64_t srsp[4] = {0, 0, 0, 0};
+  static constexpr int kGone = 0;
+  static constexpr int kShared = 1;
+  static constexpr int kExclusive = 2;
+  std::multimap<uint64_t, std::pair<uint64_t, int>> held;  // line -> (cycle, kGone, kShared or kExclusive)
   std::multimap<uint64_t, uint64_t> grants_by_line;  // line -> cycle
   std::multimap<uint64_t, uint64_t> invalidated;     // line -> SRSP cycle of an SNP_INV
   std::vector<uint64_t> inject_writes;  // cycle of each flipped write, three before irq_o rises for INJ_DONE
@@ -544,8 +571,11 @@ STV_TEST(stress_held_sets) {
 // flipped write was the invalidation of an SNP_INV is only counted, because
 // the L1 then holds nothing of it to write back. That write is taken to be
 // three cycles before irq_o rises for INJ_DONE, and the snoop answers within
-// two cycles of it. Poisoned words in memory at the end must belong to lines
-// found in error.
+// two cycles of it. A line that the fabric had left shared by two cycles after
+// that write has only its valid bit of the three that vote, so it is taken as
+// invalid and must leave neither a WB_FULL nor poisoned snoop data before its
+// next fill. Poisoned words in memory at the end must belong to lines found in
+// error.
 STV_TEST(stress_marked_copies) {
   const char* name = "stress_marked_copies";
   bring_up(env);
@@ -656,6 +686,7 @@ STV_TEST(stress_marked_copies) {
   int copies_after = 0;
   int copied_then_full = 0;
   int on_invalidated = 0;
+  int taken_invalid = 0;
   std::set<uint64_t> explained;
   for (const Mark& m : marks) {
     explained.insert(m.line);
@@ -669,6 +700,32 @@ STV_TEST(stress_marked_copies) {
         gone |= w >= m.start && w <= m.cycle && it->second >= w && it->second <= w + 2;
     if (gone) {
       ++on_invalidated;
+      continue;
+    }
+
+    // A shared line is taken as invalid when its state word fails, so it
+    // leaves nothing on the fabric before it is filled again
+    uint64_t flipped_at = 0;
+    for (uint64_t w : monitor.inject_writes)
+      if (w >= m.start && w <= m.cycle) flipped_at = w;
+    if (flipped_at && monitor.holding(m.line, flipped_at + 2) == Monitor::kShared) {
+      ++taken_invalid;
+      uint64_t refill = UINT64_MAX;
+      auto grants = monitor.grants_by_line.equal_range(m.line);
+      for (auto it = grants.first; it != grants.second; ++it)
+        if (it->second > flipped_at + 2) refill = std::min(refill, it->second);
+      for (const auto& w : monitor.writebacks)
+        EXPECT(env, w.line != m.line || w.op != REQ_WB_FULL || w.sent <= flipped_at || w.sent >= refill,
+               "%s: line 0x%llx was shared when its state word took the upset in cycle %llu, so it is taken as "
+               "invalid, but it left as a WB_FULL in cycle %llu before a new fill",
+               name, (unsigned long long)(m.line << kOffsetBits), (unsigned long long)flipped_at,
+               (unsigned long long)w.sent);
+      for (const auto& p : monitor.poisoned_snoops)
+        EXPECT(env, p.first != m.line || p.second <= flipped_at || p.second >= refill,
+               "%s: line 0x%llx was shared when its state word took the upset in cycle %llu, so it is taken as "
+               "invalid, but it answered a snoop with poisoned data in cycle %llu before a new fill",
+               name, (unsigned long long)(m.line << kOffsetBits), (unsigned long long)flipped_at,
+               (unsigned long long)p.second);
       continue;
     }
 
@@ -701,8 +758,9 @@ STV_TEST(stress_marked_copies) {
   int unexplained = 0;
   for (uint64_t line : poisoned) unexplained += !explained.count(line);
   printf("%s: %d logged lines with a WB_KEEP_EXCL in the 2,000 cycles before their poisoned WB_FULL, %d after it, %d "
-         "logged lines whose upset came with a snoop's invalidation, %d poisoned lines not logged\n",
-         name, copied_then_full, copies_after, on_invalidated, unexplained);
+         "logged lines whose upset came with a snoop's invalidation, %d shared when upset, %d poisoned lines not "
+         "logged\n",
+         name, copied_then_full, copies_after, on_invalidated, taken_invalid, unexplained);
   EXPECT(env, uint32_t(unexplained) <= events - uint32_t(marks.size()),
          "%s: %d lines end with poisoned words in memory, but only %u STATE_PARITY events were not logged with a line",
          name, unexplained, events - uint32_t(marks.size()));
