@@ -1,6 +1,7 @@
 // =============================================================================
 // race_state_vote.cpp : state-word upsets swept against snoops, installs and flashes
 // =============================================================================
+#include <algorithm>
 #include <cstdio>
 #include <functional>
 #include <map>
@@ -189,6 +190,8 @@ class VoteRounds {
   void check_vote(const Round& r, uint64_t logged, uint64_t write);
   void check_data(const Round& r, uint64_t logged);
   std::vector<unsigned> possible(const Round& r, uint64_t line, uint64_t write) const;
+  void judge_eviction(const Round& r, uint64_t logged, uint64_t write);
+  bool matches_image(const Round& r, const LineData& data, uint8_t skip) const;
 
   Env& env_;
   const char* test_;
@@ -207,6 +210,13 @@ class VoteRounds {
   uint64_t base_ = 0;
   uint64_t event_ = 0;
   bool fallback_ = false;
+
+  // Eviction of A by the install near the flip
+  uint64_t filled_ = 0;
+  uint64_t window_end_ = 0;
+  bool near_ = false;
+  const WritebackLog::Entry* clean_exit_ = nullptr;
+  bool clean_drop_ = false;
 };
 
 // A is modified or exclusive clean. Thread 1 reads C in a transaction, and
@@ -348,6 +358,46 @@ std::vector<unsigned> VoteRounds::possible(const Round& r, uint64_t line, uint64
   return {};
 }
 
+bool VoteRounds::matches_image(const Round& r, const LineData& data, uint8_t skip) const {
+  for (int w = 0; w < kLineWords; ++w)
+    if (!((skip >> w) & 1) && data.word[w] != env_.serial.committed(r.a() + 8 * uint64_t(w))) return false;
+  return true;
+}
+
+// An install whose victim answer came before the word failed evicts A as
+// that answer showed it. The answer is not seen at the ports. It follows the
+// cycle after the fill's last RDAT beat, and the write cycle is inferred to
+// within one cycle, so the exception holds from that beat to the first of
+// A's writeback, a read of A and the answer of the ninth line's load. A read
+// of A ends it because a later flip is on the refetched copy.
+void VoteRounds::judge_eviction(const Round& r, uint64_t logged, uint64_t write) {
+  near_ = false;
+  clean_exit_ = nullptr;
+  clean_drop_ = false;
+  filled_ = 0;
+  window_end_ = 0;
+  if (r.event != kInstall) return;
+
+  const uint64_t a = line_of(r.a());
+  const PortWatch& watch = vote_.watch;
+  filled_ = watch.granted(line_of(r.way(kWays)), from_);
+  std::vector<uint64_t> ends;
+  const std::vector<const WritebackLog::Entry*> sent = vote_.log.of(a, from_);
+  if (!sent.empty()) ends.push_back(sent.front()->sent);
+  for (int op : {REQ_RD_SHARED, REQ_RD_UNIQUE, REQ_UPGRADE})
+    if (uint64_t c = watch.first(op, a, from_)) ends.push_back(c);
+  if (miss_ && miss_->done) ends.push_back(miss_->done_cycle);
+  window_end_ = ends.empty() ? 0 : *std::min_element(ends.begin(), ends.end());
+  near_ = logged == a && filled_ && window_end_ && write >= filled_ && write <= window_end_;
+  if (!near_) return;
+
+  const uint8_t left = vote_.poisoned(a, from_) | env_.home.memory(a).poison;
+  if (r.modified && sent.size() == 1 && sent.front()->op == REQ_WB_FULL && sent.front()->beats == 2 &&
+      sent.front()->data.poison == 0 && matches_image(r, sent.front()->data, 0))
+    clean_exit_ = sent.front();
+  clean_drop_ = !r.modified && sent.empty() && left == 0;
+}
+
 // A word taken as valid must leave poisoned, and one taken as invalid must
 // not leave at all. Only the logged line may leave poisoned, and every
 // writeback of it after the abort note carries poison in every word.
@@ -373,8 +423,9 @@ void VoteRounds::check_vote(const Round& r, uint64_t logged, uint64_t write) {
     }
     if (!logged) continue;
     const bool seen_valid = left != 0 || held != 0;
+    const bool evicted_as_answered = line == line_of(r.a()) && (clean_exit_ || clean_drop_);
     if (!states.empty() && valid == int(states.size()))
-      EXPECT(env, left == 0xff,
+      EXPECT(env, left == 0xff || evicted_as_answered,
              "%s: the %s flip was written in cycle %llu into 0x%llx while it was %s, which the vote takes as valid, "
              "but the line left with poison mask 0x%02x (memory 0x%02x), every word poisoned expected",
              what_, bit_name(r.position), (unsigned long long)write, (unsigned long long)addr, names.c_str(), left,
@@ -390,12 +441,20 @@ void VoteRounds::check_vote(const Round& r, uint64_t logged, uint64_t write) {
     }
     const uint64_t note = vote_.first_note();
     for (const WritebackLog::Entry* e : vote_.log.of(line, note ? note : ~uint64_t(0)))
-      EXPECT(env, e->beats < 2 || e->data.poison == 0xff,
+      EXPECT(env, e->beats < 2 || e->data.poison == 0xff || e == clean_exit_,
              "%s: %s of 0x%llx sent in cycle %llu, after the TXS_PARITY note in cycle %llu, carried poison mask "
              "0x%02x, every word poisoned expected",
              what_, req_name(e->op), (unsigned long long)addr, (unsigned long long)e->sent,
              (unsigned long long)note, e->data.poison);
   }
+
+  // Unpoisoned words of A that leave hold the serial image
+  if (r.event == kInstall)
+    for (const WritebackLog::Entry* e : vote_.log.of(line_of(r.a()), from_))
+      EXPECT(env, e->beats < 2 || matches_image(r, e->data, e->data.poison),
+             "%s: %s of A sent in cycle %llu carried unpoisoned words that differ from the serial image (poison "
+             "mask 0x%02x)",
+             what_, req_name(e->op), (unsigned long long)e->sent, e->data.poison);
 }
 
 // Every line is taken home, and each word that is not poisoned there must
@@ -407,6 +466,17 @@ void VoteRounds::check_data(const Round& r, uint64_t logged) {
   env.wait_idle(10000);
   for (uint64_t a : lines) env.home.send_snoop_to_l1(SNP_INV, line_of(a), env.cycle());
   env.wait_idle(10000);
+
+  // A modified A leaves with its data, by a writeback or by the final snoop
+  if (r.event == kInstall && r.modified) {
+    int carried = vote_.watch.snoop(line_of(r.a())).beats == 2;
+    for (const WritebackLog::Entry* e : vote_.log.of(line_of(r.a()), from_)) carried += e->beats == 2;
+    EXPECT(env, carried > 0,
+           "%s: A was modified, but no writeback and no snoop answer carried its data, so the dirty line was "
+           "dropped (logged line 0x%llx)",
+           what_, (unsigned long long)(logged << kOffsetBits));
+  }
+
   for (uint64_t addr : lines) {
     const LineData& held = env.home.memory(line_of(addr));
     const int words = addr == r.a() ? kLineWords : 1;
@@ -496,6 +566,7 @@ void VoteRounds::run(const Round& r) {
            "%s: the flip was written in cycle %llu, before the event in cycle %llu, but logged at 0x%llx, not A",
            what_, (unsigned long long)write, (unsigned long long)event_, (unsigned long long)(logged << kOffsetBits));
 
+  judge_eviction(r, logged, write);
   check_vote(r, logged, write);
   const uint8_t left = logged ? vote_.poisoned(logged, from_) | env.home.memory(logged).poison : 0;
 
@@ -504,12 +575,17 @@ void VoteRounds::run(const Round& r) {
                       : logged == line_of(r.a())   ? (planned ? "A before the event" : "A after the event")
                       : logged == line_of(r.f())   ? "F"
                                                    : "the new line";
-  snprintf(outcome, sizeof outcome, "%s%s, %s", fallback_ ? "fallback, " : "", where,
-           left ? "taken valid" : "taken invalid");
+  const char* taken = clean_exit_    ? "left unpoisoned"
+                      : clean_drop_ ? "dropped clean"
+                      : left        ? "taken valid"
+                                    : "taken invalid";
+  snprintf(outcome, sizeof outcome, "%s%s, %s%s", fallback_ ? "fallback, " : "", where, taken,
+           near_ ? " near the fill" : "");
   const long measured = long(event_) - long(load_->first_accept);
   tally_.add(int(measured), outcome);
-  printf("%s: %s: load %llu, event %llu, write %llu, notes %llu %s and %llu %s: %s\n", test_, what_,
-         (unsigned long long)load_->first_accept, (unsigned long long)event_, (unsigned long long)write,
+  printf("%s: %s: load %llu, event %llu, filled %llu, write %llu, notes %llu %s and %llu %s: %s\n", test_, what_,
+         (unsigned long long)load_->first_accept, (unsigned long long)event_, (unsigned long long)filled_,
+         (unsigned long long)write,
          (unsigned long long)vote_.note_cycle[0], cause_name(vote_.cause[0]), (unsigned long long)vote_.note_cycle[1],
          cause_name(vote_.cause[1]), outcome);
 
@@ -569,8 +645,11 @@ void series(Env& env, const char* test, Event event) {
 // as invalid by every such state must leave nothing. Only the logged line
 // may leave poisoned, and STATE_PARITY must be counted and logged once with
 // one TXS_PARITY abort of each thread still in its transaction (section 9.2
-// of the interface specification). At the end every line is taken home and
-// each unpoisoned word must hold the serial image.
+// of the interface specification). An install whose victim answer came before
+// the flip evicts A as the answer showed it, so from the fill's last RDAT beat
+// until A leaves, a modified A may instead leave as one unpoisoned WB_FULL of
+// the serial image and a clean A may be dropped. At the end every line is
+// taken home and each unpoisoned word must hold the serial image.
 STV_TEST(race_state_vote_snoop_inv) { series(env, "race_state_vote_snoop_inv", kSnoopInv); }
 STV_TEST(race_state_vote_snoop_shared) { series(env, "race_state_vote_snoop_shared", kSnoopShared); }
 STV_TEST(race_state_vote_install) { series(env, "race_state_vote_install", kInstall); }
