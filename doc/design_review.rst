@@ -1405,3 +1405,132 @@ failing case before it was fixed.
      - low
      - ``syn/budgets.tcl`` gives both inputs the 40% of the load pipe.
      - ``make synth-budget-req_store_pipe``
+   * - 97
+     - A real upset of the valid flop of a modified line between two writes
+       left a dirty line that read as invalid. The lookups missed it, the
+       victim read showed it invalid and no writeback followed, so its data
+       was lost. The fix of row 92 undid only an injected flip, which comes
+       with a write, so no injection test could reach the case.
+     - high
+     - A word that fails parity is taken as valid when two of its valid,
+       dirty and exclusive bits are set, by every read, the flush and the
+       next-state logic of ``stv_txs`` and by the lookup replay, and the seal
+       clears the dirty and exclusive bits of a word taken as invalid. A
+       dirty line is exclusive, so one upset keeps a modified line valid, and
+       only a clean line, whose data memory holds, can be dropped. The record
+       of row 92 is removed, so an injected flip acts as a real upset
+       (section 9.2 of the interface specification).
+     - the 17 ``inject_state_vote`` tests, ``race_state_vote_snoop_inv``,
+       ``race_state_vote_snoop_shared``, ``race_state_vote_commit``,
+       ``race_state_vote_rollback``, ``unit-txs-abt`` (test_valid_upset,
+       test_state_parity)
+   * - 98
+     - The path from the late way choice of ``stv_tag`` to its victim answer
+       failed setup in ``make synth-layout``. The fix of row 93 had put the
+       entry parity check of the chosen way behind the choice, and the choice
+       also drove a select of some 40 answer bits per way through its buffer
+       tree into the answer flops.
+     - medium
+     - A valid line whose snoop-copy entry fails parity is passed over like a
+       held way, checked on the state words as read, and the read starts the
+       repair. Only a set with no way left, or the state-word flush of that
+       line, waits for the repair without an answer. Every way's state and
+       tag are registered with the choice and the chosen way selects the
+       answer behind the flops, so the choice ends at three way flops and the
+       answer valid. The answer at the port is unchanged.
+     - ``tag_victim_pass_dirty``, ``tag_victim_pass_clean``,
+       ``tag_victim_pass_read_set``, ``tag_victim_pass_held_ways``,
+       ``tag_victim_pass_burst``, ``tag_snoop_copy_victim``,
+       ``unit-txs-abt`` (test_victim_bad_entry), ``make synth-layout``
+   * - 99
+     - A load's write flipped the dirty bit of a modified line in the cycle
+       in which a victim request for its set was taken. The choice read the
+       voted valid bit with the raw dirty bit and no error mark, which was
+       set only at the next edge, so the line was evicted as clean with no
+       writeback. The install then cleared the mark before the waiting flush
+       could start, and a later load would have returned memory's old data
+       unpoisoned.
+     - high
+     - Every read shows a failing word with its error mark from the cycle in
+       which the word fails, in ``stv_txs`` and, after an odd injected flip,
+       in the lookup replay. The install then takes the poisoned WB_FULL path
+       of a marked victim.
+     - ``unit-txs-abt`` (test_failing_word), ``race_state_vote_install``
+   * - 100
+     - An UPGRADE and an invalidate of the snoop port met on one line while a
+       lookup of the set was registered. The flops cleared the exclusive bit
+       but the lookup replay showed it, and ``a_lookup_word`` stopped the unit
+       bench. An UPGRADE that reached a shared line taken as invalid also set
+       its exclusive bit, which left a word that a second upset could vote
+       valid with the line's stale data.
+     - low
+     - The exclusive bit of an UPGRADE is set only on a line that stays valid
+       after the cycle, and the replay takes the same term, so the UPGRADE
+       loses to the invalidate and to the vote alike.
+     - ``unit-txs-abt`` (test_failing_word)
+   * - 101
+     - A valid-bit flip was injected on a write of an exclusive clean line
+       in cycle A, and a plain store whose lookup was answered in A wrote the
+       line in A+1, the cycle in which the word failed. The vote dropped the
+       line, and the store set the dirty bit of the invalid word and put its
+       data into the bank of a line that then missed, so the store was lost
+       without poison. Setting dirty only on a line that stays valid kept the
+       word clean but still lost the store.
+     - high
+     - A store write keeps its line valid, because the store hit the line
+       before the upset. The line keeps its error mark, and the store's data
+       leaves with the poisoned WB_FULL. The lookup replay follows.
+     - ``unit-txs-abt`` (test_failing_word), ``race_state_vote_store``
+   * - 102
+     - A swap-back whose owner had committed was installed clean and
+       exclusive, and was made dirty by its SET_WRITE one cycle or more
+       later. An upset of its valid or exclusive bit in between left one bit
+       of the three, so the vote would drop a line whose committed data
+       memory lacked. The window was found by reading the RTL.
+     - high
+     - ``line_update_t`` has a dirty field, and every swap-back is installed
+       dirty through it. ``stv_txs`` takes the install's dirty bit instead of
+       its W bits.
+     - ``unit-mshr`` (every swap-back install is checked dirty)
+   * - 103
+     - A fill into the set of line A, the oldest way, was released three or
+       four cycles before a tracked load of A whose write took a flip of the
+       valid, dirty or exclusive bit. The install evicted A as an ordinary
+       victim. A modified A left as an unpoisoned WB_FULL with its data, and
+       an exclusive clean A with a flipped dirty bit, which the vote takes as
+       valid, was dropped. The test expected the poisoned WB_FULL of every
+       line taken as valid. Memory kept the right data in every round.
+     - none
+     - No design change. The victim was chosen before the word failed and
+       the upset does not touch the line's data, so the install evicts the
+       line as its answer showed it and clears the mark (section 8 of the
+       interface specification). The sweep accepts that outcome from the
+       fill's last data beat until A leaves, and checks every unpoisoned word
+       that leaves against the serial image.
+     - ``race_state_vote_install`` (seeds 11 to 13)
+   * - 104
+     - ``stress_marked_copies`` flipped the parity bit of the state word of a
+       shared line, on an SNP_SHARED downgrade at seed 12 and on a shared
+       install at seed 13. The line was dropped with nothing written back
+       and fetched again, and the test expected every logged line to leave
+       poisoned.
+     - none
+     - No design change. A word with only its valid bit of the three set is
+       taken as invalid. The fabric monitor of the test now follows what the
+       L1 holds of each line, and a line held shared when its word failed
+       must leave neither a WB_FULL nor poisoned snoop data before its next
+       fill.
+     - ``stress_marked_copies`` (seeds 12, 13 and 16)
+   * - 105
+     - The unit bench inverted a state flop between edges with both threads
+       in a transaction. ``stv_txs`` requested the TXS_PARITY aborts one
+       cycle after the flops first held the failing word, because only the
+       check of the stored words sees an upset between writes, and
+       ``a_parity_reported_at_once`` stopped the run at every seed.
+     - low
+     - No design change. An abort in the upset cycle would put the parity
+       check of every state word in front of the flash outputs of
+       ``stv_abt`` (known issue 15 of the project overview). The assertion
+       now holds for a word written failing, ``a_parity_aborts_both`` covers
+       an upset between writes one cycle later, and the bench expects that.
+     - ``unit-txs-abt`` (test_valid_upset)

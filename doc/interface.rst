@@ -1347,15 +1347,16 @@ it.
    * - A victim request for a set in which a valid line fails parity in the
        snoop tag copy
      - The way of that line is left out of the choice, as a held way is, and
-       the read starts the repair of section 9.2. When no way is left, or a
-       forced request names that way, the request is taken without an answer
-       and the install asks again. It then finds the entry rewritten from a
-       passing copy, or the line invalidated when no copy passes. A victim
-       answer never carries a tag error.
+       the read starts the repair of section 9.2. When no way is left, or the
+       request is the state-word flush of that line, it is taken without an
+       answer and the install asks again. It then finds the entry rewritten
+       from a passing copy, or the line invalidated when no copy passes. A
+       victim answer never carries a tag error.
      - ``tag_snoop_copy_victim``, ``tag_upset_stolen_lookup``,
        ``tag_victim_pass_dirty``, ``tag_victim_pass_clean``,
        ``tag_victim_pass_read_set``, ``tag_victim_pass_held_ways``,
-       ``tag_victim_pass_burst``
+       ``tag_victim_pass_burst``, ``unit-txs-abt``
+       (test_victim_bad_entry)
    * - A line lost to a tag error in every copy and an install of its way
      - The line is invalidated, and its readers and writer aborted, in the
        cycle after the repair check that found it. An install of the way in
@@ -1391,11 +1392,21 @@ it.
        includes every line with W, keeps its valid bit and is written back
        poisoned as WB_FULL and then invalidated. Loads of it meanwhile return
        LD_REPLAY.
-       A commit flash in the cycle in which the word fails becomes a
-       rollback, and its TXEND returns ABORTED at depth 0 with TXS_PARITY. A
-       rollback flash in that cycle keeps the cause it was decided with.
+       A commit flash in the first cycle in which the flops hold a word
+       written failing becomes a rollback, and its TXEND returns ABORTED at
+       depth 0 with TXS_PARITY. A rollback flash in that cycle keeps the cause
+       it was decided with. An upset that strikes a state flop between writes
+       aborts one cycle later (section 9.2), so a commit flash in the upset
+       cycle commits, and the line is still written back poisoned.
      - ``inject_flash_parity``, ``inject_state_parity_abort``,
-       ``unit-txs-abt`` (test_state_parity)
+       ``race_state_vote_commit``, ``race_state_vote_rollback``,
+       ``unit-txs-abt`` (test_state_parity, test_valid_upset)
+   * - A store and the failure of its line's state word
+     - A store whose lookup came before the word failed is performed, and its
+       state write keeps the line valid with the error mark, also when the
+       vote would take it as invalid. The store's data then leaves with the
+       poisoned WB_FULL.
+     - ``race_state_vote_store``, ``unit-txs-abt`` (test_failing_word)
    * - A state-word flush and a store to the line
      - A store that finds the line marked is run again until the flush has
        invalidated the line, and then misses. Its request waits for the
@@ -1406,6 +1417,17 @@ it.
      - The flush goes ahead of installs that have not started and waits for
        those that have.
      - ``copy_wait_flush``
+   * - A victim choice and the failure of the victim's state word
+     - A victim chosen in or after the cycle in which its word fails is
+       answered with the error mark. A line taken as valid then leaves only
+       as the poisoned WB_FULL, and a line taken as invalid is replaced as an
+       invalid way. An install whose victim was chosen before the word failed
+       evicts the line as its answer showed it, because the upset does not
+       touch the line's data. A dirty line then leaves as a WB_FULL with its
+       data and a clean one is dropped, and the install clears the mark, so
+       no poisoned WB_FULL follows.
+     - ``race_state_vote_install`` (the cycle of the answer is not visible at
+       the ports), ``unit-txs-abt`` (test_failing_word)
    * - A state-word flush and a clean copy of the line
      - A waiting copy is cancelled, and so is a copy under way whose line read
        has not yet answered (section 6.3). The line then leaves only as the
@@ -1489,8 +1511,15 @@ it.
      - If the flush of the line has started, the snoop waits for it and is
        answered from the writeback buffer. Otherwise the snoop is answered
        SRSP_ACK_DATA with every word poisoned and invalidates the line, for
-       SNP_SHARED as well, and no flush of the line follows.
-     - ``meet_a_snoop_marked``
+       SNP_SHARED as well, and no flush of the line follows. A snoop whose own
+       state write takes the upset has already answered with the data it
+       read, and the word is then taken as section 9.2 gives.
+     - ``meet_a_snoop_marked``, ``race_state_vote_snoop_inv``,
+       ``race_state_vote_snoop_shared``,
+       ``inject_state_vote_snoop_inv_modified``,
+       ``inject_state_vote_snoop_inv_modified_dirty``,
+       ``inject_state_vote_snoop_inv_exclusive``,
+       ``inject_state_vote_snoop_shared_modified``
    * - A sibling access and the commit of the transaction that holds its
        line
      - Order is free. If the conflict is decided before the commit takes
@@ -1803,26 +1832,28 @@ that store as the owner.
 
 A state word that fails parity is taken as a valid line when at least two of
 its valid, dirty and exclusive bits are set, and as an invalid line otherwise.
-Every read of the word (lookup, victim choice, scrub, flush) follows this
-rule and shows the line with its error mark from the cycle in which the word
-fails. The next write of the word keeps the rule, clearing the dirty and
-exclusive bits of a word taken as invalid. A store that hit the line before
-the upset and writes it in or after the cycle in which its word fails keeps
-the line valid, so the store's data leaves with the poisoned WB_FULL. An
-UPGRADE gives no exclusive bit to a line taken as invalid. An install whose
-victim answer was given before the word failed evicts the line as that answer
-showed it, because the line's data is not touched by the upset (a dirty line
-leaves as a WB_FULL with its data, a clean one is dropped), and the install
-then clears the mark. A dirty line is always exclusive,
-and an invalidation clears all three bits, so one upset of any bit of a word,
-its valid bit included, leaves a modified line valid and an invalid line
-invalid, whether the upset came with a write or struck the word between
-writes. A line taken as valid is written back poisoned as the table gives. A
-line taken as invalid holds no data that memory lacks, because it was invalid
-or clean (shared or exclusive) before the upset. Its error is logged and
-aborts the transactions as the table gives, but nothing is written back, and
-a later access to the line misses. A snoop whose invalidating write took the
-upset has answered with the data it read before it.
+A dirty line is always exclusive and an invalidation clears all three bits,
+so one upset of any bit of a word, its valid bit included, leaves a modified
+line valid and an invalid line invalid. Only a clean line (shared or
+exclusive) can be taken as invalid after it was valid, and memory holds its
+data.
+
+Every read of the word (lookup, victim choice, scrub, flush) and the
+next-state logic take the word by this rule and show it with its error mark.
+The next edge stores the word with the mark, and with its dirty and exclusive
+bits cleared when it is taken as invalid. The lookups, the victim choice and
+the scrub read see a word written failing, as every injection is, from the
+first cycle in which the flops hold it, and both threads abort with
+TXS_PARITY in that cycle. These reads are registered one cycle ahead, so an
+upset that strikes a state flop between writes is seen by them, and aborts
+both threads, one cycle later. Section 8 counts a word as failing from the
+cycle in which these reads see it.
+
+A line taken as valid is written back poisoned as the table gives. A line
+taken as invalid is logged and aborts the transactions as the table gives,
+but nothing is written back, and a later access to the line misses. An
+UPGRADE gives no exclusive bit to a line taken as invalid. A store, an
+install and a snoop that meet the failing word are given in section 8.
 
 A whole-line read (clean copy, eviction, snoop data) logs each word it finds
 in error once and writes the word back into its bank, corrected or poisoned.
@@ -1854,8 +1885,8 @@ so outside the write sets the word is poisoned in place and logged as DATA_UE,
 also in a line that was clean. A poisoned word, or a word of a dirty line
 found uncorrectable, leaves on WDAT with its poison bit set. A word found
 uncorrectable by a load of a dirty line or by a whole-line read stays poisoned
-in its bank (section 9.2). Every word of a line written back after a
-state-word parity error is poisoned.
+in its bank (section 9.2). The WB_FULL that a state-word parity error sends
+for a line taken as valid has every word poisoned.
 
 9.4 Scrubber
 ------------

@@ -271,44 +271,47 @@ after the install as for a sent one.
 In the cycle after the decision the line of the first new MSHR is searched in
 the writeback buffer and among the committed victim-buffer entries. An MSHR
 whose line was found there, or that was placed for a miss other than the first
-of its cycle, waits. An MSHR whose search finds nothing enters the REQ register
-of stv_mshr at once when no older request waits, and its REQ leaves that
-register two cycles after the miss. stv_fab takes it into its MSHR holding
-register in that cycle when the register is empty, and the REQ competes for the
-channel at once, so the holding register adds no cycle to a miss. A waiting MSHR is searched again in a cycle
-without a new MSHR, or after a new one took the search from it, in rotating
-order picked one cycle ahead, and its request waits for the writeback's
-RSP_COMP. The poll takes the search in at least every other cycle and visits
-the waiting MSHRs in turn, so every waiting MSHR is searched at least once in
-every 2 × Mshrs cycles, however long the other writebacks stay open. The
-search finds a line gone two cycles after the RSP_COMP of its writeback reaches
-the L1, and the REQ leaves stv_mshr two cycles after that search when no older
-request waits. The REQ of a waiting miss therefore leaves no later than
-2 × Mshrs + 3 cycles (35 at the default configuration) after its writeback's
-RSP_COMP. The line moves to the 2-line install buffer when the
-last data beat lands. The MSHR of
-a fill stays busy until its install has a victim way, so an install refused a
-way can hand the line back to it while another line waits for the buffer. An MSHR
-whose fabric id still rests after a resend is not allocated, and a miss takes
-another free MSHR instead. Data beats and swap-back lines are written into the
-fill buffer one cycle after they arrive, from enable and slot flops that each
-of its 12 macro tiles holds for itself, and the install reads a slot no
-earlier than two cycles after it takes the line. Each install buffer entry has
-its own install sequence, so two installs overlap. They share the victim, line read, line
+of its cycle, waits. An MSHR whose search finds nothing enters the REQ
+register of stv_mshr at once when no older request waits, and its REQ leaves
+that register two cycles after the miss. stv_fab takes it into its MSHR
+holding register in that cycle when the register is empty, and the REQ
+competes for the channel at once, so the holding register adds no cycle to a
+miss. A waiting MSHR is searched again in a cycle without a new MSHR, or after
+a new one took the search from it, in rotating order picked one cycle ahead,
+and its request waits for the writeback's RSP_COMP. The poll takes the search
+in at least every other cycle and visits the waiting MSHRs in turn, so every
+waiting MSHR is searched at least once in every 2 × Mshrs cycles, however long
+the other writebacks stay open. The search finds a line gone two cycles after
+the RSP_COMP of its writeback reaches the L1, and the REQ leaves stv_mshr two
+cycles after that search when no older request waits. The REQ of a waiting
+miss therefore leaves no later than 2 × Mshrs + 3 cycles (35 at the default
+configuration) after its writeback's RSP_COMP. The line moves to the 2-line
+install buffer when the last data beat lands. The MSHR of a fill stays busy
+until its install has a victim way, so an install refused a way can hand the
+line back to it while another line waits for the buffer. An MSHR whose fabric
+id still rests after a resend is not allocated, and a miss takes another free
+MSHR instead. Data beats and swap-back lines are written into the fill buffer
+one cycle after they arrive, from enable and slot flops that each of its 12
+macro tiles holds for itself, and the install reads a slot no earlier than two
+cycles after it takes the line. Each install buffer entry has its own install
+sequence, so two installs overlap. They share the victim, line read, line
 write and state update ports, oldest first, and never work in one set at the
 same time. An install takes the victim way from stv_tag, moves the victim out,
 writes the line into its 8 banks in free bank cycles (taking from the loads,
-after 8 cycles, the banks it still lacks), writes the tag into all
-four copies and sets R or W for the current undoomed transaction of each
-tracked target. COMP_ACK follows, and the load targets are issued again
+after 8 cycles, the banks it still lacks), writes the tag into all four copies
+and sets R or W for the current undoomed transaction of each tracked target. A
+swap-back is installed dirty and exclusive through the dirty field of the
+line-state update, whether or not its owner has committed, because memory
+lacks its data and the vote of section 3.6 would drop a clean exclusive word
+after one upset. COMP_ACK follows, and the load targets are issued again
 through their pipes. The abort requests of the miss unit (an ECC error in a
 victim read out for an install, a second fabric timeout of a tracked miss)
-leave a register one cycle after the error. The install's writes and updates do not depend on the
-pipes' decisions of the same cycle. An UPGRADE whose line another port
-invalidates in the same cycle is still sent, and stv_txs lets the invalidate
-win. An UPGRADE starts without regard to the snoop set locks, and its line
-lock rises in the next cycle. No snoop of its line can be in the L1 then,
-because the home node answers the UPGRADE only after the L1 has answered
+leave a register one cycle after the error. The install's writes and updates
+do not depend on the pipes' decisions of the same cycle. An UPGRADE whose line
+another port invalidates in the same cycle is still sent, and stv_txs lets the
+invalidate win. An UPGRADE starts without regard to the snoop set locks, and
+its line lock rises in the next cycle. No snoop of its line can be in the L1
+then, because the home node answers the UPGRADE only after the L1 has answered
 every earlier snoop of the line and sends none between the GRANT_E and the
 COMP_ACK (rule 1 of section 7.5 of the interface specification). A snoop of
 another line of the set keeps its plan, because the update changes only the
@@ -317,43 +320,47 @@ exclusive bit of the upgraded way.
 Victims are chosen in this order: an invalid way, a way without R or W (by
 PLRU), a way with R only, and last a W way. A way with store data waiting and
 a way held by the copy engine (the copy under way and the oldest waiting
-request) are never chosen. stv_mshr_install_seq marks the copy engine's ways in
-its victim request, and stv_tag registers them with the store data buffer
+request) are never chosen. stv_mshr_install_seq marks the copy engine's ways
+in its victim request, and stv_tag registers them with the store data buffer
 ways when the request is taken, so the answer path does not grow. The way is
 chosen in the cycle after the request is taken, from the tag copy, the state
 words and the updates and flashes of that cycle, and the answer leaves flops
-in the cycle after that. stv_tag takes no other victim request while one is
-being chosen.
-When every way of the set is held, stv_tag gives no answer and the install
-asks again. The victim ready leaves flops, so a request taken in the cycle of
-a snoop lookup, which has the snoop tag copy first, also gets no answer and
-is asked again. A valid line that fails parity in the snoop tag copy is left
-out of the choice like a held way, and the read starts a repair, which
-rewrites the entry from a passing copy or invalidates the line. The check
-takes the state words as read, ahead of the updates of the choice cycle, so
-the parity tree stays off the late way choice. When no way is left, or a
-forced request names that line, there is no answer and the install asks
-again. A copy request that arrives after the victim request was taken is
-still caught on the answer, where every copy request and the copy under way
-are compared with the chosen way. A store performed as copy-waiting in the
-cycle of the answer shows its request only in the next cycle, so the install
-compares them again while the locked line settles, and on a match it drops
-the lock and asks for a victim again. A clean victim is dropped, a
-dirty one goes to the writeback buffer (WB_KEEP_SHARED if it has R), a victim
-with R is inserted into the signatures, and a W victim moves to the victim
-buffer at the same clock edge that clears its valid bit. A line invalidated
-for an uncorrectable data error is inserted into the signatures of the
-threads with R on it by stv_txs. That insert leaves a flop in the cycle
-after the invalidation, and a signature test answered in that cycle matches
-it by address, so the reader is found as if the insert had already been
-made. stv_sig holds every insert in a register for one cycle before it
-writes the signature and its parity. No insert is sent for a thread that is
-doomed or outside a transaction in the cycle of the invalidation or eviction.
-stv_abt shows a thread so from the cycle of its flash, and stv_sig drops the
-insert of a thread whose flash comes while the insert is held, so no insert
-reaches a signature after the flash that ended its transaction. A store or snoop test answered in that
-cycle also compares the hash positions of the held insert, so a line counts
-as inserted from the cycle after its insert arrives.
+in the cycle after that. Every way's state word and tag are registered with
+the choice, and the chosen way selects the answer behind the flops, so the
+late way choice ends at the three way flops and the answer valid. stv_tag
+takes no other victim request while one is being chosen. When every way of the
+set is held, stv_tag gives no answer and the install asks again. The victim
+ready leaves flops, so a request taken in the cycle of a snoop lookup, which
+has the snoop tag copy first, also gets no answer and is asked again. A valid
+line that fails parity in the snoop tag copy is left out of the choice like a
+held way, and the read starts a repair, which rewrites the entry from a
+passing copy or invalidates the line. The check takes the state words as read,
+ahead of the updates of the choice cycle, so the parity tree stays off the
+late way choice. When no way is left, or a forced request (the state-word
+flush, which names its way) names that line, there is no answer and the
+install asks again. A copy request that arrives after the victim request was
+taken is still caught on the answer, where every copy request and the copy
+under way are compared with the chosen way. A store performed as copy-waiting
+in the cycle of the answer shows its request only in the next cycle, so the
+install compares them again while the locked line settles, and on a match it
+drops the lock and asks for a victim again. A clean victim is dropped, a dirty
+one goes to the writeback buffer (WB_KEEP_SHARED if it has R), a victim with R
+is inserted into the signatures, and a W victim moves to the victim buffer at
+the same clock edge that clears its valid bit. A valid victim with the error
+mark is read out and leaves as the poisoned WB_FULL, never to the victim
+buffer. A line invalidated for an uncorrectable data error is inserted into
+the signatures of the threads with R on it by stv_txs. That insert leaves a
+flop in the cycle after the invalidation, and a signature test answered in
+that cycle matches it by address, so the reader is found as if the insert had
+already been made. stv_sig holds every insert in a register for one cycle
+before it writes the signature and its parity. No insert is sent for a thread
+that is doomed or outside a transaction in the cycle of the invalidation or
+eviction. stv_abt shows a thread so from the cycle of its flash, and stv_sig
+drops the insert of a thread whose flash comes while the insert is held, so no
+insert reaches a signature after the flash that ended its transaction. A store
+or snoop test answered in that cycle also compares the hash positions of the
+held insert, so a line counts as inserted from the cycle after its insert
+arrives.
 
 The victim buffer answers from flops. A read (swap-back or snoop) is compared
 with the entries as they will be after the edge of its first cycle, and the
@@ -411,15 +418,15 @@ a transaction that began in between and an upset that struck a state flop.
 3.6 State word reads
 --------------------
 
-Each lookup port reads the state words of its lookup set in the tag read
-cycle (T, S0 or P0) and registers them with their parity result. The updates,
-tag kills, flashes and injected flips of that cycle that reach the set are
+Each lookup port reads the state words of its lookup set in the tag read cycle
+(T, S0 or P0) and registers them with their parity result. The updates, tag
+kills, flashes and injected flips of that cycle that reach the set are
 registered alongside and applied to the words in the compare cycle, so the
 compare sees the words the flops hold at that time while the 1,024-line read
 multiplexer stays in the cycle before. A port without a new lookup reads the
-set of its previous one. The registered read and its replay of the updates
-are placed in ``stv_txs_lookup``, which ``stv_txs`` instantiates once for all
-four ports. The victim and scrub reads use a second instance in the same way.
+set of its previous one. The registered read and its replay of the updates are
+placed in ``stv_txs_lookup``, which ``stv_txs`` instantiates once for all four
+ports. The victim and scrub reads use a second instance in the same way.
 stv_tag gives the victim set a cycle before the answer (the request set, or
 the repair set in the read cycle of a repair), and the scrubber holds its line
 for a cycle before it first reads the word. A line whose tag fails parity in
@@ -427,21 +434,23 @@ every copy is killed from stv_tag flops in the cycle after the repair check.
 An install of that line in the kill cycle wins over the kill, and a victim
 choice in the kill cycle applies the kill to its state words. A word that
 fails parity shows the vote of its valid, dirty and exclusive bits as its
-valid bit to every read, the flush and the next-state logic, and the next
-edge stores it so, with the dirty and exclusive bits cleared when the vote is
-invalid. The reads also show the error mark of a failing word in the cycle in
-which it fails, so a victim chosen then leaves poisoned. A SET_WRITE keeps
-its line valid, because the store hit it before the upset, and the exclusive
-bit of an UPGRADE is set only on a line that stays valid, which also makes an
-UPGRADE lose to an invalidate of its cycle. The replay of a lookup takes the
-vote of the registered word and, after an odd injected flip, of the flipped
-word. A real upset and an injected flip are therefore treated alike. The
-error flush request is found
-on the next-state planes and registered, so it names the lowest marked line of
-the flops in every cycle. The constrained-line count of section 5.6 of the
-interface specification adds the lines of each cycle one edge later, and the
-access that would pass the limit is found by comparing its new lines with the
-room left after the registered count.
+valid bit to every read, the flush and the next-state logic, and the next edge
+stores it so, with the dirty and exclusive bits cleared when the vote is
+invalid. The reads also show the error mark of a word written failing in the
+first cycle in which the flops hold it, so a victim chosen then leaves
+poisoned. A SET_WRITE keeps its line valid, because the store hit it before
+the upset, and the exclusive bit of an UPGRADE is set only on a line that
+stays valid, which also makes an UPGRADE lose to an invalidate of its cycle.
+The replay of a lookup takes the vote of the registered word and, after an odd
+injected flip, of the flipped word. The replay cannot see an upset that
+strikes a flop after the read, so the lookups and the victim and scrub reads
+see such an upset one cycle late, as the check of the stored words does
+(section 3.5). The error flush request is found on the next-state planes and
+registered, so it names the lowest marked line of the flops in every cycle.
+The constrained-line count of section 5.6 of the interface specification adds
+the lines of each cycle one edge later, and the access that would pass the
+limit is found by comparing its new lines with the room left after the
+registered count.
 
 4 Arrays
 ========

@@ -162,6 +162,7 @@ named beside it, which run under `make test`.
 | SECDED with inline correction and poison, in the data array and the victim buffer | `inject_single_bit`, `inject_double_bit_dirty`, `poison_fill`, `inject_vb_single_bit`, `inject_vb_double_bit`, `inject_errors` |
 | The scrubber with its own line lock | `scrub_invalidate_load_replay`, `scrub_invalidate_store_parks`, `review_scrub_invalidate_signature` |
 | Parity on tags, state words and signatures | `inject_tag_parity`, `tag_parity_all_copies`, `tag_snoop_copy_victim`, `tag_upset_stolen_lookup`, `inject_state_parity`, `inject_state_parity_abort`, `inject_state_valid_bit_tracked_load`, `inject_state_valid_bit_first_store`, `inject_sig_parity` |
+| A state word that fails parity taken as valid by the vote of its valid, dirty and exclusive bits, against snoops, installs, flashes and stores | `inject_state_vote_modified_dirty`, `inject_state_vote_modified_exclusive`, `inject_state_vote_modified_valid`, `inject_state_vote_modified_r0`, `inject_state_vote_exclusive_valid`, `inject_state_vote_exclusive_exclusive`, `inject_state_vote_exclusive_dirty`, `inject_state_vote_exclusive_r0`, `inject_state_vote_exclusive_parity`, `inject_state_vote_shared_parity`, `inject_state_vote_shared_valid`, `inject_state_vote_shared_dirty`, `inject_state_vote_snoop_inv_modified`, `inject_state_vote_snoop_inv_modified_dirty`, `inject_state_vote_snoop_inv_exclusive`, `inject_state_vote_snoop_shared_modified`, `inject_state_vote_ue_invalidate`, `race_state_vote_snoop_inv`, `race_state_vote_snoop_shared`, `race_state_vote_install`, `race_state_vote_commit`, `race_state_vote_rollback`, `race_state_vote_store`, `stress_marked_copies` |
 | The error log with the address of data and tag errors, and the set and line address of state-word errors | `ecc_partial_store_uncorrectable`, `ecc_line_read_single_bit`, `tag_parity_all_copies`, `inject_state_parity` |
 | Counters, interrupt and injection registers behind APB | `regs_reset_values`, `regs_access_rules`, `regs_commit_counters`, `regs_pready_idle`, `irq_corrected_error`, `inject_pos_rewrite_armed` |
 | Read-set bits of a line invalidated for an uncorrectable error moved into the signatures of live transactions only | `txs_invalidate`, `review_scrub_invalidate_signature`, `ue_invalidate_doomed_signature` |
@@ -169,7 +170,7 @@ named beside it, which run under `make test`.
 | Stores parked on misses, all performed while every MSHR is busy, also after loads that found the miss table full | `store_parked_many_misses`, `miss_burst_overflow_stores` |
 | Bounded store data buffer drains and writes, installs, corrected-word write-backs and scrub reads under loads on their banks | `store_drain_busy_banks`, `install_load_starve`, `correction_load_starve`, `meet_a_scrub_read_bound` |
 | Parked stores woken by the end of their own line's install or lost UPGRADE | `store_wake_lineless`, `store_parked_many_misses` |
-| A victim choice that passes over the lines held by clean copies | `copy_blocks_install` |
+| A victim choice that passes over the lines held by clean copies and the lines that fail parity in the snoop tag copy | `copy_blocks_install`, `tag_victim_pass_dirty`, `tag_victim_pass_clean`, `tag_victim_pass_read_set`, `tag_victim_pass_held_ways`, `tag_victim_pass_burst` |
 | An answer to a resent request taken only by its own request, within the bound the specification sets for the home node | `fabric_late_repeat_read`, `fabric_late_repeat_writeback`, `fabric_late_repeat_token` |
 | Clean-copy requests dropped when a snoop locks their line or a state-word error flushes it | `copy_wait_snoop`, `copy_wait_flush` |
 | A queued store of the thread forwarded to a later load that it covers in full | `store_queue_forward`, `perf_hit_throughput` |
@@ -221,9 +222,9 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 15. A state word is checked for a flash as it is written at the edge that starts the flash's cycle. An upset that strikes a state flop during the cycle of a commit flash, which a real upset can do and an injection cannot, marks its line, which is then flushed poisoned, but the commit goes ahead, and only a transaction still open aborts with TXS_PARITY, one cycle later. Closing that window would put the parity check of every state word in front of the flash outputs of `stv_abt` in the same cycle. No test reaches it, because the harness can flip state bits only through the injection registers.
 16. A tracked load that the core presents behind an outermost TXEND, before the TXEND response, and that is answered after the commit returns LD_ABORTED, although its transaction committed, because the load pipe answers ABORTED whenever the load's transaction is no longer live at its response. Rule 1 of section 4.7 of the specification now requires the core to wait for the response of a TXEND or TXABORT, as of a TXBEGIN, before it presents the loads that follow, so the L1 relies on the core for this case. `vb_swap_back_drain_tracked` presents such loads on purpose and is a known failure.
 17. A refused install asks again for a victim after three and four cycles in turn, which `install_held_ways` needs, because a fixed three-cycle retry stayed in step with a stream of partial stores to the set. That the alternating retry breaks every such lock-step is shown only by that test, not proved. A victim request that meets a snoop lookup in `stv_tag` gets no answer and costs the install one such retry. Its share of the miss figures of known issue 1 was not measured on its own.
-18. A state-word upset of the valid bit that comes with a write, as every injection does, is undone for every reader, so the line stays valid and leaves as a poisoned WB_FULL. A real upset of a valid flop between writes is logged and aborts both threads, but a dirty line whose valid bit reads 0 is not written back, because parity cannot tell it from an invalid line with another bit upset.
-19. A victim request whose chosen line fails parity in the snoop tag copy gets no answer until the repair started by its read has rewritten or killed the entry. A repair that is busy, dropped by an install in its check cycle or taken over by a lookup of another set costs the install more requests, and no bound on them is proved. The scrubber and the locate reads of `stv_txs` use the snoop tag copy alone, so when only that copy fails the scrubber skips the word without a repair, and a STATE_PARITY entry is logged without its address although a good copy exists.
+18. A state word that fails parity is taken as valid when at least two of its valid, dirty and exclusive bits are set (section 9.2 of the specification), so one upset leaves a modified line valid and drops only a clean line, whose data memory holds. Three readers still take the raw dirty bit of a marked line: the scrubber's decision for an uncorrectable word, the load pipe's choice of the dirty-line policy and the class that the tag repair logs for a line lost in every copy. A modified line whose dirty bit flipped is taken as valid, but these readers see it clean, so an uncorrectable data word found in it before its flush invalidates it without the poisoned WB_FULL, and a tag lost in every copy is logged as TAG_PARITY instead of TAG_FATAL. Each case needs a second fault. An upset that strikes a state flop between writes is seen by the registered reads and reported to `stv_abt` one cycle after the flops hold it (known issues 9 and 15). `race_state_vote_install` cannot see the cycle of the victim answer, so it would also pass a design that ignored the error mark at the victim choice for 4 to 5 cycles around the fill. A second odd flip injected into a line that is already marked and valid, leaving fewer than two of the three bits, makes the flush name a line that the vote shows invalid, and `a_flush_marked` fires, although the MSHR flush drops that answer and nothing wrong leaves the ports. This case is not tested.
+19. A valid line whose entry fails parity in the snoop tag copy is passed over in the victim choice like a held way, and the read starts a repair. A set with no other way left, or the state-word flush of that line, still gets no victim answer until the repair has rewritten or killed the entry. A repair that is busy, dropped by an install in its check cycle or taken over by a lookup of another set costs the install more requests, and no bound on them is proved. The flush case cannot be made at the ports and is tested only in `unit-txs-abt`. The scrubber and the locate reads of `stv_txs` use the snoop tag copy alone, so when only that copy fails the scrubber skips the word without a repair, and a STATE_PARITY entry is logged without its address although a good copy exists.
 20. A load whose uncorrectable word meets a store performed on its line in the correction cycle itself replays without a decision and logs DATA_UE again on the replay. A line that was dirty at the lookup and took a tracked store before the decision is poisoned in place from the dirty bit of the lookup, while its writer is aborted with ECC.
 21. While a thread's overflow count in the miss table holds loads, every store of the thread is held. Under the miss bursts of `miss_burst_overflow_stores` stores were refused for up to about 190 cycles. The per-load record of the count relies on a thread never reusing a load id while that load is outstanding (section 4.3 of the specification).
 22. Section 9.5 of the specification logs a state-word error found while an earlier one waits for its tag read after that one. In `stv_txs_locate` the second event, which carries no address, can reach the log first.
-23. Harness limits: the serial checker orders the plain stores of the two threads to one word by acceptance, which is stricter than the specification, so `miss_burst_overflow_stores` stores to alternate words. The reference model does not tell LD_POISON from LD_REPLAY, does not know that a line whose state word failed parity is poisoned afterwards, and accepts the old value for a load accepted in the cycle of the TX response that shows a store performed, so the tests of these cases check the outcome themselves. In tests with tag injection every LD_REPLAY of a sibling load is exempt from the sibling-conflict check.
+23. Harness limits: the serial checker orders the plain stores of the two threads to one word by acceptance, which is stricter than the specification, so `miss_burst_overflow_stores` stores to alternate words. The reference model does not tell LD_POISON from LD_REPLAY, does not know that a line whose state word failed parity and was taken as valid is poisoned afterwards, and accepts the old value for a load accepted in the cycle of the TX response that shows a store performed, so the tests of these cases check the outcome themselves. In tests with tag injection every LD_REPLAY of a sibling load is exempt from the sibling-conflict check.
