@@ -162,7 +162,7 @@ named beside it, which run under `make test`.
 | SECDED with inline correction and poison, in the data array and the victim buffer | `inject_single_bit`, `inject_double_bit_dirty`, `poison_fill`, `inject_vb_single_bit`, `inject_vb_double_bit`, `inject_errors` |
 | The scrubber with its own line lock | `scrub_invalidate_load_replay`, `scrub_invalidate_store_parks`, `review_scrub_invalidate_signature` |
 | Parity on tags, state words and signatures | `inject_tag_parity`, `tag_parity_all_copies`, `tag_snoop_copy_victim`, `tag_upset_stolen_lookup`, `inject_state_parity`, `inject_state_parity_abort`, `inject_state_valid_bit_tracked_load`, `inject_state_valid_bit_first_store`, `inject_sig_parity` |
-| A state word that fails parity taken as valid by the vote of its valid, dirty and exclusive bits, against snoops, installs, flashes and stores | `inject_state_vote_modified_dirty`, `inject_state_vote_modified_exclusive`, `inject_state_vote_modified_valid`, `inject_state_vote_modified_r0`, `inject_state_vote_exclusive_valid`, `inject_state_vote_exclusive_exclusive`, `inject_state_vote_exclusive_dirty`, `inject_state_vote_exclusive_r0`, `inject_state_vote_exclusive_parity`, `inject_state_vote_shared_parity`, `inject_state_vote_shared_valid`, `inject_state_vote_shared_dirty`, `inject_state_vote_snoop_inv_modified`, `inject_state_vote_snoop_inv_modified_dirty`, `inject_state_vote_snoop_inv_exclusive`, `inject_state_vote_snoop_shared_modified`, `inject_state_vote_ue_invalidate`, `race_state_vote_snoop_inv`, `race_state_vote_snoop_shared`, `race_state_vote_install`, `race_state_vote_commit`, `race_state_vote_rollback`, `race_state_vote_store`, `stress_marked_copies` |
+| A state word that fails parity taken as valid by the vote of its valid, dirty and exclusive bits, against snoops, installs, flashes, stores and swap-back installs | `inject_state_vote_modified_dirty`, `inject_state_vote_modified_exclusive`, `inject_state_vote_modified_valid`, `inject_state_vote_modified_r0`, `inject_state_vote_exclusive_valid`, `inject_state_vote_exclusive_exclusive`, `inject_state_vote_exclusive_dirty`, `inject_state_vote_exclusive_r0`, `inject_state_vote_exclusive_parity`, `inject_state_vote_shared_parity`, `inject_state_vote_shared_valid`, `inject_state_vote_shared_dirty`, `inject_state_vote_snoop_inv_modified`, `inject_state_vote_snoop_inv_modified_dirty`, `inject_state_vote_snoop_inv_exclusive`, `inject_state_vote_snoop_shared_modified`, `inject_state_vote_ue_invalidate`, `race_state_vote_snoop_inv`, `race_state_vote_snoop_shared`, `race_state_vote_install`, `race_state_vote_commit`, `race_state_vote_rollback`, `race_state_vote_store`, `stress_marked_copies`, `inject_state_swap_back_committed_valid`, `inject_state_swap_back_committed_exclusive`, `inject_state_swap_back_speculative_valid`, `inject_state_swap_back_store_race` |
 | The error log with the address of data and tag errors, and the set and line address of state-word errors | `ecc_partial_store_uncorrectable`, `ecc_line_read_single_bit`, `tag_parity_all_copies`, `inject_state_parity` |
 | Counters, interrupt and injection registers behind APB | `regs_reset_values`, `regs_access_rules`, `regs_commit_counters`, `regs_pready_idle`, `irq_corrected_error`, `inject_pos_rewrite_armed` |
 | Read-set bits of a line invalidated for an uncorrectable error moved into the signatures of live transactions only | `txs_invalidate`, `review_scrub_invalidate_signature`, `ue_invalidate_doomed_signature` |
@@ -189,16 +189,16 @@ except where the row says otherwise.
 | Random run with 8 agents, conflicts and injection, with token and RETRY checks | serializable, pre-transaction image after every abort, exclusive token, bounded RETRY | passes: 1,085 and 1,151 L1 commits and 541 and 504 aborts of the two threads, 24 errors injected and handled, longest RETRY window 2,033 cycles, 5 late token answers and 3 TOKEN_REL resends | `make test` (`random_agents8_inject`) |
 | Miss bandwidth, 16 MSHRs at a 128-cycle fabric latency | 8 B per cycle | 7.392 B per cycle (138.48 cycles per MSHR use, 9.15 of them in the L1); misses (known issue 1) | `make test` (`perf_miss_bandwidth`) |
 | Install rate at a 32-cycle fabric latency | not stated | 9.968 B per cycle (6.42 cycles per line) | `make test` (`perf_install_rate`) |
-| Line and branch coverage of `rtl/` | 90% | 98.5% of 3,080 lines, 96.6% of 1,846 branch arms, no exclusions | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% | 98.7% of 3,074 lines, 96.7% of 1,848 branch arms, no exclusions | `make coverage` |
 | Test-plan cover points | all hit | 13 of 13 | `make coverage` |
 | Mutants, 30 one-line faults across the units | every one killed, proved equivalent or waived (at most two) | 29 killed and 1 proved equivalent by eqy, none waived (section 2.2 of `doc/signoff.rst`) | `make mutants` |
 | Commit atomicity, 2 sets and 2 ways | proved | proved unbounded (abc pdr) | `make formal` (`formal-abt`) |
 | No two MSHRs for one line, 2 sets and 2 ways | proved | proved unbounded (k-induction, depth 4) | `make formal` (`formal-mshr`) |
 | Protocol models | escalation and RETRY checked at three caches by two lines | every run of `make model` ends as expected; at three caches by two lines the escalation model runs without the token holder's clean copies and dirty evictions (`retry_without_writebacks`, 383,590 states), which `retry_one_line` checks at three caches by one line (known issue 5) | `make model` |
-| Each unit alone at the default configuration, against the inter-unit port budgets | no negative setup slack at WC and BC | `stv_abt`, `stv_ras`, `stv_tag`, `stv_txs`, `stv_data`, `stv_fab`, `stv_snp` and the store data buffer pass; `stv_mshr`, `stv_req`, `stv_sig` and `stv_wb` fail, worst `stv_mshr` at -877.5 ps WC, against -1,598.0 ps before the second round of timing work. Measured on the RTL of that round, except `stv_req_store_pipe` (-698.4 ps), which was run again on the current RTL (known issue 2, section 7 of `doc/synthesis.rst`) | `make synth-budget-NAME` |
+| Each unit alone at the default configuration, against the inter-unit port budgets | no negative setup slack at WC and BC | `stv_abt`, `stv_ras`, `stv_tag`, `stv_txs`, `stv_data`, `stv_fab`, `stv_snp` and the store data buffer pass; `stv_mshr`, `stv_req`, `stv_sig` and `stv_wb` fail, worst `stv_mshr` at -877.5 ps WC, against -1,598.0 ps before the second round of timing work. Measured on the RTL of that round, except `stv_tag` (+24.3 ps WC, +135.4 ps BC) and `stv_req_store_pipe` (-698.4 ps), which were run again on the current RTL; the run of `stv_txs` on the current RTL was stopped in ABC to free memory for the layouts (known issue 2, section 7 of `doc/synthesis.rst`) | `make synth-budget-NAME` |
 | Synthesis at full size, ASAP7 at 425 MHz (2.353 ns) | synthesized and timed, no negative slack | on the RTL of the second round of timing work, not repeated on the current RTL: 811,455 cells, 106 macros; setup slack after pre-placement buffering -428.8 ps at WC and +476.8 ps at BC, against -1,606.3 ps and +388.2 ps before that round; misses at WC (known issue 2, section 6.1 of `doc/synthesis.rst`) | `make synth` |
 | Layout, unit by unit at the layout configuration | every net routed, no DRC violation, no negative setup or hold slack at both corners | on the current RTL `stv_abt` (+70.9 ps WC setup), `stv_ras` (+16.9 ps), `stv_snp` (+129.6 ps), `stv_fab` (+126.3 ps) and the submodules `data_bank`, `data_fix`, `data_line_rd`, `data_line_wr` and `data_scrub` pass. Every other run routes and meets hold but misses setup at WC, from `data_sched` (-0.6 ps) to `mshr_file` (-668.2 ps), and `stv_tag`, `stv_txs`, `stv_sig`, `stv_wb` and `mshr_install` were not laid out to the end on it (known issue 3, section 4.1 of `doc/synthesis.rst`) | `make pnr-NAME`, `make pnr-table` |
-| Synthesis of the whole block at the layout configuration, ASAP7 at 425 MHz | no negative setup slack | 333,952 cells, 86 macros; setup slack after pre-placement buffering -6.6 ps at WC and +529.7 ps at BC; misses at WC by 6.6 ps (known issue 2, section 5.1 of `doc/synthesis.rst`) | `make synth-layout` |
+| Synthesis of the whole block at the layout configuration, ASAP7 at 425 MHz | no negative setup slack | 335,364 cells, 86 macros; setup slack after pre-placement buffering +111.5 ps at WC and +523.6 ps at BC (section 5.1 of `doc/synthesis.rst`) | `make synth-layout` |
 | Gate-level check | the netlist leaves reset from X with every control output known, and passes one top-level test | the layout netlist of the current RTL leaves reset with every control output known and serves a miss in 21 cycles and a hit in 3 (Icarus), and passes `commit_basic`, `abort_restores_image` and `requirement_example` in the C++ harness, flattened to Liberty cell functions (known issue 4) | `make gate`, `make gate-harness` |
 
 ## Known issues
@@ -206,7 +206,7 @@ except where the row says otherwise.
 Each line is a failing test, a missed target or a feature not yet built, with its reason.
 
 1. `perf_miss_bandwidth` misses: 7.392 B per cycle against 8 at a 128-cycle fabric latency. 8 B per cycle needs every MSHR turned over in 128 cycles, which leaves nothing for the second beat or the L1 itself. A use takes 138.48 cycles, 129.33 from the REQ to the last RDAT beat and 9.15 in the L1 (the registered placement of the miss, the send from the MSHR's REQ register, the registered REQ and RDAT ports, and the wait for the install's victim way, which stv_tag now answers from flops two cycles after the request). The best figure was 7.672 B per cycle, before the MSHR was kept until its install had a victim way. Asking for the victim way while the data beats arrive would win most of the L1 cycles back and was not built. The same victim answer slowed installs of one set, so `perf_install_rate` fell from 11.707 to 9.968 B per cycle.
-2. Full-size timing at 425 MHz is not met after the two rounds of timing work that the plan allowed (section 7 of `doc/synthesis.rst`, `make synth-budget-NAME`). `stv_abt`, `stv_ras`, `stv_tag`, `stv_txs`, `stv_data`, `stv_fab`, `stv_snp` and the store data buffer meet their inter-unit budgets at WC and BC. The worst remaining path of each other unit, at WC and BC after buffering, is: `stv_mshr` -877.5 and -446.0 ps (`flash_i` to the install's line-state update `update_o`), `stv_req` -639.7 and -334.5 ps (`thread_state_i` to the store pipe's SET_WRITE `update_valid_o`), `stv_req_store_pipe` -698.4 and -364.2 ps (`snp_lock_i` to its S2 outcome), `stv_sig` -592.3 and -307.0 ps (`vb_insert_i` to `vb_search_hit_o`) and `stv_wb` -477.8 and -250.8 ps (`search_addr_i` to `search_hit_o`), the last two being the committed-line search of a miss, which is combinational from input to output. Each needs one more registered stage between two units. `make synth` at full size, on the RTL of the second round of timing work and not repeated since, ends at 811,455 cells and -428.8 ps at WC and +476.8 ps at BC after buffering, so the block as a whole still misses 425 MHz. Its ten worst endpoints run from the commit flop of a thread in `stv_abt` to the victim answer of `stv_tag`, and the next failing instance is `stv_txs` (-247.7 ps, to its write-set count); both units pass their budgets alone, which drive one fixed load on each output and so do not see the fanout of the flash. The same path through the install's line-state update is the only failing one of `make synth-layout` on the current RTL, at -6.6 ps at WC (+31.6 ps before the victim answer was held back for a line that fails parity in the snoop tag copy). The unit figures above are of the RTL of the second round, except that of `stv_req_store_pipe`, which was run again after its lookup answer and TX-ready inputs were given the 40% input delay of the load pipe, with the same result.
+2. Full-size timing at 425 MHz is not met after the two rounds of timing work that the plan allowed (section 7 of `doc/synthesis.rst`, `make synth-budget-NAME`). `stv_abt`, `stv_ras`, `stv_tag`, `stv_txs`, `stv_data`, `stv_fab`, `stv_snp` and the store data buffer meet their inter-unit budgets at WC and BC. The worst remaining path of each other unit, at WC and BC after buffering, is: `stv_mshr` -877.5 and -446.0 ps (`flash_i` to the install's line-state update `update_o`), `stv_req` -639.7 and -334.5 ps (`thread_state_i` to the store pipe's SET_WRITE `update_valid_o`), `stv_req_store_pipe` -698.4 and -364.2 ps (`snp_lock_i` to its S2 outcome), `stv_sig` -592.3 and -307.0 ps (`vb_insert_i` to `vb_search_hit_o`) and `stv_wb` -477.8 and -250.8 ps (`search_addr_i` to `search_hit_o`), the last two being the committed-line search of a miss, which is combinational from input to output. Each needs one more registered stage between two units. `make synth` at full size, on the RTL of the second round of timing work and not repeated since, ends at 811,455 cells and -428.8 ps at WC and +476.8 ps at BC after buffering, so the block as a whole still misses 425 MHz. Its ten worst endpoints run from the commit flop of a thread in `stv_abt` to the victim answer of `stv_tag`, and the next failing instance is `stv_txs` (-247.7 ps, to its write-set count); both units pass their budgets alone, which drive one fixed load on each output and so do not see the fanout of the flash. In `stv_tag` that path now ends at the registered way choice, because every way's state and tag is registered with the choice and the answer is selected behind the flops, which took the same path in `make synth-layout` from -14.7 ps to a pass (results table); `make synth` was not run again to show its effect at full size. The unit figures above are of the RTL of the second round, except those of `stv_tag` and `stv_req_store_pipe`, which were run again on the current RTL, the latter after its lookup answer and TX-ready inputs were given the 40% input delay of the load pipe, with the same result.
 3. Layout, unit by unit at the layout configuration (section 4 of `doc/synthesis.rst`, `make pnr-NAME`). On the current RTL `stv_abt` (+70.9 ps WC setup), `stv_ras` (+16.9 ps), `stv_snp` (+129.6 ps) and `stv_fab` (+126.3 ps), and the submodules `data_bank`, `data_fix`, `data_line_rd`, `data_line_wr` and `data_scrub`, pass at both corners. Every other layout run routes every net with no DRC violation and meets hold, but misses setup at WC, and except for `data_sched` at BC too: `data_sched` by 0.6 ps (the flop of `ld_steal_o` to its port), `req_miss_table` by 496.2 ps (the combinational query of a pending load by the store pipe, which has no time between the default port delays), `req_store_pipe` by 602.9 ps (`mshr_lock_i` to `miss_valid_o`, the S2 outcome of known issue 2), `mshr_file` by 668.2 ps (`update_all_i` to `move_o`, combinational from the line-state updates) and `req_load_pipe0` by 506.4 ps (`thread_state_i` to `ld_rsp_o`, the liveness check of a tracked load on its way to the response port). `stv_tag` reached -305.2 ps after global routing (the tag copy read through the entry parity to `lookup_rsp_o`, -293.9 ps on the earlier RTL) and was stopped in detailed routing to free memory. On earlier RTL `stv_txs` reached -211.9 ps (the flop `sig_insert_o`, whose 90/10 split leaves less than the clock insertion delay) and its detailed routing was killed for lack of memory at 8.6 GB, and `stv_sig` (-447.9 ps) and `stv_wb` (-462.1 ps), whose RTL has not changed since, fail at the combinational committed-line search of known issue 2. `mshr_install`, `req_load_pipe1` and `req_sdb` were not laid out on the current RTL. `stv_data`, `stv_req`, `stv_mshr` and `stv_sig` are above 40,000 cells at the layout configuration, and the first three are laid out by submodule (`PNR_SUBUNITS`, `make pnr-subunits`), without the glue logic of the unit tops and, for `stv_mshr`, without its fill buffer and clean-copy engine.
 4. The harness runs on the synthesized layout netlist only with its cells replaced by their Liberty functions (`make gate-harness`), because Verilator did not finish building the netlist with the ASAP7 Verilog cell models in 35 minutes. That run is two-state, so unknown values at the outputs are checked only by `make gate` in Icarus. The harness has the default geometry built in, so only tests valid at the layout configuration run on the netlist. Its Verilator pass needs about 9.5 GB, and was killed by the kernel once on a machine shared with layouts.
 5. The escalation and RETRY model with every part enabled does not fit the 300 s limit at three caches by two lines (21,555,720 states, explored in about 2,875 s in one run outside `make model`, liveness not finished). `make model` checks that size without the token holder's clean copies and dirty evictions (`retry_without_writebacks`, 383,590 states). Those writebacks are checked at three caches by one line (`retry_one_line`), and lost and repeated RETRY answers at two caches by one line (`retry_lost`). The `pipeline` run took 237 s on a loaded machine, close to the limit.
