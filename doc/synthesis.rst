@@ -408,13 +408,27 @@ The columns and their sources are given in the following table.
      - Pass when DRC, antenna and unrouted nets are 0 and every slack is at
        least 0
 
-The units and submodules of the following table are laid out to the end on
-the current RTL. The RTL of ``stv_abt``, ``stv_snp`` and ``data_line_wr``
-has not changed since their runs, and that of ``stv_ras`` only in its
-assertions, so their rows come from earlier runs. The other rows come from
-runs of this release, at ``NUM_CORES`` 2 on a machine shared with up to
-three other layouts, a CI run and simulation builds, which accounts for
-their wall times. The table is printed by ``make pnr-table``.
+The units and submodules of the following table were laid out to the end.
+The rows of ``stv_abt``, ``stv_ras``, ``stv_snp`` and ``data_line_wr`` come
+from earlier runs, and that of ``req_sdb`` from this round. The rows of
+``data_bank``, ``data_fix``, ``data_line_rd``, ``data_sched``, ``stv_fab``,
+``req_miss_table``, ``mshr_file``, ``req_load_pipe0`` and ``req_store_pipe``
+come from the previous round. Those runs were made at ``NUM_CORES`` 2 on a
+machine shared with up to three other layouts, a CI run and simulation
+builds, which accounts for their wall times. The table is printed by
+``make pnr-table``.
+
+The final RTL (commit ceab94f) adds a dirty field to the line-state update,
+so every port that carries line-state updates is one bit wider per update
+port. ``stv_snp`` drives the field as a constant 0 and ``stv_data_scrub``
+through a zeroed struct. Both passed on the RTL before the field,
+``data_scrub`` at +96.9 ps setup WC and +333.5 ps setup BC. ``mshr_file``,
+``req_load_pipe0`` and ``req_store_pipe`` send or read line-state updates
+and were also laid out before the field was added. The RTL of the other
+finished rows is the final RTL, except that ``stv_ras`` has changed since
+in its assertions. ``req_sdb`` was laid out at commit 4912aeb. Its
+``stv_req_sdb`` is the same as in the final RTL and has no line-state update
+port, and the dirty field is the only change to the package it imports.
 
 .. list-table::
    :header-rows: 1
@@ -468,6 +482,30 @@ their wall times. The table is printed by ``make pnr-table``.
      - +25.1
      - 81 min
      - pass
+   * - PENDING-PNR-TAG
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - PENDING-PNR-TXS
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
    * - ``pnr-data_line_wr``
      - 5,766
      - 5,904
@@ -528,18 +566,18 @@ their wall times. The table is printed by ``make pnr-table``.
      - +34.6
      - 72 min
      - fail
-   * - ``pnr-data_scrub``
-     - 7,615
-     - 8,847
-     - 0
-     - 0
-     - 0
-     - +96.9
-     - +75.3
-     - +333.5
-     - +27.6
-     - 17 min
-     - pass
+   * - PENDING-PNR-DATA_SCRUB
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
    * - ``pnr-fab``
      - 32,629
      - 32,027
@@ -588,6 +626,18 @@ their wall times. The table is printed by ``make pnr-table``.
      - +34.2
      - 23 min
      - fail
+   * - ``pnr-req_sdb``
+     - 9,648
+     - 9,328
+     - 0
+     - 0
+     - 0
+     - +31.1
+     - +58.5
+     - +342.0
+     - +31.6
+     - 72 min
+     - pass
    * - ``pnr-req_store_pipe``
      - 23,419
      - 23,434
@@ -601,9 +651,10 @@ their wall times. The table is printed by ``make pnr-table``.
      - 55 min
      - fail
 
-Every unit and submodule of the table routes every net with no DRC or
-antenna violation and meets hold at both corners. The worst setup path at
-WC of each failing run is given in the following table.
+Apart from ``stv_tag``, ``stv_txs`` and ``data_scrub``, every run of the
+table routes every net with no DRC or antenna violation and meets hold at
+both corners. The worst setup path at WC of each failing run is given in the
+following table.
 
 .. list-table::
    :header-rows: 1
@@ -641,12 +692,13 @@ through the flop of ``lookup_req_o`` to ``wb_lookup_addr_o``.
 
 The layouts that did not reach the timing report are given in the following
 table, with the stage each reached and its worst WC setup slack there, with
-propagated clocks. ``stv_tag`` was run on the current RTL and stopped in
-detailed routing to free memory for ``make gate-harness``. The other rows
-are of the RTL before this release. ``stv_sig`` and ``stv_wb`` have not
-changed since, and ``stv_txs`` has (the valid-bit flip and the live-thread
-filter of the signature inserts). The detailed routing of ``stv_txs`` was
-killed by the kernel for lack of memory at 8.6 GB.
+propagated clocks. Every row is of earlier RTL. ``stv_tag`` was run in the
+previous round and stopped in detailed routing to free memory for
+``make gate-harness``, and the other rows are of the RTL before that round.
+``stv_tag`` and ``stv_txs`` have changed since. ``stv_sig`` has not, and
+``stv_wb`` only in the width of its line-state update ports. The detailed
+routing of ``stv_txs`` was killed by the kernel for lack of memory at
+8.6 GB.
 
 .. list-table::
    :header-rows: 1
@@ -657,11 +709,11 @@ killed by the kernel for lack of memory at 8.6 GB.
      - Setup WC
      - Worst path, and note
    * - ``pnr-tag``
-     - after global routing, stopped
+     - after global routing, stopped, earlier RTL
      - −305.2
      - Tag copy read to ``lookup_rsp_o``, through the parity of the tag
-       entries, under the 60/40 split of the lookup answer. The run of the
-       earlier RTL reached −293.9 on the same path.
+       entries, under the 60/40 split of the lookup answer. A run of older
+       RTL reached −293.9 on the same path.
    * - ``pnr-txs``
      - after global routing, killed, earlier RTL
      - −211.9
@@ -674,13 +726,15 @@ killed by the kernel for lack of memory at 8.6 GB.
      - ``vb_search_addr_i`` to ``vb_search_hit_o``, the combinational
        committed-line search of a miss.
    * - ``pnr-wb``
-     - after global routing, stopped, unchanged RTL
+     - after global routing, stopped, earlier RTL
      - −462.1
      - ``search_addr_i`` to ``search_hit_o``, the same search in the
        writeback buffer.
 
-``mshr_install``, which holds the install sequences, the victim handling and
-the clean-copy engine's requests, was not laid out.
+``mshr_install`` holds the install sequences, the victim handling and the
+clean-copy engine's requests. Its 4,393 pins need a utilization of 15%
+(``PNR_UTILIZATION_mshr_install``). Its run was made on the RTL before the
+dirty field and stopped in detailed routing, so it has no figure.
 
 Every flop-to-output path of a unit laid out alone loses the insertion
 delay of its clock tree, about 250 ps, against the ideal clock of
@@ -690,7 +744,7 @@ clock source. An output must therefore leave its flop with more than about
 
 The units of the following table were laid out on the RTL of earlier
 rounds. Every one of them has changed since, except possibly ``data_bank``
-and ``data_line_wr``, so the table is not a figure of the current RTL.
+and ``data_line_wr``, so the table is not a figure of the final RTL.
 
 .. list-table::
    :header-rows: 1
@@ -827,16 +881,9 @@ table.
      - ``line_i``
      - ``released_o``, within one cycle
 
-Four layouts of the RTL of this round were started and stopped before
-they finished, to free the machine for the clean-clone CI run. ``stv_snp``
-was stopped in the repair of timing after placement at a worst slack of
-−36.3 ps, and ``data_sched`` in the same step at −739.9 ps, a path that
-was not analysed. ``stv_tag`` was stopped in detailed
-routing. The state of ``stv_fab`` at the end of the round is given in
-section 8. ``stv_mshr`` is laid out by submodule (``mshr_file``,
-``mshr_install``), and ``stv_sig``, ``stv_wb``, ``stv_txs`` and the
-remaining submodules of ``stv_data`` and ``stv_req`` were not laid out on the
-RTL of this round.
+``stv_mshr`` is laid out by submodule (``mshr_file``, ``mshr_install``).
+``stv_sig``, ``stv_wb`` and ``req_load_pipe1`` were not laid out on the
+final RTL.
 
 4.2 Earlier runs
 ----------------
@@ -930,14 +977,13 @@ this reason, and the wall time given is that of the second run.
 
 ``stv_tag`` misses setup by 1.5 ps at WC after routing, from
 ``sdb_slot_i[15]`` to ``victim_rsp_o[18]`` (33.3 ps after global routing,
-from ``sdb_slot_i[37]``). The path is combinational through
-the unit. The set of each store data buffer slot is compared with the victim
-set to block the slot's way, ``u_victim`` makes its pseudo-LRU choice among
-the other ways, and the chosen way leaves on ``victim_rsp_o`` in the same
-cycle. With 705.9 ps of port delay at each end
-and 50 ps of uncertainty, 891.2 ps remain for the unit.
-Registering the blocked ways one cycle earlier, or the victim response,
-removes the path from the unit.
+from ``sdb_slot_i[37]``). On that RTL the path was combinational through
+the unit. The set of each store data buffer slot was compared with the
+victim set to block the slot's way, ``u_victim`` made its pseudo-LRU choice
+among the other ways, and the chosen way left on ``victim_rsp_o`` in the
+same cycle. With 705.9 ps of port delay at each end and 50 ps of
+uncertainty, 891.2 ps remain for the unit. The victim answer has since been
+registered (section 5.1).
 
 ``stv_ras`` misses setup after global routing by 18.8 ps at WC, from
 ``err_i[58]`` to ``u_counters/count_q[345]``. The error events that arrive on
@@ -962,9 +1008,9 @@ The submodules are given in the following table. The cells alone and the
 setup slack come from ``make synth-unit-NAME``, which runs the synthesis and
 timing steps of ``make pnr-NAME`` with the same settings in
 ``build/syn/unit/NAME``. The slack is that of ``syn/synth_timing.tcl`` after
-buffering, in ps. The cells in the block are those of one instance in the
-``make synth-layout`` run of section 5, including its SECDED codecs. Section 4.1 gives
-the submodules laid out so far.
+buffering, in ps. The cells in the block are those of one instance in an
+earlier ``make synth-layout`` run, including its SECDED codecs. Section 4.1
+gives the submodules laid out so far.
 
 .. list-table::
    :header-rows: 1
@@ -1147,10 +1193,10 @@ from the wait counters, as if the loads were absent, and the banks the loads
 hold are removed afterwards. In ``stv_req_sdb`` the drained line on
 ``line_drain_i[4]`` reached ``wr_code_o[70]`` through the SECDED encoder
 (−703.3 ps). Each entry now keeps its own check bits, computed when a word
-enters it, so the write port only selects stored bits. The slack columns of
-both rows give ``make synth-unit-data_sched`` and
-``make synth-unit-req_sdb`` on the changed RTL, and their cell columns the
-earlier runs where so marked.
+enters it, so the write port only selects stored bits. Its layout passes at
+both corners (section 4.1). The slack columns of both rows give
+``make synth-unit-data_sched`` and ``make synth-unit-req_sdb`` on the
+changed RTL, and their cell columns the earlier runs where so marked.
 In the block, ``bank_row_o`` drives the address of the bank macro directly,
 so the layout of ``stv_data_sched`` alone charges that path a larger output
 delay than the block does.
@@ -1162,11 +1208,10 @@ delay than the block does.
 -----------
 
 The netlist of this section was written by one run of ``make synth-layout``
-at ``NUM_CORES`` 1 on the current RTL, on a machine shared with three unit
-layouts and simulation builds. The runs of sections 5.2 and 5.3 used the
-same netlist. Its figures are given in the following table. The summary ends
-with ``FAIL synth``, because the setup slack after buffering is negative at
-WC.
+at ``NUM_CORES`` 2 on the final RTL (commit ceab94f), on a shared machine.
+The runs of sections 5.2 and 5.3 use the same netlist. Its figures are given
+in the following table. The setup slack after buffering is positive at both
+corners, and the run passes.
 
 .. list-table::
    :header-rows: 1
@@ -1175,33 +1220,33 @@ WC.
    * - Figure
      - Value
    * - Standard cells
-     - 333,952
+     - 335,364
    * - Area, cells and macros
-     - 47,271 um²
+     - 47,574 um²
    * - Macros
      - 45 ``fakeram_32x46``, 41 ``fakeregfile_32x46``
    * - Setup slack, mapped netlist, WC and BC
      - −7,920.2 ps and −1,430.4 ps
    * - Setup slack after buffering, WC and BC
-     - −6.6 ps and +529.7 ps
+     - +111.5 ps and +523.6 ps
    * - Reset net setup slack, WC and BC
-     - −70,468.1 ps and −28,560.5 ps
-   * - Wall time, synthesis and timing
-     - 10 min, of which 7 min in yosys
-   * - Peak memory
-     - 1.2 GB
+     - −70,754.4 ps and −29,034.1 ps
 
 The reset net figure is that of the unbuffered synchronized reset, which
-the layout flow buffers as a tree. The six failing endpoints at WC, from
-−6.6 to −0.7 ps, run from ``commit_q`` of the second thread in ``stv_abt``
-through the install's line-state update in ``stv_mshr`` and the victim
-choice of ``stv_tag`` to the registered victim answer ``victim_rsp_o``. This
-is the path of known issue 2 of the README. On the RTL of the second round of
-timing work the same path had +31.6 ps, before the victim answer was held
-back for a line that fails parity in the snoop tag copy.
+the layout flow buffers as a tree. The worst WC endpoint after buffering is
+``u_ras/log_overflow_q``, reached from ``apb_req_i[35]``.
 
-The worst WC setup path after buffering into each top-level instance is
-given in the following table.
+On commit bf1d0da the same run ended at −14.7 ps at WC, on a path from
+``u_mshr/u_file/state_q`` through the store pipe's line-state update and
+the victim choice of ``stv_tag`` to ``victim_rsp_o``, where the select of
+the chosen way's answer took about 377 ps after the choice. Since commit
+ceab94f the state and tag of each way are registered with the choice and
+the answer is selected behind the flops, so the choice ends at the way
+flops and the answer valid.
+
+The worst WC setup path after buffering into four of the top-level
+instances is given in the following table. The other instances were not
+recorded for this run.
 
 .. list-table::
    :header-rows: 1
@@ -1210,57 +1255,23 @@ given in the following table.
    * - Instance
      - Slack WC (ps)
      - From, to
-   * - ``u_tag``
-     - −6.6
-     - ``commit_q`` of ``stv_abt`` to ``victim_rsp_o``
    * - ``u_ras``
-     - +158.9
-     - ``apb_req_i`` to ``log_overflow_q``
-   * - top
-     - +142.0
-     - ``apb_req_i`` to ``apb_rsp_o``
+     - +111.5
+     - ``apb_req_i[35]`` to ``log_overflow_q``
    * - ``u_txs``
-     - +188.5
-     - ``commit_q`` of ``stv_abt`` to ``capacity_q``
+     - +258.2
+     - to ``parity_next_q``, start not recorded
+   * - ``u_tag``
+     - +318.8
+     - ``u_mshr/u_install/inst_addr_o[3]`` to ``victim_pick_q[0]``
    * - ``u_mshr``
-     - +282.3
-     - ``commit_q`` of ``stv_abt`` to ``u_install/u_wake.store_line_o``
-   * - ``u_data``
-     - +317.3
-     - tag copy macro read to the write data of a bank macro
-   * - ``u_fab``
-     - +381.6
-     - ``u_track/timer_q`` to ``u_track/mshr_rsp_valid_o``
-   * - ``u_sig``
-     - +588.5
-     - ``commit_q`` of ``stv_abt`` to ``u_signature/test_hit_q``
-   * - ``u_req`` load pipes
-     - +667.1
-     - tag copy macro read to ``update_o`` of the port 1 pipe
-   * - ``u_req`` store data buffer
-     - +690.9
-     - ``u_mshr/u_file/state_q`` to ``check_q``
-   * - ``u_snp``
-     - +762.7
-     - tag copy macro read to ``update_valid_o``
-   * - ``u_wb``
-     - +776.2
-     - ``commit_q`` of ``stv_abt`` to ``spec_writer_q``
-   * - ``u_abt``
-     - +861.0
-     - ``u_sig/pending_q`` to ``rsp_o`` of the second thread
-   * - ``u_req`` store pipe
-     - +1,048.2
-     - ``st_req_i`` to a store queue flop
-   * - ``u_req`` miss table
-     - +1,184.1
-     - ``miss_line_o`` of port 0 to ``overflow_q``
+     - +370.1
+     - not recorded
 
-At BC every instance has positive slack, and the worst path runs from
-``apb_req_i`` to ``apb_rsp_o`` (+529.7 ps). The cells of each unit were not
-summed for this netlist, and section 3.2 gives them for an earlier one. On
-the netlist of the second round of timing work ``u_data``, ``u_req``,
-``u_mshr`` and ``u_sig`` were above 40,000 cells each.
+The cells of each unit were not summed for this netlist, and section 3.2
+gives them for an earlier one. On the netlist of the second round of timing
+work ``u_data``, ``u_req``, ``u_mshr`` and ``u_sig`` were above 40,000 cells
+each.
 
 5.2 Reset and first miss
 ------------------------
@@ -1300,7 +1311,7 @@ cycles.
      - Pass. No control output unknown from reset onwards. The load miss was
        answered 21 cycles after acceptance and the hit 3 cycles after.
    * - ``make gate-rtl``
-     - Pass on the current RTL, with the cycle counts of ``make gate``.
+     - Pass on the final RTL.
 
 5.3 Harness tests on the netlist
 --------------------------------
@@ -1350,13 +1361,12 @@ The tests run by default (``GATE_TESTS``) are given in the following table.
        to its read set. TXSTAT gives the cause, the conflict address and
        the retry hint, and TXEND returns aborted.
 
-The results at seed 11 on the netlist of section 5.1 are given in the
-following table. The machine was shared with two unit layouts and a CI run,
-with ``GATE_JOBS`` 2. The first build was killed by the kernel for lack of
-memory at 9.5 GB, during the C++ compile that follows the Verilator pass.
-The second run reused the Verilator output of the first, which Verilator
-skips when its inputs are unchanged, so its build time and memory are those
-of the C++ compile alone.
+The results on the netlist of section 5.1 are given in the following
+table. The first build on this netlist was killed by the kernel for lack of
+memory at 9.6 GB in the Verilator pass, on a machine shared with two
+layouts. On the netlist of the previous round all three tests
+passed, each in at most 1 s, after a C++ compile of 203 s with 1.2 GB peak
+memory.
 
 .. list-table::
    :header-rows: 1
@@ -1364,15 +1374,10 @@ of the C++ compile alone.
 
    * - Run
      - Result
-   * - ``make gate-harness``, flattening
-     - 218 s.
-   * - ``make gate-harness``, build
-     - 203 s and 1.2 GB peak memory for the C++ compile. The Verilator pass of
-       the first run took about 13 minutes and reached 9.5 GB.
-   * - ``make gate-harness``, tests
-     - Pass for all three tests, each in at most 1 s.
+   * - PENDING-GATE-HARNESS
+     -
    * - ``make gate-harness-rtl``
-     - Not repeated on the current RTL. On the RTL of an earlier round it
+     - Not repeated on the final RTL. On the RTL of an earlier round it
        passed for all three tests, build and tests in 4 minutes with 1.6 GB
        peak memory.
 
@@ -1393,13 +1398,13 @@ configuration and the harness expects the default one.
 6 Default configuration
 =======================
 
-6.1 Current run
----------------
+6.1 Latest run
+--------------
 
-``make synth`` was run at ``NUM_CORES`` 1 on the RTL of the second round of
-timing work, before the output flops of ``stv_snp`` and ``stv_fab`` and the
-changes of the data submodules for layout, which are not on the paths
-below. The machine was shared with four unit layouts and simulation builds.
+``make synth`` was not run in this round. Its latest run was made at
+``NUM_CORES`` 1 on the RTL of the second round of timing work, before the
+output flops of ``stv_snp`` and ``stv_fab`` and the changes of the data
+submodules for layout, which are not on the paths below. The machine was shared with four unit layouts and simulation builds.
 The timing step buffers the mapped netlist with the pre-placement gain
 buffering of ``repair_design`` at a fanout limit of 16, because without a
 placement ``repair_design`` only resizes. The summary ends with
@@ -1509,10 +1514,11 @@ modules, are given in the following table. The top level's own logic is
 ``u_req`` is 70,366 cells in all. At BC every instance has positive slack.
 The two failing paths start at the commit flop of a thread, whose flash
 fans out across the block, and end in the victim answer of ``stv_tag`` and
-the write-set count of ``stv_txs``. The unit budget runs of section 7 pass
-for ``stv_abt``, ``stv_tag`` and ``stv_txs``, but a unit timed alone drives
-one fixed load on each output, so they do not see the buffering of that
-fanout.
+the write-set count of ``stv_txs``. The victim answer has since been
+selected behind the flops of ``stv_tag`` (section 5.1), which this run does
+not include. The unit budget runs of section 7 pass for ``stv_abt``,
+``stv_tag`` and ``stv_txs``, but a unit timed alone drives one fixed load on
+each output, so they do not see the buffering of that fanout.
 
 6.2 Earlier run
 ---------------
@@ -1672,9 +1678,10 @@ another RTL.
      - Unchanged RTL, run again on the branch of ``stv_fab``.
    * - ``stv_tag``
      - −729.1, −619.4
-     - +16.4, +135.2 (pass)
-     - ``state_i`` to ``lookup_rsp_o`` under the 80/20 split of the state
-       words.
+     - +24.3, +135.4 (pass)
+     - ``state_i[95]`` to ``lookup_rsp_o[27]`` under the 80/20 split of the
+       state words. Run again on the final RTL. The second round gave +16.4
+       and +135.2 on the same path.
    * - ``stv_data``
      - −283.7, −48.5
      - +76.2, +304.5 (pass)
@@ -1703,7 +1710,10 @@ another RTL.
      - −171.9, +20.8
      - +55.5, +139.0 (pass)
      - ``u_lookup/read_flash_q`` to ``state_o`` under the 80/20 split of the
-       state words. The run takes about 100 minutes on a shared machine.
+       state words, on the RTL of the second round. The run on the final
+       RTL was stopped in ABC after 55 minutes to free memory for layouts
+       and gave no figure. A run takes about 100 minutes on a shared
+       machine.
    * - ``stv_wb``
      - −1,204.1, −613.1
      - −477.8, −250.8
@@ -1729,7 +1739,8 @@ another RTL.
      - ``snp_lock_i`` to ``ecc_abort_taken_o``, ``miss_valid_o`` and
        ``update_valid_o``, the S2 outcome from the same-cycle locks. Inside
        ``stv_req`` the same outputs are the paths above. Run again on the
-       current RTL after ``lookup_rsp_i`` and ``txop_ready_i`` were given the
+       RTL of the previous round, before the dirty field of the line-state
+       update, after ``lookup_rsp_i`` and ``txop_ready_i`` were given the
        40% input delay of the load pipe in ``syn/budgets.tcl``, with the same
        figures and the same ten worst endpoints.
    * - ``stv_mshr``
@@ -1755,14 +1766,16 @@ the README.
 8 Not run
 =========
 
-The following were not run on the current RTL, so no figure of it is given:
+The following were not run on the final RTL, so no figure of it is given:
 
-* Layout of ``mshr_install``, and of ``stv_txs``, ``stv_sig`` and ``stv_wb``
-  to the end (section 4.1). ``stv_tag`` was stopped in detailed routing.
-* Layout of ``req_load_pipe1`` and ``req_sdb``. Section 4.3 gives their
-  synthesis figures on earlier RTL.
-* ``make synth-budget-NAME`` for every unit but ``stv_req_store_pipe``.
-  Section 7 names the RTL of each figure.
+* Layout of ``stv_sig``, ``stv_wb``, ``mshr_install`` and
+  ``req_load_pipe1``. The run of ``mshr_install`` on earlier RTL was stopped
+  in detailed routing (section 4.1).
+* Layout of ``stv_snp``, ``mshr_file``, ``req_load_pipe0`` and
+  ``req_store_pipe`` with the wider line-state update ports. Section 4.1
+  gives their runs on the RTL before the dirty field.
+* ``make synth-budget-NAME`` for every unit but ``stv_tag``. The run of
+  ``stv_txs`` was stopped in ABC. Section 7 names the RTL of each figure.
 * ``make synth`` at full size, so section 6 is of the RTL of the second
   round of timing work.
 * The figures of section 3 and the cells per unit of section 5.1.
