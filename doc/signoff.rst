@@ -36,7 +36,7 @@ where each entry carries its reason. The file has no entries.
 -----------
 
 The figures below were measured by ``make coverage SEED=11 COV_JOBS=4`` on
-the 276 tests of the test list, in one run of ``.ci/run`` on a clean clone of
+the 319 tests of the test list, in one run of ``.ci/run`` on a clean clone of
 the final main of the latest round. Three runs printed FAIL and contributed
 their data, the listed known failures ``perf_miss_bandwidth``,
 ``fabric_beyond_bound_resent_next`` and ``vb_swap_back_drain_tracked``. The
@@ -50,21 +50,21 @@ abt       123 / 131         93.9     96 / 100          96.0
 common    25 / 25           100.0    18 / 18           100.0
 data      329 / 329         100.0    192 / 200         96.0
 fab       167 / 170         98.2     151 / 152         99.3
-mshr      786 / 808         97.3     443 / 468         94.7
+mshr      767 / 787         97.5     440 / 462         95.2
 ras       107 / 107         100.0    49 / 52           94.2
-req       551 / 557         98.9     273 / 278         98.2
-sig       214 / 214         100.0    123 / 126         97.6
+req       562 / 563         99.8     279 / 284         98.2
+sig       214 / 214         100.0    122 / 126         96.8
 snp       174 / 175         99.4     134 / 138         97.1
-tag       220 / 221         99.5     132 / 134         98.5
+tag       222 / 223         99.6     133 / 134         99.3
 top       3 / 3             100.0    0 / 0             n/a
-txs       215 / 217         99.1     84 / 86           97.7
+txs       222 / 224         99.1     85 / 88           96.6
 wb        120 / 123         97.6     88 / 94           93.6
-total     3034 / 3080       98.5     1783 / 1846       96.6
+total     3035 / 3074       98.7     1787 / 1848       96.7
 ========  ================  =======  ================  =======
 
 Line and branch coverage both meet the target, and all 13 cover properties of
-the test plan in the testbench top were hit. The 276 runs took 348 s with
-four jobs, on a machine shared with one unit layout.
+the test plan in the testbench top were hit. The 319 runs took 486 s with
+four jobs, on a machine shared with two unit layouts.
 
 2 Mutants
 =========
@@ -138,21 +138,15 @@ lines are those at which the runner found each row's old text in that run.
 The run ended with 30 passed and 0 failed, row 13 proved equivalent by eqy
 and the other 29 killed.
 
-In the CI run of the round before, row 34 survived ``unit-mshr``. The row
-reverses the rotating order in which the MSHRs that wait on the writeback
-buffer are searched, and after the poll was retimed no bench case kept
-enough of them waiting to see the order. The case ``wb_poll_rotate`` of the
-MSHR bench now holds two of three waited-on writebacks open and checks that
+Rows 8, 9, 21, 27, 32 and 33 left the table when the timing work rewrote
+their lines. Rows 35 to 40 replaced them, each drawn with
+``scripts/mutants.py draw --replace UNIT:KIND`` from the unit and kind of the
+row it replaced. Row 34 is killed by the case ``wb_poll_rotate`` of the MSHR
+bench, which holds two of three waited-on writebacks open and checks that
 the third miss is sent within the bound of section 3.4 of the
-microarchitecture document, and kills the row.
-
-Rows 8, 9, 21, 27, 32 and 33 left the table in the round before, because
-the timing work rewrote their lines. Rows 35 to 40 replaced them, each
-drawn with ``scripts/mutants.py draw --replace UNIT:KIND`` from the unit and
-kind of the row it replaced. Row 37 first survived ``unit-txs-abt``, because
-the unit bench does not check which marked line the first-line search of a
-state plane names, so ``inject_state_parity``, which checks that the marked
-line is flushed poisoned, was added to its tests.
+microarchitecture document. Row 37 names ``inject_state_parity`` beside the
+unit bench, because the bench does not check which marked line the
+first-line search of a state plane names.
 
 ==  ====  =======  ===========================  ===============  ================================================  ==========
 ID  Unit  Kind     Line                         Operator         Tests                                             Result
@@ -160,10 +154,10 @@ ID  Unit  Kind     Line                         Operator         Tests          
 1   req   control  stv_req_sdb.sv:406           true-to-false    ecc_partial_store_uncorrectable                   killed
 2   req   control  stv_req_sdb.sv:150           and-to-or        unit-core hit_store hit_sizes                     killed
 3   req   data     stv_req_store_pipe.sv:339    drop-not         unit-core                                         killed
-4   req   data     stv_req_miss_table.sv:53     eq-to-ne         unit-core hit_both_ports_same_cycle miss_fill     killed
+4   req   data     stv_req_miss_table.sv:55     eq-to-ne         unit-core hit_both_ports_same_cycle miss_fill     killed
 5   data  control  stv_data_sched.sv:120        zeros-to-ones    unit-core hit_store bank_conflict                 killed
 6   data  control  stv_data_line_rd.sv:317      bitor-to-bitand  ecc_line_read_single_bit                          killed
-7   data  data     stv_data.sv:525              zeros-to-ones    unit-core hit_load_port0 inject_single_bit        killed
+7   data  data     stv_data.sv:527              zeros-to-ones    unit-core hit_load_port0 inject_single_bit        killed
 12  abt   control  stv_abt_thread.sv:153        true-to-false    unit-txs-abt                                      killed
 13  abt   data     stv_abt_thread.sv:165        zeros-to-ones    unit-txs-abt                                      equivalent
 14  sig   control  stv_sig.sv:190               true-to-false    unit-snp                                          killed
@@ -171,21 +165,21 @@ ID  Unit  Kind     Line                         Operator         Tests          
 16  sig   data     stv_sig_victim.sv:389        eq-to-ne         unit-snp                                          killed
 17  mshr  control  stv_mshr_file.sv:1084        eq-to-ne         unit-mshr                                         killed
 18  mshr  control  stv_mshr_file.sv:966         true-to-false    unit-mshr                                         killed
-19  mshr  data     stv_mshr_install.sv:606      false-to-true    unit-mshr                                         killed
+19  mshr  data     stv_mshr_install.sv:600      false-to-true    unit-mshr                                         killed
 22  wb    data     stv_wb.sv:202                drop-not         unit-mshr                                         killed
 23  fab   control  stv_fab.sv:363               and-to-or        unit-mshr                                         killed
 24  fab   control  stv_fab_track.sv:557         eq-to-ne         unit-mshr                                         killed
 25  fab   data     stv_fab_track.sv:421         zeros-to-ones    unit-mshr                                         killed
-28  snp   data     stv_snp.sv:989               true-to-false    unit-snp                                          killed
+28  snp   data     stv_snp.sv:990               true-to-false    unit-snp                                          killed
 29  ras   control  stv_ras.sv:129               true-to-false    unit-snp                                          killed
 30  ras   data     stv_ras.sv:192               ne-to-eq         unit-snp                                          killed
-31  txs   control  stv_txs.sv:334               bitand-to-bitor  unit-txs-abt                                      killed
+31  txs   control  stv_txs.sv:350               bitand-to-bitor  unit-txs-abt                                      killed
 34  mshr  data     stv_mshr_file.sv:558         plus-to-minus    unit-mshr                                         killed
 35  wb    control  stv_wb.sv:599                and-to-or        unit-mshr                                         killed
-36  snp   data     stv_snp.sv:1030              and-to-or        unit-snp                                          killed
+36  snp   data     stv_snp.sv:1031              and-to-or        unit-snp                                          killed
 37  txs   data     stv_txs_first.sv:45          zeros-to-ones    unit-txs-abt inject_state_parity                  killed
 38  snp   control  stv_snp.sv:725               eq-to-ne         unit-snp                                          killed
-39  tag   control  stv_tag.sv:771               zeros-to-ones    unit-txs-abt                                      killed
+39  tag   control  stv_tag.sv:791               zeros-to-ones    unit-txs-abt                                      killed
 40  tag   data     stv_tag_victim.sv:34         false-to-true    unit-txs-abt                                      killed
 ==  ====  =======  ===========================  ===============  ================================================  ==========
 
@@ -195,10 +189,9 @@ None of the rows is waived.
 ===========
 
 The run of ``.ci/run`` on a clean clone of the final main of the latest round
-was made on an 8-core machine shared with one unit layout and, until its
-test stage, a full-size synthesis. Lint and elab passed, ``make test`` ended
-280 passed and 0 failed with the three listed known failures,
-``make coverage`` with four jobs took 348 s for 276 runs after its build,
-``make formal`` passed, and ``make mutants`` took 2,521 s for its 30 rows
-with four jobs. The run ended with ``316 passed, 0 failed`` about 81 minutes
-after its start.
+was made on an 8-core machine shared with two unit layouts and a gate-level
+harness build. Lint and elab passed, ``make test`` ended 325 passed and 0
+failed with the three listed known failures, ``make coverage`` with four
+jobs took 486 s for 319 runs after its build, ``make formal`` passed, and
+``make mutants`` took 2,941 s for its 30 rows with four jobs. The run ended
+with ``361 passed, 0 failed`` about 77 minutes after its start.
