@@ -410,7 +410,8 @@ The columns and their sources are given in the following table.
 
 The units and submodules of the following table were laid out to the end.
 The rows of ``stv_abt``, ``stv_ras``, ``stv_snp`` and ``data_line_wr`` come
-from earlier runs, and that of ``req_sdb`` from this round. The rows of
+from earlier runs, and those of ``stv_tag``, ``data_scrub`` and ``req_sdb``
+from this round. The rows of
 ``data_bank``, ``data_fix``, ``data_line_rd``, ``data_sched``, ``stv_fab``,
 ``req_miss_table``, ``mshr_file``, ``req_load_pipe0`` and ``req_store_pipe``
 come from the previous round. Those runs were made at ``NUM_CORES`` 2 on a
@@ -421,8 +422,10 @@ builds, which accounts for their wall times. The table is printed by
 The final RTL (commit ceab94f) adds a dirty field to the line-state update,
 so every port that carries line-state updates is one bit wider per update
 port. ``stv_snp`` drives the field as a constant 0 and ``stv_data_scrub``
-through a zeroed struct. Both passed on the RTL before the field,
-``data_scrub`` at +96.9 ps setup WC and +333.5 ps setup BC. ``mshr_file``,
+through a zeroed struct. ``stv_snp`` passed on the RTL before the field and
+was not laid out again, and ``data_scrub``, which passed before the field at
++96.9 ps setup WC, passes on the final RTL. ``stv_tag`` was laid out on the
+final RTL. ``mshr_file``,
 ``req_load_pipe0`` and ``req_store_pipe`` send or read line-state updates
 and were also laid out before the field was added. The RTL of the other
 finished rows is the final RTL, except that ``stv_ras`` has changed since
@@ -482,18 +485,18 @@ port, and the dirty field is the only change to the package it imports.
      - +25.1
      - 81 min
      - pass
-   * - PENDING-PNR-TAG
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+   * - ``pnr-tag``
+     - 22,685
+     - 22,639
+     - 0
+     - 0
+     - 0
+     - −293.5
+     - +19.2
+     - +124.0
+     - +28.6
+     - 144 min
+     - fail
    * - PENDING-PNR-TXS
      -
      -
@@ -566,18 +569,18 @@ port, and the dirty field is the only change to the package it imports.
      - +34.6
      - 72 min
      - fail
-   * - PENDING-PNR-DATA_SCRUB
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+   * - ``pnr-data_scrub``
+     - 7,615
+     - 8,847
+     - 0
+     - 0
+     - 0
+     - +126.6
+     - +75.6
+     - +346.2
+     - +27.6
+     - 24 min
+     - pass
    * - ``pnr-fab``
      - 32,629
      - 32,027
@@ -651,10 +654,9 @@ port, and the dirty field is the only change to the package it imports.
      - 55 min
      - fail
 
-Apart from ``stv_tag``, ``stv_txs`` and ``data_scrub``, every run of the
-table routes every net with no DRC or antenna violation and meets hold at
-both corners. The worst setup path at WC of each failing run is given in the
-following table.
+Apart from ``stv_txs``, every run of the table routes every net with no DRC
+or antenna violation and meets hold at both corners. The worst setup path at
+WC of each failing run is given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -662,6 +664,14 @@ following table.
 
    * - Target
      - Worst setup path at WC
+   * - ``pnr-tag``
+     - The tag copy read through the parity of the tag entries to
+       ``lookup_rsp_o``, under the 60/40 split of the lookup answer, with a
+       clock insertion delay of about 245 ps at the launching flop. The
+       victim answer is not among the failing paths. The same path reached
+       −336.4 ps after global routing in this run, and −293.9 ps and
+       −305.2 ps after global routing on two earlier RTL versions, whose
+       runs were stopped there.
    * - ``pnr-data_sched``
      - The flop of ``ld_steal_o`` to its port, 0.6 ps short of the 30% left
        by the output delay once the clock insertion delay is paid.
@@ -692,13 +702,10 @@ through the flop of ``lookup_req_o`` to ``wb_lookup_addr_o``.
 
 The layouts that did not reach the timing report are given in the following
 table, with the stage each reached and its worst WC setup slack there, with
-propagated clocks. Every row is of earlier RTL. ``stv_tag`` was run in the
-previous round and stopped in detailed routing to free memory for
-``make gate-harness``, and the other rows are of the RTL before that round.
-``stv_tag`` and ``stv_txs`` have changed since. ``stv_sig`` has not, and
-``stv_wb`` only in the width of its line-state update ports. The detailed
-routing of ``stv_txs`` was killed by the kernel for lack of memory at
-8.6 GB.
+propagated clocks. Every row is of earlier RTL, from before the previous
+round. ``stv_txs`` has changed since. ``stv_sig`` has not, and ``stv_wb``
+only in the width of its line-state update ports. The detailed routing of
+``stv_txs`` was killed by the kernel for lack of memory at 8.6 GB.
 
 .. list-table::
    :header-rows: 1
@@ -708,12 +715,6 @@ routing of ``stv_txs`` was killed by the kernel for lack of memory at
      - Stage
      - Setup WC
      - Worst path, and note
-   * - ``pnr-tag``
-     - after global routing, stopped, earlier RTL
-     - −305.2
-     - Tag copy read to ``lookup_rsp_o``, through the parity of the tag
-       entries, under the 60/40 split of the lookup answer. A run of older
-       RTL reached −293.9 on the same path.
    * - ``pnr-txs``
      - after global routing, killed, earlier RTL
      - −211.9
