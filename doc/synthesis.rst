@@ -1375,8 +1375,13 @@ memory.
 
    * - Run
      - Result
-   * - PENDING-GATE-HARNESS
-     -
+   * - ``make gate-harness``, flattening
+     - 362 s, in the first run, whose flat netlist the second run reused.
+   * - ``make gate-harness``, build
+     - 1,180 s with 9.2 GB peak memory, Verilator pass and C++ compile, with
+       one layout running beside it.
+   * - ``make gate-harness``, tests
+     - Pass for all three tests, each in at most 1 s.
    * - ``make gate-harness-rtl``
      - Not repeated on the final RTL. On the RTL of an earlier round it
        passed for all three tests, build and tests in 4 minutes with 1.6 GB
