@@ -410,8 +410,8 @@ The columns and their sources are given in the following table.
 
 The units and submodules of the following table were laid out to the end.
 The rows of ``stv_abt``, ``stv_ras``, ``stv_snp`` and ``data_line_wr`` come
-from earlier runs, and those of ``stv_tag``, ``data_scrub`` and ``req_sdb``
-from this round. The rows of
+from earlier runs, and those of ``stv_tag``, ``stv_txs``, ``data_scrub`` and
+``req_sdb`` from this round. The rows of
 ``data_bank``, ``data_fix``, ``data_line_rd``, ``data_sched``, ``stv_fab``,
 ``req_miss_table``, ``mshr_file``, ``req_load_pipe0`` and ``req_store_pipe``
 come from the previous round. Those runs were made at ``NUM_CORES`` 2 on a
@@ -424,8 +424,8 @@ so every port that carries line-state updates is one bit wider per update
 port. ``stv_snp`` drives the field as a constant 0 and ``stv_data_scrub``
 through a zeroed struct. ``stv_snp`` passed on the RTL before the field and
 was not laid out again, and ``data_scrub``, which passed before the field at
-+96.9 ps setup WC, passes on the final RTL. ``stv_tag`` was laid out on the
-final RTL. ``mshr_file``,
++96.9 ps setup WC, passes on the final RTL. ``stv_tag`` and ``stv_txs`` were
+laid out on the final RTL. ``mshr_file``,
 ``req_load_pipe0`` and ``req_store_pipe`` send or read line-state updates
 and were also laid out before the field was added. The RTL of the other
 finished rows is the final RTL, except that ``stv_ras`` has changed since
@@ -497,18 +497,18 @@ port, and the dirty field is the only change to the package it imports.
      - +28.6
      - 144 min
      - fail
-   * - PENDING-PNR-TXS
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+   * - ``pnr-txs``
+     - 32,078
+     - 31,224
+     - 0
+     - 0
+     - 0
+     - −236.5
+     - +55.6
+     - −38.3
+     - +29.2
+     - 141 min
+     - fail
    * - ``pnr-data_line_wr``
      - 5,766
      - 5,904
@@ -654,9 +654,9 @@ port, and the dirty field is the only change to the package it imports.
      - 55 min
      - fail
 
-Apart from ``stv_txs``, every run of the table routes every net with no DRC
-or antenna violation and meets hold at both corners. The worst setup path at
-WC of each failing run is given in the following table.
+Every run of the table routes every net with no DRC or antenna violation
+and meets hold at both corners. The worst setup path at WC of each failing
+run is given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -672,6 +672,12 @@ WC of each failing run is given in the following table.
        −336.4 ps after global routing in this run, and −293.9 ps and
        −305.2 ps after global routing on two earlier RTL versions, whose
        runs were stopped there.
+   * - ``pnr-txs``
+     - The flop of ``sig_insert_o`` to its port, at WC and BC. The 90/10
+       split of the signature insert leaves the sender 235 ps, less than the
+       clock insertion delay of about 220 ps plus the flop and the output
+       buffer. On earlier RTL the same path reached −211.9 ps after global
+       routing, where the run was killed for lack of memory.
    * - ``pnr-data_sched``
      - The flop of ``ld_steal_o`` to its port, 0.6 ps short of the 30% left
        by the output delay once the clock insertion delay is paid.
@@ -702,10 +708,9 @@ through the flop of ``lookup_req_o`` to ``wb_lookup_addr_o``.
 
 The layouts that did not reach the timing report are given in the following
 table, with the stage each reached and its worst WC setup slack there, with
-propagated clocks. Every row is of earlier RTL, from before the previous
-round. ``stv_txs`` has changed since. ``stv_sig`` has not, and ``stv_wb``
-only in the width of its line-state update ports. The detailed routing of
-``stv_txs`` was killed by the kernel for lack of memory at 8.6 GB.
+propagated clocks. Both rows are of RTL from before the previous round.
+``stv_sig`` has not changed since, and ``stv_wb`` only in the width of its
+line-state update ports.
 
 .. list-table::
    :header-rows: 1
@@ -715,12 +720,6 @@ only in the width of its line-state update ports. The detailed routing of
      - Stage
      - Setup WC
      - Worst path, and note
-   * - ``pnr-txs``
-     - after global routing, killed, earlier RTL
-     - −211.9
-     - The flop ``sig_insert_o`` to its port. The 90/10 split of the
-       signature insert leaves the sender 235 ps, less than the clock
-       insertion delay of a unit laid out alone.
    * - ``pnr-sig``
      - after global routing, stopped, unchanged RTL
      - −447.9
