@@ -1244,9 +1244,8 @@ ceab94f the state and tag of each way are registered with the choice and
 the answer is selected behind the flops, so the choice ends at the way
 flops and the answer valid.
 
-The worst WC setup path after buffering into four of the top-level
-instances is given in the following table. The other instances were not
-recorded for this run.
+The worst WC setup path after buffering into each top-level instance is
+given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -1255,18 +1254,57 @@ recorded for this run.
    * - Instance
      - Slack WC (ps)
      - From, to
-   * - ``u_ras``
-     - +111.5
-     - ``apb_req_i[35]`` to ``log_overflow_q``
-   * - ``u_txs``
-     - +258.2
-     - to ``parity_next_q``, start not recorded
-   * - ``u_tag``
-     - +318.8
-     - ``u_mshr/u_install/inst_addr_o[3]`` to ``victim_pick_q[0]``
+   * - top level
+     - +128.0
+     - ``apb_req_i`` to ``apb_rsp_o``
+   * - ``u_abt`` thread 0
+     - +859.4
+     - ``u_sig`` ``pending_q`` to the thread's ``rsp_o``
+   * - ``u_abt`` thread 1
+     - +901.7
+     - ``u_sig`` ``pending_q`` to the thread's ``rsp_o``
+   * - ``u_data``
+     - +330.1
+     - ``u_tag`` tag copy read to a bank macro's write data
+   * - ``u_fab``
+     - +362.8
+     - ``timer_q`` to ``mshr_rdat_valid_o``
    * - ``u_mshr``
      - +370.1
-     - not recorded
+     - ``u_install`` ``inst_addr_o`` to ``store_line_o`` of its wake logic
+   * - ``u_ras``
+     - +111.5
+     - ``apb_req_i`` to ``log_overflow_q``
+   * - ``u_req`` load pipe 0
+     - +597.4
+     - ``u_tag`` tag copy read to the pipe's ``update_o``
+   * - ``u_req`` load pipe 1
+     - +685.4
+     - ``u_tag`` tag copy read to the pipe's ``update_valid_o``
+   * - ``u_req`` miss table
+     - +1,126.2
+     - load pipe 0 ``miss_line_o`` to ``count_q``
+   * - ``u_req`` store data buffer
+     - +549.0
+     - ``u_mshr`` ``state_q`` to ``check_q``
+   * - ``u_req`` store pipe
+     - +1,127.7
+     - ``st_req_i`` to a store queue entry
+   * - ``u_sig``
+     - +595.7
+     - ``st_req_i`` to ``test_hit_q``
+   * - ``u_snp``
+     - +807.8
+     - ``u_tag`` snoop copy read to ``abort_addr_q``
+   * - ``u_tag``
+     - +318.8
+     - ``u_mshr`` ``inst_addr_o`` to ``victim_pick_q``
+   * - ``u_txs``
+     - +258.2
+     - ``u_mshr`` ``inst_addr_o`` to ``parity_next_q``
+   * - ``u_wb``
+     - +830.9
+     - ``u_mshr`` ``inst_addr_o`` to ``superseded_q``
 
 The cells of each unit were not summed for this netlist, and section 3.2
 gives them for an earlier one. On the netlist of the second round of timing
