@@ -97,6 +97,27 @@ module stv_txs_lookup
     return (valid && dirty) || (valid && excl) || (dirty && excl);
   endfunction
 
+  typedef struct packed {
+    logic valid;
+    logic dirty;
+    logic excl;
+  } line_fields_t;
+
+  function automatic line_fields_t flip_fields(line_fields_t fields, logic inject,
+                                               line_fields_t flip, logic flip_odd);
+    line_fields_t flipped;
+    flipped = fields;
+    if (inject) begin
+      flipped.valid = fields.valid ^ flip.valid;
+      flipped.dirty = fields.dirty ^ flip.dirty;
+      flipped.excl  = fields.excl ^ flip.excl;
+      if (flip_odd) begin
+        flipped.valid = vote(flipped.valid, flipped.dirty, flipped.excl);
+      end
+    end
+    return flipped;
+  endfunction
+
   function automatic line_state_t replay(line_state_t old, logic old_bad, line_edit_t edit,
                                          flash_t flash, line_state_t flip, logic flip_odd);
     line_state_t               word;
@@ -105,7 +126,11 @@ module stv_txs_lookup
     logic                      line_wipe;
     logic                      line_drop;
     logic                      line_live;
+    line_fields_t              kept;
+    line_fields_t              wiped;
+    line_fields_t              flip_bits;
 
+    word = '0;
     line_written = (old.wr & {Threads{~edit.fresh}}) | edit.wr;
     word.error = (old.error | old_bad) & ~(edit.fresh | edit.kill);
 
@@ -116,14 +141,23 @@ module stv_txs_lookup
       end
     end
 
-    // The valid bit of the old word is already the vote of a failing word
+    // The valid bit of the old word is already the vote of a failing word.
+    // The wipe of a rollback arrives last, so the valid, dirty and exclusive
+    // bits are formed with their flip and vote for a kept and a wiped line,
+    // and the wipe only selects between the two.
     line_wipe = line_invalidate | edit.kill;
     line_drop = old_bad & ~old.valid & ~edit.dirty;
     line_live = (old.valid & ~edit.fresh) | edit.valid | edit.dirty;
-    word.valid = line_live & ~line_wipe;
-    word.dirty = ((old.dirty & ~(edit.fresh | edit.clean | line_drop)) | edit.dirty) & ~line_wipe;
-    word.excl  = ((old.excl & ~(edit.fresh | edit.downgrade | line_drop)) | (edit.excl & line_live)) &
-        ~line_wipe;
+    kept.valid = line_live;
+    kept.dirty = (old.dirty & ~(edit.fresh | edit.clean | line_drop)) | edit.dirty;
+    kept.excl = (old.excl & ~(edit.fresh | edit.downgrade | line_drop)) | (edit.excl & line_live);
+    flip_bits = '{valid: flip.valid, dirty: flip.dirty, excl: flip.excl};
+    kept = flip_fields(kept, edit.inject, flip_bits, flip_odd);
+    wiped = flip_fields('0, edit.inject, flip_bits, flip_odd);
+    word.valid = line_wipe ? wiped.valid : kept.valid;
+    word.dirty = line_wipe ? wiped.dirty : kept.dirty;
+    word.excl = line_wipe ? wiped.excl : kept.excl;
+
     for (int thread = 0; thread < Threads; thread++) begin
       if (flash.rollback[thread] || flash.commit[thread]) begin
         word.rd[thread] = 1'b0;
@@ -135,9 +169,10 @@ module stv_txs_lookup
     end
 
     if (edit.inject) begin
-      word = word ^ flip;
+      word.rd = word.rd ^ flip.rd;
+      word.wr = word.wr ^ flip.wr;
+      word.error = word.error ^ flip.error;
       if (flip_odd) begin
-        word.valid = vote(word.valid, word.dirty, word.excl);
         word.error = 1'b1;
       end
     end
