@@ -181,6 +181,7 @@ module stv_req_load_pipe
   logic         s2_valid_q;
   stage2_t      s2_q;
   logic         s2_held_q;
+  logic         late_q;
   logic         s2_stored_q;
   logic         s2_tx_stored_q;
   thread_t      s2_tx_writer_q;
@@ -756,9 +757,10 @@ module stv_req_load_pipe
                                                              : s2_tx_writer_q;
   assign s2_late_dirty = (s2_stored_q || s2_store_now) && !s2_tx_stored && s2_q.wr == '0;
 
-  // A T+1 load that was held runs a cycle late, so a store of its thread
-  // accepted in its own cycle could reach S2 now. That store gives way.
-  assign probe_late_o.valid = s1_valid_q && s2_held_q;
+  // A T+1 load that was held runs a cycle late, whether or not a load sat in
+  // T+2 during the hold, so a store of either thread accepted in its own
+  // cycle could reach S2 now. That store gives way.
+  assign probe_late_o.valid = s1_valid_q && late_q;
   assign probe_late_o.addr = s1_line;
   assign probe_late_o.thread = s1_q.thread;
   assign probe_late_o.tracked = s1_q.tracked;
@@ -780,9 +782,11 @@ module stv_req_load_pipe
     if (!rst_ni) begin
       hold_q <= 1'b0;
       s2_held_q <= 1'b0;
+      late_q <= 1'b0;
     end else begin
       hold_q <= hold_d;
       s2_held_q <= hold_q && s2_valid_q;
+      late_q <= hold_q;
     end
   end
 

@@ -541,16 +541,17 @@ module stv_req_store_pipe
           own_load = 1'b1;
         end
       end
+      // A load held in T+1 reads the buffer a cycle late, and a store of
+      // either thread accepted in the load's cycle is ordered after it
+      if (load_late_i[p].valid && load_late_i[p].addr == line) begin
+        yield = 1'b1;
+      end
       // A tracked load in T+1 sets R in the next cycle. The store gives way
       // and runs again, so that the load is ordered first and the store then
       // meets its R bit. The load's own R flag is not checked, to keep its
       // tag answer off this path. A load that already has R is a conflict
       // that this store sees in its lookup or in the load updates, and the
       // conflict comes first.
-      if (load_late_i[p].valid && load_late_i[p].thread == thread
-          && load_late_i[p].addr == line) begin
-        yield = 1'b1;
-      end
       if (load_t1_i[p].valid && load_t1_i[p].tracked && load_t1_i[p].addr == line
           && !(load_t1_i[p].thread == thread && s2_q.entry.tracked)) begin
         yield = 1'b1;
