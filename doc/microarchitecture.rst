@@ -92,6 +92,15 @@ thread as a whole. Every counted load keeps a flag, by thread and load id,
 of where it was counted, and its wake is charged to that count or to its
 line's entry.
 
+A correction hold stops every stage of the pipe for one cycle. A load held
+in T+2 keeps the forwarding answer, check bits and syndrome flag of the hold
+cycle, so a store performed during the hold stays invisible to it. A load
+held in T+1 looks its line up again in the hold cycle and reads the store
+data buffer one cycle late. In the cycle after the hold, a store of either
+thread that reaches S2 with that load's line gives way and runs again,
+because it may have been accepted in the load's own cycle and must be
+ordered after it.
+
 The R update and the sibling abort decided in T+1 leave the load pipe from
 flops in T+2, because the tag answer arrives too late in T+1 for an input of
 another unit. The R bit therefore reaches the state flops at the end of T+2,
