@@ -123,6 +123,11 @@ module stv_req
   load_probe_t  [        1:0]                          probe_t1;
   load_probe_t  [        1:0]                          probe_t2;
   load_probe_t  [        1:0]                          probe_late;
+  // Only the correction of port 0 is seen by port 1
+  // verilator lint_off UNUSEDSIGNAL
+  logic         [        1:0]                          fix_pending;
+  line_addr_t   [        1:0]                          fix_line;
+  // verilator lint_on UNUSEDSIGNAL
   // Only port 0 claims a bank ahead of the other port
   // verilator lint_off UNUSEDSIGNAL
   logic         [        1:0]                          claim_valid;
@@ -265,7 +270,11 @@ module stv_req
         .fix_data_i         (ld_fix_data_i[p]),
         .fix_uncorrectable_i(ld_fix_uncorrectable_i[p]),
         .fix_poison_i       (ld_fix_poison_i[p]),
-        .dirty_late_o       (ld_dirty_late_o[p])
+        .dirty_late_o       (ld_dirty_late_o[p]),
+        .fix_pending_o      (fix_pending[p]),
+        .fix_line_o         (fix_line[p]),
+        .peer_fix_pending_i (p == 0 ? 1'b0 : fix_pending[0]),
+        .peer_fix_line_i    (fix_line[0])
     );
   end
 

@@ -114,7 +114,15 @@ module stv_req_load_pipe
     input  logic                       fix_uncorrectable_i,
     input  logic                       fix_poison_i,
     // The line of the T+3 word was made dirty after the lookup
-    output logic                       dirty_late_o
+    output logic                       dirty_late_o,
+
+    // Correction of a held response, and that of port 0 seen by port 1
+    output logic                       fix_pending_o,
+    output line_addr_t                 fix_line_o,
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic                       peer_fix_pending_i,
+    input  line_addr_t                 peer_fix_line_i
+    // verilator lint_on UNUSEDSIGNAL
 );
 
   localparam int unsigned SetBits = set_bits(Cfg);
@@ -812,11 +820,25 @@ module stv_req_load_pipe
   // gives way.
   assign fix_dirty = rsp_ctx_q.dirty || rsp_late_dirty_q;
   assign dirty_late_o = rsp_pending_q && rsp_late_dirty_q;
+  assign fix_pending_o = hold_q && rsp_pending_q;
+  assign fix_line_o = line_of(rsp_ctx_q.addr);
+
+  // Both ports can hold in one cycle for words of one line, and the T+1 probe
+  // of a holding port is low. Port 1 then leaves the invalidate to port 0,
+  // because two invalidates of one line must not meet at the state flops.
+  logic peer_fix;
+
+  if (Port == 0) begin : gen_no_peer_fix
+    assign peer_fix = 1'b0;
+  end else begin : gen_peer_fix
+    assign peer_fix = peer_fix_pending_i && peer_fix_line_i == line_of(rsp_ctx_q.addr);
+  end
+
   assign fix_collision = (peer_probe_i.valid && peer_probe_i.addr == line_of(
       rsp_ctx_q.addr
   )) || (store_probe_i.valid && store_probe_i.perform && store_probe_i.addr == line_of(
       rsp_ctx_q.addr
-  ));
+  )) || peer_fix;
   assign fix_owner = rsp_ctx_q.wr != '0 ? thread_t'(rsp_ctx_q.wr[1]) : rsp_tx_writer_q;
 
   always_comb begin
