@@ -122,7 +122,6 @@ module stv_req
   store_probe_t                                        store_probe;
   load_probe_t  [        1:0]                          probe_t1;
   load_probe_t  [        1:0]                          probe_t2;
-  load_probe_t  [        1:0]                          probe_late;
   // Only the correction of port 0 is seen by port 1
   // verilator lint_off UNUSEDSIGNAL
   logic         [        1:0]                          fix_pending;
@@ -239,7 +238,6 @@ module stv_req
         .peer_probe_i       (probe_t1[1-p]),
         .probe_t1_o         (probe_t1[p]),
         .probe_t2_o         (probe_t2[p]),
-        .probe_late_o       (probe_late[p]),
         .inflight_t1_o      (inflight_o[p==0?InflightLd0T1 : InflightLd1T1]),
         .inflight_t2_o      (inflight_o[p==0?InflightLd0T2 : InflightLd1T2]),
         .peer_claim_valid_i (p == 0 ? 1'b0 : claim_valid[0]),
@@ -332,7 +330,6 @@ module stv_req
       .snp_lock_i        (snp_lock_i),
       .load_t1_i         (probe_t1),
       .load_t2_i         (probe_t2),
-      .load_late_i       (probe_late),
       .ld_update_valid_i (update_valid_o[UpdateLd1:UpdateLd0]),
       .ld_update_i       (update_o[UpdateLd1:UpdateLd0]),
       .store_probe_o     (store_probe),

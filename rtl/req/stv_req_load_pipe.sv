@@ -69,8 +69,6 @@ module stv_req_load_pipe
     // verilator lint_on UNUSEDSIGNAL
     output load_probe_t                                           probe_t1_o,
     output load_probe_t                                           probe_t2_o,
-    // The T+1 load of the cycle after a hold
-    output load_probe_t                                           probe_late_o,
     output inflight_t                                             inflight_t1_o,
     output inflight_t                                             inflight_t2_o,
 
@@ -96,10 +94,7 @@ module stv_req_load_pipe
     output sdb_query_t sdb_query_o,
     input  forward_t   sdb_forward_i,
     output sdb_query_t sdb_early_query_o,
-    // Only the overlap flags of the T+1 check are used
-    // verilator lint_off UNUSEDSIGNAL
     input  forward_t   sdb_early_forward_i,
-    // verilator lint_on UNUSEDSIGNAL
 
     // Data bank
     output logic                       bank_valid_o,
@@ -190,6 +185,8 @@ module stv_req_load_pipe
   stage2_t      s2_q;
   logic         s2_held_q;
   logic         late_q;
+  logic         s2_late_q;
+  forward_t     late_forward_q;
   logic         s2_stored_q;
   logic         s2_tx_stored_q;
   thread_t      s2_tx_writer_q;
@@ -430,11 +427,13 @@ module stv_req_load_pipe
   end
 
   // The store in S2 writes its flops at the end of this cycle, after our
-  // lookup, so it counts as if its W bit were already set.
+  // lookup, so it counts as if its W bit were already set. A load held in T+1
+  // runs a cycle late, and a store performed then was accepted no earlier
+  // than the load, so it is ordered after it and is left out.
   assign sibling_write = (hit && lookup_rsp_i.state.wr[sibling])
                          || (vb_lookup_rsp_i.hit && !vb_lookup_rsp_i.committed
                              && vb_lookup_rsp_i.owner == sibling)
-                         || (store_probe_i.valid && store_probe_i.perform
+                         || (store_probe_i.valid && store_probe_i.perform && !late_q
                              && store_probe_i.tracked && store_probe_i.thread == sibling
                              && store_probe_i.addr == s1_line);
   assign own_store_write = store_probe_i.valid && store_probe_i.perform
@@ -646,6 +645,23 @@ module stv_req_load_pipe
     end
   end
 
+  // A load held in T+1 keeps the buffer answer of its late T+1 cycle for T+2,
+  // so that a store performed in that cycle, accepted no earlier than the
+  // load, stays invisible to it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_late_q <= 1'b0;
+    end else if (advance) begin
+      s2_late_q <= s1_valid_q && late_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance && s1_valid_q && late_q) begin
+      late_forward_q <= sdb_early_forward_i;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (advance && s1_valid_q) begin
       s2_q <= s2_d;
@@ -681,7 +697,15 @@ module stv_req_load_pipe
   // A load held in T+2 keeps the forwarding answer of its hold cycle, so
   // that a store performed during the hold, and ordered after the load,
   // stays invisible to it.
-  assign forward = s2_held_q ? held_forward_q : sdb_forward_i;
+  always_comb begin
+    if (s2_held_q) begin
+      forward = held_forward_q;
+    end else if (s2_late_q) begin
+      forward = late_forward_q;
+    end else begin
+      forward = sdb_forward_i;
+    end
+  end
   assign code = s2_held_q ? held_code_q : code_i;
   assign syndrome_nz = s2_held_q ? held_nz_q : syndrome_nz_i;
   assign s2_bytes = load_bytes(s2_q.addr, s2_q.size);
@@ -764,15 +788,6 @@ module stv_req_load_pipe
   assign s2_tx_writer = s2_store_now && store_probe_i.tracked ? store_probe_i.thread
                                                              : s2_tx_writer_q;
   assign s2_late_dirty = (s2_stored_q || s2_store_now) && !s2_tx_stored && s2_q.wr == '0;
-
-  // A T+1 load that was held runs a cycle late, whether or not a load sat in
-  // T+2 during the hold, so a store of either thread accepted in its own
-  // cycle could reach S2 now. That store gives way.
-  assign probe_late_o.valid = s1_valid_q && late_q;
-  assign probe_late_o.addr = s1_line;
-  assign probe_late_o.thread = s1_q.thread;
-  assign probe_late_o.tracked = s1_q.tracked;
-  assign probe_late_o.read_set = 1'b0;
 
   assign probe_t2_o.valid = s2_valid_q;
   assign probe_t2_o.addr = line_of(s2_q.addr);

@@ -65,7 +65,6 @@ module stv_req_store_pipe
     input  line_lock_t   [LockSlots-1:0]                          snp_lock_i,
     input  load_probe_t  [          1:0]                          load_t1_i,
     input  load_probe_t  [          1:0]                          load_t2_i,
-    input  load_probe_t  [          1:0]                          load_late_i,
     // Registered line updates of the load pipes, which reach the flops an
     // edge later
     input  logic         [          1:0]                          ld_update_valid_i,
@@ -540,11 +539,6 @@ module stv_req_store_pipe
         end else begin
           own_load = 1'b1;
         end
-      end
-      // A load held in T+1 reads the buffer a cycle late, and a store of
-      // either thread accepted in the load's cycle is ordered after it
-      if (load_late_i[p].valid && load_late_i[p].addr == line) begin
-        yield = 1'b1;
       end
       // A tracked load in T+1 sets R in the next cycle. The store gives way
       // and runs again, so that the load is ordered first and the store then
