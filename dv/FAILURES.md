@@ -45,23 +45,3 @@ of every port event and every failure instead of the first.
    breaks rule 1 of section 4.7, which requires the core to wait for the
    TXEND response before it presents the loads that follow, so the L1 is
    within its specification here.
-
-4. A sibling store accepted two cycles after a correcting load is missed
-   by the loads that follow the hold (race_hold_store_sibling).
-   Stimulus: seed 11, round 6. Word 0 of dirty line 0x83800180 holds a
-   single-bit error. Thread 0 reads it on port 0 in cycle 1378 (T), and the
-   load is answered in T+4 with the pipe held in T+3. In T+2 thread 0 loads
-   the word again on port 0, and thread 1 stores 0x4800000000060003 to it
-   with no other store waiting, outside any transaction. Thread 0 then
-   presents two loads of the word, one on each port, in T+3. Both are
-   accepted in T+4 because port 0 holds in T+3. The same result is seen for
-   a store to word 5 of the line, and for a clean line (rounds 19, 32 and
-   45). At every other offset from -4 to 8 the loads return the expected
-   word.
-   Expected: both loads accepted in T+4 return 0x4800000000060003, because
-   the store entered the store pipe in the cycle it was accepted and a load
-   accepted in any later cycle sees it (section 4.2 and the adjacent-cycle
-   row of section 8).
-   Seen: both return the old word 0x4800000000060000. The load accepted in
-   T+2 correctly returns the old word. The reference model does not report
-   the old word, so only the ordering check of the test finds it.
