@@ -95,11 +95,14 @@ line's entry.
 A correction hold stops every stage of the pipe for one cycle. A load held
 in T+2 keeps the forwarding answer, check bits and syndrome flag of the hold
 cycle, so a store performed during the hold stays invisible to it. A load
-held in T+1 looks its line up again in the hold cycle and reads the store
-data buffer one cycle late. In the cycle after the hold, a store of either
-thread that reaches S2 with that load's line gives way and runs again,
-because it may have been accepted in the load's own cycle and must be
-ordered after it.
+held in T+1 looks its line up again in the hold cycle and runs its T+1 one
+cycle late. A store performed in that late cycle was accepted no earlier
+than the load and is ordered after it, so the load keeps the store data
+buffer's T+1 answer of the late cycle for its T+2 merge, and its conflict
+check does not count that store's W bit. Stores are never held back for the
+late load, because a sibling store run again would be missed by loads
+accepted after it. When both ports hold in one cycle to correct words of one
+line, only port 0 sends the error policy's invalidate.
 
 The R update and the sibling abort decided in T+1 leave the load pipe from
 flops in T+2, because the tag answer arrives too late in T+1 for an input of
