@@ -1534,3 +1534,43 @@ failing case before it was fixed.
        now holds for a word written failing, ``a_parity_aborts_both`` covers
        an upset between writes one cycle later, and the bench expects that.
      - ``unit-txs-abt`` (test_valid_upset)
+   * - 106
+     - Behind a load whose word needs correction, a load accepted in T+2 on
+       the same port with no load in T+1 returned the data of a store
+       accepted in its own cycle, of either thread. The held T+1 load runs
+       its T+1 one cycle late and took the store buffer answer of the cycle
+       after, when that store had been performed. The guard covered only a
+       store of the load's own thread, and only when a load sat in T+2
+       during the hold.
+     - high
+     - The late T+1 load keeps the buffer's T+1 answer of its late cycle for
+       T+2, which leaves out exactly the store performed in that cycle, and
+       its sibling-conflict check does not count that store. Making the
+       store give way instead was tried and dropped, because a sibling store
+       run again was then missed by loads accepted after it
+       (``race_hold_store_sibling``).
+     - ``hold_late_t2_own``, ``hold_late_t2_sibling``, ``hold_late_poison``,
+       ``hold_late_port1``, ``hold_late_sibling_tx``, ``race_hold_*``
+   * - 107
+     - Both load ports read an uncorrectable word of one clean line in one
+       cycle and held together. The T+1 probe of a holding port is low, so
+       neither saw the other, and both sent an invalidate of the line in the
+       next cycle. ``a_one_update_per_line`` and ``a_loads_share_reads``
+       stopped the run.
+     - medium
+     - Each load pipe publishes its pending correction and line from flops,
+       and port 1 leaves the invalidate to port 0 when port 0 corrects the
+       same line. Port 1's load replays, as when another port touches the
+       line.
+     - ``correction_both_ports_invalidate``
+   * - 108
+     - ``make synth-budget-txs`` failed at WC after the state-word vote was
+       added to the lookup replay of ``stv_txs_lookup``. The vote sat behind
+       the registered flash, the wipe and the injected flip on the way to
+       ``state_o``.
+     - low
+     - The valid, dirty and exclusive bits are formed with their flip and
+       vote for a kept and for a wiped line, and the wipe only selects. The
+       new function was proved equal to the old one by a SAT miter over all
+       its inputs, and the module by induction at the layout configuration.
+     - ``make synth-budget-txs``, ``unit-txs-abt``, ``inject_state_vote_*``
