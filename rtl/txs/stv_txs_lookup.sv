@@ -87,7 +87,6 @@ module stv_txs_lookup
     logic [Threads-1:0] rd;
     logic [Threads-1:0] wr;
     logic               kill;
-    logic               inject;
     logic               keep;
   } line_edit_t;
 
@@ -103,17 +102,12 @@ module stv_txs_lookup
     logic excl;
   } line_fields_t;
 
-  function automatic line_fields_t flip_fields(line_fields_t fields, logic inject,
-                                               line_fields_t flip, logic flip_odd);
+  function automatic line_fields_t flip_fields(line_fields_t fields, line_fields_t flip,
+                                               logic flip_odd);
     line_fields_t flipped;
-    flipped = fields;
-    if (inject) begin
-      flipped.valid = fields.valid ^ flip.valid;
-      flipped.dirty = fields.dirty ^ flip.dirty;
-      flipped.excl  = fields.excl ^ flip.excl;
-      if (flip_odd) begin
-        flipped.valid = vote(flipped.valid, flipped.dirty, flipped.excl);
-      end
+    flipped = fields ^ flip;
+    if (flip_odd) begin
+      flipped.valid = vote(flipped.valid, flipped.dirty, flipped.excl);
     end
     return flipped;
   endfunction
@@ -152,8 +146,8 @@ module stv_txs_lookup
     kept.dirty = (old.dirty & ~(edit.fresh | edit.clean | line_drop)) | edit.dirty;
     kept.excl = (old.excl & ~(edit.fresh | edit.downgrade | line_drop)) | (edit.excl & line_live);
     flip_bits = '{valid: flip.valid, dirty: flip.dirty, excl: flip.excl};
-    kept = flip_fields(kept, edit.inject, flip_bits, flip_odd);
-    wiped = flip_fields('0, edit.inject, flip_bits, flip_odd);
+    kept = flip_fields(kept, flip_bits, flip_odd);
+    wiped = flip_fields('0, flip_bits, flip_odd);
     word.valid = line_wipe ? wiped.valid : kept.valid;
     word.dirty = line_wipe ? wiped.dirty : kept.dirty;
     word.excl = line_wipe ? wiped.excl : kept.excl;
@@ -168,14 +162,9 @@ module stv_txs_lookup
       end
     end
 
-    if (edit.inject) begin
-      word.rd = word.rd ^ flip.rd;
-      word.wr = word.wr ^ flip.wr;
-      word.error = word.error ^ flip.error;
-      if (flip_odd) begin
-        word.error = 1'b1;
-      end
-    end
+    word.rd = word.rd ^ flip.rd;
+    word.wr = word.wr ^ flip.wr;
+    word.error = (word.error ^ flip.error) | flip_odd;
     return word;
   endfunction
 
@@ -183,19 +172,13 @@ module stv_txs_lookup
   // Shared registers
   // ===========================================================================
 
-  flash_t      read_flash_q;
-  line_state_t read_flip_q;
-  logic        read_flip_odd_q;
+  flash_t read_flash_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_flash_q    <= '0;
-      read_flip_q     <= '0;
-      read_flip_odd_q <= 1'b0;
+      read_flash_q <= '0;
     end else begin
-      read_flash_q    <= flash_i;
-      read_flip_q     <= inject_mask_i;
-      read_flip_odd_q <= inject_odd_i;
+      read_flash_q <= flash_i;
     end
   end
 
@@ -213,7 +196,10 @@ module stv_txs_lookup
     line_state_t [   Cfg.Ways-1:0] word_q;
     logic        [   Cfg.Ways-1:0] bad_q;
     line_edit_t  [   Cfg.Ways-1:0] edit_q;
-    logic        [   Cfg.Ways-1:0] way_bad;
+    line_state_t [   Cfg.Ways-1:0] read_flip;
+    logic        [   Cfg.Ways-1:0] read_flip_odd;
+    line_state_t [   Cfg.Ways-1:0] flip_q;
+    logic        [   Cfg.Ways-1:0] flip_odd_q;
 
     assign set = set_of(state_set_i[port]);
 
@@ -230,6 +216,12 @@ module stv_txs_lookup
 
     for (genvar way = 0; way < Cfg.Ways; way++) begin : gen_way
       localparam way_index_t WayIndex = way_index_t'(way);
+      logic inject_here;
+
+      // The flip is kept per way, to keep its fanout off the replay
+      assign inject_here = inject_set_here && way_of(inject_way_i) == WayIndex;
+      assign read_flip[way] = inject_here ? inject_mask_i : '0;
+      assign read_flip_odd[way] = inject_here && inject_odd_i;
 
       always_comb begin
         read_edit[way] = '0;
@@ -246,7 +238,6 @@ module stv_txs_lookup
           end
         end
         read_edit[way].kill = kill_here && way_of(kill_way_i) == WayIndex && !read_edit[way].valid;
-        read_edit[way].inject = inject_set_here && way_of(inject_way_i) == WayIndex;
         for (int slot = 0; slot < CopyKeepSlots; slot++) begin
           if (copy_keep_i[slot].valid && set_of(
                   copy_keep_i[slot].set
@@ -262,13 +253,17 @@ module stv_txs_lookup
     // Registered words, reset like the planes they copy
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        word_q <= '0;
-        bad_q  <= '0;
-        edit_q <= '0;
+        word_q     <= '0;
+        bad_q      <= '0;
+        edit_q     <= '0;
+        flip_q     <= '0;
+        flip_odd_q <= '0;
       end else begin
-        word_q <= read_word;
-        bad_q  <= bad_i[set];
-        edit_q <= read_edit;
+        word_q     <= read_word;
+        bad_q      <= bad_i[set];
+        edit_q     <= read_edit;
+        flip_q     <= read_flip;
+        flip_odd_q <= read_flip_odd;
       end
     end
 
@@ -276,12 +271,11 @@ module stv_txs_lookup
     // check only when an odd flip was injected into it at the last edge
     for (genvar way = 0; way < Cfg.Ways; way++) begin : gen_replay
       assign state_o[port][way] = replay(
-          word_q[way], bad_q[way], edit_q[way], read_flash_q, read_flip_q, read_flip_odd_q
+          word_q[way], bad_q[way], edit_q[way], read_flash_q, flip_q[way], flip_odd_q[way]
       );
-      assign way_bad[way] = edit_q[way].inject && read_flip_odd_q;
     end
 
-    assign state_error_o[port] = |way_bad;
+    assign state_error_o[port] = |flip_odd_q;
   end
 
 endmodule
