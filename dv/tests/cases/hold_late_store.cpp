@@ -34,14 +34,16 @@ struct Case {
   bool before = false;
   int size = SIZE_8;
   bool tracked = false;
+  bool store_tracked = false;
 };
 
 std::string describe(const Case& c) {
   char text[240];
   snprintf(text, sizeof text,
-           "port %d, %s, load of B in T+%d%s, thread %d, %d bytes, %s, store by thread %d %s", c.port,
+           "port %d, %s, load of B in T+%d%s, thread %d, %d bytes, %s, store by thread %d%s %s", c.port,
            kErrorName[c.error], c.slot, c.filler ? " after a load of B in T+1" : "", c.loader,
            size_bytes(c.size), c.tracked ? "tracked" : "untracked", c.sibling ? 1 - c.loader : c.loader,
+           c.store_tracked ? " in a transaction" : "",
            c.before ? "one cycle before the load" : "in the cycle of the load");
   return text;
 }
@@ -108,7 +110,7 @@ class Rounds {
   // A tracked load that answers in or after the cycle of its abort note
   // returns LD_ABORTED, so the status check follows the observed note
   bool aborted(const Case& c, const OpP& op) const {
-    return c.tracked && note_cycle_ && op->done_cycle >= note_cycle_;
+    return c.tracked && note_cycle_[c.loader] && op->done_cycle >= note_cycle_[c.loader];
   }
 
   void expect_load(const Case& c, const OpP& op, const char* what, uint64_t due, int status, uint64_t data,
@@ -119,7 +121,7 @@ class Rounds {
       EXPECT(env_, op->ld_rsp.status == LD_ABORTED,
              "%s: %s: the %s answered %s in T+%lld, at or after the abort note in T+%lld", name_, name.c_str(), what,
              status_name(op->ld_rsp.status), (long long)(op->done_cycle - start_),
-             (long long)(note_cycle_ - start_));
+             (long long)(note_cycle_[c.loader] - start_));
       return;
     }
     EXPECT(env_, op->ld_rsp.status == status && op->ld_rsp.data == data,
@@ -149,8 +151,8 @@ class Rounds {
     fence(env_);
     if (Log::get().stopped()) return;
 
-    if (c.tracked) {
-      OpP begin = env_.do_tx(c.loader, OP_TXBEGIN);
+    if (c.tracked || c.store_tracked) {
+      OpP begin = env_.do_tx(c.tracked ? c.loader : store_thread, OP_TXBEGIN);
       EXPECT(env_, begin->tx_rsp.status == TX_OK, "%s: %s: TXBEGIN returned status %d", name_, name.c_str(),
              begin->tx_rsp.status);
     }
@@ -173,17 +175,18 @@ class Rounds {
     if (c.sibling || !c.before) store = env_.core.store(store_thread, word_b, new_value);
     store->not_before = store_at;
 
-    // Ready in the hold cycle and the loader's abort note
+    // Ready in the hold cycle and the first abort note of each thread
     const uint64_t held = c.error == kNoError ? 0 : 1;
     bool hold_ready = true;
-    note_cycle_ = 0;
-    int note_cause = CAUSE_NONE;
+    int note_cause[2] = {CAUSE_NONE, CAUSE_NONE};
+    for (uint64_t& cycle : note_cycle_) cycle = 0;
     env_.per_cycle = [&](uint64_t cycle) {
       if (cycle == start_ + 3) hold_ready = env_.out_.ld_ready[c.port];
-      if (env_.out_.abort_valid[c.loader] && !note_cycle_) {
-        note_cycle_ = cycle;
-        note_cause = env_.out_.abort_note[c.loader].cause;
-      }
+      for (int t = 0; t < 2; ++t)
+        if (env_.out_.abort_valid[t] && !note_cycle_[t]) {
+          note_cycle_[t] = cycle;
+          note_cause[t] = env_.out_.abort_note[t].cause;
+        }
     };
     env_.run_until([&] { return first->done && late->done && store->accepted && (!filler || filler->done); },
                    kWait, "the loads and the store");
@@ -201,6 +204,11 @@ class Rounds {
       return;
     }
 
+    if (c.store_tracked)
+      EXPECT(env_, store->tracked && !first->tracked && !late->tracked,
+             "%s: %s: the store was %s and the load of B %s at acceptance", name_, name.c_str(),
+             store->tracked ? "tracked" : "untracked", late->tracked ? "tracked" : "untracked");
+
     // Responses and the hold
     const uint64_t seen_b = lanes(c.before ? new_value : old_value, addr_b, c.size);
     const bool poison = c.error == kPoison;
@@ -216,17 +224,28 @@ class Rounds {
       const bool conflict = c.sibling && !c.before;
       OpP end = env_.do_tx(c.loader, OP_TXEND);
       if (conflict) {
-        EXPECT(env_, note_cycle_ && note_cause == CAUSE_CONFLICT_SIB,
+        EXPECT(env_, note_cycle_[c.loader] && note_cause[c.loader] == CAUSE_CONFLICT_SIB,
                "%s: %s: the loader's abort note %s with cause %s, CONFLICT_SIB expected", name_, name.c_str(),
-               note_cycle_ ? "came" : "never came", cause_name(note_cause));
+               note_cycle_[c.loader] ? "came" : "never came", cause_name(note_cause[c.loader]));
         EXPECT(env_, end->tx_rsp.status == TX_ABORTED && end->tx_rsp.cause == CAUSE_CONFLICT_SIB,
                "%s: %s: TXEND returned status %d cause %s, ABORTED with CONFLICT_SIB expected", name_, name.c_str(),
                end->tx_rsp.status, cause_name(end->tx_rsp.cause));
       } else {
-        EXPECT(env_, !note_cycle_ && end->tx_rsp.status == TX_OK,
+        EXPECT(env_, !note_cycle_[c.loader] && end->tx_rsp.status == TX_OK,
                "%s: %s: the transaction ended with status %d cause %s, a commit expected", name_, name.c_str(),
                end->tx_rsp.status, cause_name(end->tx_rsp.cause));
       }
+    }
+
+    // The untracked load is ordered first and must leave the store's transaction alone
+    if (c.store_tracked) {
+      OpP end = env_.do_tx(store_thread, OP_TXEND);
+      for (int t = 0; t < 2; ++t)
+        EXPECT(env_, !note_cycle_[t], "%s: %s: thread %d got an abort note with cause %s in T+%lld", name_,
+               name.c_str(), t, cause_name(note_cause[t]), (long long)(note_cycle_[t] - start_));
+      EXPECT(env_, end->tx_rsp.status == TX_OK,
+             "%s: %s: TXEND of thread %d returned status %d cause %s, a commit expected", name_, name.c_str(),
+             store_thread, end->tx_rsp.status, cause_name(end->tx_rsp.cause));
     }
     env_.per_cycle = nullptr;
     fence(env_);
@@ -247,7 +266,7 @@ class Rounds {
   uint64_t base_;
   int round_ = 0;
   uint64_t start_ = 0;
-  uint64_t note_cycle_ = 0;
+  uint64_t note_cycle_[2] = {0, 0};
 };
 
 void start(Env& env) {
@@ -351,6 +370,31 @@ STV_TEST(hold_late_tracked) {
             cases.push_back(c);
           }
   Rounds(env, "hold_late_tracked", 0x81040000ull).run(cases);
+}
+
+// The store of B is full and tracked, in a transaction that its thread began
+// before T and that touches no other line, while every load is untracked. The
+// load is ordered first and returns the old value, and the transaction must
+// commit with no abort note on either thread. Both holds, both ports, and
+// both thread roles are swept.
+STV_TEST(hold_late_sibling_tx) {
+  start(env);
+  std::vector<Case> cases;
+  for (int poison = 0; poison < 2; ++poison)
+    for (int port = 0; port < 2; ++port)
+      for (int loader = 0; loader < 2; ++loader)
+        for (const auto& [slot, filler] : kSlots) {
+          Case c;
+          c.port = port;
+          c.error = poison ? kPoison : kSingleBit;
+          c.slot = slot;
+          c.filler = filler;
+          c.loader = loader;
+          c.sibling = true;
+          c.store_tracked = true;
+          cases.push_back(c);
+        }
+  Rounds(env, "hold_late_sibling_tx", 0x810c0000ull).run(cases);
 }
 
 // Load port 1 with both kinds of hold
