@@ -276,11 +276,11 @@ slack after buffering is positive at both corners, and the run passes.
    * - Figure
      - Value
    * - RTL
-     - ceab94f, ``NUM_CORES`` 2, on a shared machine
+     - da3ee41, ``NUM_CORES`` 2, on a shared machine
    * - Standard cells
-     - 335,364
+     - 334,850
    * - Area, cells and macros
-     - 47,574 um²
+     - 47,568 um²
    * - Macros
      - 45 ``fakeram_32x46``, 41 ``fakeregfile_32x46``
    * - Setup slack, mapped netlist, WC and BC
@@ -288,7 +288,7 @@ slack after buffering is positive at both corners, and the run passes.
    * - Setup slack after buffering, WC and BC
      - +111.5 ps and +523.6 ps
    * - Reset net setup slack, WC and BC
-     - −70,754.4 ps and −29,034.1 ps
+     - −71,761.4 ps and −29,460.2 ps
    * - Worst WC endpoint after buffering
      - ``u_ras/log_overflow_q``, from ``apb_req_i[35]``
 
@@ -319,46 +319,46 @@ run of section 3.1, is given in the following table.
      - +901.7
      - ``u_sig`` ``pending_q`` to the thread's ``rsp_o``
    * - ``u_data``
-     - +330.1
+     - +273.7
      - ``u_tag`` tag copy read to a bank macro's write data
    * - ``u_fab``
      - +362.8
      - ``timer_q`` to ``mshr_rdat_valid_o``
    * - ``u_mshr``
-     - +370.1
+     - +369.9
      - ``u_install`` ``inst_addr_o`` to ``store_line_o`` of its wake logic
    * - ``u_ras``
      - +111.5
      - ``apb_req_i`` to ``log_overflow_q``
    * - ``u_req`` load pipe 0
-     - +597.4
+     - +588.8
      - ``u_tag`` tag copy read to the pipe's ``update_o``
    * - ``u_req`` load pipe 1
-     - +685.4
+     - +612.8
      - ``u_tag`` tag copy read to the pipe's ``update_valid_o``
    * - ``u_req`` miss table
-     - +1,126.2
+     - +1,127.6
      - load pipe 0 ``miss_line_o`` to ``count_q``
    * - ``u_req`` store data buffer
-     - +549.0
+     - +484.5
      - ``u_mshr`` ``state_q`` to ``check_q``
    * - ``u_req`` store pipe
-     - +1,127.7
+     - +1,116.4
      - ``st_req_i`` to a store queue entry
    * - ``u_sig``
-     - +595.7
-     - ``st_req_i`` to ``test_hit_q``
+     - +569.0
+     - ``u_req`` store pipe ``inflight_s2_o`` to ``test_hit_q``
    * - ``u_snp``
      - +807.8
      - ``u_tag`` snoop copy read to ``abort_addr_q``
    * - ``u_tag``
-     - +318.8
+     - +305.0
      - ``u_mshr`` ``inst_addr_o`` to ``victim_pick_q``
    * - ``u_txs``
-     - +258.2
+     - +254.2
      - ``u_mshr`` ``inst_addr_o`` to ``parity_next_q``
    * - ``u_wb``
-     - +830.9
+     - +796.8
      - ``u_mshr`` ``inst_addr_o`` to ``superseded_q``
 
 4 Unit layout
@@ -498,18 +498,18 @@ times.
      - fail
      - ceab94f
    * - ``pnr-txs``
-     - 32,078
-     - 31,224
+     - 32,329
+     - 31,459
      - 0
      - 0
      - 0
-     - −236.5
-     - +55.6
-     - −38.3
-     - +29.2
-     - 141 min
+     - −186.2
+     - +53.5
+     - −13.2
+     - +28.2
+     - 55 min
      - fail
-     - ceab94f
+     - da3ee41
    * - ``pnr-data_line_wr``
      - 5,766
      - 5,904
@@ -628,31 +628,31 @@ times.
      - fail
      - 4912aeb
    * - ``pnr-req_load_pipe0``
-     - 13,969
-     - 14,941
+     - 14,280
+     - 15,291
      - 0
      - 0
      - 0
-     - −506.4
-     - +76.1
-     - −351.8
-     - +34.2
-     - 23 min
+     - −472.7
+     - +54.1
+     - −368.4
+     - +31.1
+     - 37 min
      - fail
-     - 4912aeb
+     - da3ee41
    * - ``pnr-req_load_pipe1``
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - not run
-     - –
+     - 14,461
+     - 15,552
+     - 0
+     - 0
+     - 0
+     - −475.0
+     - +47.2
+     - −364.9
+     - +32.1
+     - 37 min
+     - fail
+     - da3ee41
    * - ``pnr-req_sdb``
      - 9,648
      - 9,328
@@ -667,18 +667,18 @@ times.
      - pass
      - ceab94f
    * - ``pnr-req_store_pipe``
-     - 23,419
-     - 23,434
+     - 23,064
+     - 22,995
      - 0
      - 0
      - 0
-     - −602.9
-     - +43.5
-     - −314.7
-     - +27.5
-     - 55 min
+     - −608.6
+     - +36.4
+     - −313.2
+     - +31.7
+     - 61 min
      - fail
-     - 4912aeb
+     - da3ee41
 
 Every finished run of the table routes every net with no DRC or antenna
 violation and meets hold at both corners. The worst setup path at WC of each
@@ -696,10 +696,11 @@ failing run is given in the following table.
        clock insertion delay of about 245 ps at the launching flop. The
        victim answer is not among the failing paths.
    * - ``pnr-txs``
-     - The flop of ``sig_insert_o`` to its port, at WC and BC. The 90/10
-       split of the signature insert leaves the sender 235 ps, less than the
-       clock insertion delay of about 220 ps plus the flop and the output
-       buffer.
+     - The registered flash of ``u_lookup`` through the replay to
+       ``state_o``, under the 80/20 split of the state words, which leaves
+       420 ps after a clock insertion delay of about 203 ps at the flop. At
+       BC the flop of ``sig_insert_o`` to its port fails, whose 90/10 split
+       leaves the sender 235 ps.
    * - ``pnr-data_sched``
      - The flop of ``ld_steal_o`` to its port, 0.6 ps short of the 30% left
        by the output delay once the clock insertion delay is paid.
@@ -710,12 +711,14 @@ failing run is given in the following table.
    * - ``pnr-mshr_file``
      - ``update_all_i`` to ``move_o``, combinational from the line-state
        updates to the MSHR moves. Both ends keep the default budget.
-   * - ``pnr-req_load_pipe0``
+   * - ``pnr-req_load_pipe0``, ``pnr-req_load_pipe1``
      - ``thread_state_i`` to ``ld_rsp_o``, the liveness check of a tracked
        load's transaction on its way to the response port, at 30% in and
-       30% out. At BC ``lookup_rsp_i`` to ``probe_t1_o`` fails. The
-       utilization is 30% (``PNR_UTILIZATION_req_load_pipe0``), because the
-       2,690 pins do not fit the die edge at the default.
+       30% out. At BC ``lookup_rsp_i`` to ``probe_t1_o`` fails. Both pipes
+       are laid out at a utilization of 30%
+       (``PNR_UTILIZATION_req_load_pipe0`` and
+       ``PNR_UTILIZATION_req_load_pipe1``), because the 2,690 pins do not
+       fit the die edge at the default.
    * - ``pnr-req_store_pipe``
      - ``mshr_lock_i`` to ``miss_valid_o``, the S2 outcome from same-cycle
        locks (section 7). At BC ``mshr_lock_i`` to ``sdb_push_valid_o``
@@ -1264,10 +1267,12 @@ assertions.
      - 19f16c8
      - ``lookup_req_o`` flop to ``wb_lookup_addr_o``.
    * - ``stv_txs``
-     - +55.5, +139.0 (pass)
-     - d4f9074
-     - ``u_lookup/read_flash_q`` to ``state_o`` under the 80/20 split of the
-       state words.
+     - +48.0, +139.0 (pass)
+     - da3ee41
+     - A registered update edit of ``u_lookup`` to ``state_o`` under the
+       80/20 split of the state words. The injected flip is registered per
+       way, and the rollback wipe selects between the replay of a kept and a
+       wiped line.
    * - ``stv_wb``
      - −477.8, −250.8
      - d4f9074
@@ -1315,8 +1320,8 @@ in the README.
 =========
 
 A figure whose RTL is given as a commit other than the current RTL was not
-run again on the current RTL. The current RTL differs from ceab94f only in
-``stv_txs_lookup``, ``stv_req_load_pipe`` and ``stv_req_store_pipe``. A row
-whose result reads "not run" has no run on any RTL. The harness tests were
+run again on the current RTL. The current RTL is da3ee41, which differs
+from ceab94f only in ``stv_txs_lookup``, ``stv_req``, ``stv_req_load_pipe``
+and ``stv_req_store_pipe``. The harness tests were
 never run on the netlist with the ASAP7 Verilog cell models, which Verilator
 could not build, so ``make gate`` is the only run that uses them.
