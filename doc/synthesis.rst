@@ -999,11 +999,11 @@ netlist of section 3.1.
      - RTL
      - Result
    * - ``make gate``
-     - ceab94f
+     - da3ee41
      - Pass. No control output unknown from reset onwards. The load miss was
        answered 21 cycles after acceptance and the hit 3 cycles after.
    * - ``make gate-rtl``
-     - ceab94f
+     - da3ee41
      - Pass.
 
 5.2 Harness tests on the netlist
@@ -1066,19 +1066,19 @@ the netlist of section 3.1.
      - RTL
      - Result
    * - ``make gate-harness``, flattening
-     - ceab94f
-     - 362 s.
+     - da3ee41
+     - 141 s.
    * - ``make gate-harness``, build
-     - ceab94f
-     - 1,180 s with 9.2 GB peak memory, Verilator pass and C++ compile, with
-       one layout running beside it.
+     - da3ee41
+     - 636 s with 9.2 GB peak memory, Verilator pass and C++ compile, with
+       two unit budget runs beside it.
    * - ``make gate-harness``, tests
-     - ceab94f
+     - da3ee41
      - Pass for all three tests, each in at most 1 s.
    * - ``make gate-harness-rtl``
-     - caeb9eb
-     - Pass for all three tests, build and tests in 4 minutes with 1.6 GB
-       peak memory.
+     - da3ee41
+     - Pass for all three tests. Its build time and memory were not
+       recorded in this run.
 
 6 Default configuration
 =======================
@@ -1286,18 +1286,21 @@ assertions.
        committed victim-buffer entries, then ``txs_insert_i`` to
        ``sig_st_hit_o`` (−45.3 at WC) under the 90/10 split of the insert.
    * - ``stv_req``
-     - −639.7, −334.5
-     - d4f9074
+     - −707.7, −369.6
+     - da3ee41
      - ``thread_state_i`` to ``update_valid_o`` of the store pipe (the
        SET_WRITE decided from the thread state, the locks and the flash in
-       S2), then ``miss_valid_o`` of the store pipe (−545.5) and
-       ``snp_lock_i`` to ``copy_valid_o`` (−379.6).
+       S2), then ``miss_valid_o`` of the store pipe (−584.4), ``snp_lock_i``
+       to ``copy_valid_o`` (−393.4), ``lookup_rsp_i`` to port 1's
+       ``ld_bank_valid_o`` (−39.2) and ``st_req_i`` to the store pipe's
+       ``lookup_valid_o`` (−10.2).
    * - ``stv_req_store_pipe``
-     - −698.4, −364.2
-     - 9147428
-     - ``snp_lock_i`` to ``ecc_abort_taken_o``, ``miss_valid_o`` and
-       ``update_valid_o``, the S2 outcome from the same-cycle locks. Inside
-       ``stv_req`` the same outputs are the paths above.
+     - −633.5, −333.4
+     - da3ee41
+     - ``load_t2_i`` to ``store_probe_o`` and ``update_valid_o``, then
+       ``ecc_abort_taken_o`` and ``sdb_push_valid_o``, the S2 outcome from
+       the loads and locks of the same cycle. Inside ``stv_req`` the same
+       outputs are the paths above.
    * - ``stv_mshr``
      - −877.5, −446.0
      - 60b8041

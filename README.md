@@ -199,14 +199,14 @@ except where the row says otherwise.
 | Synthesis at full size, ASAP7 at 425 MHz (2.353 ns) | synthesized and timed, no negative slack | misses at WC, with the figures and RTL of known issue 2 (Synthesis Results, section 6) | `make synth` |
 | Layout, unit by unit at the layout configuration | every net routed, no DRC violation, no negative setup or hold slack at both corners | every finished run routes every net with no DRC violation and meets hold. The units and submodules that known issue 3 names as passing meet setup, and the others miss it or were not finished, with the figures and RTL given there (Synthesis Results, section 4.1) | `make pnr-NAME`, `make pnr-table` |
 | Synthesis of the whole block at the layout configuration, ASAP7 at 425 MHz | no negative setup slack | 334,850 cells and 86 macros on da3ee41, with a setup slack after pre-placement buffering of +111.5 ps at WC and +523.6 ps at BC (Synthesis Results, section 3.1) | `make synth-layout` |
-| Gate-level check | the netlist leaves reset from X with every control output known, and passes one top-level test | the layout netlist of ceab94f leaves reset with every control output known and serves a miss in 21 cycles and a hit in 3 (Icarus), `make gate-rtl` passes on ceab94f, and the netlist passes `commit_basic`, `abort_restores_image` and `requirement_example` in the C++ harness, flattened to Liberty cell functions (known issue 4, Synthesis Results, section 5) | `make gate`, `make gate-rtl`, `make gate-harness` |
+| Gate-level check | the netlist leaves reset from X with every control output known, and passes one top-level test | the layout netlist of da3ee41 leaves reset with every control output known and serves a miss in 21 cycles and a hit in 3 (Icarus), `make gate-rtl` passes on da3ee41, and the netlist passes `commit_basic`, `abort_restores_image` and `requirement_example` in the C++ harness, flattened to Liberty cell functions (known issue 4, Synthesis Results, section 5) | `make gate`, `make gate-rtl`, `make gate-harness` |
 
 ## Known issues
 
 Each line is a failing test, a missed target or a feature not yet built, with its reason.
 
 1. `perf_miss_bandwidth` misses: 7.392 B per cycle against 8 at a 128-cycle fabric latency. 8 B per cycle needs every MSHR turned over in 128 cycles, which leaves nothing for the second beat or the L1 itself. A use takes 138.48 cycles, 129.33 from the REQ to the last RDAT beat and 9.15 in the L1 (the registered placement of the miss, the send from the MSHR's REQ register, the registered REQ and RDAT ports, and the wait for the install's victim way, which stv_tag now answers from flops two cycles after the request). The best figure was 7.672 B per cycle, before the MSHR was kept until its install had a victim way. Asking for the victim way while the data beats arrive would win most of the L1 cycles back and was not built. The same victim answer slowed installs of one set, so `perf_install_rate` fell from 11.707 to 9.968 B per cycle.
-2. Full-size timing at 425 MHz is not met (Synthesis Results, sections 6 and 7). `stv_abt`, `stv_ras`, `stv_tag`, `stv_txs`, `stv_data`, `stv_fab`, `stv_snp` and the store data buffer meet their inter-unit budgets at WC and BC (`make synth-budget-NAME`). The worst path of each other unit at WC and BC after buffering, with the commit of the RTL it was measured on, is: `stv_mshr` -877.5 and -446.0 ps on 60b8041 (`flash_i` to the install's line-state update `update_o`), `stv_req` -639.7 and -334.5 ps on d4f9074 (`thread_state_i` to the store pipe's SET_WRITE `update_valid_o`), `stv_req_store_pipe` -698.4 and -364.2 ps on 9147428 (`snp_lock_i` to its S2 outcome), `stv_sig` -592.3 and -307.0 ps on ceab94f (`vb_insert_i` to `vb_search_hit_o`) and `stv_wb` -477.8 and -250.8 ps on d4f9074 (`search_addr_i` to `search_hit_o`). The last two are the committed-line search of a miss, which is combinational from input to output. Each needs one more registered stage between two units, which was not built because the plan allowed two rounds of timing work. `make synth` at full size, on 20c0780, ends at 811,455 cells and -428.8 ps at WC and +476.8 ps at BC after buffering, so the block as a whole misses 425 MHz. Its ten worst endpoints run from the commit flop of a thread in `stv_abt` to the victim answer of `stv_tag`, and the next failing instance is `stv_txs` (-247.7 ps, to its write-set count). Both units pass their budgets alone, which drive one fixed load on each output and so do not see the fanout of the flash. From ceab94f on, the victim answer of `stv_tag` is selected behind the way flops, and `make synth` has not been run on that RTL.
+2. Full-size timing at 425 MHz is not met (Synthesis Results, sections 6 and 7). `stv_abt`, `stv_ras`, `stv_tag`, `stv_txs`, `stv_data`, `stv_fab`, `stv_snp` and the store data buffer meet their inter-unit budgets at WC and BC (`make synth-budget-NAME`). The worst path of each other unit at WC and BC after buffering, with the commit of the RTL it was measured on, is: `stv_mshr` -877.5 and -446.0 ps on 60b8041 (`flash_i` to the install's line-state update `update_o`), `stv_req` -707.7 and -369.6 ps on da3ee41 (`thread_state_i` to the store pipe's SET_WRITE `update_valid_o`), `stv_req_store_pipe` -633.5 and -333.4 ps on da3ee41 (`load_t2_i` to its S2 outcome), `stv_sig` -592.3 and -307.0 ps on ceab94f (`vb_insert_i` to `vb_search_hit_o`) and `stv_wb` -477.8 and -250.8 ps on d4f9074 (`search_addr_i` to `search_hit_o`). The last two are the committed-line search of a miss, which is combinational from input to output. Each needs one more registered stage between two units, which was not built because the plan allowed two rounds of timing work. `make synth` at full size, on 20c0780, ends at 811,455 cells and -428.8 ps at WC and +476.8 ps at BC after buffering, so the block as a whole misses 425 MHz. Its ten worst endpoints run from the commit flop of a thread in `stv_abt` to the victim answer of `stv_tag`, and the next failing instance is `stv_txs` (-247.7 ps, to its write-set count). Both units pass their budgets alone, which drive one fixed load on each output and so do not see the fanout of the flash. From ceab94f on, the victim answer of `stv_tag` is selected behind the way flops, and `make synth` has not been run on that RTL.
 3. Layout, unit by unit at the layout configuration, misses setup in part of the units (Synthesis Results, section 4, `make pnr-NAME`). Every finished run routes every net with no DRC violation and meets hold. `stv_abt` (+70.9 ps WC setup), `stv_ras` (+16.9 ps), `stv_snp` (+129.6 ps) and `stv_fab` (+126.3 ps), and the submodules `data_bank`, `data_fix`, `data_line_rd`, `data_line_wr`, `data_scrub` (+126.6 ps) and `req_sdb` (+31.1 ps), pass at both corners. These rows are of ceab94f, except `stv_ras` (f63aed5, which differs from ceab94f only in assertions) and `stv_snp` (1344366, before the dirty field of the line-state update). The following runs miss setup, with the commit of their RTL: `stv_tag` by 293.5 ps at WC on ceab94f (the tag copy read through the entry parity to `lookup_rsp_o` under the 60/40 split of the lookup answer), `stv_txs` by 186.2 ps at WC and 13.2 ps at BC on da3ee41 (at WC the registered flash of the lookup replay to `state_o`, whose 80/20 split leaves 420 ps after a clock insertion delay of about 203 ps, and at BC the flop `sig_insert_o` to its port, whose 90/10 split leaves 235 ps), `data_sched` by 0.6 ps at WC on ceab94f (the flop of `ld_steal_o` to its port), `req_miss_table` by 496.2 ps at WC and 262.2 ps at BC on ceab94f (the combinational query of a pending load by the store pipe, which has no time between the default port delays), `mshr_file` by 668.2 ps at WC and 334.8 ps at BC on 4912aeb (`update_all_i` to `move_o`, combinational from the line-state updates), `req_load_pipe0` and `req_load_pipe1` by 472.7 and 475.0 ps at WC and 368.4 and 364.9 ps at BC on da3ee41 (`thread_state_i` to `ld_rsp_o`, the liveness check of a tracked load on its way to the response port) and `req_store_pipe` by 608.6 ps at WC and 313.2 ps at BC on da3ee41 (`mshr_lock_i` to `miss_valid_o`, the S2 outcome of known issue 2). The RTL of `mshr_file` at 4912aeb precedes the dirty field of the line-state update, so its update ports are one bit narrower. The layouts of `stv_sig` (-447.9 ps at WC after global routing, on ceab94f) and `stv_wb` (-462.1 ps, on 1cc25bb) were stopped to free memory, and both fail at the combinational committed-line search of known issue 2. The layout of `mshr_install` (f275ddb) was stopped in detailed routing, for a reason that was not recorded, and has no figure. `stv_data`, `stv_req`, `stv_mshr` and `stv_sig` are above 40,000 cells at the layout configuration, and the first three are laid out by submodule (`PNR_SUBUNITS`, `make pnr-subunits`), without the glue logic of the unit tops and, for `stv_mshr`, without its fill buffer and clean-copy engine.
 4. The harness runs on the synthesized layout netlist only with its cells replaced by their Liberty functions (`make gate-harness`), because Verilator did not finish building the netlist with the ASAP7 Verilog cell models in 35 minutes. That run is two-state, so unknown values at the outputs are checked only by `make gate` in Icarus. The harness has the default geometry built in, so only tests valid at the layout configuration run on the netlist. Its build time and peak memory are given in section 5.2 of the Synthesis Results.
 5. The escalation and RETRY model with every part enabled does not fit the 300 s limit at three caches by two lines (21,555,720 states, explored in about 2,875 s in one run outside `make model`, liveness not finished). `make model` checks that size without the token holder's clean copies and dirty evictions (`retry_without_writebacks`, 383,590 states). Those writebacks are checked at three caches by one line (`retry_one_line`), and lost and repeated RETRY answers at two caches by one line (`retry_lost`). The `pipeline` run took 237 s on a loaded machine, close to the limit.
