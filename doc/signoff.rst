@@ -36,10 +36,11 @@ where each entry carries its reason. The file has no entries.
 -----------
 
 The figures below were measured by ``make coverage SEED=11 COV_JOBS=4`` on
-the 319 tests of the test list, in one run of ``.ci/run`` on a clean clone of
-the final main of the latest round. Three runs printed FAIL and contributed
+the 339 tests of the test list, in one run of ``.ci/run`` on a clean clone of
+the final main of the latest round. Four runs printed FAIL and contributed
 their data, the listed known failures ``perf_miss_bandwidth``,
-``fabric_beyond_bound_resent_next`` and ``vb_swap_back_drain_tracked``. The
+``fabric_beyond_bound_resent_next``, ``vb_swap_back_drain_tracked`` and
+``hold_late_tracked``. The
 target counts a run as clean when it ends on its own and leaves its data
 file, and the tests' own verdicts are counted by ``make test``.
 
@@ -52,19 +53,19 @@ data      329 / 329         100.0    192 / 200         96.0
 fab       167 / 170         98.2     151 / 152         99.3
 mshr      767 / 787         97.5     440 / 462         95.2
 ras       107 / 107         100.0    49 / 52           94.2
-req       562 / 563         99.8     279 / 284         98.2
+req       573 / 574         99.8     280 / 284         98.6
 sig       214 / 214         100.0    122 / 126         96.8
 snp       174 / 175         99.4     134 / 138         97.1
 tag       222 / 223         99.6     133 / 134         99.3
 top       3 / 3             100.0    0 / 0             n/a
-txs       222 / 224         99.1     85 / 88           96.6
+txs       238 / 240         99.2     92 / 94           97.9
 wb        120 / 123         97.6     88 / 94           93.6
-total     3035 / 3074       98.7     1787 / 1848       96.7
+total     3062 / 3101       98.7     1795 / 1854       96.8
 ========  ================  =======  ================  =======
 
 Line and branch coverage both meet the target, and all 13 cover properties of
-the test plan in the testbench top were hit. The 319 runs took 486 s with
-four jobs, on a machine shared with two unit layouts.
+the test plan in the testbench top were hit. The 339 runs took 249 s with
+four jobs.
 
 2 Mutants
 =========
@@ -73,7 +74,7 @@ four jobs, on a machine shared with two unit layouts.
 ---------
 
 The mutants are deliberate test bugs. Each is a one-line fault that is
-applied to a copy of the tree and never to ``rtl/``. The 30 rows of
+applied to a copy of the tree and never to ``rtl/``. The 30 drawn rows of
 ``dv/mutants/mutants.tsv`` were drawn once by ``scripts/mutants.py draw`` with
 seed 2026 and saved before any run. A later draw only adds rows, and a row
 leaves the table only if it does not build or its line is gone. A row whose
@@ -135,13 +136,17 @@ The results below were measured by ``make mutants MUTANT_JOBS=4
 MUTANT_BUILD=2`` in the run of ``.ci/run`` on a clean clone of the final main
 of the latest round, with all eleven units in ``MUTANT_UNITS``, and their
 lines are those at which the runner found each row's old text in that run.
-The run ended with 30 passed and 0 failed, row 13 proved equivalent by eqy
-and the other 29 killed.
+The run ended with 32 passed and 0 failed, row 13 proved equivalent by eqy
+and the other 31 killed.
 
 Rows 8, 9, 21, 27, 32 and 33 left the table when the timing work rewrote
 their lines. Rows 35 to 40 replaced them, each drawn with
 ``scripts/mutants.py draw --replace UNIT:KIND`` from the unit and kind of the
-row it replaced. Row 34 is killed by the case ``wb_poll_rotate`` of the MSHR
+row it replaced. Rows 41 and 42 were written by hand, not drawn, to check
+the tests of a load held in T+1 by a correction hold. Row 41 drops the term
+that keeps a store of the late cycle out of that load's conflict check, and
+row 42 replaces the condition that selects the buffer answer of the late
+cycle by ``1'b0``, so neither operator is in the list above. Row 34 is killed by the case ``wb_poll_rotate`` of the MSHR
 bench, which holds two of three waited-on writebacks open and checks that
 the third miss is sent within the bound of section 3.4 of the
 microarchitecture document. Row 37 names ``inject_state_parity`` beside the
@@ -153,7 +158,7 @@ ID  Unit  Kind     Line                         Operator         Tests          
 ==  ====  =======  ===========================  ===============  ================================================  ==========
 1   req   control  stv_req_sdb.sv:406           true-to-false    ecc_partial_store_uncorrectable                   killed
 2   req   control  stv_req_sdb.sv:150           and-to-or        unit-core hit_store hit_sizes                     killed
-3   req   data     stv_req_store_pipe.sv:339    drop-not         unit-core                                         killed
+3   req   data     stv_req_store_pipe.sv:338    drop-not         unit-core                                         killed
 4   req   data     stv_req_miss_table.sv:55     eq-to-ne         unit-core hit_both_ports_same_cycle miss_fill     killed
 5   data  control  stv_data_sched.sv:120        zeros-to-ones    unit-core hit_store bank_conflict                 killed
 6   data  control  stv_data_line_rd.sv:317      bitor-to-bitand  ecc_line_read_single_bit                          killed
@@ -181,6 +186,8 @@ ID  Unit  Kind     Line                         Operator         Tests          
 38  snp   control  stv_snp.sv:725               eq-to-ne         unit-snp                                          killed
 39  tag   control  stv_tag.sv:791               zeros-to-ones    unit-txs-abt                                      killed
 40  tag   data     stv_tag_victim.sv:34         false-to-true    unit-txs-abt                                      killed
+41  req   control  stv_req_load_pipe.sv:436     drop-term        hold_late_sibling_tx                              killed
+42  req   control  stv_req_load_pipe.sv:703     cond-to-false    hold_late_t2_own                                  killed
 ==  ====  =======  ===========================  ===============  ================================================  ==========
 
 None of the rows is waived.
@@ -189,9 +196,10 @@ None of the rows is waived.
 ===========
 
 The run of ``.ci/run`` on a clean clone of the final main of the latest round
-was made on an 8-core machine shared with two unit layouts and a gate-level
-harness build. Lint and elab passed, ``make test`` ended 325 passed and 0
-failed with the three listed known failures, ``make coverage`` with four
-jobs took 486 s for 319 runs after its build, ``make formal`` passed, and
-``make mutants`` took 2,941 s for its 30 rows with four jobs. The run ended
-with ``361 passed, 0 failed`` about 77 minutes after its start.
+was made on an 8-core machine shared for part of the run with a gate-level
+harness build. Lint and elab passed,
+``make test`` ended 344 passed and 0 failed with the four listed known
+failures, ``make coverage`` with four jobs took 249 s for 339 runs after its
+build, ``make formal`` passed, and ``make mutants`` took 1,162 s for its 32
+rows with four jobs. The run ended with ``382 passed, 0 failed`` about 32
+minutes after its start.

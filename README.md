@@ -119,7 +119,7 @@ random run of the harness is
 | `make test SEED=11` | unit tests and every top-level test, ending with `N passed, N failed` |
 | `make coverage` | line, branch and cover-point coverage of the RTL over the top-level tests |
 | `make formal` | SymbiYosys proofs: commit atomicity (`formal-abt`) and no two MSHRs for one line (`formal-mshr`) |
-| `make mutants` | the 30 one-line deliberate test faults of `dv/mutants/mutants.tsv`, each on a copy of the tree |
+| `make mutants` | the 32 one-line deliberate test faults of `dv/mutants/mutants.tsv`, each on a copy of the tree |
 | `make model` | the Murphi models in rumur (outside CI; apt package `rumur`) |
 | `make synth`, `make synth-layout` | the OpenROAD flow's synthesis on ASAP7 at full size and at the layout configuration (outside CI; `doc/synthesis.rst`) |
 | `make synth-budget-NAME` | one unit alone at the default configuration, timed against the inter-unit port budgets (outside CI; `doc/synthesis.rst`) |
@@ -189,9 +189,9 @@ except where the row says otherwise.
 | Random run with 8 agents, conflicts and injection, with token and RETRY checks | serializable, pre-transaction image after every abort, exclusive token, bounded RETRY | passes: 1,085 and 1,151 L1 commits and 541 and 504 aborts of the two threads, 24 errors injected and handled, longest RETRY window 2,033 cycles, 5 late token answers and 3 TOKEN_REL resends | `make test` (`random_agents8_inject`) |
 | Miss bandwidth, 16 MSHRs at a 128-cycle fabric latency | 8 B per cycle | 7.392 B per cycle (138.48 cycles per MSHR use, 9.15 of them in the L1); misses (known issue 1) | `make test` (`perf_miss_bandwidth`) |
 | Install rate at a 32-cycle fabric latency | not stated | 9.968 B per cycle (6.42 cycles per line) | `make test` (`perf_install_rate`) |
-| Line and branch coverage of `rtl/` | 90% | 98.7% of 3,074 lines, 96.7% of 1,848 branch arms, no exclusions | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% | 98.7% of 3,101 lines, 96.8% of 1,854 branch arms, no exclusions | `make coverage` |
 | Test-plan cover points | all hit | 13 of 13 | `make coverage` |
-| Mutants, 30 one-line faults across the units | every one killed, proved equivalent or waived (at most two) | 29 killed and 1 proved equivalent by eqy, none waived (section 2.2 of `doc/signoff.rst`) | `make mutants` |
+| Mutants, 30 one-line faults across the units | every one killed, proved equivalent or waived (at most two) | of the 30 drawn rows 29 killed and 1 proved equivalent by eqy, and the 2 rows written for the held loads killed, none waived (section 2.2 of `doc/signoff.rst`) | `make mutants` |
 | Commit atomicity, 2 sets and 2 ways | proved | proved unbounded (abc pdr) | `make formal` (`formal-abt`) |
 | No two MSHRs for one line, 2 sets and 2 ways | proved | proved unbounded (k-induction, depth 4) | `make formal` (`formal-mshr`) |
 | Protocol models | escalation and RETRY checked at three caches by two lines | every run of `make model` ends as expected; at three caches by two lines the escalation model runs without the token holder's clean copies and dirty evictions (`retry_without_writebacks`, 383,590 states), which `retry_one_line` checks at three caches by one line (known issue 5) | `make model` |
