@@ -1567,10 +1567,12 @@ failing case before it was fixed.
      - ``make synth-budget-txs`` failed at WC after the state-word vote was
        added to the lookup replay of ``stv_txs_lookup``. The vote sat behind
        the registered flash, the wipe and the injected flip on the way to
-       ``state_o``.
+       ``state_o``, and the single flip register drove every replay.
      - low
      - The valid, dirty and exclusive bits are formed with their flip and
        vote for a kept and for a wiped line, and the wipe only selects. The
-       new function was proved equal to the old one by a SAT miter over all
-       its inputs, and the module by induction at the layout configuration.
+       injected flip is registered per way, because one shared flip register
+       fed every way of every read port. The module was proved equal to its
+       earlier form by a yosys miter with temporal induction, at the default
+       and the layout configuration.
      - ``make synth-budget-txs``, ``unit-txs-abt``, ``inject_state_vote_*``
