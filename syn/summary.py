@@ -213,8 +213,12 @@ def list_row(cells):
     return [f"   {'*' if column == 0 else ' '} - {cell}" for column, cell in enumerate(cells)]
 
 
-def table(root):
-    units = sorted(path for path in pathlib.Path(root).iterdir() if path.is_dir())
+def table(root, names=None):
+    """Print the table; with names, fail unless each of them was laid out and passes."""
+    if names:
+        units = [pathlib.Path(root) / name for name in names]
+    else:
+        units = sorted(path for path in pathlib.Path(root).iterdir() if path.is_dir())
     if not units:
         sys.exit(f"FAIL summary: no unit folder under {root}")
     lines = [
@@ -227,11 +231,13 @@ def table(root):
     failed = []
     for unit in units:
         try:
-            row = table_row(unit.name, layout(unit))
+            figures = layout(unit)
         except Missing as missing:
             failed.append(f"FAIL summary: {unit}: no {missing}")
             continue
-        lines += list_row(row)
+        lines += list_row(table_row(unit.name, figures))
+        if names and not figures["clean"]:
+            failed.append(f"FAIL summary: pnr-{unit.name} misses the layout requirements")
     print("\n".join(lines))
     for line in failed:
         print(line, file=sys.stderr)
@@ -240,11 +246,16 @@ def table(root):
 
 def main():
     parser = argparse.ArgumentParser(description="Results of an OpenROAD flow run")
-    parser.add_argument("work", help="work folder of one run, or build/syn/pnr for table")
-    parser.add_argument("stage", choices=["synth", "pnr", "table"])
+    parser.add_argument("work", help="work folder of one run, or build/syn/pnr for table and check")
+    parser.add_argument("stage", choices=["synth", "pnr", "table", "check"])
+    parser.add_argument("names", nargs="*", help="units that check requires")
     args = parser.parse_args()
     if args.stage == "table":
         return table(args.work)
+    if args.stage == "check":
+        if not args.names:
+            sys.exit("FAIL summary: check needs the unit names")
+        return table(args.work, args.names)
     rows, clean = synth(args.work) if args.stage == "synth" else pnr(args.work)
     for label, value in rows:
         print(f"{args.stage}: {label:<24} {value}")

@@ -79,7 +79,18 @@ pnr_flow = $(SYN_FLOW) WORK_HOME=$(abspath $(1)) \
              STV_TOP_PARAMS="$(or $(PNR_PARAMS_$(2)),$(PNR_PARAMS))" \
              $(if $(PNR_UTILIZATION_$(2)),CORE_UTILIZATION=$(PNR_UTILIZATION_$(2)))
 
-pnr: $(addprefix pnr-,$(PNR_UNITS))
+# Every unit and submodule is laid out, also after one of them fails, and the
+# run fails when any layout misses or leaves a figure out. PNR_JOBS layouts
+# run at once, each on SYN_CORES cores. A large unit peaks at about 9 GB.
+PNR_JOBS ?= 2
+PNR_ALL   = $(PNR_UNITS) $(PNR_SUBUNITS)
+
+pnr: syn-flow-check
+	@status=0; \
+	  $(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_ALL)) || status=1; \
+	  python3 syn/summary.py $(SYN_WORK)/pnr check $(PNR_ALL) || status=1; \
+	  if [ $$status -ne 0 ]; then echo "FAIL pnr"; exit 1; fi; \
+	  echo "PASS pnr"
 
 # The wall time is removed first, so that a run that fails leaves its unit
 # without figures in the layout table instead of with those of an older run.
