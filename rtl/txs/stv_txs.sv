@@ -331,7 +331,6 @@ module stv_txs
   plane_t               keep;
   plane_t               drop;
   plane_t               live;
-  plane_t               valid_next;
 
   // Each line's requests, as an AND-OR over the ports that hit it
   always_comb begin
@@ -412,8 +411,7 @@ module stv_txs
     for (int thread = 0; thread < Threads; thread++) begin
       parity_sum = parity_sum ^ rd_d[thread] ^ wr_d[thread];
     end
-    parity_d   = parity_sum;
-    valid_next = valid_d;
+    parity_d = parity_sum;
 
     // Injected flips land after the parity is formed
     for (int thread = 0; thread < Threads; thread++) begin
@@ -652,24 +650,56 @@ module stv_txs
   // planes and registered, so the request names the marked line of the flops.
   // An injected flip of the valid bit lands after the search and is judged by
   // the vote in the next cycle.
-  plane_t     marked;
-  logic       flush_found;
-  set_index_t flush_set;
-  way_index_t flush_way;
-  logic       flush_valid_q;
-  set_index_t flush_set_q;
-  way_index_t flush_way_q;
+  //
+  // A rollback never invalidates a line that keeps its mark, so the search
+  // runs on planes without the flash. Only an injected flip that sets the
+  // mark of a line which the rollback invalidates depends on the flash, and
+  // that line is weighed against the search result after it.
+  plane_t                   held;
+  plane_t                   marked_others;
+  logic                     inject_error;
+  logic                     inject_candidate;
+  logic       [Threads-1:0] inject_written;
+  logic                     inject_wiped;
+  logic                     inject_first;
+  logic                     inject_taken;
+  logic                     others_found;
+  set_index_t               others_set;
+  way_index_t               others_way;
+  logic                     flush_found;
+  set_index_t               flush_set;
+  way_index_t               flush_way;
+  logic                     flush_valid_q;
+  set_index_t               flush_set_q;
+  way_index_t               flush_way_q;
 
-  assign marked = valid_next & error_d;
+  assign held = live & ~kill_line & error_d;
+  assign inject_error = inject_flip[PosError];
+  assign marked_others = held & ~(inject_hit &{$bits(plane_t) {inject_error}});
 
   stv_txs_first #(
       .Cfg(Cfg)
   ) u_flush_first (
-      .marked_i(marked),
-      .found_o (flush_found),
-      .set_o   (flush_set),
-      .way_o   (flush_way)
+      .marked_i(marked_others),
+      .found_o (others_found),
+      .set_o   (others_set),
+      .way_o   (others_way)
   );
+
+  always_comb begin
+    inject_candidate = inject_error && (inject_hit & held) != '0;
+    for (int thread = 0; thread < Threads; thread++) begin
+      inject_written[thread] = (inject_hit & wr_written[thread] & ~keep) != '0;
+    end
+    inject_first = !others_found ||
+        {set_of(inject_set), way_of(inject_way)} < {others_set, others_way};
+  end
+
+  assign inject_wiped = (flash_i.rollback & inject_written) != '0;
+  assign inject_taken = inject_candidate && !inject_wiped;
+  assign flush_found  = others_found || inject_taken;
+  assign flush_set    = inject_taken && inject_first ? set_of(inject_set) : others_set;
+  assign flush_way    = inject_taken && inject_first ? way_of(inject_way) : others_way;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
