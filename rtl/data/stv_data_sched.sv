@@ -212,7 +212,11 @@ module stv_data_sched
     end
   end
 
-  assign ld_steal_o = stolen;
+  // The load pipes get the mask from a flop of its own that drives nothing
+  // else, because the port sits far from the grant logic that reads stolen.
+  bank_mask_t ld_steal_q;
+
+  assign ld_steal_o = ld_steal_q;
 
   // The loads own their banks outright, so the arbitration below runs as if
   // they were absent and its grants are masked afterwards. The buffer's
@@ -298,8 +302,9 @@ module stv_data_sched
       ld_valid_i, ld_bank_i, stolen, sdb_wr_bank_i
   );
 
+  bank_mask_t taken;
+
   always_comb begin
-    bank_mask_t taken;
     taken   = (post_rd_d ? request[ReqSdbRd] : '0) | (post_wr_d ? request[ReqSdbWr] : '0);
     steal_d = '0;
     for (int unsigned e = 0; e < LineReadPorts; e++) begin
@@ -327,6 +332,7 @@ module stv_data_sched
       post_wr_mask_q <= '0;
       install_age_q <= '0;
       taker_steal_q <= '0;
+      ld_steal_q <= '0;
     end else begin
       for (int unsigned r = 0; r < Requesters; r++) begin
         if (request[r] == '0 || (r <= ReqSdbWr && grant_free[r] != '0) || grant[r] != '0) begin
@@ -352,6 +358,7 @@ module stv_data_sched
         install_age_q <= install_age_q + 1'b1;
       end
       taker_steal_q <= taker_steal_d;
+      ld_steal_q <= taken;
     end
   end
 
@@ -485,6 +492,10 @@ module stv_data_sched
 
   a_post_read_holds :
   assert property (@(posedge clk_i) disable iff (!rst_ni) post_rd_q |-> request[ReqSdbRd] == '0);
+
+  // The port flop holds exactly the posted and stolen banks
+  a_steal_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ld_steal_o == stolen);
 
   // The load pipes keep off the banks taken for a line read
   a_steal_kept :
