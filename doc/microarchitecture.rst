@@ -492,6 +492,17 @@ reset clears the flops, so the SRAMs need no initialisation sweep. The data
 words of the victim buffer, writeback buffer and store data buffer are stored
 with their check bits.
 
+Each tag copy compares the macro word itself, ahead of the hold register and
+the write bypass, which select finished per-way results only. A way matches
+when its tag equals the lookup tag and its parity bit equals the parity of the
+lookup tag, which is registered with the tag, so the hit, the way and the
+state never wait for the parity tree of the entry. Only the tag error waits
+for it, and there the parity of each way read from the macro is gated by its
+valid bit and joins one final OR. The results of a held word and of a
+forwarded write are formed a cycle ahead and registered. The copy wrapper is
+built without its own hold for this (``HoldRead`` off), and the copy keeps
+the last word read instead.
+
 5 Flow control
 ==============
 

@@ -6,7 +6,13 @@ module stv_ram_1r1w #(
     parameter int unsigned Depth         = 128,
     parameter int unsigned Width         = 264,
     // Write enable and address one cycle ahead, held in flops of each tile
-    parameter bit          TileWriteRegs = 1'b0
+    parameter bit          TileWriteRegs = 1'b0,
+    // Last word read kept on the output after an idle read cycle. Without it
+    // the macro output is passed on as it is, and the reader keeps the copy.
+    // The behavioural model always keeps it.
+    // verilator lint_off UNUSEDPARAM
+    parameter bit          HoldRead      = 1'b1
+    // verilator lint_on UNUSEDPARAM
 ) (
     input  logic                     clk_i,
     // Not used by the behavioural model without tile write flops
@@ -100,11 +106,6 @@ module stv_ram_1r1w #(
     localparam int unsigned PaddedWidth = SliceWidth * Slices;
     localparam int unsigned MacroAddrBits = $clog2(MacroDepth);
 
-    // Macro outputs are undefined after an idle read cycle, so the wrapper
-    // keeps its own copy of the last word read. The copy has no reset because
-    // it is undefined before the first read.
-    logic                     read_q;
-    logic [        Width-1:0] hold_q;
     logic [       Slices-1:0] slice_wr_en;
     logic [MacroAddrBits-1:0] slice_wr_addr [Slices];
     // The padding bits of the last slice are never read.
@@ -116,24 +117,34 @@ module stv_ram_1r1w #(
     logic [MacroAddrBits-1:0] macro_rd_addr;
     logic [MacroAddrBits-1:0] macro_wr_addr;
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        read_q <= 1'b0;
-      end else begin
-        read_q <= rd_en_i;
+    // Macro outputs are undefined after an idle read cycle, so the wrapper
+    // keeps its own copy of the last word read. The copy has no reset because
+    // it is undefined before the first read.
+    if (HoldRead) begin : gen_hold
+      logic             read_q;
+      logic [Width-1:0] hold_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          read_q <= 1'b0;
+        end else begin
+          read_q <= rd_en_i;
+        end
       end
+
+      always_ff @(posedge clk_i) begin
+        if (read_q) begin
+          hold_q <= padded_rdata[Width-1:0];
+        end
+      end
+
+      assign rd_data_o = read_q ? padded_rdata[Width-1:0] : hold_q;
+    end else begin : gen_raw
+      assign rd_data_o = padded_rdata[Width-1:0];
     end
 
-    always_ff @(posedge clk_i) begin
-      if (read_q) begin
-        hold_q <= padded_rdata[Width-1:0];
-      end
-    end
-
-    assign rd_data_o = read_q ? padded_rdata[Width-1:0] : hold_q;
-
-    assign padded_wdata = PaddedWidth'(wr_data_i);
-    assign padded_wmask = PaddedWidth'(wr_mask_i);
+    assign padded_wdata  = PaddedWidth'(wr_data_i);
+    assign padded_wmask  = PaddedWidth'(wr_mask_i);
     assign macro_rd_addr = MacroAddrBits'(rd_addr_i);
     assign macro_wr_addr = MacroAddrBits'(wr_addr_i);
 

@@ -146,6 +146,13 @@ module stv_tag
   // Copy reads
   // ===========================================================================
 
+  way_mask_t  [  Copies-1:0]               lookup_tag_match;
+  way_mask_t  [  Copies-1:0]               lookup_parity_bad;
+  way_mask_t  [  Copies-1:0]               lookup_raw;
+  way_mask_t  [  Copies-1:0]               lookup_raw_match;
+  way_mask_t  [  Copies-1:0]               lookup_raw_bad;
+  way_mask_t  [  Copies-1:0]               lookup_kept_match;
+  way_mask_t  [  Copies-1:0]               lookup_kept_bad;
   logic                                    victim_accept;
   logic                                    victim_accept_q;
   logic       [  Copies-1:0]               copy_rd_en;
@@ -215,17 +222,27 @@ module stv_tag
     stv_tag_copy #(
         .Sets     (Cfg.Sets),
         .Ways     (Cfg.Ways),
+        .TagBits  (TagBits),
         .EntryBits(EntryBits)
     ) u_copy (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .rd_en_i  (copy_rd_en[copy]),
-        .rd_set_i (copy_rd_set[copy]),
-        .rd_data_o(copy_rd_data[copy]),
-        .wr_en_i  (copy_wr_en[copy]),
-        .wr_set_i (copy_wr_set[copy]),
-        .wr_data_i(copy_wr_data[copy]),
-        .wr_ways_i(copy_wr_ways[copy])
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .rd_en_i         (copy_rd_en[copy]),
+        .rd_set_i        (copy_rd_set[copy]),
+        .rd_data_o       (copy_rd_data[copy]),
+        .wr_en_i         (copy_wr_en[copy]),
+        .wr_set_i        (copy_wr_set[copy]),
+        .wr_data_i       (copy_wr_data[copy]),
+        .wr_ways_i       (copy_wr_ways[copy]),
+        .cmp_load_i      (lookup_valid_i[copy]),
+        .cmp_tag_i       (tag_of(lookup_req_i[copy].addr)),
+        .cmp_match_o     (lookup_tag_match[copy]),
+        .cmp_bad_o       (lookup_parity_bad[copy]),
+        .cmp_raw_o       (lookup_raw[copy]),
+        .cmp_raw_match_o (lookup_raw_match[copy]),
+        .cmp_raw_bad_o   (lookup_raw_bad[copy]),
+        .cmp_kept_match_o(lookup_kept_match[copy]),
+        .cmp_kept_bad_o  (lookup_kept_bad[copy])
     );
   end
 
@@ -237,9 +254,6 @@ module stv_tag
   logic        [LookupPorts-1:0]              lookup_stolen_q;
   set_index_t  [LookupPorts-1:0]              lookup_set_q;
   set_index_t  [LookupPorts-1:0]              lookup_set_d;
-  tag_t        [LookupPorts-1:0]              lookup_tag_q;
-  way_mask_t   [LookupPorts-1:0]              lookup_equal;
-  way_mask_t   [LookupPorts-1:0]              lookup_parity_bad;
   way_mask_t   [LookupPorts-1:0]              lookup_bad;
   way_mask_t   [LookupPorts-1:0]              lookup_match;
   logic        [LookupPorts-1:0]              lookup_hit;
@@ -261,7 +275,6 @@ module stv_tag
     for (int port = 0; port < LookupPorts; port++) begin
       if (lookup_valid_i[port]) begin
         lookup_set_q[port] <= set_of(lookup_req_i[port].addr);
-        lookup_tag_q[port] <= tag_of(lookup_req_i[port].addr);
       end
     end
   end
@@ -278,19 +291,17 @@ module stv_tag
   // A parity error in any valid way also answers tag_error, because the line
   // may sit in that way and a miss would fetch a second copy of it.
   for (genvar port = 0; port < LookupPorts; port++) begin : gen_lookup
-    always_comb begin
-      for (int way = 0; way < Cfg.Ways; way++) begin
-        lookup_equal[port][way] = copy_rd_data[port][way][TagBits-1:0] == lookup_tag_q[port];
-        lookup_parity_bad[port][way] = entry_bad(copy_rd_data[port][way]);
-      end
-    end
-
     stv_tag_hit #(
         .Ways(Cfg.Ways)
     ) u_hit (
-        .equal_i     (lookup_equal[port]),
+        .tag_match_i (lookup_tag_match[port]),
         .parity_bad_i(lookup_parity_bad[port]),
         .stolen_i    (lookup_stolen_q[port]),
+        .raw_i       (lookup_raw[port]),
+        .raw_match_i (lookup_raw_match[port]),
+        .raw_bad_i   (lookup_raw_bad[port]),
+        .kept_match_i(lookup_kept_match[port]),
+        .kept_bad_i  (lookup_kept_bad[port]),
         .state_i     (state_i[port]),
         .bad_o       (lookup_bad[port]),
         .match_o     (lookup_match[port]),
@@ -831,6 +842,10 @@ module stv_tag
         lookup_valid_q[port] && !lookup_stolen_q[port] |-> $onehot0(
         lookup_match[port]
     ));
+
+    a_tag_error_split :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lookup_tag_error[port] == (lookup_bad[port] != '0 || lookup_stolen_q[port]));
 
     a_stolen_no_hit :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
