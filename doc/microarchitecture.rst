@@ -86,7 +86,11 @@ slot of that cycle holds LD_REPLAY, which is sent when the miss is refused and
 dropped when it is taken, so the answer reaches the core port through one gate.
 The miss table learns of a taken miss in the same cycle, and a store that
 meets a miss of its thread and line still waiting for its answer parks as if
-the miss were taken. A refused miss counts as a release of the table, which
+the miss were taken. The store pipe asks the table with its S1 line, and
+the table registers the answer for S2 from its state after the edge and from
+the misses sent to the MSHR in the S1 cycle, which are the ones that wait
+for their answer in S2. The S2 outcome therefore takes the answer from a
+flop. A refused miss counts as a release of the table, which
 runs such a store again. A miss that finds no free entry is counted for its
 thread as a whole. Every counted load keeps a flag, by thread and load id,
 of where it was counted, and its wake is charged to that count or to its

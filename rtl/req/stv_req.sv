@@ -162,6 +162,8 @@ module stv_req
   logic                                                ecc_abort_taken;
   logic                                                line_wake_q;
   line_addr_t                                          line_wake_addr_q;
+  thread_t      [        1:0]                          miss_request_thread;
+  line_addr_t   [        1:0]                          miss_request_line;
 
   always_comb begin
     store_wake = '0;
@@ -366,22 +368,30 @@ module stv_req
   // Loads waiting for a wake
   // ===========================================================================
 
+  for (genvar p = 0; p < 2; p++) begin : gen_miss_request
+    assign miss_request_thread[p] = miss_o[p].thread;
+    assign miss_request_line[p]   = line_of(miss_o[p].addr);
+  end
+
   stv_req_miss_table #(
       .Entries(Cfg.Mshrs + Cfg.InstallEntries + 2)
   ) u_miss_table (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .miss_i        (miss_counted),
-      .done_i        (wake_done),
-      .thread_i      (miss_thread),
-      .id_i          (miss_id),
-      .line_i        (miss_line),
-      .wait_i        (miss_wait),
-      .refused_i     (miss_refused),
-      .query_thread_i(pending_thread),
-      .query_line_i  (pending_line),
-      .query_hit_o   (pending_load),
-      .released_o    (miss_released)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .miss_i          (miss_counted),
+      .done_i          (wake_done),
+      .thread_i        (miss_thread),
+      .id_i            (miss_id),
+      .line_i          (miss_line),
+      .wait_i          (miss_wait),
+      .refused_i       (miss_refused),
+      .request_i       (miss_valid_o[1:0]),
+      .request_thread_i(miss_request_thread),
+      .request_line_i  (miss_request_line),
+      .query_thread_i  (pending_thread),
+      .query_line_i    (pending_line),
+      .query_hit_o     (pending_load),
+      .released_o      (miss_released)
   );
 
   // ===========================================================================

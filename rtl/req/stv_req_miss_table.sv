@@ -21,7 +21,12 @@ module stv_req_miss_table
     input logic       [1:0] wait_i,
     input logic       [1:0] refused_i,
 
-    // The store in S2 waits while an older load of its thread is pending
+    // Load misses sent to the MSHR, which wait for its answer in the next cycle
+    input logic       [1:0] request_i,
+    input thread_t    [1:0] request_thread_i,
+    input line_addr_t [1:0] request_line_i,
+
+    // The store in S1 asks for its line, and the answer holds for its S2 cycle
     input  thread_t    query_thread_i,
     input  line_addr_t query_line_i,
     output logic       query_hit_o,
@@ -235,19 +240,44 @@ module stv_req_miss_table
   // it while it waited for its answer.
   assign released_o = released_q;
 
+  // ===========================================================================
+  // Store query
+  // ===========================================================================
+
+  // The answer is taken from the table as it will be after the edge and
+  // registered, so the store's S2 outcome starts from a flop. A miss counted
+  // now matches as the entry or overflow it joins. A miss sent now waits for
+  // the MSHR's answer in the next cycle, and a woken load that misses again
+  // is still held by its entry, so counting its request is harmless.
+  entry_mask_t       query_stay;
+  logic        [1:0] query_new;
+  logic        [1:0] query_request;
+  logic              query_hit_d;
+  logic              query_hit_q;
+
   always_comb begin
-    query_hit_o = overflow_q[query_thread_i] != '0;
-    for (int unsigned p = 0; p < 2; p++) begin
-      if (wait_i[p] && thread_i[p] == query_thread_i && line_i[p] == query_line_i) begin
-        query_hit_o = 1'b1;
-      end
-    end
     for (int unsigned e = 0; e < Entries; e++) begin
-      if (valid_q[e] && thread_q[e] == query_thread_i && line_q[e] == query_line_i) begin
-        query_hit_o = 1'b1;
-      end
+      query_stay[e] = valid_q[e] && !clear[e] && thread_q[e] == query_thread_i
+                      && line_q[e] == query_line_i;
+    end
+    for (int unsigned p = 0; p < 2; p++) begin
+      query_new[p] = miss_i[p] && thread_i[p] == query_thread_i && line_i[p] == query_line_i;
+      query_request[p] = request_i[p] && request_thread_i[p] == query_thread_i
+                         && request_line_i[p] == query_line_i;
+    end
+    query_hit_d = overflow_next[query_thread_i] != '0 || query_stay != '0 || query_new != '0
+                  || query_request != '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      query_hit_q <= 1'b0;
+    end else begin
+      query_hit_q <= query_hit_d;
     end
   end
+
+  assign query_hit_o = query_hit_q;
 
   // ===========================================================================
   // Assertions
@@ -260,6 +290,12 @@ module stv_req_miss_table
     // A woken load was counted when it missed
     a_done_counted :
     assert property (@(posedge clk_i) disable iff (!rst_ni) entry_done[p] |-> match[p] != '0);
+
+    // Every miss that waits for its answer was seen by the query a cycle ahead
+    a_wait_requested :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) wait_i[p] |-> $past(
+        {request_i[p], request_thread_i[p], request_line_i[p]}
+    ) == {1'b1, thread_i[p], line_i[p]});
   end
 
   // New entries are taken only from free ones

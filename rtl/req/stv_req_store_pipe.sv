@@ -55,7 +55,7 @@ module stv_req_store_pipe
     output copy_keep_t [CopyKeepSlots-1:0] copy_keep_o,
     output logic       [      Threads-1:0] copy_owner_o,
 
-    // Line of S2 against loads waiting for a wake
+    // Line of S1 against loads waiting for a wake, answered for S2
     output thread_t    pending_thread_o,
     output line_addr_t pending_line_o,
     input  logic       pending_load_i,
@@ -937,8 +937,8 @@ module stv_req_store_pipe
     end
   end
 
-  assign pending_thread_o = thread;
-  assign pending_line_o = line;
+  assign pending_thread_o = s1_q.thread;
+  assign pending_line_o = s1_line;
 
   assign store_probe_o.valid = s2_valid_q;
   assign store_probe_o.perform = sdb_push_valid_o;

@@ -21,6 +21,9 @@ module tb_miss_table;
   line_addr_t [1:0] line;
   logic       [1:0] wait_answer;
   logic       [1:0] refused;
+  logic       [1:0] request;
+  thread_t    [1:0] request_thread;
+  line_addr_t [1:0] request_line;
   thread_t          query_thread;
   line_addr_t       query_line;
   logic             query_hit;
@@ -29,19 +32,22 @@ module tb_miss_table;
   stv_req_miss_table #(
       .Entries(Entries)
   ) u_dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .miss_i        (miss),
-      .done_i        (done),
-      .thread_i      (thread),
-      .id_i          (id),
-      .line_i        (line),
-      .wait_i        (wait_answer),
-      .refused_i     (refused),
-      .query_thread_i(query_thread),
-      .query_line_i  (query_line),
-      .query_hit_o   (query_hit),
-      .released_o    (released)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .miss_i          (miss),
+      .done_i          (done),
+      .thread_i        (thread),
+      .id_i            (id),
+      .line_i          (line),
+      .wait_i          (wait_answer),
+      .refused_i       (refused),
+      .request_i       (request),
+      .request_thread_i(request_thread),
+      .request_line_i  (request_line),
+      .query_thread_i  (query_thread),
+      .query_line_i    (query_line),
+      .query_hit_o     (query_hit),
+      .released_o      (released)
   );
 
   initial begin
@@ -61,6 +67,15 @@ module tb_miss_table;
   int unsigned paired_wakes;
   int unsigned wake_with_miss;
   logic        release_due;
+  int unsigned waits_counted;
+  int unsigned waits_refused;
+
+  // Query of the previous cycle, answered in this one, and whether a miss
+  // request of that cycle named its thread and line
+  thread_t     asked_thread;
+  line_addr_t  asked_line;
+  logic        asked_request;
+  logic        asked_valid;
 
   function automatic int pending(thread_t t, line_addr_t l);
     int n = 0;
@@ -85,21 +100,53 @@ module tb_miss_table;
     errors++;
   endtask
 
-  // A waiting load of the queried thread and line must hold the store, and
-  // the wake of the last one must release the table in the next cycle
+  // The answer to the query of the previous cycle must hold the store while
+  // a load of its thread and line waits, or a miss of them waits for the
+  // MSHR's answer, and the wake of the last load must release the table in
+  // the next cycle
   task automatic check_query();
     if (release_due && !released) begin
       fail("no release after the last load of a line was woken");
     end
-    if (pending(query_thread, query_line) != 0 && !query_hit) begin
+    if (asked_valid && (pending(
+            asked_thread, asked_line
+        ) != 0 || asked_request) && !query_hit) begin
       fail($sformatf(
-           "thread %0d line 0x%0h has %0d loads waiting but no hit",
-           query_thread,
-           query_line,
+           "thread %0d line 0x%0h has %0d loads waiting (request %0d) but no hit",
+           asked_thread,
+           asked_line,
            pending(
-               query_thread, query_line
-           )
+               asked_thread, asked_line
+           ),
+           asked_request
            ));
+    end
+  endtask
+
+  // A miss request of the previous cycle is answered on its port in this
+  // one: taken, and counted with a free id of its thread, or refused
+  task automatic answer(int p, int other_thread, int other_id);
+    int t;
+    int i;
+    int start;
+    t = int'(request_thread[p]);
+    miss[p] = 1'b0;
+    done[p] = 1'b0;
+    thread[p] = request_thread[p];
+    line[p] = request_line[p];
+    wait_answer[p] = 1'b1;
+    refused[p] = 1'b1;
+    start = $urandom() % LoadIds;
+    if (($urandom() % 4) != 0) begin
+      for (int k = 0; k < LoadIds; k++) begin
+        i = (start + k) % LoadIds;
+        if (waiting[t][i] < 0 && !(t == other_thread && i == other_id)) begin
+          miss[p] = 1'b1;
+          id[p] = load_id_t'(i);
+          refused[p] = 1'b0;
+          return;
+        end
+      end
     end
   endtask
 
@@ -161,6 +208,12 @@ module tb_miss_table;
     paired_wakes = 0;
     wake_with_miss = 0;
     release_due = 1'b0;
+    waits_counted = 0;
+    waits_refused = 0;
+    asked_valid = 1'b0;
+    asked_request = 1'b0;
+    asked_thread = '0;
+    asked_line = '0;
     for (int t = 0; t < Threads; t++) begin
       for (int i = 0; i < LoadIds; i++) waiting[t][i] = -1;
     end
@@ -174,6 +227,9 @@ module tb_miss_table;
     line = '0;
     wait_answer = '0;
     refused = '0;
+    request = '0;
+    request_thread = '0;
+    request_line = '0;
     query_thread = '0;
     query_line = '0;
     #1 rst_n = 1'b0;
@@ -185,14 +241,47 @@ module tb_miss_table;
       // every load has been woken
       for (int cycle = 0; cycle < BurstCycles + DrainCycles; cycle++) begin
         @(negedge clk);
-        pick(0, cycle < BurstCycles, -1, -1);
-        pick(1, cycle < BurstCycles, miss[0] || done[0] ? int'(thread[0]) : -1,
-             miss[0] || done[0] ? int'(id[0]) : -1);
-        if (miss[0] && miss[1] && thread[0] == thread[1] && id[0] == id[1]) miss[1] = 1'b0;
-        query_thread = thread_t'($urandom() % Threads);
-        query_line   = line_set[$urandom()%Lines];
         #1;
         check_query();
+
+        wait_answer = '0;
+        refused = '0;
+        if (request[0]) begin
+          answer(0, -1, -1);
+        end else begin
+          pick(0, cycle < BurstCycles, -1, -1);
+        end
+        if (request[1]) begin
+          answer(1, miss[0] || done[0] ? int'(thread[0]) : -1,
+                 miss[0] || done[0] ? int'(id[0]) : -1);
+        end else begin
+          pick(1, cycle < BurstCycles, miss[0] || done[0] ? int'(thread[0]) : -1,
+               miss[0] || done[0] ? int'(id[0]) : -1);
+        end
+        if (miss[0] && miss[1] && thread[0] == thread[1] && id[0] == id[1]) miss[1] = 1'b0;
+        for (int p = 0; p < 2; p++) begin
+          if (wait_answer[p] && miss[p]) waits_counted++;
+          if (wait_answer[p] && !miss[p]) waits_refused++;
+          request[p] = cycle < BurstCycles && ($urandom() % 4) == 0;
+          request_thread[p] = thread_t'($urandom() % Threads);
+          request_line[p] = line_set[$urandom()%Lines];
+        end
+        query_thread = thread_t'($urandom() % Threads);
+        query_line   = line_set[$urandom()%Lines];
+        // The query often names the line of a request of the same cycle
+        if (request[0] && ($urandom() % 2) == 0) begin
+          query_thread = request_thread[0];
+          query_line   = request_line[0];
+        end
+        asked_valid = 1'b1;
+        asked_thread = query_thread;
+        asked_line = query_line;
+        asked_request = 1'b0;
+        for (int p = 0; p < 2; p++) begin
+          if (request[p] && request_thread[p] == query_thread && request_line[p] == query_line) begin
+            asked_request = 1'b1;
+          end
+        end
 
         if (done[0] && done[1] && thread[0] == thread[1] && line[0] == line[1]) paired_wakes++;
         if ((done[0] && miss[1] || done[1] && miss[0]) && thread[0] == thread[1]
@@ -215,16 +304,21 @@ module tb_miss_table;
 
       // Every load has been woken, so nothing may hold a store
       @(negedge clk);
-      miss = '0;
-      done = '0;
       #1;
       check_query();
       release_due = 1'b0;
-      repeat (2) @(negedge clk);
+      miss = '0;
+      done = '0;
+      wait_answer = '0;
+      refused = '0;
+      request = '0;
+      asked_valid = 1'b0;
+      repeat (3) @(negedge clk);
       for (int t = 0; t < Threads; t++) begin
         for (int k = 0; k < Lines; k++) begin
           query_thread = thread_t'(t);
           query_line   = line_set[k];
+          @(negedge clk);
           #1;
           if (query_hit) begin
             fail($sformatf(
@@ -240,8 +334,12 @@ module tb_miss_table;
 
     $display("miss table: %0d loads counted, %0d paired wakes, %0d wakes beside a miss", counted,
              paired_wakes, wake_with_miss);
+    $display("miss table: %0d answered misses counted, %0d refused", waits_counted, waits_refused);
     if (paired_wakes == 0 || wake_with_miss == 0) begin
       fail("the paired wake or the wake beside a miss was never reached");
+    end
+    if (waits_counted == 0 || waits_refused == 0) begin
+      fail("a counted or a refused miss answer was never reached");
     end
     if (errors != 0) begin
       $display("FAIL unit-miss-table (%0d errors)", errors);
