@@ -136,7 +136,9 @@ corrected-word write-back, because the load replays and reads the word again.
 
 The store pipe has its own tag copy and runs S0 (tag read), S1 (compare,
 hazards and conflicts) and S2 (perform or park). The abort requests of S2
-leave a register in the next cycle. A thread whose store in S2 could park
+leave a register in the next cycle. Each store queue keeps its oldest store
+in entry 0 and shifts its entries on a pop, so the forwarding view that the
+load pipes search is read from flops. A thread whose store in S2 could park
 issues nothing into S0 in that cycle, which is judged from the S2 flops
 alone so that the next lookup does not wait for the S2 outcome. A performed store enters the
 8-entry store data buffer, which issues at most one bank read and one bank

@@ -372,8 +372,11 @@ module stv_req_store_pipe
     end
   end
 
+  // The enable leaves out the bypass decision to keep its fanout off the
+  // lookup valid. A request that does not enter the pipe loads flops that
+  // s1_valid_q marks unused.
   always_ff @(posedge clk_i) begin
-    if (s0_valid) begin
+    if (issue_any || st_req_valid_i) begin
       s1_q.thread <= s0_thread;
       s1_q.entry  <= s0_entry;
     end

@@ -57,8 +57,6 @@ module stv_req_store_queue
   typedef logic [CountBits-1:0] count_t;
 
   store_entry_t       entries_q    [Depth];
-  ptr_t               head_q;
-  ptr_t               tail_q;
   count_t             count_q;
   count_t             issued_q;
   logic               parked_q;
@@ -78,32 +76,33 @@ module stv_req_store_queue
   assign empty_o = count_q == '0;
 
   // ===========================================================================
-  // Pointers
+  // Entries
   // ===========================================================================
+
+  // The head is always entry 0 and a pop shifts the rest down, so the
+  // forwarding view and the head line are read from flops without a pointer.
+  ptr_t push_index;
+
+  assign push_index = flush_i ? '0 : ptr_t'(count_q - count_t'(pop));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q  <= '0;
-      tail_q  <= '0;
       count_q <= '0;
     end else if (flush_i) begin
-      head_q  <= '0;
-      tail_q  <= ptr_t'(push);
       count_q <= count_t'(push);
     end else begin
-      if (push) begin
-        tail_q <= tail_q + 1'b1;
-      end
-      if (pop) begin
-        head_q <= head_q + 1'b1;
-      end
       count_q <= count_q + count_t'(push) - count_t'(pop);
     end
   end
 
   always_ff @(posedge clk_i) begin
+    if (pop && !flush_i) begin
+      for (int unsigned i = 0; i + 1 < Depth; i++) begin
+        entries_q[i] <= entries_q[i+1];
+      end
+    end
     if (push) begin
-      entries_q[flush_i?'0 : tail_q] <= push_entry_i;
+      entries_q[push_index] <= push_entry_i;
     end
   end
 
@@ -127,7 +126,7 @@ module stv_req_store_queue
   line_addr_t head_line;
 
   assign wake_mask = refused_i ? wake_set_t'(1 << WakeMshr) : wake_mask_q;
-  assign head_line = line_of(entries_q[head_q].addr);
+  assign head_line = line_of(entries_q[0].addr);
   assign line_woken = line_mask_q && !refused_i && line_wake_valid_i
                       && line_wake_addr_i == head_line;
   assign wake = parked_q && ((wake_i & wake_mask) != '0 || line_woken
@@ -166,11 +165,9 @@ module stv_req_store_queue
     end
   end
 
-  ptr_t issue_ptr;
-  assign issue_ptr = head_q + ptr_t'(issued_q);
   assign issue_valid_o = issued_q < count_q && !parked_q;
-  assign caught_up_o = issued_q == count_q && !parked_q;
-  assign issue_entry_o = entries_q[issue_ptr];
+  assign caught_up_o   = issued_q == count_q && !parked_q;
+  assign issue_entry_o = entries_q[ptr_t'(issued_q)];
 
   // ===========================================================================
   // Forwarding view, oldest first
@@ -179,9 +176,9 @@ module stv_req_store_queue
   always_comb begin
     for (int unsigned i = 0; i < Depth; i++) begin
       view_o[i].valid = count_t'(i) < count_q;
-      view_o[i].addr  = word_of(entries_q[head_q+ptr_t'(i)].addr);
-      view_o[i].mask  = entries_q[head_q+ptr_t'(i)].mask;
-      view_o[i].data  = entries_q[head_q+ptr_t'(i)].data;
+      view_o[i].addr  = word_of(entries_q[i].addr);
+      view_o[i].mask  = entries_q[i].mask;
+      view_o[i].data  = entries_q[i].data;
     end
   end
 
@@ -192,10 +189,6 @@ module stv_req_store_queue
 `ifndef SYNTHESIS
   // The assertions sample rst_ni as a condition, which is not a synchronous reset.
   // verilator lint_off SYNCASYNCNET
-  if (2 ** PtrBits != Depth) begin : gen_depth_error
-    $error("stv_req_store_queue: Depth must be a power of two");
-  end
-
   a_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> !full_o);
 
@@ -216,7 +209,7 @@ module stv_req_store_queue
   // leaves only when the queue is empty.
   a_one_tracked_flag :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      push_i && !empty_o |-> push_entry_i.tracked == entries_q[tail_q-1'b1].tracked);
+      push_i && !empty_o |-> push_entry_i.tracked == entries_q[ptr_t'(count_q-1'b1)].tracked);
   // verilator lint_on SYNCASYNCNET
 `endif
 
