@@ -86,7 +86,11 @@ slot of that cycle holds LD_REPLAY, which is sent when the miss is refused and
 dropped when it is taken, so the answer reaches the core port through one gate.
 The miss table learns of a taken miss in the same cycle, and a store that
 meets a miss of its thread and line still waiting for its answer parks as if
-the miss were taken. A refused miss counts as a release of the table, which
+the miss were taken. The store pipe asks the table with its S1 line, and
+the table registers the answer for S2 from its state after the edge and from
+the misses sent to the MSHR in the S1 cycle, which are the ones that wait
+for their answer in S2. The S2 outcome therefore takes the answer from a
+flop. A refused miss counts as a release of the table, which
 runs such a store again. A miss that finds no free entry is counted for its
 thread as a whole. Every counted load keeps a flag, by thread and load id,
 of where it was counted, and its wake is charged to that count or to its
@@ -132,7 +136,9 @@ corrected-word write-back, because the load replays and reads the word again.
 
 The store pipe has its own tag copy and runs S0 (tag read), S1 (compare,
 hazards and conflicts) and S2 (perform or park). The abort requests of S2
-leave a register in the next cycle. A thread whose store in S2 could park
+leave a register in the next cycle. Each store queue keeps its oldest store
+in entry 0 and shifts its entries on a pop, so the forwarding view that the
+load pipes search is read from flops. A thread whose store in S2 could park
 issues nothing into S0 in that cycle, which is judged from the S2 flops
 alone so that the next lookup does not wait for the S2 outcome. A performed store enters the
 8-entry store data buffer, which issues at most one bank read and one bank
