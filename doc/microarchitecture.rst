@@ -120,6 +120,22 @@ still goes with the line. The update and abort of the error policy leave the
 same way one cycle after the hold, and a load in T+1, or a store in S1 or
 S2, that meets such an invalidate of its line replays or runs again.
 
+A tracked load is live while its transaction runs undoomed. Its liveness
+is taken at acceptance and registered again in every later cycle from the
+end flag of stv_abt (``thread_end``), which is high in the cycle before an
+abort or a close takes effect. The notification of an abort is valid from
+that same edge, so the response of a load whose transaction ends is
+registered as LD_ABORTED with zero data, and the response port, the T+1
+probe and the bank claim of port 0 carry no path from the thread state. A
+new transaction starts only after the thread has been inactive, so a load
+that was not live never becomes live again. Port 0 claims its bank without
+the steal flags, and port 1 applies the shared steal flags and port 0's tag
+answer to the claim itself. In reset the ready of each load port is held
+low by stv_req, outside the pipe. The hold and valid flops drive the whole
+pipe, so the ports that follow them (the two readies, the early bank valid,
+the miss valid, the pending correction and the T+2 forwarding query) are
+driven by copies of those flops or by flops of their own.
+
 The interlock check that stops the bank read of T+1 is made on the line
 looked up in T and registered, so the lock compare stays off the bank port.
 A load whose line is locked in T or in T+1 replays. A line locked only from
@@ -418,7 +434,9 @@ R, W and the signature of the thread and marks its victim buffer entries
 committed. An abort clears valid on every W line of the thread in the same
 cycle, and a flash checks the state-word parity of every line it clears.
 Abort requests carry the sequence number of their transaction, and requests
-for an ended transaction are dropped.
+for an ended transaction are dropped. The end flag of a thread
+(``thread_end_o``) is high in a cycle in which its transaction aborts or
+closes, one cycle before the thread state shows it.
 
 stv_txs checks the parity of every state word as it is written and registers
 the result, so its TXS_PARITY request and its parity error flag leave flops
@@ -654,6 +672,13 @@ data buffer ports.
        a flop alone would be low while either thread is busy, and an
        escalating TXBEGIN waiting for the token would then hold back the
        TXEND that releases it.
+   * - ``stv_abt`` ``thread_end_o``
+     - ``stv_req`` ``thread_end_i``
+     - 30%
+     - 70%
+     - The end flag comes from the abort requests and the TX operation of
+       the cycle through the arbitration, and the load pipes only register
+       the liveness of their T+1 load and of their response with it.
    * - ``stv_txs`` ``sig_insert_valid_o``, ``sig_insert_o``
      - ``stv_sig`` ``txs_insert_valid_i``, ``txs_insert_i``
      - 90%

@@ -67,6 +67,10 @@ set stv_budget_splits {
   {stv_req           txop_ready_i     0.40}
   {stv_req_store_pipe txop_ready_i    0.40}
 
+  {stv_abt           thread_end_o      0.30}
+  {stv_req           thread_end_i      0.70}
+  {stv_req_load_pipe thread_end_i      0.70}
+
   {stv_txs           sig_insert_valid_o 0.90}
   {stv_txs           sig_insert_o       0.90}
   {stv_sig           txs_insert_valid_i 0.10}

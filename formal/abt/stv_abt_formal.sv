@@ -42,6 +42,7 @@ module stv_abt_formal
   abort_req_t    [    Threads-1:0]           txs_abort;
   logic                                      txs_parity_error;
   thread_state_t [    Threads-1:0]           thread_state;
+  logic          [    Threads-1:0]           thread_end;
   flash_t                                    flash;
   logic                                      txop_ready;
   logic                                      store_wake;
@@ -76,6 +77,7 @@ module stv_abt_formal
       .txs_parity_error_i  (txs_parity_error),
       .store_empty_i       (store_empty_i),
       .thread_state_o      (thread_state),
+      .thread_end_o        (thread_end),
       .flash_o             (flash),
       .store_wake_o        (store_wake),
       .token_valid_o       (token_valid),

@@ -31,6 +31,7 @@ module stv_abt
     // Thread state and flash
     input  logic          [Threads-1:0] store_empty_i,
     output thread_state_t [Threads-1:0] thread_state_o,
+    output logic          [Threads-1:0] thread_end_o,
     output flash_t                      flash_o,
     output logic                        store_wake_o,
 
@@ -108,6 +109,7 @@ module stv_abt
         .rollback_o     (rollback[thread]),
         .committed_o    (committed[thread]),
         .wake_o         (wake[thread]),
+        .live_end_o     (thread_end_o[thread]),
         .token_request_o(token_request[thread]),
         .token_grant_i  (token_grant[thread]),
         .token_release_o(token_release[thread])

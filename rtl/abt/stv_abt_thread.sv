@@ -37,6 +37,7 @@ module stv_abt_thread
     output logic          rollback_o,
     output logic          committed_o,
     output logic          wake_o,
+    output logic          live_end_o,
 
     // Escalation token
     output logic token_request_o,
@@ -436,6 +437,15 @@ module stv_abt_thread
 
   assign busy_o = pending_q;
 
+  // A live transaction stops being live at this edge only when it aborts or
+  // closes, so readers can register its liveness for the next cycle. The
+  // flag is abort_now || close, written from the candidates and doomed_q so
+  // that the cause choice stays off the port.
+  assign live_end_o = candidate != '0 || own_abort
+                      || (execute && active && (op_q.op == OP_TXABORT
+                          || (op_q.op == OP_TXEND && depth_q == depth_t'(1)
+                              && (doomed_q || store_empty_i))));
+
   always_comb begin
     state_o               = '0;
     state_o.active        = active;
@@ -546,6 +556,9 @@ module stv_abt_thread
 
   a_note_one_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) note_valid_q |-> doomed_q || !active);
+
+  a_live_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) live_end_o == (abort_now || close));
 
   a_no_abort_when_doomed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) doomed_q |-> !abort_now);

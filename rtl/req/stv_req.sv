@@ -31,6 +31,7 @@ module stv_req
     input  logic                        txop_ready_i,
     input  logic          [Threads-1:0] txop_done_i,
     input  thread_state_t [Threads-1:0] thread_state_i,
+    input  logic          [Threads-1:0] thread_end_i,
     input  flash_t                      flash_i,
     output logic          [Threads-1:0] store_empty_o,
 
@@ -130,7 +131,6 @@ module stv_req
   // Only port 0 claims a bank ahead of the other port
   // verilator lint_off UNUSEDSIGNAL
   logic         [        1:0]                          claim_valid;
-  logic         [        1:0]                          claim_hit;
   logic         [        1:0]                          claim_locked;
   logic         [        1:0][           BankBits-1:0] claim_bank;
   word_addr_t   [        1:0]                          claim_addr;
@@ -192,6 +192,12 @@ module stv_req
   // Load pipes
   // ===========================================================================
 
+  logic [1:0] load_ready;
+
+  // Ready is low in reset here rather than in the pipes, whose budget leaves
+  // no time for a path from rst_ni to an output
+  assign ld_req_ready_o = rst_ni ? load_ready : 2'b00;
+
   for (genvar p = 0; p < 2; p++) begin : gen_load
     stv_req_load_pipe #(
         .Cfg       (Cfg),
@@ -202,7 +208,7 @@ module stv_req
         .clk_i              (clk_i),
         .rst_ni             (rst_ni),
         .ld_req_valid_i     (ld_req_valid_i[p]),
-        .ld_req_ready_o     (ld_req_ready_o[p]),
+        .ld_req_ready_o     (load_ready[p]),
         .ld_req_i           (ld_req_i[p]),
         .ld_rsp_valid_o     (ld_rsp_valid_o[p]),
         .ld_rsp_o           (ld_rsp_o[p]),
@@ -210,6 +216,7 @@ module stv_req
         .wake_i             (wake_i[p]),
         .wake_ready_o       (wake_ready_o[p]),
         .thread_state_i     (thread_state_i),
+        .thread_end_i       (thread_end_i),
         .flash_i            (flash_i),
         .lookup_valid_o     (lookup_valid_o[p]),
         .lookup_req_o       (lookup_req_o[p]),
@@ -241,7 +248,7 @@ module stv_req
         .inflight_t1_o      (inflight_o[p==0?InflightLd0T1 : InflightLd1T1]),
         .inflight_t2_o      (inflight_o[p==0?InflightLd0T2 : InflightLd1T2]),
         .peer_claim_valid_i (p == 0 ? 1'b0 : claim_valid[0]),
-        .peer_claim_hit_i   (claim_hit[0]),
+        .peer_claim_hit_i   (lookup_rsp_i[LookupLd0].hit),
         .peer_claim_locked_i(claim_locked[0]),
         .peer_claim_bank_i  (claim_bank[0]),
         .peer_claim_addr_i  (claim_addr[0]),
@@ -249,7 +256,6 @@ module stv_req
         .early_bank_valid_o (early_bank_valid[p]),
         .early_bank_o       (early_bank[p]),
         .claim_valid_o      (claim_valid[p]),
-        .claim_hit_o        (claim_hit[p]),
         .claim_locked_o     (claim_locked[p]),
         .claim_bank_o       (claim_bank[p]),
         .claim_addr_o       (claim_addr[p]),
@@ -431,6 +437,9 @@ module stv_req
 `ifndef SYNTHESIS
   // The assertions sample rst_ni as a condition, which is not a synchronous reset.
   // verilator lint_off SYNCASYNCNET
+  a_ready_low_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> ld_req_ready_o == 2'b00);
+
   for (genvar p = 0; p < 2; p++) begin : gen_assert_load
     a_fix_flags :
     assert property (@(posedge clk_i) disable iff (!rst_ni) ld_fix_valid_i[p] |-> $onehot0(

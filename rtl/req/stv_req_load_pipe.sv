@@ -27,6 +27,7 @@ module stv_req_load_pipe
     output logic       wake_ready_o,
 
     input thread_state_t [Threads-1:0] thread_state_i,
+    input logic          [Threads-1:0] thread_end_i,
     input flash_t                      flash_i,
 
     // Lookup, update and abort
@@ -73,7 +74,8 @@ module stv_req_load_pipe
     output inflight_t                                             inflight_t2_o,
 
     // Bank claim of port 0, seen by port 1 and unused on port 0. The claim
-    // holds when its valid and hit are high and its line is not locked.
+    // holds when its valid and hit are high, its line is not locked and its
+    // bank is not stolen. The hit is port 0's tag answer itself.
     // verilator lint_off UNUSEDSIGNAL
     input  logic                      peer_claim_valid_i,
     input  logic                      peer_claim_hit_i,
@@ -85,7 +87,6 @@ module stv_req_load_pipe
     output logic                      early_bank_valid_o,
     output logic       [BankBits-1:0] early_bank_o,
     output logic                      claim_valid_o,
-    output logic                      claim_hit_o,
     output logic                      claim_locked_o,
     output logic       [BankBits-1:0] claim_bank_o,
     output word_addr_t                claim_addr_o,
@@ -196,6 +197,12 @@ module stv_req_load_pipe
   forward_t     forward;
   logic         rsp_valid_q;
   logic         rsp_pending_q;
+  logic         hold_port_q;
+  logic         s1_valid_port_q;
+  logic         s2_miss_q;
+  logic         query_valid_q;
+  sdb_query_t   query_q;
+  byte_mask_t   s2_bytes;
   // The response keeps the whole T+2 record for the error policy
   // verilator lint_off UNUSEDSIGNAL
   stage2_t      rsp_ctx_q;
@@ -223,25 +230,44 @@ module stv_req_load_pipe
   logic         take_wake;
   logic         hold_d;
 
+  logic         wake_q_valid_d;
+  logic         ready_q;
+  logic         wake_ready_q;
+
   // A hold cycle stops every stage so that the corrected word can use the
   // response slot. Ready is low in it.
   assign advance = !hold_q;
-  assign ld_req_ready_o = rst_ni && !hold_q && !wake_q_valid;
   assign take_wake = advance && wake_q_valid;
   assign accept = take_wake || (ld_req_valid_i && ld_req_ready_o);
-  // The wake valid of stv_mshr is low in reset, so the reset input is kept
-  // off this output
-  assign wake_ready_o = !wake_q_valid || take_wake;
 
+  always_comb begin
+    wake_q_valid_d = wake_q_valid;
+    if (wake_valid_i && wake_ready_o) begin
+      wake_q_valid_d = 1'b1;
+    end else if (take_wake) begin
+      wake_q_valid_d = 1'b0;
+    end
+  end
+
+  // Both readies are registered from the state of the next cycle, because
+  // the hold and wake flops drive the whole pipe and are slow to a port.
+  // stv_req holds the load ready low in reset, since a path from rst_ni to a
+  // port has no time in the unit budget. The wake valid of stv_mshr is low
+  // in reset, so the wake ready needs no such gate.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wake_q_valid <= 1'b0;
-    end else if (wake_valid_i && wake_ready_o) begin
-      wake_q_valid <= 1'b1;
-    end else if (take_wake) begin
-      wake_q_valid <= 1'b0;
+      ready_q      <= 1'b1;
+      wake_ready_q <= 1'b1;
+    end else begin
+      wake_q_valid <= wake_q_valid_d;
+      ready_q      <= !hold_d && !wake_q_valid_d;
+      wake_ready_q <= !hold_d || !wake_q_valid_d;
     end
   end
+
+  assign ld_req_ready_o = ready_q;
+  assign wake_ready_o   = wake_ready_q;
 
   always_ff @(posedge clk_i) begin
     if (wake_valid_i && wake_ready_o) begin
@@ -371,6 +397,19 @@ module stv_req_load_pipe
     end
   end
 
+  // Liveness of the T+1 load in its current cycle
+  logic s1_live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_live_q <= 1'b0;
+    end else if (advance && accept) begin
+      s1_live_q <= s1_d.live && !thread_end_i[s1_d.thread];
+    end else begin
+      s1_live_q <= s1_live_q && !thread_end_i[s1_q.thread];
+    end
+  end
+
   // ===========================================================================
   // T+1: compare, conflicts, R bit and bank address
   // ===========================================================================
@@ -392,6 +431,7 @@ module stv_req_load_pipe
   logic                      set_read;
   logic                      conflict;
   logic                      own_victim;
+  logic                      bank_free;
   logic                      bank_early;
   logic                      bank_ready;
   logic                      bank_read;
@@ -406,11 +446,12 @@ module stv_req_load_pipe
   assign s1_line = line_of(s1_q.addr);
   assign s1_set = set_t'(s1_line[SetBits-1:0]);
   assign sibling = !s1_q.thread;
-  // Liveness is taken at acceptance. A new transaction starts only after the
-  // thread has been inactive, so while the thread stays active and not doomed
-  // its sequence number is still that of the load.
-  assign s1_live = s1_q.live && thread_state_i[s1_q.thread].active
-                   && !thread_state_i[s1_q.thread].doomed;
+  // Liveness is taken at acceptance and ends with the end flag of stv_abt,
+  // which is high in the cycle before an abort or close takes effect. A new
+  // transaction starts only after the thread has been inactive, so a load
+  // that was live never becomes live again. Thread state stays off the T+1
+  // outputs this way.
+  assign s1_live = s1_live_q;
   assign s1_doomed = s1_q.tracked && !s1_live;
   assign hit = lookup_rsp_i.hit;
   assign s1_bank = {s1_set[0], s1_q.addr[5:3]};
@@ -448,9 +489,11 @@ module stv_req_load_pipe
   if (Port == 0) begin : gen_no_bank_conflict
     assign bank_conflict = 1'b0;
   end else begin : gen_bank_conflict
-    // The tag answer and lock check of port 0 join last
+    // The tag answer and lock check of port 0 join last. Both ports see one
+    // steal vector, so the claimed bank is checked here against it.
     assign bank_conflict = peer_claim_hit_i && !peer_claim_locked_i && peer_claim_valid_i
-                           && peer_claim_bank_i == s1_bank && peer_claim_addr_i != word_of(
+                           && !bank_steal_i[s1_bank] && peer_claim_bank_i == s1_bank
+                           && peer_claim_addr_i != word_of(
         s1_q.addr
     );
   end
@@ -463,8 +506,10 @@ module stv_req_load_pipe
   // woken load is judged by the state it finds now.
   assign conflict = sibling_write && !s1_q.error && !s1_q.dead && !(s1_q.wake && s1_doomed);
 
-  // Overlaps with performed stores are checked here, before R is set
-  assign sdb_early_query_o.valid = s1_valid_q && hit;
+  // Overlaps with performed stores are checked here, before R is set. The
+  // buffer answers every query and the answer is used only on a hit, so the
+  // hit is kept off the query.
+  assign sdb_early_query_o.valid = s1_valid_q;
   assign sdb_early_query_o.set = s1_set;
   assign sdb_early_query_o.way = lookup_rsp_i.way;
   assign sdb_early_query_o.word = s1_q.addr[5:3];
@@ -512,7 +557,8 @@ module stv_req_load_pipe
   // port, and a load whose line is locked in either cycle replays.
   // The hits of both ports come from the tag answer late in T+1, so every
   // other term is gathered first
-  assign bank_early = s1_valid_q && advance && !s1_q.error && !s1_doomed && !bank_steal_i[s1_bank];
+  assign bank_free = s1_valid_q && advance && !s1_q.error && !s1_doomed;
+  assign bank_early = bank_free && !bank_steal_i[s1_bank];
   assign bank_ready = bank_early && !locked_q;
   assign bank_read = bank_ready && hit && !bank_conflict;
 
@@ -594,19 +640,18 @@ module stv_req_load_pipe
   assign addr_o = s1_q.addr;
   assign dirty_o = lookup_rsp_i.state.dirty && lookup_rsp_i.state.wr == '0;
 
-  assign early_bank_valid_o = s1_valid_q && advance;
+  assign early_bank_valid_o = s1_valid_port_q && !hold_port_q;
   assign early_bank_o = s1_bank;
-  assign claim_valid_o = bank_early;
-  assign claim_hit_o = hit;
+  assign claim_valid_o = s1_valid_port_q && !hold_port_q && !s1_q.error && !s1_doomed;
   assign claim_locked_o = locked_q;
   assign claim_bank_o = s1_bank;
   assign claim_addr_o = word_of(s1_q.addr);
 
-  assign probe_t1_o.valid = s1_valid_q && advance && !s1_q.error;
+  assign probe_t1_o.valid = s1_valid_port_q && !hold_port_q && !s1_q.error;
   assign probe_t1_o.addr = s1_line;
   assign probe_t1_o.thread = s1_q.thread;
   assign probe_t1_o.tracked = s1_q.tracked && s1_live;
-  assign probe_t1_o.read_set = needs_read;
+  assign probe_t1_o.read_set = s1_q.tracked && s1_live;
 
   assign inflight_t1_o.valid = s1_valid_q && !s1_q.error;
   assign inflight_t1_o.addr = s1_line;
@@ -662,6 +707,51 @@ module stv_req_load_pipe
     end
   end
 
+  // Copies of the pipe flops for the ports. The query is compared with every
+  // buffer entry in the same cycle, and the hold and valid flops drive the
+  // whole pipe, so the ports get flops of their own. A copy that holds takes
+  // the value of the flop it follows instead of its own, so that synthesis
+  // does not merge it back into that flop. The query is valid only for a
+  // DATA load, the one kind that uses the answer, which also keeps its valid
+  // apart from the T+2 valid.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_port_q     <= 1'b0;
+      s1_valid_port_q <= 1'b0;
+      s2_miss_q       <= 1'b0;
+      query_valid_q   <= 1'b0;
+    end else begin
+      hold_port_q     <= advance && hold_d;
+      s1_valid_port_q <= advance ? accept : s1_valid_q;
+      if (advance) begin
+        s2_miss_q     <= s1_valid_q && s1_kind == KIND_MISS;
+        query_valid_q <= s1_valid_q && s1_kind == KIND_DATA;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance && s1_valid_q) begin
+      query_q <= '{
+          valid: 1'b1,
+          set: s1_set,
+          way: lookup_rsp_i.way,
+          word: s1_q.addr[5:3],
+          thread: s1_q.thread,
+          bytes: load_bytes(s1_q.addr, s1_q.size)
+      };
+    end else begin
+      query_q <= '{
+          valid: 1'b1,
+          set: s2_q.set,
+          way: s2_q.way,
+          word: s2_q.addr[5:3],
+          thread: s2_q.thread,
+          bytes: s2_bytes
+      };
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (advance && s1_valid_q) begin
       s2_q <= s2_d;
@@ -680,7 +770,6 @@ module stv_req_load_pipe
   code_t        code;
   // verilator lint_on UNUSEDSIGNAL
   logic         syndrome_nz;
-  byte_mask_t   s2_bytes;
   byte_mask_t   forward_mask;
   logic         forward_replay;
   logic         forward_covers;
@@ -711,12 +800,10 @@ module stv_req_load_pipe
   assign s2_bytes = load_bytes(s2_q.addr, s2_q.size);
   assign complete = s2_valid_q && advance;
 
-  assign sdb_query_o.valid = s2_valid_q;
-  assign sdb_query_o.set = s2_q.set;
-  assign sdb_query_o.way = s2_q.way;
-  assign sdb_query_o.word = s2_q.addr[5:3];
-  assign sdb_query_o.thread = s2_q.thread;
-  assign sdb_query_o.bytes = s2_bytes;
+  always_comb begin
+    sdb_query_o       = query_q;
+    sdb_query_o.valid = query_valid_q;
+  end
 
   // The bytes of a performed store lie over the bank word. A poisoned entry
   // is replayed and its poison then read from the bank, so that it is
@@ -726,7 +813,7 @@ module stv_req_load_pipe
                           || (forward.hit && forward.poison);
   assign forward_covers = (s2_bytes & ~forward_mask) == '0 || s2_q.queue_forward;
 
-  assign miss_valid_o = complete && s2_q.kind == KIND_MISS;
+  assign miss_valid_o = s2_miss_q && !hold_port_q;
 
   always_comb begin
     miss_o = '0;
@@ -835,7 +922,7 @@ module stv_req_load_pipe
   // gives way.
   assign fix_dirty = rsp_ctx_q.dirty || rsp_late_dirty_q;
   assign dirty_late_o = rsp_pending_q && rsp_late_dirty_q;
-  assign fix_pending_o = hold_q && rsp_pending_q;
+  assign fix_pending_o = hold_port_q;
   assign fix_line_o = line_of(rsp_ctx_q.addr);
 
   // Both ports can hold in one cycle for words of one line, and the T+1 probe
@@ -914,10 +1001,27 @@ module stv_req_load_pipe
     end
   end
 
+  // A tracked load answers ABORTED from the cycle in which its abort
+  // notification is valid. The notification, doomed and a close all take
+  // effect at the edge after the end flag of stv_abt, so the answer is decided
+  // one cycle ahead and leaves flops. Data is zero in every answer but LD_OK.
+  thread_t rsp_thread_d;
+  seq_t    rsp_seq_d;
+  logic    rsp_checked_d;
+  logic    rsp_aborted_d;
+
+  assign rsp_thread_d = complete ? s2_q.thread : rsp_ctx_q.thread;
+  assign rsp_seq_d = complete ? s2_q.seq : rsp_ctx_q.seq;
+  assign rsp_checked_d = complete ? s2_q.tracked && s2_q.kind != KIND_ERROR
+                                  : rsp_ctx_q.tracked && rsp_ctx_q.kind != KIND_ERROR;
+  assign rsp_aborted_d = rsp_checked_d && !(seq_live(
+      thread_state_i[rsp_thread_d], rsp_seq_d
+  ) && !thread_end_i[rsp_thread_d]);
+
   always_ff @(posedge clk_i) begin
     if (hold_q && rsp_pending_q) begin
-      rsp_status_q <= fix_status;
-      rsp_data_q   <= fix_data;
+      rsp_status_q <= rsp_aborted_d ? LD_ABORTED : fix_status;
+      rsp_data_q   <= rsp_aborted_d ? '0 : fix_data;
     end else if (complete) begin
       rsp_ctx_q <= s2_q;
       rsp_late_dirty_q <= s2_late_dirty;
@@ -925,17 +1029,10 @@ module stv_req_load_pipe
       rsp_tx_writer_q <= s2_tx_writer;
       rsp_forward_mask_q <= forward_mask;
       rsp_forward_data_q <= forward.data;
-      rsp_status_q <= s2_status;
-      rsp_data_q <= s2_data;
+      rsp_status_q <= rsp_aborted_d ? LD_ABORTED : s2_status;
+      rsp_data_q <= rsp_aborted_d ? '0 : s2_data;
     end
   end
-
-  // A tracked load answers ABORTED from the cycle in which its abort
-  // notification is valid.
-  logic rsp_aborted;
-  assign rsp_aborted = rsp_ctx_q.tracked && rsp_status_q != LD_ERROR && !seq_live(
-      thread_state_i[rsp_ctx_q.thread], rsp_ctx_q.seq
-  );
 
   // A miss holds its response slot with LD_REPLAY until the MSHR answers in
   // the next cycle, and an accept empties the slot
@@ -967,8 +1064,8 @@ module stv_req_load_pipe
     ld_rsp_o = '0;
     ld_rsp_o.thread = rsp_ctx_q.thread;
     ld_rsp_o.id = rsp_ctx_q.id;
-    ld_rsp_o.status = rsp_aborted ? LD_ABORTED : rsp_status_q;
-    ld_rsp_o.data = rsp_aborted || rsp_status_q != LD_OK ? '0 : rsp_data_q;
+    ld_rsp_o.status = rsp_status_q;
+    ld_rsp_o.data = rsp_data_q;
   end
 
   // ===========================================================================
@@ -978,9 +1075,6 @@ module stv_req_load_pipe
 `ifndef SYNTHESIS
   // The assertions sample rst_ni as a condition, which is not a synchronous reset.
   // verilator lint_off SYNCASYNCNET
-  a_ready_low_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !ld_req_ready_o);
-
   a_no_double_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold_q |=> !hold_q);
 
@@ -1014,15 +1108,31 @@ module stv_req_load_pipe
 
   a_refused_miss_responds :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rsp_miss_q && !miss_accept_i |-> ld_rsp_valid_o && rsp_status_q == LD_REPLAY);
+      rsp_miss_q && !miss_accept_i
+      |-> ld_rsp_valid_o && rsp_status_q inside {LD_REPLAY, LD_ABORTED});
 
   // A line written since the lookup is never invalidated for its error
   a_stored_line_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       hold_q && rsp_pending_q && (rsp_late_dirty_q || rsp_tx_stored_q) |-> !fix_update_valid);
 
+  // The port copies follow the pipe flops
+  a_port_copies :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hold_port_q == hold_q && rsp_pending_q == hold_q && s1_valid_port_q == s1_valid_q
+      && ld_req_ready_o == (!hold_q && !wake_q_valid) && claim_valid_o == bank_free
+      && wake_ready_o == (!wake_q_valid || take_wake)
+      && miss_valid_o == (complete && s2_q.kind == KIND_MISS)
+      && sdb_query_o.valid == (s2_valid_q && s2_q.kind == KIND_DATA)
+      && (!s2_valid_q || sdb_query_o == {sdb_query_o.valid, s2_q.set, s2_q.way, s2_q.addr[5:3],
+                                         s2_q.thread, s2_bytes}));
+
   a_response_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ld_rsp_valid_o |-> !$isunknown(ld_rsp_o));
+
+  a_data_only_when_ok :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ld_rsp_valid_o && ld_rsp_o.status != LD_OK |-> ld_rsp_o.data == '0);
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -17,8 +17,9 @@ package stv_req_pkg;
   // Cross-pipe probes
   // ===========================================================================
 
-  // A load in T+1 or T+2. read_set is the R bit that the load sets (T+1) or
-  // has set (T+2).
+  // A load in T+1 or T+2. read_set is the R bit that the load has set (T+2).
+  // In T+1 it repeats tracked, because the R bit is known only from the tag
+  // answer of that cycle.
   typedef struct packed {
     logic       valid;
     line_addr_t addr;

@@ -87,6 +87,7 @@ module stv_top
   txop_req_t                                       txop;
   logic                                            txop_ready;
   thread_state_t    [Threads-1:0]                  thread_state;
+  logic             [Threads-1:0]                  thread_end;
   flash_t                                          flash;
   logic             [Threads-1:0]                  store_empty;
   logic                                            abt_store_wake;
@@ -327,6 +328,7 @@ module stv_top
       .txop_ready_i          (txop_ready),
       .txop_done_i           (tx_rsp_valid_o),
       .thread_state_i        (thread_state),
+      .thread_end_i          (thread_end),
       .flash_i               (flash),
       .store_empty_o         (store_empty),
       .lookup_valid_o        (lookup_valid[LookupSt:LookupLd0]),
@@ -573,6 +575,7 @@ module stv_top
       .txs_parity_error_i  (txs_parity_error),
       .store_empty_i       (store_empty),
       .thread_state_o      (thread_state),
+      .thread_end_o        (thread_end),
       .flash_o             (flash),
       .store_wake_o        (abt_store_wake),
       .token_valid_o       (token_valid),

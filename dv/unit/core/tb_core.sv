@@ -57,6 +57,7 @@ module tb_core
   logic                                                            txop_ready;
   logic            [                       1:0]                    txop_done;
   thread_state_t   [                       1:0]                    thread_state;
+  logic            [                       1:0]                    thread_end;
   flash_t                                                          flash;
   logic            [                       1:0]                    store_empty;
   logic            [                       2:0]                    lookup_valid;
@@ -167,6 +168,7 @@ module tb_core
       .txop_ready_i          (txop_ready),
       .txop_done_i           (txop_done),
       .thread_state_i        (thread_state),
+      .thread_end_i          (thread_end),
       .flash_i               (flash),
       .store_empty_o         (store_empty),
       .lookup_valid_o        (lookup_valid),
@@ -640,6 +642,26 @@ module tb_core
     return thread_state[request.thread].active && !thread_state[request.thread].doomed
            && request.seq == thread_state[request.thread].seq;
   endfunction
+
+  // End flag of each thread, high in the cycle before an abort or an
+  // outermost TXEND shows in the thread state
+  always_comb begin
+    for (int unsigned t = 0; t < 2; t++) begin
+      thread_end[t] = 1'b0;
+      for (int unsigned p = 0; p < 3; p++) begin
+        if (abort_valid[p] && abort_applies(abort_req[p]) && int'(abort_req[p].thread) == t) begin
+          thread_end[t] = 1'b1;
+        end
+      end
+      if (data_abort_valid && abort_applies(data_abort) && int'(data_abort.thread) == t) begin
+        thread_end[t] = 1'b1;
+      end
+      if (txop_pending[t] && txop_held[t].op == OP_TXEND && thread_state[t].depth == 4'd1
+          && (store_empty[t] || thread_state[t].doomed)) begin
+        thread_end[t] = 1'b1;
+      end
+    end
+  end
 
   // Aborts are decided in their cycle and flash in the next one
   always @(posedge clk) begin

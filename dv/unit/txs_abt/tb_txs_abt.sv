@@ -40,6 +40,7 @@ module tb_txs_abt;
   logic                                                 txs_parity_error;
   logic          [               Threads-1:0]           store_empty;
   thread_state_t [               Threads-1:0]           thread_state;
+  logic          [               Threads-1:0]           thread_end;
   flash_t                                               flash;
   logic                                                 store_wake;
   logic                                                 token_valid;
@@ -193,6 +194,7 @@ module tb_txs_abt;
       .txs_parity_error_i  (txs_parity_error),
       .store_empty_i       (store_empty),
       .thread_state_o      (thread_state),
+      .thread_end_o        (thread_end),
       .flash_o             (flash),
       .store_wake_o        (store_wake),
       .token_valid_o       (token_valid),
