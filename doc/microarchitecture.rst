@@ -280,54 +280,67 @@ joining an MSHR placed in the previous cycle does not turn its RD_SHARED into
 RD_UNIQUE, because that request may already be leaving, and it is upgraded
 after the install as for a sent one.
 
-In the cycle after the decision the line of the first new MSHR is searched in
-the writeback buffer and among the committed victim-buffer entries. An MSHR
-whose line was found there, or that was placed for a miss other than the first
-of its cycle, waits. An MSHR whose search finds nothing enters the REQ
-register of stv_mshr at once when no older request waits, and its REQ leaves
-that register two cycles after the miss. stv_fab takes it into its MSHR
-holding register in that cycle when the register is empty, and the REQ
-competes for the channel at once, so the holding register adds no cycle to a
-miss. A waiting MSHR is searched again in a cycle without a new MSHR, or after
-a new one took the search from it, in rotating order picked one cycle ahead,
-and its request waits for the writeback's RSP_COMP. The poll takes the search
-in at least every other cycle and visits the waiting MSHRs in turn, so every
-waiting MSHR is searched at least once in every 2 × Mshrs cycles, however long
-the other writebacks stay open. The search finds a line gone two cycles after
-the RSP_COMP of its writeback reaches the L1, and the REQ leaves stv_mshr two
+The writeback buffer and the victim buffer answer every miss search from flops
+in the cycle after its address. The lines of the three miss ports are searched
+in the cycle of the miss, straight from the miss flops of the pipes, so the
+answer for the first new MSHR arrives in the cycle after the decision.
+stv_mshr adds to it the line that it offers to the writeback buffer in that
+cycle, the line that it inserts committed into the victim buffer, and the
+speculative entries whose owner commits in that cycle, which the victim buffer
+reports per owner. An entry that leaves between the search and the answer
+still counts, which only makes the miss wait. An MSHR whose line was found, or
+that was placed for a miss other than the first of its cycle, waits. An MSHR
+whose search finds nothing enters the REQ register of stv_mshr at once when no
+older request waits, and its REQ leaves that register two cycles after the
+miss. stv_fab takes it into its MSHR holding register in that cycle when the
+register is empty, and the REQ competes for the channel at once, so the
+holding register adds no cycle to a miss. A waiting MSHR is searched again in
+a cycle without a new MSHR, or after a new one took the search from it, in
+rotating order. Its line is searched in the cycle before its turn, from a flop
+loaded one cycle earlier, and the answer is taken in the turn. Its request
+waits for the writeback's RSP_COMP. The poll takes the search in at least
+every other cycle and visits the waiting MSHRs in turn, so every waiting MSHR
+is searched at least once in every 2 × Mshrs cycles, however long the other
+writebacks stay open. The search finds a line gone three cycles after the
+RSP_COMP of its writeback reaches the L1, and the REQ leaves stv_mshr two
 cycles after that search when no older request waits. The REQ of a waiting
-miss therefore leaves no later than 2 × Mshrs + 3 cycles (35 at the default
+miss therefore leaves no later than 2 × Mshrs + 4 cycles (36 at the default
 configuration) after its writeback's RSP_COMP. The line moves to the 2-line
-install buffer when the last data beat lands. The MSHR of a fill stays busy
-until its install has a victim way, so an install refused a way can hand the
-line back to it while another line waits for the buffer. An MSHR whose fabric
-id still rests after a resend is not allocated, and a miss takes another free
-MSHR instead. Data beats and swap-back lines are written into the fill buffer
-one cycle after they arrive, from enable and slot flops that each of its 12
-macro tiles holds for itself, and the install reads a slot no earlier than two
-cycles after it takes the line. Each install buffer entry has its own install
-sequence, so two installs overlap. They share the victim, line read, line
-write and state update ports, oldest first, and never work in one set at the
-same time. An install takes the victim way from stv_tag, moves the victim out,
-writes the line into its 8 banks in free bank cycles (taking from the loads,
-after 8 cycles, the banks it still lacks), writes the tag into all four copies
-and sets R or W for the current undoomed transaction of each tracked target. A
-swap-back is installed dirty and exclusive through the dirty field of the
-line-state update, whether or not its owner has committed, because memory
-lacks its data and the vote of section 3.6 would drop a clean exclusive word
-after one upset. COMP_ACK follows, and the load targets are issued again
-through their pipes. The abort requests of the miss unit (an ECC error in a
-victim read out for an install, a second fabric timeout of a tracked miss)
-leave a register one cycle after the error. The install's writes and updates
-do not depend on the pipes' decisions of the same cycle. An UPGRADE whose line
-another port invalidates in the same cycle is still sent, and stv_txs lets the
-invalidate win. An UPGRADE starts without regard to the snoop set locks, and
-its line lock rises in the next cycle. No snoop of its line can be in the L1
-then, because the home node answers the UPGRADE only after the L1 has answered
-every earlier snoop of the line and sends none between the GRANT_E and the
-COMP_ACK (rule 1 of section 7.5 of the interface specification). A snoop of
-another line of the set keeps its plan, because the update changes only the
-exclusive bit of the upgraded way.
+install buffer when the last data beat lands. The MSHR file hands the record
+over from its flops, except the line and targets of an MSHR whose last beat
+lands in that cycle, and the top of stv_mshr adds to it the line drops and
+rollbacks of the hand-over cycle. The swap-back read leaves flops with its
+owner, and the victim buffer withdraws it in a cycle that rolls that owner
+back. The MSHR of a fill stays busy until its install has a victim way, so an
+install refused a way can hand the line back to it while another line waits
+for the buffer. An MSHR whose fabric id still rests after a resend is not
+allocated, and a miss takes another free MSHR instead. Data beats and
+swap-back lines are written into the fill buffer one cycle after they arrive,
+from enable and slot flops that each of its 12 macro tiles holds for itself,
+and the install reads a slot no earlier than two cycles after it takes the
+line. Each install buffer entry has its own install sequence, so two installs
+overlap. They share the victim, line read, line write and state update ports,
+oldest first, and never work in one set at the same time. An install takes the
+victim way from stv_tag, moves the victim out, writes the line into its 8
+banks in free bank cycles (taking from the loads, after 8 cycles, the banks it
+still lacks), writes the tag into all four copies and sets R or W for the
+current undoomed transaction of each tracked target. A swap-back is installed
+dirty and exclusive through the dirty field of the line-state update, whether
+or not its owner has committed, because memory lacks its data and the vote of
+section 3.6 would drop a clean exclusive word after one upset. COMP_ACK
+follows, and the load targets are issued again through their pipes. The abort
+requests of the miss unit (an ECC error in a victim read out for an install, a
+second fabric timeout of a tracked miss) leave a register one cycle after the
+error. The install's writes and updates do not depend on the pipes' decisions
+of the same cycle. An UPGRADE whose line another port invalidates in the same
+cycle is still sent, and stv_txs lets the invalidate win. An UPGRADE starts
+without regard to the snoop set locks, and its line lock rises in the next
+cycle. No snoop of its line can be in the L1 then, because the home node
+answers the UPGRADE only after the L1 has answered every earlier snoop of the
+line and sends none between the GRANT_E and the COMP_ACK (rule 1 of section
+7.5 of the interface specification). A snoop of another line of the set keeps
+its plan, because the update changes only the exclusive bit of the upgraded
+way.
 
 Victims are chosen in this order: an invalid way, a way without R or W (by
 PLRU), a way with R only, and last a W way. A way with store data waiting and

@@ -38,7 +38,14 @@ module formal_mshr
     input  logic          [UpdatePorts-1:0]              update_all_valid_i,
     input  line_update_t  [UpdatePorts-1:0]              update_all_i,
     input  logic                                         vb_install_busy_i,
-    input  logic                                         wb_search_hit_i,
+    input  logic          [SearchPorts-1:0]              search_hit_i,
+    input  logic          [SearchPorts-1:0][Threads-1:0] search_owner_i,
+    input  logic                                         wb_offer_valid_i,
+    input  line_addr_t                                   wb_offer_addr_i,
+    input  logic                                         vb_insert_valid_i,
+    input  line_addr_t                                   vb_insert_addr_i,
+    input  thread_t                                      vb_insert_owner_i,
+    input  logic                                         vb_insert_ready_i,
     input  logic                                         fab_req_ready_i,
     input  logic                                         ack_valid_i,
     input  fab_req_t                                     ack_i,
@@ -93,26 +100,24 @@ module formal_mshr
 
   // Outputs that the property does not need
   // verilator lint_off UNUSEDSIGNAL
-  logic       [        2:0]                       inst_join;
-  logic       [        2:0][InstallIndexBits-1:0] inst_join_index;
-  target_t    [        2:0]                       join_target;
-  logic                                           move_valid;
-  logic                                           move_wait;
-  install_t                                       move;
-  logic       [Targets-1:0]                       move_target_valid;
-  target_t    [Targets-1:0]                       move_target;
-  line_addr_t                                     wb_search_addr;
-  logic                                           fab_req_valid;
-  fab_req_t                                       fab_req;
-  logic                                           ack_ready;
-  slot_t                                          rdat_slot;
-  logic                                           vb_read_valid;
-  line_addr_t                                     vb_read_addr;
-  logic                                           vb_hold_load;
-  logic                                           vb_hold_write;
-  slot_t                                          vb_hold_slot;
-  line_lock_t                                     vb_lock;
-  logic                                           store_retry;
+  logic       [          2:0]                       inst_join;
+  logic       [          2:0][InstallIndexBits-1:0] inst_join_index;
+  target_t    [          2:0]                       join_target;
+  logic                                             move_valid;
+  logic                                             move_wait;
+  install_t                                         move;
+  logic       [  Targets-1:0]                       move_target_valid;
+  target_t    [  Targets-1:0]                       move_target;
+  line_addr_t                                       search_poll_addr;
+  logic                                             fab_req_valid;
+  fab_req_t                                         fab_req;
+  slot_t      [Cfg.Mshrs-1:0]                       fill_slot;
+  logic                                             vb_read_valid;
+  line_addr_t                                       vb_read_addr;
+  logic                                             vb_hold_write;
+  slot_t                                            vb_hold_slot;
+  line_lock_t                                       vb_lock;
+  logic                                             store_retry;
   // verilator lint_on UNUSEDSIGNAL
 
   stv_mshr_file #(
@@ -155,14 +160,20 @@ module formal_mshr
       .update_all_valid_i (update_all_valid_i),
       .update_all_i       (update_all_i),
       .vb_install_busy_i  (vb_install_busy_i),
-      .wb_search_addr_o   (wb_search_addr),
-      .wb_search_hit_i    (wb_search_hit_i),
+      .search_poll_addr_o (search_poll_addr),
+      .search_hit_i       (search_hit_i),
+      .search_owner_i     (search_owner_i),
+      .wb_offer_valid_i   (wb_offer_valid_i),
+      .wb_offer_addr_i    (wb_offer_addr_i),
+      .vb_insert_valid_i  (vb_insert_valid_i),
+      .vb_insert_addr_i   (vb_insert_addr_i),
+      .vb_insert_owner_i  (vb_insert_owner_i),
+      .vb_insert_ready_i  (vb_insert_ready_i),
       .fab_req_valid_o    (fab_req_valid),
       .fab_req_o          (fab_req),
       .fab_req_ready_i    (fab_req_ready_i),
       .ack_valid_i        (ack_valid_i),
       .ack_i              (ack_i),
-      .ack_ready_o        (ack_ready),
       .fab_rsp_valid_i    (fab_rsp_valid_i),
       .fab_rsp_i          (fab_rsp_i),
       .fab_rdat_valid_i   (fab_rdat_valid_i),
@@ -170,12 +181,12 @@ module formal_mshr
       .fab_fatal_valid_i  (fab_fatal_valid_i),
       .fab_fatal_id_i     (fab_fatal_id_i),
       .id_busy_i          (id_busy_i),
-      .rdat_slot_o        (rdat_slot),
+      .fill_slot_o        (fill_slot),
       .vb_read_valid_o    (vb_read_valid),
       .vb_read_addr_o     (vb_read_addr),
+      .vb_read_owner_o    (),
       .vb_read_ready_i    (vb_read_ready_i),
       .vb_read_rsp_valid_i(vb_read_rsp_valid_i),
-      .vb_hold_load_o     (vb_hold_load),
       .vb_hold_write_o    (vb_hold_write),
       .vb_hold_slot_o     (vb_hold_slot),
       .vb_lock_o          (vb_lock),

@@ -458,6 +458,13 @@ package stv_pkg;
   localparam int unsigned VbReadSnp     = 1;
   localparam int unsigned VbReadPorts   = 2;
 
+  // Miss searches of the writeback and victim buffers
+  localparam int unsigned SearchLd0     = 0;
+  localparam int unsigned SearchLd1     = 1;
+  localparam int unsigned SearchSt      = 2;
+  localparam int unsigned SearchPoll    = 3;
+  localparam int unsigned SearchPorts   = 4;
+
   // ===========================================================================
   // Internal: line state
   // ===========================================================================

@@ -69,11 +69,12 @@ module stv_mshr
     input  logic            line_wr_done_i,
 
     // Writeback buffer
-    output logic       wb_alloc_valid_o,
-    output wb_alloc_t  wb_alloc_o,
-    input  logic       wb_alloc_ready_i,
-    output line_addr_t wb_search_addr_o,
-    input  logic       wb_search_hit_i,
+    output logic                                      wb_alloc_valid_o,
+    output wb_alloc_t                                 wb_alloc_o,
+    input  logic                                      wb_alloc_ready_i,
+    output line_addr_t                                search_poll_addr_o,
+    input  logic       [SearchPorts-1:0]              search_hit_i,
+    input  logic       [SearchPorts-1:0][Threads-1:0] search_owner_i,
 
     // Signatures and victim buffer
     output logic           sig_insert_valid_o,
@@ -83,6 +84,7 @@ module stv_mshr
     input  logic           vb_insert_ready_i,
     output logic           vb_read_valid_o,
     output line_addr_t     vb_read_addr_o,
+    output thread_t        vb_read_owner_o,
     input  logic           vb_read_ready_i,
     input  logic           vb_read_rsp_valid_i,
     // verilator lint_off UNUSEDSIGNAL
@@ -170,48 +172,49 @@ module stv_mshr
   // MSHRs
   // ===========================================================================
 
-  logic       [Installs-1:0]                       inst_valid;
-  logic       [Installs-1:0]                       inst_open;
-  line_addr_t [Installs-1:0]                       inst_addr;
-  logic       [Installs-1:0][         Targets-1:0] inst_target_valid;
-  logic       [         2:0]                       inst_join;
-  logic       [         2:0][InstallIndexBits-1:0] inst_join_index;
-  target_t    [         2:0]                       join_target;
-  logic       [         2:0]                       join_store;
-  logic                                            move_ready;
-  slot_t                                           move_spare_slot;
-  logic                                            move_valid;
-  install_t                                        move;
-  logic       [ Targets-1:0]                       move_target_valid;
-  target_t    [ Targets-1:0]                       move_target;
-  logic                                            move_wait;
-  logic                                            back_valid;
-  install_t                                        back;
-  logic       [ Targets-1:0]                       back_target_valid;
-  target_t    [ Targets-1:0]                       back_target;
-  logic                                            back_store;
-  logic       [Installs-1:0]                       fill_release;
-  fab_id_t    [Installs-1:0]                       fill_release_id;
-  logic                                            keep_done;
-  fab_id_t                                         keep_done_id;
-  way_t                                            keep_done_way;
-  logic                                            evict;
-  line_addr_t                                      evict_addr;
-  logic                                            vb_install_busy;
-  logic                                            ack_valid;
-  fab_req_t                                        ack;
-  logic                                            ack_ready;
-  slot_t                                           rdat_slot;
-  logic                                            vb_hold_load;
-  logic                                            vb_hold_write;
-  slot_t                                           vb_hold_slot;
-  line_lock_t                                      file_vb_lock;
-  line_lock_t                                      install_vb_lock;
-  line_lock_t [Installs-1:0]                       victim_lock;
-  line_lock_t                                      copy_lock;
-  way_t                                            copy_lock_way;
-  line_lock_t                                      copy_wait;
-  logic                                            store_retry;
+  logic       [ Installs-1:0]                       inst_valid;
+  logic       [ Installs-1:0]                       inst_open;
+  line_addr_t [ Installs-1:0]                       inst_addr;
+  logic       [ Installs-1:0][         Targets-1:0] inst_target_valid;
+  logic       [          2:0]                       inst_join;
+  logic       [          2:0][InstallIndexBits-1:0] inst_join_index;
+  target_t    [          2:0]                       join_target;
+  logic       [          2:0]                       join_store;
+  logic                                             move_ready;
+  slot_t                                            move_spare_slot;
+  logic                                             move_valid;
+  install_t                                         move;
+  logic       [  Targets-1:0]                       move_target_valid;
+  target_t    [  Targets-1:0]                       move_target;
+  logic                                             move_wait;
+  logic                                             back_valid;
+  install_t                                         back;
+  logic       [  Targets-1:0]                       back_target_valid;
+  target_t    [  Targets-1:0]                       back_target;
+  logic                                             back_store;
+  logic       [ Installs-1:0]                       fill_release;
+  fab_id_t    [ Installs-1:0]                       fill_release_id;
+  logic                                             keep_done;
+  fab_id_t                                          keep_done_id;
+  way_t                                             keep_done_way;
+  logic                                             evict;
+  line_addr_t                                       evict_addr;
+  logic                                             vb_install_busy;
+  logic                                             ack_valid;
+  fab_req_t                                         ack;
+  logic                                             ack_ready;
+  slot_t                                            rdat_slot;
+  slot_t      [Cfg.Mshrs-1:0]                       fill_slot;
+  logic                                             vb_hold_load;
+  logic                                             vb_hold_write;
+  slot_t                                            vb_hold_slot;
+  line_lock_t                                       file_vb_lock;
+  line_lock_t                                       install_vb_lock;
+  line_lock_t [ Installs-1:0]                       victim_lock;
+  line_lock_t                                       copy_lock;
+  way_t                                             copy_lock_way;
+  line_lock_t                                       copy_wait;
+  logic                                             store_retry;
 
   stv_mshr_file #(
       .Cfg(Cfg)
@@ -254,14 +257,20 @@ module stv_mshr
       .update_all_valid_i (update_all_valid_i),
       .update_all_i       (update_all_i),
       .vb_install_busy_i  (vb_install_busy),
-      .wb_search_addr_o   (wb_search_addr_o),
-      .wb_search_hit_i    (wb_search_hit_i),
+      .search_poll_addr_o (search_poll_addr_o),
+      .search_hit_i       (search_hit_i),
+      .search_owner_i     (search_owner_i),
+      .wb_offer_valid_i   (wb_alloc_valid_o),
+      .wb_offer_addr_i    (wb_alloc_o.addr),
+      .vb_insert_valid_i  (vb_insert_valid_o),
+      .vb_insert_addr_i   (vb_insert_o.addr),
+      .vb_insert_owner_i  (vb_insert_o.owner),
+      .vb_insert_ready_i  (vb_insert_ready_i),
       .fab_req_valid_o    (fab_req_valid_o),
       .fab_req_o          (fab_req_o),
       .fab_req_ready_i    (fab_req_ready_i),
       .ack_valid_i        (ack_valid),
       .ack_i              (ack),
-      .ack_ready_o        (ack_ready),
       .fab_rsp_valid_i    (fab_rsp_valid_i),
       .fab_rsp_i          (fab_rsp_i),
       .fab_rdat_valid_i   (fab_rdat_valid_i),
@@ -269,18 +278,44 @@ module stv_mshr
       .fab_fatal_valid_i  (fab_fatal_valid_i),
       .fab_fatal_id_i     (fab_fatal_id_i),
       .id_busy_i          (fab_id_busy_i[FabIdMshrBase+:Cfg.Mshrs]),
-      .rdat_slot_o        (rdat_slot),
+      .fill_slot_o        (fill_slot),
       .vb_read_valid_o    (vb_read_valid_o),
       .vb_read_addr_o     (vb_read_addr_o),
+      .vb_read_owner_o    (vb_read_owner_o),
       .vb_read_ready_i    (vb_read_ready_i),
       .vb_read_rsp_valid_i(vb_read_rsp_valid_i),
-      .vb_hold_load_o     (vb_hold_load),
       .vb_hold_write_o    (vb_hold_write),
       .vb_hold_slot_o     (vb_hold_slot),
       .vb_lock_o          (file_vb_lock),
       .thread_state_i     (thread_state_i),
       .flash_i            (flash_i)
   );
+
+  // The REQ register takes a completion acknowledgement whenever it is empty
+  // or taken, and a data beat writes the fill slot of its MSHR. Both are
+  // decided here from the file's flops and this cycle's fabric inputs.
+  localparam int unsigned MshrIndexBits = (Cfg.Mshrs > 1) ? $clog2(Cfg.Mshrs) : 1;
+
+  assign ack_ready = (!fab_req_valid_o || fab_req_ready_i) && ack_valid;
+  assign rdat_slot = fill_slot[MshrIndexBits'(fab_rdat_i.id)];
+
+  // The install record takes the line drops and rollbacks of the hand-over
+  // cycle here, so that the file hands over from its flops and the line-state
+  // updates and flashes of the cycle reach the install entry directly.
+  install_t               move_record;
+  target_t  [Targets-1:0] move_record_target;
+
+  always_comb begin
+    move_record = move;
+    move_record.lost = move.lost || (evict && evict_addr == move.addr) ||
+        line_dropped(move.addr, update_all_valid_i, update_all_i);
+    move_record_target = move_target;
+    for (int unsigned t = 0; t < Targets; t++) begin
+      if (flash_i.rollback[move_target[t].thread]) begin
+        move_record_target[t].tracked = 1'b0;
+      end
+    end
+  end
 
   // ===========================================================================
   // Fill and install buffer
@@ -306,6 +341,8 @@ module stv_mshr
   // verilator lint_on UNUSEDSIGNAL
   logic       [ FabDataBits-1:0] wr_beat_q;
   logic       [FabBeatWords-1:0] wr_beat_poison_q;
+
+  assign vb_hold_load = vb_read_rsp_valid_i;
 
   always_ff @(posedge clk_i) begin
     if (vb_hold_load) begin
@@ -412,9 +449,9 @@ module stv_mshr
       .move_ready_o       (move_ready),
       .move_spare_slot_o  (move_spare_slot),
       .move_valid_i       (move_valid),
-      .move_i             (move),
+      .move_i             (move_record),
       .move_target_valid_i(move_target_valid),
-      .move_target_i      (move_target),
+      .move_target_i      (move_record_target),
       .keep_done_o        (keep_done),
       .keep_done_id_o     (keep_done_id),
       .keep_done_way_o    (keep_done_way),
@@ -638,11 +675,12 @@ module stv_mshr
     if (!rst_ni) begin
       store_wake_q <= 1'b0;
     end else begin
-      store_wake_q <= copy_store_wake || store_retry;
+      store_wake_q <= copy_store_wake;
     end
   end
 
-  assign store_wake_o      = store_wake_q;
+  // The retry of a refused store leaves its own flop in the file
+  assign store_wake_o      = store_wake_q || store_retry;
   assign line_wake_valid_o = install_store_wake;
   assign line_wake_addr_o  = install_store_line;
 

@@ -64,9 +64,16 @@ module stv_mshr_file
     input  line_update_t [UpdatePorts-1:0] update_all_i,
     input  logic                           vb_install_busy_i,
 
-    // Writeback buffer search
-    output line_addr_t wb_search_addr_o,
-    input  logic       wb_search_hit_i,
+    // Writeback and committed victim-buffer searches
+    output line_addr_t                                search_poll_addr_o,
+    input  logic       [SearchPorts-1:0]              search_hit_i,
+    input  logic       [SearchPorts-1:0][Threads-1:0] search_owner_i,
+    input  logic                                      wb_offer_valid_i,
+    input  line_addr_t                                wb_offer_addr_i,
+    input  logic                                      vb_insert_valid_i,
+    input  line_addr_t                                vb_insert_addr_i,
+    input  thread_t                                   vb_insert_owner_i,
+    input  logic                                      vb_insert_ready_i,
 
     // Fabric
     output logic                      fab_req_valid_o,
@@ -74,7 +81,6 @@ module stv_mshr_file
     input  logic                      fab_req_ready_i,
     input  logic                      ack_valid_i,
     input  fab_req_t                  ack_i,
-    output logic                      ack_ready_o,
     input  logic                      fab_rsp_valid_i,
     input  fab_rsp_t                  fab_rsp_i,
     input  logic                      fab_rdat_valid_i,
@@ -85,14 +91,14 @@ module stv_mshr_file
     input  logic                      fab_fatal_valid_i,
     input  fab_id_t                   fab_fatal_id_i,
     input  logic      [Cfg.Mshrs-1:0] id_busy_i,
-    output slot_t                     rdat_slot_o,
+    output slot_t     [Cfg.Mshrs-1:0] fill_slot_o,
 
     // Victim buffer swap-back
     output logic       vb_read_valid_o,
     output line_addr_t vb_read_addr_o,
+    output thread_t    vb_read_owner_o,
     input  logic       vb_read_ready_i,
     input  logic       vb_read_rsp_valid_i,
-    output logic       vb_hold_load_o,
     output logic       vb_hold_write_o,
     output slot_t      vb_hold_slot_o,
     output line_lock_t vb_lock_o,
@@ -436,13 +442,15 @@ module stv_mshr_file
   end
 
   // ===========================================================================
-  // Targets, with the placements and this cycle's rollbacks applied
+  // Targets, with the placements applied
   // ===========================================================================
 
   logic    [Mshrs-1:0][Targets-1:0] target_valid_d;
   target_t [Mshrs-1:0][Targets-1:0] target_d;
   logic    [Mshrs-1:0]              store_d;
 
+  // This cycle's rollbacks clear the tracked flags at the flops, and the hand-
+  // over passes them on to the install record outside this block.
   always_comb begin
     target_valid_d = target_valid_q;
     target_d       = target_q;
@@ -452,11 +460,6 @@ module stv_mshr_file
       if (!valid[m]) begin
         target_valid_d[m] = '0;
         store_d[m]        = 1'b0;
-      end
-      for (int unsigned t = 0; t < Targets; t++) begin
-        if (flash_i.rollback[target_q[m][t].thread]) begin
-          target_d[m][t].tracked = 1'b0;
-        end
       end
     end
 
@@ -472,9 +475,6 @@ module stv_mshr_file
               placed                               = 1'b1;
               target_valid_d[app_mshr_index[p]][t] = 1'b1;
               target_d[app_mshr_index[p]][t]       = app_target_q[p];
-              if (flash_i.rollback[app_target_q[p].thread]) begin
-                target_d[app_mshr_index[p]][t].tracked = 1'b0;
-              end
             end
           end
         end
@@ -487,18 +487,25 @@ module stv_mshr_file
   // ===========================================================================
 
   // A refused store stays parked with no install to wake it, so it is woken
-  // once an MSHR is free again.
+  // once an MSHR is free again. The wake leaves a flop.
   logic store_refused_q;
+  logic store_retry;
+  logic store_retry_q;
 
-  assign store_retry_o = store_refused_q && |eff_free && !vb_busy;
+  assign store_retry   = store_refused_q && |eff_free && !vb_busy;
+  assign store_retry_o = store_retry_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       store_refused_q <= 1'b0;
-    end else if (miss_valid_i[2] && miss_i[2].store && !accept[2]) begin
-      store_refused_q <= 1'b1;
-    end else if (store_retry_o) begin
-      store_refused_q <= 1'b0;
+      store_retry_q   <= 1'b0;
+    end else begin
+      store_retry_q <= store_retry;
+      if (miss_valid_i[2] && miss_i[2].store && !accept[2]) begin
+        store_refused_q <= 1'b1;
+      end else if (store_retry) begin
+        store_refused_q <= 1'b0;
+      end
     end
   end
 
@@ -506,16 +513,26 @@ module stv_mshr_file
   // Writeback search: a line placed in the previous cycle, else a waiting MSHR
   // ===========================================================================
 
+  // The writeback buffer and the victim buffer answer every search from flops
+  // in the cycle after its address. The three miss ports are searched in the
+  // cycle of the miss, straight from the pipes, and the poll of a waiting MSHR
+  // one cycle ahead of its turn. The answers cover the entries of this cycle
+  // except the lines that enter the two buffers from stv_mshr itself in this
+  // cycle and the speculative entries that commit in it, which are added here.
   logic                   search_any;
   logic                   search_for_miss;
   logic       [      1:0] search_port;
-  logic                   search_clear;
+  logic                   miss_clear;
+  logic                   poll_clear;
   logic                   poll;
   logic                   poll_found;
   index_t                 poll_pick;
   index_t                 poll_index_q;
   logic                   poll_valid_q;
   line_addr_t             poll_addr_q;
+  index_t                 poll_search_index_q;
+  logic                   poll_search_valid_q;
+  line_addr_t             poll_search_addr_q;
   index_t                 poll_ptr_q;
   logic       [Mshrs-1:0] waiting;
   logic       [Mshrs-1:0] still_waiting;
@@ -542,14 +559,15 @@ module stv_mshr_file
   end
 
   // The MSHR to poll is picked one cycle ahead, in rotating order so that one
-  // long wait does not block the others, and its line leaves a flop. The
-  // MSHR polled in this cycle is left out of the next pick.
-  assign poll = poll_valid_q && waiting[poll_index_q] && !search_for_miss;
+  // long wait does not block the others, and its line leaves a flop. Its
+  // answer is taken in the cycle after, when the poll has the turn. The MSHR
+  // polled in this cycle is left out of the next pick.
+  assign poll = poll_search_valid_q && waiting[poll_search_index_q] && !search_for_miss;
 
   always_comb begin
     still_waiting = waiting;
     if (poll) begin
-      still_waiting[poll_index_q] = 1'b0;
+      still_waiting[poll_search_index_q] = 1'b0;
     end
     poll_found = 1'b0;
     poll_pick  = '0;
@@ -565,18 +583,47 @@ module stv_mshr_file
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      poll_valid_q <= 1'b0;
-      poll_index_q <= '0;
-      poll_addr_q  <= '0;
+      poll_valid_q        <= 1'b0;
+      poll_index_q        <= '0;
+      poll_addr_q         <= '0;
+      poll_search_valid_q <= 1'b0;
+      poll_search_index_q <= '0;
+      poll_search_addr_q  <= '0;
     end else begin
-      poll_valid_q <= poll_found;
-      poll_index_q <= poll_pick;
-      poll_addr_q  <= addr_q[poll_pick];
+      poll_valid_q        <= poll_found;
+      poll_index_q        <= poll_pick;
+      poll_addr_q         <= addr_q[poll_pick];
+      poll_search_valid_q <= poll_valid_q;
+      poll_search_index_q <= poll_index_q;
+      poll_search_addr_q  <= poll_addr_q;
     end
   end
 
-  assign wb_search_addr_o = search_for_miss ? app_line_q[search_port] : poll_addr_q;
-  assign search_clear = !wb_search_hit_i;
+  assign search_poll_addr_o = poll_addr_q;
+
+  // Lines that a writeback allocation or a committed victim-buffer insert of
+  // this cycle puts in a buffer. The insert of a thread that commits in this
+  // cycle is stored committed.
+  logic                   vb_insert_committed;
+  logic                   miss_entering;
+  logic                   poll_entering;
+  logic [SearchPorts-1:0] search_found;
+
+  assign vb_insert_committed = vb_insert_valid_i && vb_insert_ready_i &&
+                               flash_i.commit[vb_insert_owner_i];
+
+  always_comb begin
+    miss_entering = (wb_offer_valid_i && wb_offer_addr_i == app_line_q[search_port]) ||
+        (vb_insert_committed && vb_insert_addr_i == app_line_q[search_port]);
+    poll_entering = (wb_offer_valid_i && wb_offer_addr_i == poll_search_addr_q) ||
+        (vb_insert_committed && vb_insert_addr_i == poll_search_addr_q);
+    for (int unsigned search = 0; search < SearchPorts; search++) begin
+      search_found[search] = search_hit_i[search] || |(search_owner_i[search] & flash_i.commit);
+    end
+  end
+
+  assign miss_clear = !search_found[search_port] && !miss_entering;
+  assign poll_clear = !search_found[SearchPoll] && !poll_entering;
 
   // ===========================================================================
   // Fabric requests
@@ -632,9 +679,8 @@ module stv_mshr_file
   assign req_load = !req_valid_q || fab_req_ready_i;
   assign pick_ack = req_load && ack_valid_i;
   assign pick_pending = req_load && !ack_valid_i && pending_any;
-  assign bypass       = req_load && !ack_valid_i && !pending_any && search_for_miss && search_clear &&
+  assign bypass       = req_load && !ack_valid_i && !pending_any && search_for_miss && miss_clear &&
                         !id_busy_i[app_index_q[search_port]];
-  assign ack_ready_o = pick_ack;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -680,7 +726,7 @@ module stv_mshr_file
   assign rdat_index  = index_t'(fab_rdat_i.id);
   assign fatal_hit   = fab_fatal_valid_i && int'(fab_fatal_id_i) < FabIdMshrBase + Mshrs;
   assign fatal_index = index_t'(fab_fatal_id_i);
-  assign rdat_slot_o = slot_q[rdat_index];
+  assign fill_slot_o = slot_q;
   assign rdat_last   = rdat_hit && beats_q[rdat_index][!fab_rdat_i.beat];
 
   // ===========================================================================
@@ -783,8 +829,7 @@ module stv_mshr_file
     move_o.id           = fab_id_t'(FabIdMshrBase + int'(move_index));
     move_o.gen          = ready_any ? gen_q[move_index] : fab_rdat_i.gen;
     move_o.excl         = excl;
-    // A line dropped in the hand-over cycle reaches the record directly
-    move_o.lost         = lost_q[move_index] || dropped[move_index];
+    move_o.lost         = lost_q[move_index];
     move_o.error        = ready_any && error_q[move_index];
     move_o.way          = way_q[move_index];
     move_o.owner        = owner_q[move_index];
@@ -824,29 +869,56 @@ module stv_mshr_file
   end
 
   // Only one swap-back is under way at a time, and a new one is allocated only
-  // after the install of the last one has ended. Its line is therefore kept in
-  // a flop of its own, which the read and both swap-back locks leave from.
+  // after the install of the last one has ended. Its line, owner and fill slot
+  // are therefore kept in flops of their own, which the read, the fill buffer
+  // write and both swap-back locks leave from. A free MSHR keeps its slot
+  // until it is allocated.
   line_addr_t vb_addr_q;
+  thread_t    vb_owner_q;
+  slot_t      vb_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      vb_addr_q <= '0;
+      vb_addr_q  <= '0;
+      vb_owner_q <= '0;
+      vb_slot_q  <= '0;
     end else begin
       for (int unsigned p = 0; p < 3; p++) begin
         if (app_swap_q[p]) begin
-          vb_addr_q <= app_line_q[p];
+          vb_addr_q  <= app_line_q[p];
+          vb_owner_q <= app_thread_q[p];
+          vb_slot_q  <= slot_q[app_index_q[p]];
         end
       end
     end
   end
 
-  assign vb_read_valid_o  = vb_any && state_q[vb_index] == M_VB_READ &&
-                            !flash_i.rollback[owner_q[vb_index]];
-  assign vb_read_addr_o = vb_addr_q;
-  assign vb_hold_load_o = vb_read_rsp_valid_i;
-  assign vb_hold_write_o  = vb_any && state_q[vb_index] == M_VB_HOLD && !cancel_q[vb_index] &&
-                            !flash_i.rollback[owner_q[vb_index]] && !rdat_hit;
-  assign vb_hold_slot_o = slot_q[vb_index];
+  // The swap-back states of the one MSHR, without its index
+  logic vb_reading;
+  logic vb_holding;
+
+  always_comb begin
+    vb_reading = 1'b0;
+    vb_holding = 1'b0;
+    for (int unsigned m = 0; m < Mshrs; m++) begin
+      vb_reading |= state_q[m] == M_VB_READ;
+      vb_holding |= state_q[m] == M_VB_HOLD && !cancel_q[m];
+    end
+  end
+
+  // The victim buffer withdraws the read in a rollback of its owner, so the
+  // request leaves flops
+  assign vb_read_valid_o = vb_reading;
+  assign vb_read_addr_o  = vb_addr_q;
+  assign vb_read_owner_o = vb_owner_q;
+  // The fill buffer may write the held line in a cycle that a data beat or a
+  // rollback takes from the swap-back. The beat wins the write port, and the
+  // line of a dropped swap-back is never read, so its write leaves flops.
+  logic vb_hold_write;
+
+  assign vb_hold_write_o = vb_holding;
+  assign vb_hold_write   = vb_hold_write_o && !flash_i.rollback[owner_q[vb_index]] && !rdat_hit;
+  assign vb_hold_slot_o  = vb_slot_q;
   // The lock stays up while the line waits in M_READY for the install buffer,
   // because the install entry's own lock rises only after the move and a
   // snoop planned in between would find the line nowhere
@@ -901,9 +973,16 @@ module stv_mshr_file
       target_valid_q <= target_valid_d;
       target_q       <= target_d;
       store_q        <= store_d;
+      for (int unsigned m = 0; m < Mshrs; m++) begin
+        for (int unsigned t = 0; t < Targets; t++) begin
+          if (flash_i.rollback[target_d[m][t].thread]) begin
+            target_q[m][t].tracked <= 1'b0;
+          end
+        end
+      end
 
       if (poll) begin
-        poll_ptr_q <= (int'(poll_index_q) == Mshrs - 1) ? '0 : poll_index_q + 1'b1;
+        poll_ptr_q <= (int'(poll_search_index_q) == Mshrs - 1) ? '0 : poll_search_index_q + 1'b1;
       end
       poll_owed_q <= search_for_miss && |waiting;
 
@@ -936,7 +1015,7 @@ module stv_mshr_file
             kind_q[m]  <= INSTALL_DROP;
           end else if (app_swap_q[p]) begin
             state_q[m] <= M_VB_READ;
-          end else if (search_for_miss && p == int'(search_port) && search_clear) begin
+          end else if (search_for_miss && p == int'(search_port) && miss_clear) begin
             state_q[m] <= bypass ? M_OUT : M_SEND;
           end else begin
             state_q[m] <= M_WAIT_WB;
@@ -951,8 +1030,8 @@ module stv_mshr_file
       end
 
       // Writeback wait over
-      if (poll && search_clear) begin
-        state_q[poll_index_q] <= M_SEND;
+      if (poll && poll_clear) begin
+        state_q[poll_search_index_q] <= M_SEND;
       end
 
       // Request sent
@@ -1021,7 +1100,7 @@ module stv_mshr_file
         end
       end
 
-      if (vb_read_valid_o && vb_read_ready_i) begin
+      if (vb_read_valid_o && vb_read_ready_i && !flash_i.rollback[owner_q[vb_index]]) begin
         state_q[vb_index] <= M_VB_WAIT;
       end
 
@@ -1034,7 +1113,7 @@ module stv_mshr_file
         end
       end
 
-      if (vb_hold_write_o) begin
+      if (vb_hold_write) begin
         state_q[vb_index] <= M_READY;
         kind_q[vb_index]  <= INSTALL_VB;
         excl_q[vb_index]  <= 1'b1;
@@ -1179,6 +1258,10 @@ module stv_mshr_file
 
   a_no_move_with_back :
   assert property (@(posedge clk_i) disable iff (!rst_ni) back_valid_i |-> !move);
+
+  a_vb_owner_slot_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      vb_any |-> owner_q[vb_index] == vb_owner_q && slot_q[vb_index] == vb_slot_q);
 
   a_vb_addr_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

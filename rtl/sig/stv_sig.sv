@@ -35,13 +35,15 @@ module stv_sig
     // Entry reads (MSHR swap-back, snoop); each read frees its entry
     input  logic           [VbReadPorts-1:0] vb_read_valid_i,
     input  line_addr_t     [VbReadPorts-1:0] vb_read_addr_i,
+    input  thread_t                          vb_read_owner_i,
     output logic           [VbReadPorts-1:0] vb_read_ready_o,
     output logic           [VbReadPorts-1:0] vb_read_rsp_valid_o,
     output line_read_rsp_t [VbReadPorts-1:0] vb_read_rsp_o,
 
-    // Committed-entry search for misses
-    input  line_addr_t vb_search_addr_i,
-    output logic       vb_search_hit_o,
+    // Committed-entry searches for misses, answered one cycle later
+    input  line_addr_t [SearchPorts-1:0]              vb_search_addr_i,
+    output logic       [SearchPorts-1:0]              vb_search_hit_o,
+    output logic       [SearchPorts-1:0][Threads-1:0] vb_search_owner_o,
 
     // Committed entries drain to the writeback buffer
     output logic      vb_drain_valid_o,
@@ -135,11 +137,13 @@ module stv_sig
       .insert_ready_o   (vb_insert_ready_o),
       .read_valid_i     (vb_read_valid_i),
       .read_addr_i      (vb_read_addr_i),
+      .read_owner_i     (vb_read_owner_i),
       .read_ready_o     (vb_read_ready_o),
       .read_rsp_valid_o (vb_read_rsp_valid_o),
       .read_rsp_o       (vb_read_rsp_o),
       .search_addr_i    (vb_search_addr_i),
       .search_hit_o     (vb_search_hit_o),
+      .search_owner_o   (vb_search_owner_o),
       .drain_valid_o    (vb_drain_valid_o),
       .drain_o          (vb_drain_o),
       .drain_ready_i    (vb_drain_ready_i),

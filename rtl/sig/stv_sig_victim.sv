@@ -25,13 +25,15 @@ module stv_sig_victim
     // Reads that free their entry
     input  logic           [VbReadPorts-1:0] read_valid_i,
     input  line_addr_t     [VbReadPorts-1:0] read_addr_i,
+    input  thread_t                          read_owner_i,
     output logic           [VbReadPorts-1:0] read_ready_o,
     output logic           [VbReadPorts-1:0] read_rsp_valid_o,
     output line_read_rsp_t [VbReadPorts-1:0] read_rsp_o,
 
-    // Committed-entry search for misses
-    input  line_addr_t search_addr_i,
-    output logic       search_hit_o,
+    // Committed-entry searches for misses, answered one cycle later
+    input  line_addr_t [SearchPorts-1:0]              search_addr_i,
+    output logic       [SearchPorts-1:0]              search_hit_o,
+    output logic       [SearchPorts-1:0][Threads-1:0] search_owner_o,
 
     // Drain of committed entries
     output logic      drain_valid_o,
@@ -156,9 +158,19 @@ module stv_sig_victim
   entry_mask_t                   leave_mask;
   entry_mask_t                   valid_next;
 
-  assign read_ready_o[VbReadSnp] = read_pending_q[VbReadSnp];
+  assign read_ready_o[VbReadSnp]  = read_pending_q[VbReadSnp];
   assign read_ready_o[VbReadMshr] = read_pending_q[VbReadMshr] && !read_pending_q[VbReadSnp];
-  assign read_accept = read_valid_i & read_ready_o;
+  // The MSHR read is withdrawn in a cycle that rolls back its miss's thread
+  logic [VbReadPorts-1:0] read_valid;
+
+  always_comb begin
+    read_valid = read_valid_i;
+    if (flash_i.rollback[read_owner_i]) begin
+      read_valid[VbReadMshr] = 1'b0;
+    end
+  end
+
+  assign read_accept = read_valid & read_ready_o;
   assign read_any = |read_accept;
   assign read_any_index = read_accept[VbReadSnp] ? read_index_q[VbReadSnp] :
                                                    read_index_q[VbReadMshr];
@@ -201,7 +213,7 @@ module stv_sig_victim
             (insert_onehot[entry] ? insert_i.addr : addr_q[entry]) == read_addr_i[port];
       end
     end
-    assign read_pending[port] = read_valid_i[port] && |read_match_next[port];
+    assign read_pending[port] = read_valid[port] && |read_match_next[port];
     assign read_pending_index[port] = index_of(read_match_next[port]);
   end
 
@@ -338,22 +350,49 @@ module stv_sig_victim
   // ===========================================================================
 
   // A miss to a committed line waits for its writeback, as one that finds the
-  // line in the writeback buffer does. Entries that commit at this edge count
-  // as committed, because the miss request could otherwise leave in the same
-  // cycle. The entry stays valid until the writeback buffer takes it, so the
-  // two searches always overlap.
-  entry_mask_t search_match;
-  logic        search_insert;
+  // line in the writeback buffer does. The answer leaves flops and describes
+  // the entries of the next cycle: entries that commit at this edge and an
+  // insert stored committed count as committed. The entry stays valid until
+  // the writeback buffer takes it, so the two searches always overlap.
+  // Speculative entries are answered per owner, because a commit in the next
+  // cycle makes them committed before the miss can see them here.
+  logic [SearchPorts-1:0]              search_hit;
+  logic [SearchPorts-1:0]              search_hit_q;
+  logic [SearchPorts-1:0][Threads-1:0] search_owner;
+  logic [SearchPorts-1:0][Threads-1:0] search_owner_q;
 
   always_comb begin
-    for (int unsigned entry = 0; entry < Entries; entry++) begin
-      search_match[entry] = valid_q[entry] && (committed_q[entry] || commit_mask[entry]) &&
-          addr_q[entry] == search_addr_i;
+    for (int unsigned search = 0; search < SearchPorts; search++) begin
+      entry_mask_t line_match;
+      logic        insert_match;
+
+      for (int unsigned entry = 0; entry < Entries; entry++) begin
+        line_match[entry] = valid_q[entry] && addr_q[entry] == search_addr_i[search];
+      end
+      insert_match = insert_store && insert_i.addr == search_addr_i[search];
+
+      search_hit[search] = |(line_match & (committed_q | commit_mask)) ||
+          (insert_match && insert_commit);
+      for (int unsigned thread = 0; thread < Threads; thread++) begin
+        search_owner[search][thread] =
+            |(line_match & speculative_mask[thread] & ~commit_mask & ~rollback_mask) ||
+            (insert_match && !insert_commit && insert_i.owner == thread_t'(thread));
+      end
     end
   end
 
-  assign search_insert = insert_store && insert_commit && insert_i.addr == search_addr_i;
-  assign search_hit_o  = |search_match || search_insert;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      search_hit_q   <= '0;
+      search_owner_q <= '0;
+    end else begin
+      search_hit_q   <= search_hit;
+      search_owner_q <= search_owner;
+    end
+  end
+
+  assign search_hit_o   = search_hit_q;
+  assign search_owner_o = search_owner_q;
 
   // ===========================================================================
   // Data RAM
@@ -571,7 +610,7 @@ module stv_sig_victim
   always_comb begin
     drain_blocked = drain_locked || drain_looked || drain_hold_q != '0;
     for (int unsigned port = 0; port < VbReadPorts; port++) begin
-      if (read_valid_i[port] && read_match[port][drain_index_q]) begin
+      if (read_valid[port] && read_match[port][drain_index_q]) begin
         drain_blocked = 1'b1;
       end
     end
@@ -708,7 +747,7 @@ module stv_sig_victim
   for (genvar port = 0; port < VbReadPorts; port++) begin : gen_read_answer
     a_read_ready_asked :
     assert property (@(posedge clk_i) disable iff (!rst_ni) read_ready_o[port] |-> $past(
-        read_valid_i[port]
+        read_valid[port]
     ));
 
     a_read_ready_present :

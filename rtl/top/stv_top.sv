@@ -232,6 +232,7 @@ module stv_top
   logic                                            vb_insert_ready;
   logic             [VbReadPorts-1:0]              vb_read_valid;
   line_addr_t       [VbReadPorts-1:0]              vb_read_addr;
+  thread_t                                         vb_read_owner;
   logic             [VbReadPorts-1:0]              vb_read_ready;
   logic             [VbReadPorts-1:0]              vb_read_rsp_valid;
   line_read_rsp_t   [VbReadPorts-1:0]              vb_read_rsp;
@@ -239,10 +240,12 @@ module stv_top
   logic             [1:0]                          wb_alloc_valid;
   wb_alloc_t        [1:0]                          wb_alloc;
   logic             [1:0]                          wb_alloc_ready;
-  line_addr_t                                      wb_search_addr;
-  logic                                            wb_search_hit;
-  logic                                            wb_buffer_hit;
-  logic                                            vb_search_hit;
+  line_addr_t       [SearchPorts-1:0]              search_addr;
+  line_addr_t                                      search_poll_addr;
+  logic             [SearchPorts-1:0]              search_hit;
+  logic             [SearchPorts-1:0]              wb_search_hit;
+  logic             [SearchPorts-1:0]              vb_search_hit;
+  logic             [SearchPorts-1:0][Threads-1:0] vb_search_owner;
   logic                                            wb_lookup_valid;
   line_addr_t                                      wb_lookup_addr;
   logic                                            wb_lookup_hit;
@@ -602,11 +605,13 @@ module stv_top
       .vb_insert_ready_o  (vb_insert_ready),
       .vb_read_valid_i    (vb_read_valid),
       .vb_read_addr_i     (vb_read_addr),
+      .vb_read_owner_i    (vb_read_owner),
       .vb_read_ready_o    (vb_read_ready),
       .vb_read_rsp_valid_o(vb_read_rsp_valid),
       .vb_read_rsp_o      (vb_read_rsp),
-      .vb_search_addr_i   (wb_search_addr),
+      .vb_search_addr_i   (search_addr),
       .vb_search_hit_o    (vb_search_hit),
+      .vb_search_owner_o  (vb_search_owner),
       .vb_drain_valid_o   (wb_alloc_valid[1]),
       .vb_drain_o         (wb_alloc[1]),
       .vb_drain_ready_i   (wb_alloc_ready[1]),
@@ -673,8 +678,9 @@ module stv_top
       .wb_alloc_valid_o   (wb_alloc_valid[0]),
       .wb_alloc_o         (wb_alloc[0]),
       .wb_alloc_ready_i   (wb_alloc_ready[0]),
-      .wb_search_addr_o   (wb_search_addr),
-      .wb_search_hit_i    (wb_search_hit),
+      .search_poll_addr_o (search_poll_addr),
+      .search_hit_i       (search_hit),
+      .search_owner_i     (vb_search_owner),
       .sig_insert_valid_o (sig_insert_valid),
       .sig_insert_o       (sig_insert),
       .vb_insert_valid_o  (vb_insert_valid),
@@ -682,6 +688,7 @@ module stv_top
       .vb_insert_ready_i  (vb_insert_ready),
       .vb_read_valid_o    (vb_read_valid[VbReadMshr]),
       .vb_read_addr_o     (vb_read_addr[VbReadMshr]),
+      .vb_read_owner_o    (vb_read_owner),
       .vb_read_ready_i    (vb_read_ready[VbReadMshr]),
       .vb_read_rsp_valid_i(vb_read_rsp_valid[VbReadMshr]),
       .vb_read_rsp_i      (vb_read_rsp[VbReadMshr]),
@@ -715,8 +722,8 @@ module stv_top
       .alloc_i             (wb_alloc),
       .alloc_ready_o       (wb_alloc_ready),
       .copy_owner_i        (copy_owner),
-      .search_addr_i       (wb_search_addr),
-      .search_hit_o        (wb_buffer_hit),
+      .search_addr_i       (search_addr),
+      .search_hit_o        (wb_search_hit),
       .snp_lookup_valid_i  (wb_lookup_valid),
       .snp_lookup_addr_i   (wb_lookup_addr),
       .snp_lookup_hit_o    (wb_lookup_hit),
@@ -863,8 +870,17 @@ module stv_top
   );
 
   // A miss waits for a writeback in the buffer or for a committed
-  // victim-buffer line that has not yet drained
-  assign wb_search_hit = wb_buffer_hit || vb_search_hit;
+  // victim-buffer line that has not yet drained. The miss lines are searched
+  // from the pipes' miss flops in the cycle of the miss, and the answers reach
+  // stv_mshr from flops in the cycle of its registered placement.
+  always_comb begin
+    search_addr[SearchLd0]  = miss[0].addr[PaddrBits-1:OffsetBits];
+    search_addr[SearchLd1]  = miss[1].addr[PaddrBits-1:OffsetBits];
+    search_addr[SearchSt]   = miss[2].addr[PaddrBits-1:OffsetBits];
+    search_addr[SearchPoll] = search_poll_addr;
+  end
+
+  assign search_hit = wb_search_hit | vb_search_hit;
 
   // The scrubber publishes its lock in the slot the MSHR unit leaves free
   always_comb begin

@@ -19,9 +19,9 @@ module stv_wb
     // Thread whose stores wait for the clean copy under way
     input logic [Threads-1:0] copy_owner_i,
 
-    // Miss search
-    input  line_addr_t search_addr_i,
-    output logic       search_hit_o,
+    // Miss searches, answered one cycle later
+    input  line_addr_t [SearchPorts-1:0] search_addr_i,
+    output logic       [SearchPorts-1:0] search_hit_o,
 
     // Snoop lookup (answered one cycle later) and data read
     input  logic           snp_lookup_valid_i,
@@ -620,18 +620,37 @@ module stv_wb
   // Searches
   // ===========================================================================
 
-  logic [1:0] alloc_match_search;
-  logic [1:0] alloc_match_snoop;
+  logic [SearchPorts-1:0] search_hit;
+  logic [SearchPorts-1:0] search_hit_q;
+  logic [            1:0] alloc_match_snoop;
 
   // A line being allocated in this cycle counts as in flight
   always_comb begin
     for (int unsigned port = 0; port < 2; port++) begin
-      alloc_match_search[port] = alloc_valid_i[port] && alloc_i[port].addr == search_addr_i;
-      alloc_match_snoop[port]  = alloc_valid_i[port] && alloc_i[port].addr == snp_lookup_addr_i;
+      alloc_match_snoop[port] = alloc_valid_i[port] && alloc_i[port].addr == snp_lookup_addr_i;
+    end
+    for (int unsigned search = 0; search < SearchPorts; search++) begin
+      search_hit[search] = |match(search_addr_i[search], valid, addr_q);
+      for (int unsigned port = 0; port < 2; port++) begin
+        if (alloc_valid_i[port] && alloc_i[port].addr == search_addr_i[search]) begin
+          search_hit[search] = 1'b1;
+        end
+      end
     end
   end
 
-  assign search_hit_o = |match(search_addr_i, valid, addr_q) || |alloc_match_search;
+  // The answer leaves a flop. Entries valid in the next cycle were valid or
+  // offered in this one, so the answer misses no entry of that cycle. An
+  // entry that frees at this edge still hits once, which only delays a miss.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      search_hit_q <= '0;
+    end else begin
+      search_hit_q <= search_hit;
+    end
+  end
+
+  assign search_hit_o = search_hit_q;
 
   // ===========================================================================
   // Superseded entries

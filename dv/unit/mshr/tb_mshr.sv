@@ -92,9 +92,10 @@ module tb_mshr;
   logic            [            1:0] wb_alloc_valid;
   wb_alloc_t       [            1:0] wb_alloc;
   logic            [            1:0] wb_alloc_ready;
-  line_addr_t                        wb_search_addr;
-  logic                              wb_search_hit;
-  logic                              wb_buffer_hit;
+  line_addr_t      [SearchPorts-1:0] search_addr;
+  line_addr_t                        search_poll_addr;
+  logic            [SearchPorts-1:0] wb_search_hit;
+  logic            [SearchPorts-1:0] wb_buffer_hit;
   logic                              sig_insert_valid;
   sig_insert_t                       sig_insert;
   logic                              vb_insert_valid;
@@ -102,6 +103,7 @@ module tb_mshr;
   logic                              vb_insert_ready;
   logic                              vb_read_valid;
   line_addr_t                        vb_read_addr;
+  thread_t                           vb_read_owner;
   logic                              vb_read_ready;
   logic                              vb_read_rsp_valid;
   line_read_rsp_t                    vb_read_rsp;
@@ -218,8 +220,9 @@ module tb_mshr;
       .wb_alloc_valid_o   (wb_alloc_valid[0]),
       .wb_alloc_o         (wb_alloc[0]),
       .wb_alloc_ready_i   (wb_alloc_ready[0]),
-      .wb_search_addr_o   (wb_search_addr),
-      .wb_search_hit_i    (wb_search_hit),
+      .search_poll_addr_o (search_poll_addr),
+      .search_hit_i       (wb_search_hit),
+      .search_owner_i     ('0),
       .sig_insert_valid_o (sig_insert_valid),
       .sig_insert_o       (sig_insert),
       .vb_insert_valid_o  (vb_insert_valid),
@@ -227,6 +230,7 @@ module tb_mshr;
       .vb_insert_ready_i  (vb_insert_ready),
       .vb_read_valid_o    (vb_read_valid),
       .vb_read_addr_o     (vb_read_addr),
+      .vb_read_owner_o    (vb_read_owner),
       .vb_read_ready_i    (vb_read_ready),
       .vb_read_rsp_valid_i(vb_read_rsp_valid),
       .vb_read_rsp_i      (vb_read_rsp),
@@ -255,7 +259,7 @@ module tb_mshr;
       .alloc_i             (wb_alloc),
       .alloc_ready_o       (wb_alloc_ready),
       .copy_owner_i        ('0),
-      .search_addr_i       (wb_search_addr),
+      .search_addr_i       (search_addr),
       .search_hit_o        (wb_buffer_hit),
       .snp_lookup_valid_i  (snp_lookup_valid),
       .snp_lookup_addr_i   (snp_lookup_addr),
@@ -350,26 +354,37 @@ module tb_mshr;
   assign wb_alloc_valid[1] = drain_valid;
   assign wb_alloc[1]       = drain_alloc;
 
-  // Writebacks held open by a directed check
-  logic       [1:0] wb_hold_valid;
-  line_addr_t [1:0] wb_hold_line;
-  logic             wb_hold_hit;
+  // Miss lines searched in the cycle of the miss, as stv_top wires them
+  always_comb begin
+    for (int unsigned port = 0; port < 3; port++) begin
+      search_addr[port] = miss[port].addr[PaddrBits-1:OffsetBits];
+    end
+    search_addr[SearchPoll] = search_poll_addr;
+  end
+
+  // Writebacks held open by a directed check, answered from flops in the
+  // next cycle like the writeback buffer
+  logic       [            1:0] wb_hold_valid;
+  line_addr_t [            1:0] wb_hold_line;
+  logic       [SearchPorts-1:0] wb_hold_hit_q;
 
   initial begin
     wb_hold_valid = '0;
     wb_hold_line  = '0;
   end
 
-  always_comb begin
-    wb_hold_hit = 1'b0;
-    for (int unsigned hold = 0; hold < 2; hold++) begin
-      if (wb_hold_valid[hold] && wb_hold_line[hold] == wb_search_addr) begin
-        wb_hold_hit = 1'b1;
+  always_ff @(posedge clk) begin
+    for (int unsigned search = 0; search < SearchPorts; search++) begin
+      wb_hold_hit_q[search] <= 1'b0;
+      for (int unsigned hold = 0; hold < 2; hold++) begin
+        if (wb_hold_valid[hold] && wb_hold_line[hold] == search_addr[search]) begin
+          wb_hold_hit_q[search] <= 1'b1;
+        end
       end
     end
   end
 
-  assign wb_search_hit = wb_buffer_hit || wb_hold_hit;
+  assign wb_search_hit = wb_buffer_hit | wb_hold_hit_q;
 
   // ===========================================================================
   // Reference state
@@ -1347,7 +1362,8 @@ module tb_mshr;
       copy_pending = 1'b0;
     end
 
-    if (vb_read_valid && vb_read_ready) begin
+    // The victim buffer withdraws the read in a rollback of its owner
+    if (vb_read_valid && vb_read_ready && !flash.rollback[vb_read_owner]) begin
       if (!vb.exists(vb_read_addr)) begin
         fail($sformatf("victim-buffer read of %h which it does not hold", vb_read_addr));
       end
@@ -2712,7 +2728,7 @@ module tb_mshr;
   fab_wdat_t            fair_wdat;
   logic                 fair_comp_valid;
   fab_id_t              fair_comp_id;
-  logic                 fair_search_hit;
+  logic [SearchPorts-1:0] fair_search_hit;
   logic                 fair_lookup_hit;
   logic                 fair_read_rsp_valid;
   wb_search_rsp_t       fair_read_rsp;

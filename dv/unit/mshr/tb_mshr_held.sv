@@ -57,7 +57,7 @@ module tb_mshr_held;
   logic                             wb_open;
   logic                             wb_alloc_valid;
   wb_alloc_t                        wb_alloc;
-  line_addr_t                       wb_search_addr;
+  line_addr_t                       search_poll_addr;
   logic                             sig_insert_valid;
   sig_insert_t                      sig_insert;
   logic                             vb_insert_valid;
@@ -119,8 +119,9 @@ module tb_mshr_held;
       .wb_alloc_valid_o   (wb_alloc_valid),
       .wb_alloc_o         (wb_alloc),
       .wb_alloc_ready_i   (wb_open),
-      .wb_search_addr_o   (wb_search_addr),
-      .wb_search_hit_i    (1'b0),
+      .search_poll_addr_o (search_poll_addr),
+      .search_hit_i       ('0),
+      .search_owner_i     ('0),
       .sig_insert_valid_o (sig_insert_valid),
       .sig_insert_o       (sig_insert),
       .vb_insert_valid_o  (vb_insert_valid),
@@ -128,6 +129,7 @@ module tb_mshr_held;
       .vb_insert_ready_i  (1'b1),
       .vb_read_valid_o    (vb_read_valid),
       .vb_read_addr_o     (vb_read_addr),
+      .vb_read_owner_o    (),
       .vb_read_ready_i    (1'b0),
       .vb_read_rsp_valid_i(1'b0),
       .vb_read_rsp_i      ('0),

@@ -37,46 +37,47 @@ module tb_wb_copy;
   // Units under test
   // ===========================================================================
 
-  logic                           copy_valid;
-  copy_req_t                      copy;
-  logic                           copy_ready;
-  line_lock_t                     lock;
-  set_lock_t      [LockSlots-1:0] snp_set_lock;
-  logic                           flush_valid;
-  set_t                           flush_set;
-  way_t                           flush_way;
-  flash_t                         flash;
-  logic                           line_rd_valid;
-  line_read_req_t                 line_rd;
-  logic                           line_rd_rsp_valid;
-  line_read_rsp_t                 line_rd_rsp;
-  logic                           copy_wb_valid;
-  wb_alloc_t                      copy_wb;
-  logic                           clean_valid;
-  line_update_t                   clean;
-  logic                           store_wake;
+  logic                             copy_valid;
+  copy_req_t                        copy;
+  logic                             copy_ready;
+  line_lock_t                       lock;
+  set_lock_t      [  LockSlots-1:0] snp_set_lock;
+  logic                             flush_valid;
+  set_t                             flush_set;
+  way_t                             flush_way;
+  flash_t                           flash;
+  logic                             line_rd_valid;
+  line_read_req_t                   line_rd;
+  logic                             line_rd_rsp_valid;
+  line_read_rsp_t                   line_rd_rsp;
+  logic                             copy_wb_valid;
+  wb_alloc_t                        copy_wb;
+  logic                             clean_valid;
+  line_update_t                     clean;
+  logic                             store_wake;
 
-  logic                           flush_wb_valid;
-  wb_alloc_t                      flush_wb;
-  logic           [          1:0] alloc_valid;
-  wb_alloc_t      [          1:0] alloc;
-  logic           [          1:0] alloc_ready;
-  logic                           req_valid;
-  fab_req_t                       req;
-  logic                           req_ready;
-  logic                           wdat_valid;
-  fab_wdat_t                      wdat;
-  logic                           wdat_ready;
-  logic                           comp_valid;
-  fab_id_t                        comp_id;
-  logic                           search_hit;
-  logic                           snp_hit;
-  logic                           snp_busy;
-  logic                           snp_rsp_valid;
-  wb_search_rsp_t                 snp_rsp;
-  logic                           err_valid;
-  err_event_t                     err;
-  logic                           copy_source;
+  logic                             flush_wb_valid;
+  wb_alloc_t                        flush_wb;
+  logic           [            1:0] alloc_valid;
+  wb_alloc_t      [            1:0] alloc;
+  logic           [            1:0] alloc_ready;
+  logic                             req_valid;
+  fab_req_t                         req;
+  logic                             req_ready;
+  logic                             wdat_valid;
+  fab_wdat_t                        wdat;
+  logic                             wdat_ready;
+  logic                             comp_valid;
+  fab_id_t                          comp_id;
+  logic                             snp_hit;
+  logic                             snp_busy;
+  logic                             snp_rsp_valid;
+  wb_search_rsp_t                   snp_rsp;
+  logic                             err_valid;
+  err_event_t                       err;
+  logic                             copy_source;
+
+  logic           [SearchPorts-1:0] search_hit;
 
   stv_mshr_copy u_copy (
       .clk_i              (clk),

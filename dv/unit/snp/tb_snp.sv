@@ -55,77 +55,78 @@ module tb_snp;
   // Design under test
   // ===========================================================================
 
-  logic                               snp_valid;
-  fab_snp_t                           snp;
-  logic                               snp_credit_return;
-  logic           [  LookupPorts-1:0] lookup_valid;
-  lookup_req_t    [  LookupPorts-1:0] lookup_req;
-  lookup_rsp_t                        lookup_rsp;
-  vb_lookup_rsp_t [  LookupPorts-1:0] vb_lookup_rsp;
-  logic           [      Threads-1:0] sig_st_hit;
-  logic           [      Threads-1:0] sig_snp_hit;
-  logic                               wb_lookup_valid;
-  line_addr_t                         wb_lookup_addr;
-  logic                               wb_lookup_hit;
-  logic                               wb_lookup_busy;
-  inflight_t      [InflightSlots-1:0] inflight;
-  line_lock_t     [    LockSlots-1:0] mshr_lock;
-  line_lock_t     [    LockSlots-1:0] snp_lock;
-  set_lock_t      [    LockSlots-1:0] snp_set_lock;
-  logic                               store_wake;
-  thread_state_t  [      Threads-1:0] thread_state;
-  flash_t                             flash;
-  logic                               snp_abort_valid;
-  abort_req_t                         snp_abort;
-  logic                               sig_abort_valid;
-  abort_req_t                         sig_abort;
-  logic                               update_valid;
-  line_update_t                       update;
-  logic                               line_rd_valid;
-  line_read_req_t                     line_rd;
-  logic                               line_rd_ready;
-  logic                               line_rd_rsp_valid;
-  line_read_rsp_t                     line_rd_rsp;
-  logic           [  VbReadPorts-1:0] vb_read_valid;
-  line_addr_t     [  VbReadPorts-1:0] vb_read_addr;
-  logic           [  VbReadPorts-1:0] vb_read_ready;
-  logic           [  VbReadPorts-1:0] vb_read_rsp_valid;
-  line_read_rsp_t [  VbReadPorts-1:0] vb_read_rsp;
-  logic                               wb_read_valid;
-  line_addr_t                         wb_read_addr;
-  logic                               wb_read_rsp_valid;
-  wb_search_rsp_t                     wb_read_rsp;
-  logic                               srsp_valid;
-  fab_srsp_t                          srsp;
-  logic                               srsp_ready;
-  logic                               sdat_valid;
-  fab_wdat_t                          sdat;
-  logic                               sdat_ready;
-  logic                               retry_sent;
-  logic                               sig_insert_valid;
-  sig_insert_t                        sig_insert;
-  logic                               vb_insert_valid;
-  vb_insert_t                         vb_insert;
-  logic                               vb_insert_ready;
-  logic                               vb_drain_valid;
-  wb_alloc_t                          vb_drain;
-  logic                               vb_drain_ready;
-  line_addr_t                         vb_search_addr;
-  logic                               vb_search_hit;
-  logic                               inject_valid;
-  inject_cmd_t                        inject;
-  logic                               inject_done;
-  logic                               err_valid;
-  err_event_t                         err;
+  logic                                            snp_valid;
+  fab_snp_t                                        snp;
+  logic                                            snp_credit_return;
+  logic           [  LookupPorts-1:0]              lookup_valid;
+  lookup_req_t    [  LookupPorts-1:0]              lookup_req;
+  lookup_rsp_t                                     lookup_rsp;
+  vb_lookup_rsp_t [  LookupPorts-1:0]              vb_lookup_rsp;
+  logic           [      Threads-1:0]              sig_st_hit;
+  logic           [      Threads-1:0]              sig_snp_hit;
+  logic                                            wb_lookup_valid;
+  line_addr_t                                      wb_lookup_addr;
+  logic                                            wb_lookup_hit;
+  logic                                            wb_lookup_busy;
+  inflight_t      [InflightSlots-1:0]              inflight;
+  line_lock_t     [    LockSlots-1:0]              mshr_lock;
+  line_lock_t     [    LockSlots-1:0]              snp_lock;
+  set_lock_t      [    LockSlots-1:0]              snp_set_lock;
+  logic                                            store_wake;
+  thread_state_t  [      Threads-1:0]              thread_state;
+  flash_t                                          flash;
+  logic                                            snp_abort_valid;
+  abort_req_t                                      snp_abort;
+  logic                                            sig_abort_valid;
+  abort_req_t                                      sig_abort;
+  logic                                            update_valid;
+  line_update_t                                    update;
+  logic                                            line_rd_valid;
+  line_read_req_t                                  line_rd;
+  logic                                            line_rd_ready;
+  logic                                            line_rd_rsp_valid;
+  line_read_rsp_t                                  line_rd_rsp;
+  logic           [  VbReadPorts-1:0]              vb_read_valid;
+  line_addr_t     [  VbReadPorts-1:0]              vb_read_addr;
+  logic           [  VbReadPorts-1:0]              vb_read_ready;
+  logic           [  VbReadPorts-1:0]              vb_read_rsp_valid;
+  line_read_rsp_t [  VbReadPorts-1:0]              vb_read_rsp;
+  logic                                            wb_read_valid;
+  line_addr_t                                      wb_read_addr;
+  logic                                            wb_read_rsp_valid;
+  wb_search_rsp_t                                  wb_read_rsp;
+  logic                                            srsp_valid;
+  fab_srsp_t                                       srsp;
+  logic                                            srsp_ready;
+  logic                                            sdat_valid;
+  fab_wdat_t                                       sdat;
+  logic                                            sdat_ready;
+  logic                                            retry_sent;
+  logic                                            sig_insert_valid;
+  sig_insert_t                                     sig_insert;
+  logic                                            vb_insert_valid;
+  vb_insert_t                                      vb_insert;
+  logic                                            vb_insert_ready;
+  logic                                            vb_drain_valid;
+  wb_alloc_t                                       vb_drain;
+  logic                                            vb_drain_ready;
+  line_addr_t     [  SearchPorts-1:0]              vb_search_addr;
+  logic           [  SearchPorts-1:0]              vb_search_hit;
+  logic           [  SearchPorts-1:0][Threads-1:0] vb_search_owner;
+  logic                                            inject_valid;
+  inject_cmd_t                                     inject;
+  logic                                            inject_done;
+  logic                                            err_valid;
+  err_event_t                                      err;
 
-  logic                               snp_lookup_valid;
-  lookup_req_t                        snp_lookup_req;
-  logic                               snp_vb_read_valid;
-  line_addr_t                         snp_vb_read_addr;
-  logic                               pipe_lookup_valid;
-  lookup_req_t                        pipe_lookup_req;
-  logic                               mshr_vb_read_valid;
-  line_addr_t                         mshr_vb_read_addr;
+  logic                                            snp_lookup_valid;
+  lookup_req_t                                     snp_lookup_req;
+  logic                                            snp_vb_read_valid;
+  line_addr_t                                      snp_vb_read_addr;
+  logic                                            pipe_lookup_valid;
+  lookup_req_t                                     pipe_lookup_req;
+  logic                                            mshr_vb_read_valid;
+  line_addr_t                                      mshr_vb_read_addr;
 
   // Load port 0 and the MSHR read port are driven by the victim buffer tests
   assign lookup_valid = {snp_lookup_valid, 2'b00, pipe_lookup_valid};
@@ -203,11 +204,13 @@ module tb_snp;
       .vb_insert_ready_o  (vb_insert_ready),
       .vb_read_valid_i    (vb_read_valid),
       .vb_read_addr_i     (vb_read_addr),
+      .vb_read_owner_i    (1'b0),
       .vb_read_ready_o    (vb_read_ready),
       .vb_read_rsp_valid_o(vb_read_rsp_valid),
       .vb_read_rsp_o      (vb_read_rsp),
       .vb_search_addr_i   (vb_search_addr),
       .vb_search_hit_o    (vb_search_hit),
+      .vb_search_owner_o  (vb_search_owner),
       .vb_drain_valid_o   (vb_drain_valid),
       .vb_drain_o         (vb_drain),
       .vb_drain_ready_i   (vb_drain_ready),
@@ -1556,20 +1559,28 @@ module tb_snp;
   // Committed-entry search
   // ===========================================================================
 
-  // Sampled just before the next edge, after this cycle's inputs settle
-  task automatic expect_search(string name, paddr_t addr, bit hit);
-    vb_search_addr = line_of(addr);
+  // The line is searched on every port in this cycle, and the answer is
+  // checked just after the next edge. It gives the committed entries of that
+  // cycle and, per owner, the speculative ones.
+  task automatic expect_search(string name, paddr_t addr, bit hit,
+                               logic [Threads-1:0] speculative = '0);
+    vb_search_addr = {SearchPorts{line_of(addr)}};
+    @(posedge clk);
     #1;
-    if (vb_search_hit !== hit) begin
-      $error("%s: search of %h hit %0d, expected %0d", name, line_of(addr), vb_search_hit, hit);
-      errors++;
+    for (int unsigned search = 0; search < SearchPorts; search++) begin
+      if (vb_search_hit[search] !== hit || vb_search_owner[search] !== speculative) begin
+        $error("%s: search %0d of %h hit %0d speculative %b, expected %0d and %b", name, search,
+               line_of(addr), vb_search_hit[search], vb_search_owner[search], hit, speculative);
+        errors++;
+      end
     end
   endtask
 
-  // A speculative entry is not found, one that commits at this edge is. While
-  // the drain is held the entry keeps hitting, and during the hand-over the
-  // entry hits up to the edge at which the writeback buffer takes it. An
-  // insert whose owner commits at its edge hits in that cycle.
+  // A speculative entry is answered as its owner's, and one that commits at
+  // the edge after the search as committed. While the drain is held the entry
+  // keeps hitting, and a search in the cycle of the hand-over still hits. An
+  // insert whose owner commits at its edge hits, and a speculative insert is
+  // answered as its owner's.
   task automatic test_vb_search();
     bit handed;
     int waited;
@@ -1578,7 +1589,7 @@ module tb_snp;
     begin_tx(0, 1'b0);
     vb_put(1'b0, AddrA, pattern(line_of(AddrA), 61));
     @(negedge clk);
-    expect_search("search speculative", AddrA, 1'b0);
+    expect_search("search speculative", AddrA, 1'b0, 2'b01);
     expect_search("search absent", AddrC, 1'b0);
 
     commit(0);
@@ -1593,8 +1604,8 @@ module tb_snp;
     handed = 1'b0;
     waited = 0;
     while (!handed && waited < 20) begin
-      expect_search("search during the hand-over", AddrA, 1'b1);
       handed = vb_drain_valid && vb_drain_ready;
+      expect_search("search during the hand-over", AddrA, 1'b1);
       @(negedge clk);
       waited++;
     end
@@ -1614,11 +1625,11 @@ module tb_snp;
     vb_insert.data   = pattern(line_of(AddrB), 62);
     vb_insert.poison = '0;
     commit_q[1]      = 1'b1;
-    expect_search("search of an insert at the commit edge", AddrB, 1'b1);
     if (!vb_insert_ready) begin
       $error("search: insert at the commit edge refused");
       errors++;
     end
+    expect_search("search of an insert at the commit edge", AddrB, 1'b1);
     @(negedge clk);
     vb_insert_valid = 1'b0;
     expect_search("search after the committed insert", AddrB, 1'b1);
@@ -1630,6 +1641,30 @@ module tb_snp;
     @(negedge clk);
     vb_drain_ready = 1'b0;
     expect_search("search after the drain of B", AddrB, 1'b0);
+
+    // A speculative insert, then its commit
+    begin_tx(1, 1'b0);
+    @(negedge clk);
+    vb_insert_valid  = 1'b1;
+    vb_insert.owner  = 1'b1;
+    vb_insert.addr   = line_of(AddrC);
+    vb_insert.data   = pattern(line_of(AddrC), 63);
+    vb_insert.poison = '0;
+    if (!vb_insert_ready) begin
+      $error("search: speculative insert refused");
+      errors++;
+    end
+    expect_search("search of a speculative insert", AddrC, 1'b0, 2'b10);
+    @(negedge clk);
+    vb_insert_valid = 1'b0;
+    commit_q[1]     = 1'b1;
+    expect_search("search at the commit of C", AddrC, 1'b1);
+    @(negedge clk);
+    vb_drain_ready = 1'b1;
+    idle(12);
+    @(negedge clk);
+    vb_drain_ready = 1'b0;
+    expect_search("search after the drain of C", AddrC, 1'b0);
     vb_search_addr = '0;
   endtask
 
