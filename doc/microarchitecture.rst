@@ -183,10 +183,10 @@ update, the line stays dirty, and one cycle after the engine's last step the
 store pipe names the set and way to the buffer, which clears the flag of
 every entry of the line, including one pushed in that cycle. Otherwise the
 engine sends CLEAN as before. The store pipe gives ``stv_txs`` the three
-records while they are live, and a rollback leaves the valid and dirty bits of those
-lines, in the flops and in the registered lookup replay of ``stv_txs_lookup``
-alike. A rollback of the owner cancels a waiting request and drops the
-waiting entries with the other tracked entries of the thread. A snoop
+records while they are live, and a rollback leaves the valid and dirty bits
+of those lines in the flops, which the lookups read. A rollback of the owner
+cancels a waiting request and drops the waiting entries with the other
+tracked entries of the thread. A snoop
 interlock on the line holds the request back without cancelling it.
 
 A rollback drops the tracked entries of its thread in its own cycle, but a
@@ -431,14 +431,15 @@ a transaction that began in between and an upset that struck a state flop.
 --------------------
 
 Each lookup port reads the state words of its lookup set in the tag read cycle
-(T, S0 or P0) and registers them with their parity result. The updates, tag
-kills, flashes and injected flips of that cycle that reach the set are
-registered alongside and applied to the words in the compare cycle, so the
-compare sees the words the flops hold at that time while the 1,024-line read
-multiplexer stays in the cycle before. A port without a new lookup reads the
-set of its previous one. The registered read and its replay of the updates are
-placed in ``stv_txs_lookup``, which ``stv_txs`` instantiates once for all four
-ports. The victim and scrub reads use a second instance in the same way.
+(T, S0 or P0) and registers them with the parity result of the set. The words
+are read from the next-state planes, which already hold the updates, tag
+kills, flashes and injected flips of that cycle, so the registers hold the
+words of the state flops in the compare cycle and the words leave
+``stv_txs`` from flops. The 1,024-line read multiplexer stays in the read
+cycle. A port without a new lookup reads the set of its previous one. The
+registered read is placed in ``stv_txs_lookup``, which ``stv_txs``
+instantiates once for all four ports. The victim and scrub reads use a
+second instance in the same way.
 stv_tag gives the victim set a cycle before the answer (the request set, or
 the repair set in the read cycle of a repair), and the scrubber holds its line
 for a cycle before it first reads the word. A line whose tag fails parity in
@@ -453,11 +454,11 @@ first cycle in which the flops hold it, so a victim chosen then leaves
 poisoned. A SET_WRITE keeps its line valid, because the store hit it before
 the upset, and the exclusive bit of an UPGRADE is set only on a line that
 stays valid, which also makes an UPGRADE lose to an invalidate of its cycle.
-The replay of a lookup takes the vote of the registered word and, after an odd
-injected flip, of the flipped word. The replay cannot see an upset that
-strikes a flop after the read, so the lookups and the victim and scrub reads
-see such an upset one cycle late, as the check of the stored words does
-(section 3.5). The error flush request is found on the next-state planes and
+The reads take the parity check and the vote of each word as it is written,
+which covers an odd injected flip. An upset that strikes a flop after the
+read is not in the registered word, so the lookups and the victim and scrub
+reads see such an upset one cycle late, as the check of the stored words
+does (section 3.5). The error flush request is found on the next-state planes and
 registered, so it names the lowest marked line of the flops in every cycle.
 The constrained-line count of section 5.6 of the interface specification adds
 the lines of each cycle one edge later, and the access that would pass the
@@ -695,9 +696,9 @@ data buffer ports.
      - ``stv_tag`` ``state_i``, ``state_error_i``
      - 80%
      - 20%
-     - The words leave the registered read through the replay of the
-       updates of the read cycle, and the tag compare needs their valid
-       bits for the hit, the way and the PLRU touch of the same cycle.
+     - The words leave the flops of the registered read, and the tag compare
+       needs their valid bits for the hit, the way and the PLRU touch of the
+       same cycle.
    * - ``stv_tag`` ``victim_set_o``
      - ``stv_txs`` ``victim_set_i``
      - 60%

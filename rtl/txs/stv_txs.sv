@@ -431,18 +431,38 @@ module stv_txs
   // Reads
   // ===========================================================================
 
-  // State word of every line, gathered from the planes
-  line_state_t [Cfg.Sets-1:0][Cfg.Ways-1:0] words;
+  // Every word is rewritten at every edge, so the parity of the words as
+  // they are written gives their check at the start of the cycle in which
+  // the flops hold them
+  plane_t bad_next;
 
-  for (genvar set = 0; set < Cfg.Sets; set++) begin : gen_word_set
-    for (genvar way = 0; way < Cfg.Ways; way++) begin : gen_word_way
-      assign words[set][way].valid = valid_word[set][way];
-      assign words[set][way].dirty = dirty_q[set][way];
-      assign words[set][way].excl  = excl_q[set][way];
-      assign words[set][way].error = error_q[set][way] || bad[set][way];
+  always_comb begin
+    bad_next = valid_d ^ dirty_d ^ excl_d ^ error_d ^ parity_d;
+    for (int thread = 0; thread < Threads; thread++) begin
+      bad_next = bad_next ^ rd_d[thread] ^ wr_d[thread];
+    end
+  end
+
+  // Words of the next cycle as every reader sees them, with the vote and the
+  // error mark of a word written failing
+  plane_t                                   vote_next;
+  line_state_t [Cfg.Sets-1:0][Cfg.Ways-1:0] words_next;
+  logic        [Cfg.Sets-1:0]               set_bad_next;
+
+  assign vote_next = (valid_d & dirty_d) | (valid_d & excl_d) | (dirty_d & excl_d);
+
+  for (genvar set = 0; set < Cfg.Sets; set++) begin : gen_next_set
+    assign set_bad_next[set] = bad_next[set] != '0;
+
+    for (genvar way = 0; way < Cfg.Ways; way++) begin : gen_next_way
+      assign words_next[set][way].valid = bad_next[set][way] ? vote_next[set][way] :
+          valid_d[set][way];
+      assign words_next[set][way].dirty = dirty_d[set][way];
+      assign words_next[set][way].excl = excl_d[set][way];
+      assign words_next[set][way].error = error_d[set][way] || bad_next[set][way];
       for (genvar thread = 0; thread < Threads; thread++) begin : gen_thread
-        assign words[set][way].rd[thread] = rd_q[thread][set][way];
-        assign words[set][way].wr[thread] = wr_q[thread][set][way];
+        assign words_next[set][way].rd[thread] = rd_d[thread][set][way];
+        assign words_next[set][way].wr[thread] = wr_d[thread][set][way];
       end
     end
   end
@@ -451,53 +471,18 @@ module stv_txs
   // Lookup reads
   // ===========================================================================
 
-  // The reads replay every injected flip
-  line_state_t inject_mask;
-  logic        inject_odd;
-
-  always_comb begin
-    for (int thread = 0; thread < Threads; thread++) begin
-      inject_mask.wr[thread] = inject_flip[PosW0+thread];
-      inject_mask.rd[thread] = inject_flip[PosR0+thread];
-    end
-    inject_mask.error = inject_flip[PosError];
-    inject_mask.excl  = inject_flip[PosExcl];
-    inject_mask.dirty = inject_flip[PosDirty];
-    inject_mask.valid = inject_flip[PosValid];
-  end
-
-  assign inject_odd = ^inject_flip;
-
+  // The words leave flops, because the tag compare of the next cycle needs
+  // most of that cycle for them
   stv_txs_lookup #(
       .Cfg(Cfg)
   ) u_lookup (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .words_i         (words),
-      .bad_i           (bad),
-      .update_valid_i  (update_valid_i),
-      .update_i        (update_i),
-      .port_fresh_i    (port_fresh),
-      .port_clean_i    (port_clean),
-      .port_downgrade_i(port_downgrade),
-      .port_valid_i    (port_valid),
-      .port_dirty_i    (port_dirty),
-      .port_excl_i     (port_excl),
-      .port_rd_i       (port_rd),
-      .port_wr_i       (port_wr),
-      .kill_valid_i    (kill_valid_i),
-      .kill_set_i      (kill_set_i),
-      .kill_way_i      (kill_way_i),
-      .flash_i         (flash_i),
-      .copy_keep_i     (copy_keep_i),
-      .inject_valid_i  (inject_here),
-      .inject_set_i    (inject_set),
-      .inject_way_i    (inject_way),
-      .inject_mask_i   (inject_mask),
-      .inject_odd_i    (inject_odd),
-      .state_set_i     (state_set_i),
-      .state_o         (state_o),
-      .state_error_o   (state_error_o)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .words_i      (words_next),
+      .set_bad_i    (set_bad_next),
+      .state_set_i  (state_set_i),
+      .state_o      (state_o),
+      .state_error_o(state_error_o)
   );
 
   // ===========================================================================
@@ -526,33 +511,13 @@ module stv_txs
       .Cfg  (Cfg),
       .Ports(SideReads)
   ) u_side_read (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .words_i         (words),
-      .bad_i           (bad),
-      .update_valid_i  (update_valid_i),
-      .update_i        (update_i),
-      .port_fresh_i    (port_fresh),
-      .port_clean_i    (port_clean),
-      .port_downgrade_i(port_downgrade),
-      .port_valid_i    (port_valid),
-      .port_dirty_i    (port_dirty),
-      .port_excl_i     (port_excl),
-      .port_rd_i       (port_rd),
-      .port_wr_i       (port_wr),
-      .kill_valid_i    (kill_valid_i),
-      .kill_set_i      (kill_set_i),
-      .kill_way_i      (kill_way_i),
-      .flash_i         (flash_i),
-      .copy_keep_i     (copy_keep_i),
-      .inject_valid_i  (inject_here),
-      .inject_set_i    (inject_set),
-      .inject_way_i    (inject_way),
-      .inject_mask_i   (inject_mask),
-      .inject_odd_i    (inject_odd),
-      .state_set_i     (side_set),
-      .state_o         (side_state),
-      .state_error_o   (side_error)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .words_i      (words_next),
+      .set_bad_i    (set_bad_next),
+      .state_set_i  (side_set),
+      .state_o      (side_state),
+      .state_error_o(side_error)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -707,18 +672,6 @@ module stv_txs
 
   assign kill_abort = (kill_valid_i && kill_line_valid) ? kill_line_bits : '0;
 
-  // Every word is rewritten at every edge, so the parity of the words as
-  // they are written gives their check at the start of the cycle in which
-  // the flops hold them
-  plane_t bad_next;
-
-  always_comb begin
-    bad_next = valid_d ^ dirty_d ^ excl_d ^ error_d ^ parity_d;
-    for (int thread = 0; thread < Threads; thread++) begin
-      bad_next = bad_next ^ rd_d[thread] ^ wr_d[thread];
-    end
-  end
-
   logic                     parity_next_q;
   logic                     parity_error_q;
   logic                     parity_port_q;
@@ -819,6 +772,22 @@ module stv_txs
 
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET
+  line_state_t [Cfg.Sets-1:0][Cfg.Ways-1:0] words;
+
+  // State word of every line as the readers see it, from the planes
+  for (genvar set = 0; set < Cfg.Sets; set++) begin : gen_word_set
+    for (genvar way = 0; way < Cfg.Ways; way++) begin : gen_word_way
+      assign words[set][way].valid = valid_word[set][way];
+      assign words[set][way].dirty = dirty_q[set][way];
+      assign words[set][way].excl  = excl_q[set][way];
+      assign words[set][way].error = error_q[set][way] || bad[set][way];
+      for (genvar thread = 0; thread < Threads; thread++) begin : gen_thread
+        assign words[set][way].rd[thread] = rd_q[thread][set][way];
+        assign words[set][way].wr[thread] = wr_q[thread][set][way];
+      end
+    end
+  end
+
   plane_t               written;
   plane_t               checked;
   plane_t [Threads-1:0] wr_kept_q;
