@@ -182,7 +182,10 @@ has waiting stores as it takes its writeback entry. If so, it sends no CLEAN
 update, the line stays dirty, and one cycle after the engine's last step the
 store pipe names the set and way to the buffer, which clears the flag of
 every entry of the line, including one pushed in that cycle. Otherwise the
-engine sends CLEAN as before. The store pipe gives ``stv_txs`` the three
+engine sends CLEAN as before. The copy engine's ready and CLEAN leave flops,
+so a request is taken no earlier than its second cycle, and a CLEAN offered
+in a cycle in which an install update holds the port is offered again. The
+store pipe gives ``stv_txs`` the three
 records while they are live, and a rollback leaves the valid and dirty bits of those
 lines, in the flops and in the registered lookup replay of ``stv_txs_lookup``
 alike. A rollback of the owner cancels a waiting request and drops the
@@ -319,7 +322,13 @@ after one upset. COMP_ACK follows, and the load targets are issued again
 through their pipes. The abort requests of the miss unit (an ECC error in a
 victim read out for an install, a second fabric timeout of a tracked miss)
 leave a register one cycle after the error. The install's writes and updates
-do not depend on the pipes' decisions of the same cycle. An UPGRADE whose line
+do not depend on the pipes' decisions of the same cycle. Its line-state
+update, eviction, signature insert and victim buffer insert leave flops. They
+are chosen one cycle ahead from the snoop set locks that cover the cycle they
+leave in and from the flashes of the choice cycle, and a flash in the cycle
+they leave in is applied by stv_txs, stv_sig and the victim buffer as for any
+update of that cycle. An install whose line write finishes is chosen in that
+cycle, so its update leaves in its first cycle of I_COMMIT. An UPGRADE whose line
 another port invalidates in the same cycle is still sent, and stv_txs lets the
 invalidate win. An UPGRADE starts without regard to the snoop set locks, and
 its line lock rises in the next cycle. No snoop of its line can be in the L1
@@ -333,7 +342,9 @@ Victims are chosen in this order: an invalid way, a way without R or W (by
 PLRU), a way with R only, and last a W way. A way with store data waiting and
 a way held by the copy engine (the copy under way and the oldest waiting
 request) are never chosen. stv_mshr_install_seq marks the copy engine's ways
-in its victim request, and stv_tag registers them with the store data buffer
+in its victim request, from flops that hold the copy ways and snoop set locks
+of the previous cycle for the set of each context, and stv_tag registers them
+with the store data buffer
 ways when the request is taken, so the answer path does not grow. The way is
 chosen in the cycle after the request is taken, from the tag copy, the state
 words and the updates and flashes of that cycle, and the answer leaves flops
@@ -357,8 +368,16 @@ in the cycle of the answer shows its request only in the next cycle, so the
 install compares them again while the locked line settles, and on a match it
 drops the lock and asks for a victim again. A clean victim is dropped, a dirty
 one goes to the writeback buffer (WB_KEEP_SHARED if it has R), a victim with R
-is inserted into the signatures, and a W victim moves to the victim buffer at
-the same clock edge that clears its valid bit. A valid victim with the error
+is inserted into the signatures, and a W victim moves to the victim buffer.
+The victim buffer insert is offered from a flop, because its ready comes from
+stv_sig in the same cycle, and the install update that replaces the line
+leaves in the cycle after the insert is taken, or later under a snoop set
+lock. The line keeps its lock over that time, so no pipe, snoop or drain of
+the victim buffer acts on it while both hold it, and a flash of that time
+acts on both copies alike. An offered insert that a flash meets before it is
+taken is withdrawn, and the install decides again from the victim as the
+flash left it. A victim that the victim buffer has taken is never written
+back. A valid victim with the error
 mark is read out and leaves as the poisoned WB_FULL, never to the victim
 buffer. A line invalidated for an uncorrectable data error is inserted into
 the signatures of the threads with R on it by stv_txs. That insert leaves a

@@ -68,15 +68,15 @@ PNR_UTILIZATION_data_scrub := 25
 PNR_UTILIZATION_req_load_pipe0 := 30
 PNR_UTILIZATION_req_load_pipe1 := 30
 
-# stv_mshr_install has 4,393 pins against 2,788 pin positions at the default
-# utilization, and about 4,550 at 15%
-PNR_UTILIZATION_mshr_install := 15
+# stv_mshr_install has 3,376 pins against 2,788 pin positions at the default
+# utilization, and about 3,940 at 20%
+PNR_UTILIZATION_mshr_install := 20
 
 # Flow call of one unit: work folder, then unit name
 pnr_flow = $(SYN_FLOW) WORK_HOME=$(abspath $(1)) \
              DESIGN_NAME=$(or $(PNR_DESIGN_$(2)),stv_$(2)) \
              STV_DEFINES="$(SYN_PNR_DEFINES)" \
-             STV_TOP_PARAMS="$(or $(PNR_PARAMS_$(2)),$(PNR_PARAMS))" \
+             STV_TOP_PARAMS="$(filter-out none,$(or $(PNR_PARAMS_$(2)),$(PNR_PARAMS)))" \
              $(if $(PNR_UTILIZATION_$(2)),CORE_UTILIZATION=$(PNR_UTILIZATION_$(2)))
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
@@ -133,13 +133,12 @@ synth-budget: $(addprefix synth-budget-,$(BUDGET_UNITS))
 
 # The three units are above 40,000 cells at the layout configuration, so they
 # are laid out by submodule with pnr-NAME, from the same config and
-# constraints. The glue logic of the unit tops, and the fill buffer and
-# clean-copy engine of stv_mshr, are not covered. stv_req_store_queue is left
-# out of the list because it is laid out inside stv_req_store_pipe, but
-# pnr-req_store_queue works on its own.
+# constraints. The glue logic of the unit tops is not covered.
+# stv_req_store_queue is left out of the list because it is laid out inside
+# stv_req_store_pipe, but pnr-req_store_queue works on its own.
 PNR_SUBUNITS ?= data_bank data_fix data_line_rd data_line_wr data_sched data_scrub \
                 req_load_pipe0 req_load_pipe1 req_miss_table req_sdb req_store_pipe \
-                mshr_file mshr_install
+                mshr_file mshr_install mshr_copy mshr_fill
 
 # Parameters other than Cfg take the expressions of the parent instance
 PNR_DESIGN_data_bank       := stv_ram_1rw
@@ -152,6 +151,12 @@ PNR_DESIGN_req_load_pipe1  := stv_req_load_pipe
 PNR_PARAMS_req_load_pipe1  := Cfg stv_pkg::StvLayoutCfg Port 1
 PNR_PARAMS_req_miss_table  := Entries stv_pkg::StvLayoutCfg.Mshrs+stv_pkg::StvLayoutCfg.InstallEntries+2
 PNR_PARAMS_req_store_queue := Depth stv_pkg::StvLayoutCfg.StoreQueueDepth
+
+# The clean-copy engine has no parameters, which the word none stands for
+PNR_PARAMS_mshr_copy       := none
+PNR_DESIGN_mshr_fill       := stv_ram_1r1w
+PNR_PARAMS_mshr_fill       := Depth stv_pkg::StvLayoutCfg.Mshrs+stv_pkg::StvLayoutCfg.InstallEntries \
+                              Width stv_pkg::LineBits TileWriteRegs 1
 
 pnr-subunits: $(addprefix pnr-,$(PNR_SUBUNITS))
 

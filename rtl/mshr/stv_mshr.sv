@@ -150,23 +150,6 @@ module stv_mshr
   end
 
   // ===========================================================================
-  // Snoop set locks
-  // ===========================================================================
-
-  // The snoop unit raises each set lock one cycle ahead of the cycles it
-  // covers, so the victim requests, installs and copy cleans judged from this
-  // register still never take a held set.
-  set_lock_t [LockSlots-1:0] snp_set_lock_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      snp_set_lock_q <= '0;
-    end else begin
-      snp_set_lock_q <= snp_set_lock_i;
-    end
-  end
-
-  // ===========================================================================
   // MSHRs
   // ===========================================================================
 
@@ -382,19 +365,26 @@ module stv_mshr
   // Install
   // ===========================================================================
 
-  logic           install_rd_valid;
-  line_read_req_t install_rd;
-  logic           install_rd_ready;
-  logic           install_rd_rsp_valid;
-  logic           install_wb_valid;
-  wb_alloc_t      install_wb;
-  logic           install_wb_ready;
-  logic           install_update_valid;
-  line_update_t   install_update;
-  logic           install_store_wake;
-  line_addr_t     install_store_line;
-  logic           install_abort_valid;
-  abort_req_t     install_abort;
+  logic             install_rd_valid;
+  line_read_req_t   install_rd;
+  logic             install_rd_ready;
+  logic             install_rd_rsp_valid;
+  logic             install_wb_valid;
+  wb_alloc_t        install_wb;
+  logic             install_wb_ready;
+  logic             install_update_valid;
+  line_update_t     install_update;
+  logic             install_store_wake;
+  line_addr_t       install_store_line;
+  line_write_head_t install_wr;
+
+  // The line data comes straight from the fill buffer, whose output holds the
+  // line until the write takes it
+  assign line_wr_o.set    = install_wr.set;
+  assign line_wr_o.way    = install_wr.way;
+  assign line_wr_o.addr   = install_wr.addr;
+  assign line_wr_o.data   = ram_rd_data;
+  assign line_wr_o.poison = install_wr.poison;
 
   stv_mshr_install #(
       .Cfg(Cfg)
@@ -436,10 +426,9 @@ module stv_mshr
       .copy_wait_i        (copy_wait),
       .copy_wait_way_i    (copy_i.way),
       .copy_keep_i        (copy_keep_i),
-      .snp_set_lock_i     (snp_set_lock_q),
+      .snp_set_lock_i     (snp_set_lock_i),
       .ram_rd_o           (ram_rd),
       .ram_rd_slot_o      (ram_rd_slot),
-      .ram_rd_data_i      (ram_rd_data),
       .slot_poison_i      (slot_poison_q[SlotIndexBits'(ram_rd_slot)]),
       .victim_valid_o     (victim_valid_o),
       .victim_o           (victim_o),
@@ -459,7 +448,7 @@ module stv_mshr
       .line_rd_rsp_valid_i(install_rd_rsp_valid),
       .line_rd_rsp_i      (line_rd_rsp_i),
       .line_wr_valid_o    (line_wr_valid_o),
-      .line_wr_o          (line_wr_o),
+      .line_wr_o          (install_wr),
       .line_wr_ready_i    (line_wr_ready_i),
       .line_wr_done_i     (line_wr_done_i),
       .wb_alloc_valid_o   (install_wb_valid),
@@ -480,8 +469,8 @@ module stv_mshr
       .store_line_o       (install_store_line),
       .thread_state_i     (thread_state_i),
       .flash_i            (flash_i),
-      .abort_valid_o      (install_abort_valid),
-      .abort_o            (install_abort)
+      .abort_valid_o      (abort_valid_o),
+      .abort_o            (abort_o)
   );
 
   // ===========================================================================
@@ -547,7 +536,7 @@ module stv_mshr
       .copy_done_o        (copy_done_o),
       .lock_o             (copy_lock),
       .lock_way_o         (copy_lock_way),
-      .snp_set_lock_i     (snp_set_lock_q),
+      .snp_set_lock_i     (snp_set_lock_i),
       .flush_valid_i      (flush_valid_i),
       .flush_set_i        (flush_set_i),
       .flush_way_i        (flush_way_i),
@@ -646,27 +635,6 @@ module stv_mshr
   assign line_wake_valid_o = install_store_wake;
   assign line_wake_addr_o  = install_store_line;
 
-  // Abort requests leave from flops. The sequence number is taken in the
-  // cycle of the error, so a request that arrives after its transaction has
-  // ended is dropped as stale.
-  logic       abort_valid_q;
-  abort_req_t abort_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      abort_valid_q <= 1'b0;
-      abort_q       <= '0;
-    end else begin
-      abort_valid_q <= install_abort_valid;
-      if (install_abort_valid) begin
-        abort_q <= install_abort;
-      end
-    end
-  end
-
-  assign abort_valid_o = abort_valid_q;
-  assign abort_o       = abort_q;
-
   // Interlocks. The second install takes slot 3.
   always_comb begin
     lock_o    = '0;
@@ -684,6 +652,17 @@ module stv_mshr
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // Snoop set locks of the last cycle, which cover this one
+  set_lock_t [LockSlots-1:0] snp_set_lock_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snp_set_lock_q <= '0;
+    end else begin
+      snp_set_lock_q <= snp_set_lock_i;
+    end
+  end
+
   // The assertions sample rst_ni as a condition, which is not a synchronous reset.
   // verilator lint_off SYNCASYNCNET
   a_fab_req_stable :
@@ -702,6 +681,12 @@ module stv_mshr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       line_rd_valid_o && !line_rd_ready_i |=> line_rd_valid_o && $stable(
       line_rd_o
+  ));
+
+  a_line_wr_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      line_wr_valid_o && !line_wr_ready_i |=> line_wr_valid_o && $stable(
+      line_wr_o
   ));
 
   a_line_rd_answered_once :

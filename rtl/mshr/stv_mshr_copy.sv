@@ -76,6 +76,9 @@ module stv_mshr_copy
   logic              clean_done;
   logic        [1:0] rollback_wait_q;
   logic              mark_wait;
+  logic              allowed_q;
+  logic              clean_q;
+  logic              clean_taken_q;
 
   always_comb begin
     set_locked = 1'b0;
@@ -107,7 +110,18 @@ module stv_mshr_copy
     end
   end
 
-  assign copy_ready_o = state_q == C_IDLE && copy_allowed_i;
+  // The ready leaves flops, so a request is taken at the earliest in its
+  // second cycle. A request withdrawn or taken shows a low valid or a busy
+  // engine first, so the flop always judged the request that is offered.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      allowed_q <= 1'b0;
+    end else begin
+      allowed_q <= copy_valid_i && copy_allowed_i && !(copy_valid_i && copy_ready_o);
+    end
+  end
+
+  assign copy_ready_o = state_q == C_IDLE && allowed_q;
   assign lock_o.valid = !(state_q inside {C_IDLE, C_SKIP, C_WATCH}) && !cleaned_q;
   assign lock_o.addr = copy_q.addr;
   assign lock_way_o = copy_q.way;
@@ -139,9 +153,27 @@ module stv_mshr_copy
   // Line becomes clean. A copy whose stores wait in the store data buffer
   // leaves the line dirty instead and releases them, because they are written
   // after the copy and memory does not have them. Whether they still wait is
-  // sampled as the writeback entry is taken.
-  assign clean_valid_o = state_q == C_CLEAN && !set_locked && !drop_q && !keep_q;
-  assign clean_done = state_q == C_CLEAN && !drop_q && (keep_q || (clean_valid_o && clean_ready_i));
+  // sampled as the writeback entry is taken. The clean leaves a flop, and it
+  // is set from the snoop set locks that cover the next cycle, from the cycle
+  // in which the writeback entry is taken on. A clean that the install update
+  // port takes from it is offered again.
+  logic clean_next;
+
+  assign clean_valid_o = clean_q;
+  assign clean_done = state_q == C_CLEAN && !drop_q && (keep_q || (clean_q && clean_ready_i));
+  assign clean_next = !set_locked && !drop_q && !marked_here &&
+      ((state_q == C_CLEAN && !keep_q && !clean_done) ||
+       (state_q == C_ALLOC && wb_alloc_ready_i && !notice_q && !copy_live_i));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clean_q       <= 1'b0;
+      clean_taken_q <= 1'b0;
+    end else begin
+      clean_q       <= clean_next;
+      clean_taken_q <= state_q == C_CLEAN && !drop_q && clean_q && clean_ready_i;
+    end
+  end
 
   always_comb begin
     clean_o      = '0;
@@ -151,7 +183,10 @@ module stv_mshr_copy
     clean_o.addr = copy_q.addr;
   end
 
-  assign store_wake_o = clean_done || state_q == C_SKIP;
+  // The wake of a CLEAN that the port took leaves a flop one cycle after it,
+  // so that the port's ready does not reach the output
+  assign store_wake_o = state_q == C_SKIP || (state_q == C_CLEAN && !drop_q && keep_q) ||
+                        clean_taken_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -299,6 +334,9 @@ module stv_mshr_copy
 
   a_marked_stays_dirty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) drop_q |-> !clean_valid_o);
+
+  a_clean_in_clean_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clean_valid_o |-> state_q == C_CLEAN);
 
   // A copy marked before its read answers is never offered
   a_marked_not_offered :

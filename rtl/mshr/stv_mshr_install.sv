@@ -61,7 +61,6 @@ module stv_mshr_install
     // Fill buffer
     output logic       ram_rd_o,
     output slot_t      ram_rd_slot_o,
-    input  line_data_t ram_rd_data_i,
     input  line_mask_t slot_poison_i,
 
     // Victim choice and line state
@@ -79,18 +78,18 @@ module stv_mshr_install
     output line_update_t                   update_o,
 
     // Data array
-    output logic            line_rd_valid_o,
-    output line_read_req_t  line_rd_o,
-    input  logic            line_rd_ready_i,
-    input  logic            line_rd_rsp_valid_i,
+    output logic             line_rd_valid_o,
+    output line_read_req_t   line_rd_o,
+    input  logic             line_rd_ready_i,
+    input  logic             line_rd_rsp_valid_i,
     // The corrected mask is for the data unit's own counters
     // verilator lint_off UNUSEDSIGNAL
-    input  line_read_rsp_t  line_rd_rsp_i,
+    input  line_read_rsp_t   line_rd_rsp_i,
     // verilator lint_on UNUSEDSIGNAL
-    output logic            line_wr_valid_o,
-    output line_write_req_t line_wr_o,
-    input  logic            line_wr_ready_i,
-    input  logic            line_wr_done_i,
+    output logic             line_wr_valid_o,
+    output line_write_head_t line_wr_o,
+    input  logic             line_wr_ready_i,
+    input  logic             line_wr_done_i,
 
     // Writeback buffer, signatures and victim buffer
     output logic        wb_alloc_valid_o,
@@ -187,15 +186,31 @@ module stv_mshr_install
   // Install contexts
   // ===========================================================================
 
-  logic       [Installs-1:0] install_done;
-  way_t       [Installs-1:0] install_way;
-  logic       [Installs-1:0] yield_ok;
-  logic       [Installs-1:0] yield;
-  entry_t                    yield_entry;
-  logic       [Installs-1:0] way_found;
-  logic                      ecc_abort;
-  thread_t                   ecc_abort_thread;
-  line_addr_t                ecc_abort_addr;
+  logic            [Installs-1:0]              install_done;
+  way_t            [Installs-1:0]              install_way;
+  logic            [Installs-1:0]              yield_ok;
+  logic            [Installs-1:0]              yield;
+  entry_t                                      yield_entry;
+  logic            [Installs-1:0]              way_found;
+  logic                                        ecc_abort;
+  thread_t                                     ecc_abort_thread;
+  line_addr_t                                  ecc_abort_addr;
+
+  // Targets and store flags with this cycle's rollbacks, joins and wakes. An
+  // install chosen in this cycle sets R for the targets that join in it,
+  // because its update leaves in the next cycle.
+  logic            [Installs-1:0][Targets-1:0] target_valid_d;
+  target_t         [Installs-1:0][Targets-1:0] target_d;
+
+  // The data field of the sequencer's line write is left empty
+  // verilator lint_off UNUSEDSIGNAL
+  line_write_req_t                             line_write;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign line_wr_o.set    = line_write.set;
+  assign line_wr_o.way    = line_write.way;
+  assign line_wr_o.addr   = line_write.addr;
+  assign line_wr_o.poison = line_write.poison;
 
   stv_mshr_install_seq #(
       .Cfg(Cfg)
@@ -205,13 +220,14 @@ module stv_mshr_install
       .valid_i            (valid_q),
       .installed_i        (installed_q),
       .rec_i              (rec_q),
-      .target_valid_i     (target_valid_q),
-      .target_i           (target_q),
+      .target_valid_i     (target_valid_d),
+      .target_i           (target_d),
       .older_i            (older_q),
       .rolled_i           (rolled_q),
       .move_valid_i       (move_valid_i),
       .move_entry_i       (free_index),
       .move_kind_i        (move_i.kind),
+      .move_addr_i        (move_i.addr),
       .install_done_o     (install_done),
       .install_way_o      (install_way),
       .yield_i            (yield_ok),
@@ -229,7 +245,6 @@ module stv_mshr_install
       .snp_set_lock_i     (snp_set_lock_i),
       .ram_rd_o           (ram_rd_o),
       .ram_rd_slot_o      (ram_rd_slot_o),
-      .ram_rd_data_i      (ram_rd_data_i),
       .slot_poison_i      (slot_poison_i),
       .victim_valid_o     (victim_valid_o),
       .victim_o           (victim_o),
@@ -249,7 +264,7 @@ module stv_mshr_install
       .line_rd_rsp_valid_i(line_rd_rsp_valid_i),
       .line_rd_rsp_i      (line_rd_rsp_i),
       .line_wr_valid_o    (line_wr_valid_o),
-      .line_wr_o          (line_wr_o),
+      .line_wr_o          (line_write),
       .line_wr_ready_i    (line_wr_ready_i),
       .line_wr_done_i     (line_wr_done_i),
       .wb_alloc_valid_o   (wb_alloc_valid_o),
@@ -367,20 +382,36 @@ module stv_mshr_install
   assign abort_thread = !abort_pend_q[abort_entry][0];
   assign fabric_abort = |abort_candidates && !ecc_abort;
 
+  // Abort requests leave flops. The sequence number is taken in the cycle of
+  // the error, so a request that arrives after its transaction has ended is
+  // dropped as stale.
+  abort_req_t abort_next;
+
   always_comb begin
-    abort_valid_o      = ecc_abort || fabric_abort;
-    abort_o            = '0;
-    abort_o.addr_valid = 1'b1;
+    abort_next            = '0;
+    abort_next.addr_valid = 1'b1;
     if (ecc_abort) begin
-      abort_o.thread = ecc_abort_thread;
-      abort_o.seq    = thread_state_i[ecc_abort_thread].seq;
-      abort_o.cause  = CAUSE_ECC;
-      abort_o.addr   = ecc_abort_addr;
+      abort_next.thread = ecc_abort_thread;
+      abort_next.seq    = thread_state_i[ecc_abort_thread].seq;
+      abort_next.cause  = CAUSE_ECC;
+      abort_next.addr   = ecc_abort_addr;
     end else begin
-      abort_o.thread = abort_thread;
-      abort_o.seq    = thread_state_i[abort_thread].seq;
-      abort_o.cause  = CAUSE_FABRIC;
-      abort_o.addr   = rec_q[abort_entry].addr;
+      abort_next.thread = abort_thread;
+      abort_next.seq    = thread_state_i[abort_thread].seq;
+      abort_next.cause  = CAUSE_FABRIC;
+      abort_next.addr   = rec_q[abort_entry].addr;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_valid_o <= 1'b0;
+      abort_o       <= '0;
+    end else begin
+      abort_valid_o <= ecc_abort || fabric_abort;
+      if (ecc_abort || fabric_abort) begin
+        abort_o <= abort_next;
+      end
     end
   end
 
@@ -421,12 +452,9 @@ module stv_mshr_install
     return hit;
   endfunction
 
-  // Targets and store flags with this cycle's rollbacks, joins and wakes
-  logic    [Installs-1:0][Targets-1:0] target_valid_d;
-  target_t [Installs-1:0][Targets-1:0] target_d;
-  logic    [Installs-1:0]              store_pend_d;
+  logic [Installs-1:0] store_pend_d;
 
-  logic                                placed;
+  logic                placed;
 
   always_comb begin
     target_valid_d = target_valid_q;

@@ -31,6 +31,7 @@ module stv_mshr_install_seq
     input  logic                                               move_valid_i,
     input  logic          [InstallIndexBits-1:0]               move_entry_i,
     input  install_kind_e                                      move_kind_i,
+    input  line_addr_t                                         move_addr_i,
     output logic          [        Installs-1:0]               install_done_o,
     output way_t          [        Installs-1:0]               install_way_o,
     input  logic          [        Installs-1:0]               yield_i,
@@ -52,7 +53,6 @@ module stv_mshr_install_seq
     // Fill buffer
     output logic       ram_rd_o,
     output slot_t      ram_rd_slot_o,
-    input  line_data_t ram_rd_data_i,
     input  line_mask_t slot_poison_i,
 
     // Victim choice and line state
@@ -222,12 +222,57 @@ module stv_mshr_install_seq
   // context has a victim or an upgrade in the set, and an upgrade waits for
   // every other context of its set, so no install meets a way that another
   // one is about to change.
-  logic [Contexts-1:0] set_busy;
-  logic [Contexts-1:0] set_used;
-  logic [Contexts-1:0] set_held;
-  logic [Contexts-1:0] start;
-  logic                flush_start;
-  logic                entries_idle;
+  logic [Contexts-1:0]                        set_busy;
+  logic [Contexts-1:0]                        set_used;
+  logic [Contexts-1:0]                        set_held;
+  logic [Contexts-1:0]                        start;
+  logic                                       flush_start;
+  logic                                       entries_idle;
+
+  // Set compares, snoop set locks and copy ways of every context are
+  // registered from the sets that the contexts will hold, so that the victim
+  // request leaves its flops through the choice alone. The locks and copy
+  // ways are one cycle old, which is safe because a snoop raises its set lock
+  // a cycle ahead and the victim answer is checked against the copy requests
+  // of its own cycle.
+  set_t [Contexts-1:0]                        next_set;
+  logic [Contexts-1:0][         Contexts-1:0] same_set_q;
+  logic [Contexts-1:0]                        snp_locked_q;
+  logic [Contexts-1:0][(1 << WayBitsMax)-1:0] held_q;
+
+  always_comb begin
+    for (int unsigned c = 0; c < Contexts; c++) begin
+      if (is_flush[c]) begin
+        next_set[c] = (state_q[c] == I_IDLE && flush_start) ? flush_set_i : flush_set_q;
+      end else if (move_valid_i && move_entry_i == entry_t'(c)) begin
+        next_set[c] = set_of(move_addr_i);
+      end else begin
+        next_set[c] = cur_set[c];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      same_set_q   <= '0;
+      snp_locked_q <= '0;
+      held_q       <= '0;
+    end else begin
+      for (int unsigned c = 0; c < Contexts; c++) begin
+        for (int unsigned other = 0; other < Contexts; other++) begin
+          same_set_q[c][other] <= next_set[c] == next_set[other];
+        end
+        snp_locked_q[c] <= set_locked(next_set[c], snp_set_lock_i);
+        held_q[c]       <= '0;
+        if (copy_lock_i.valid && set_of(copy_lock_i.addr) == next_set[c]) begin
+          held_q[c][copy_lock_way_i] <= 1'b1;
+        end
+        if (copy_wait_i.valid && set_of(copy_wait_i.addr) == next_set[c]) begin
+          held_q[c][copy_wait_way_i] <= 1'b1;
+        end
+      end
+    end
+  end
 
   always_comb begin
     for (int unsigned c = 0; c < Contexts; c++) begin
@@ -235,7 +280,7 @@ module stv_mshr_install_seq
       set_used[c] = 1'b0;
       set_held[c] = 1'b0;
       for (int unsigned other = 0; other < Contexts; other++) begin
-        if (other != c && active[other] && cur_set[other] == cur_set[c]) begin
+        if (other != c && active[other] && same_set_q[c][other]) begin
           set_used[c] = 1'b1;
           if (state_q[other] != I_VREQ) begin
             set_busy[c] = 1'b1;
@@ -288,8 +333,7 @@ module stv_mshr_install_seq
 
   always_comb begin
     for (int unsigned c = 0; c < Contexts; c++) begin
-      victim_want[c] = state_q[c] == I_VREQ && !set_locked(cur_set[c], snp_set_lock_i) &&
-          !set_busy[c];
+      victim_want[c] = state_q[c] == I_VREQ && !snp_locked_q[c] && !set_busy[c];
     end
   end
 
@@ -303,12 +347,7 @@ module stv_mshr_install_seq
     victim_o.set    = cur_set[victim_index];
     victim_o.way    = flush_way_q;
     victim_o.forced = is_flush[victim_index];
-    if (copy_lock_i.valid && set_of(copy_lock_i.addr) == cur_set[victim_index]) begin
-      victim_o.held[copy_lock_way_i] = 1'b1;
-    end
-    if (copy_wait_i.valid && set_of(copy_wait_i.addr) == cur_set[victim_index]) begin
-      victim_o.held[copy_wait_way_i] = 1'b1;
-    end
+    victim_o.held   = held_q[victim_index];
   end
 
   // ===========================================================================
@@ -479,6 +518,8 @@ module stv_mshr_install_seq
   logic     [Contexts-1:0] upgrade_fire;
   logic     [Contexts-1:0] install_done;
   context_t                update_index;
+  context_t                offer_index;
+  logic     [Contexts-1:0] vb_hold;
 
   stv_mshr_install_write #(
       .Cfg(Cfg)
@@ -499,6 +540,8 @@ module stv_mshr_install_seq
       .upgrade_fire_o    (upgrade_fire),
       .install_done_o    (install_done),
       .update_index_o    (update_index),
+      .offer_index_o     (offer_index),
+      .vb_hold_o         (vb_hold),
       .victim_valid_i    (victim_valid),
       .victim_owner_i    (victim_owner),
       .readers_left_i    (readers_active),
@@ -511,11 +554,10 @@ module stv_mshr_install_seq
       .snp_set_lock_i    (snp_set_lock_i),
       .ram_rd_o          (ram_rd_o),
       .ram_rd_slot_o     (ram_rd_slot_o),
-      .ram_rd_data_i     (ram_rd_data_i),
       .slot_poison_i     (slot_poison_i),
       .line_wr_valid_o   (line_wr_valid_o),
       .line_wr_o         (line_wr_o),
-      .line_wr_ready_i   (line_wr_ready_i),
+      .line_wr_done_i    (line_wr_done_i),
       .update_valid_o    (update_valid_o),
       .update_o          (update_o),
       .evict_o           (evict_o),
@@ -525,6 +567,8 @@ module stv_mshr_install_seq
       .vb_insert_valid_o (vb_insert_valid_o),
       .vb_insert_o       (vb_insert_o),
       .vb_insert_ready_i (vb_insert_ready_i),
+      .update_all_valid_i(update_all_valid_i),
+      .update_all_i      (update_all_i),
       .thread_state_i    (thread_state_i),
       .flash_i           (flash_i)
   );
@@ -720,8 +764,16 @@ module stv_mshr_install_seq
             end
           end
 
+          // A victim that the victim buffer holds is not written back, even
+          // when a commit turns it into a dirty line meanwhile
           I_COMMIT: begin
-            if (need_late_wb[c]) begin
+            if (fire[c]) begin
+              lock_valid_q[c] <= 1'b0;
+              if (hold_busy_q && hold_owner_q == context_t'(c)) begin
+                hold_busy_q <= 1'b0;
+              end
+              state_q[c] <= (cur[c].kind == INSTALL_VB && !is_flush[c]) ? I_SET_WRITE : I_IDLE;
+            end else if (need_late_wb[c] && !vb_hold[c]) begin
               wb_kind_q[c] <= (|victim_q[c].state.rd && !victim_marked[c]) ? WB_KIND_KEEP_SHARED :
                                                                              WB_KIND_FULL;
               wb_poison_all_q[c] <= victim_marked[c];
@@ -731,12 +783,6 @@ module stv_mshr_install_seq
                   WB_KIND_KEEP_SHARED : WB_KIND_FULL;
               wb_alloc_all_q <= victim_marked[c];
               wb_alloc_addr_q <= victim_q[c].addr;
-            end else if (fire[c]) begin
-              lock_valid_q[c] <= 1'b0;
-              if (hold_busy_q && hold_owner_q == context_t'(c)) begin
-                hold_busy_q <= 1'b0;
-              end
-              state_q[c] <= (cur[c].kind == INSTALL_VB && !is_flush[c]) ? I_SET_WRITE : I_IDLE;
             end
           end
 
@@ -783,6 +829,16 @@ module stv_mshr_install_seq
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  set_lock_t [LockSlots-1:0] snp_lock_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snp_lock_q <= '0;
+    end else begin
+      snp_lock_q <= snp_set_lock_i;
+    end
+  end
+
   logic [Contexts-1:0] check_answer;
   logic [Contexts-1:0] check_hold_user;
   logic [Contexts-1:0] check_owner;
@@ -835,12 +891,16 @@ module stv_mshr_install_seq
   a_install_under_set_lock :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       update_valid_o && update_o.kind == UPD_INSTALL |-> !set_locked(
-      update_o.set, snp_set_lock_i
+      update_o.set, snp_lock_q
   ));
 
-  a_vb_insert_with_install :
+  // The line of a taken victim buffer insert stays locked until its install
+  // leaves
+  a_vb_insert_locked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      vb_insert_valid_o && vb_insert_ready_i |-> update_valid_o && update_o.kind == UPD_INSTALL);
+      vb_insert_valid_o && vb_insert_ready_i |=> lock_valid_q[$past(
+      offer_index
+  )]);
 
   // Contexts and their shared ports
   a_one_victim_answer :
@@ -854,7 +914,7 @@ module stv_mshr_install_seq
 
   a_vb_insert_from_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      vb_insert_valid_o |-> hold_busy_q && hold_owner_q == update_index);
+      vb_insert_valid_o |-> hold_busy_q && hold_owner_q == offer_index);
 
   a_one_context_per_set :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !check_set_shared);
@@ -871,7 +931,7 @@ module stv_mshr_install_seq
 
   a_marked_not_in_vb :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      vb_insert_valid_o |-> !victim_marked[update_index]);
+      vb_insert_valid_o |-> !victim_marked[offer_index]);
 
   a_flush_invalidates :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -66,6 +66,14 @@ package stv_mshr_pkg;
     logic          owner_write;
   } install_t;
 
+  // A line write without its data, which stv_mshr adds from the fill buffer
+  typedef struct packed {
+    set_t       set;
+    way_t       way;
+    line_addr_t addr;
+    line_mask_t poison;
+  } line_write_head_t;
+
   // The miss kind bits do not belong to a target
   // verilator lint_off UNUSEDSIGNAL
   function automatic target_t miss_target(miss_req_t miss);

@@ -204,9 +204,21 @@ module stv_mshr_wake
     ack_o.addr = rec_i[ack_entry].addr;
   end
 
-  assign keep_done_o     = ack_valid_o && ack_ready_i && rec_i[ack_entry].keep;
-  assign keep_done_id_o  = rec_i[ack_entry].id;
-  assign keep_done_way_o = rec_i[ack_entry].way;
+  // The MSHR kept for an upgrade hears of its COMP_ACK from flops, a cycle
+  // after the acknowledgement is taken
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      keep_done_o     <= 1'b0;
+      keep_done_id_o  <= '0;
+      keep_done_way_o <= '0;
+    end else begin
+      keep_done_o <= ack_valid_o && ack_ready_i && rec_i[ack_entry].keep;
+      if (ack_valid_o && ack_ready_i) begin
+        keep_done_id_o  <= rec_i[ack_entry].id;
+        keep_done_way_o <= rec_i[ack_entry].way;
+      end
+    end
+  end
 
   // One store wake per cycle, so that every wake names exactly one line. The
   // choice is made a cycle ahead from the next state of the entries, so the

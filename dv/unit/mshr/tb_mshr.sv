@@ -480,6 +480,8 @@ module tb_mshr;
 
   vb_entry_t                   vb              [line_addr_t];
   vb_entry_t                   swap            [line_addr_t];
+  // Victim buffer inserts whose L1 line has not been replaced yet
+  line_data_t                  vb_taken        [line_addr_t];
   bit                          copy_pending;
   bit                          copy_busy;
   copy_req_t                   copy_next;
@@ -1330,6 +1332,7 @@ module tb_mshr;
       entry.rolled = 1'b0;
       if (vb.exists(vb_insert.addr)) fail($sformatf("line %h inserted twice", vb_insert.addr));
       vb[vb_insert.addr] = entry;
+      vb_taken[vb_insert.addr] = vb_insert.data;
       evictions_written++;
     end
 
@@ -1447,20 +1450,27 @@ module tb_mshr;
           fail("fill install sets W");
         end
 
-        // The victim leaves by its kind
-        if (old.valid) begin
+        // The victim leaves by its kind. A written victim enters the victim
+        // buffer while its line is still locked, before the install replaces
+        // it, and a flash of the install cycle is applied by the receivers.
+        if (old.valid && vb_taken.exists(old.addr)) begin
+          if (vb_taken[old.addr] != old.data) begin
+            fail($sformatf("line %h entered the victim buffer with the wrong data", old.addr));
+          end
+        end else if (old.valid) begin
           if ((old.wr & ~flash.rollback) != 0) begin
-            if (!(vb_insert_valid && vb_insert_ready) || vb_insert.addr != old.addr ||
-                vb_insert.data != old.data) begin
-              fail($sformatf("written line %h left without its victim-buffer insert", old.addr));
-            end
+            fail($sformatf("written line %h left without its victim-buffer insert", old.addr));
           end else if (old.wr == 0 && old.dirty && !wb_allocated.exists(old.addr)) begin
             fail($sformatf("dirty line %h left without a writeback", old.addr));
           end
+        end
+        if (old.valid) begin
+          vb_taken.delete(old.addr);
           wb_allocated.delete(old.addr);
           if ((old.rd & ~(flash.commit | flash.rollback)) != 0 &&
               !(sig_insert_valid && sig_insert.addr == old.addr &&
-                sig_insert.thread == (old.rd & ~(flash.commit | flash.rollback)))) begin
+                (sig_insert.thread & ~(flash.commit | flash.rollback)) ==
+                (old.rd & ~(flash.commit | flash.rollback)))) begin
             fail($sformatf("read-set line %h left without its signature insert", old.addr));
           end
         end
@@ -1475,7 +1485,8 @@ module tb_mshr;
             readers[key[6]] = 1'b1;
           end
         end
-        if (upd.rd != readers && upd.wr == 0 && upd.excl == 0) begin
+        if ((upd.rd & ~(flash.commit | flash.rollback)) != readers && upd.wr == 0 &&
+            upd.excl == 0) begin
           fail($sformatf("install of %h sets R %b, expected %b", upd.addr, upd.rd, readers));
         end
 
@@ -1708,6 +1719,7 @@ module tb_mshr;
       foreach (vb[addr]) begin
         if (vb[addr].owner == t && flash.rollback[t]) begin
           vb.delete(addr);
+          vb_taken.delete(addr);
         end else if (vb[addr].owner == t && flash.commit[t]) begin
           vb[addr].committed = 1'b1;
           vb[addr].drain     = cycle + 20;
