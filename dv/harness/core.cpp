@@ -100,7 +100,9 @@ bool Core::load_gated(int thread) const {
   return false;
 }
 
-bool Core::waits_for_loads(int op) { return op == OP_TXEND || op == OP_TXABORT; }
+bool Core::waits_for_loads(int op) const {
+  return op == OP_TXEND || (op == OP_TXABORT && !txabort_passes_loads);
+}
 
 bool Core::final_loads_pending(int thread) const {
   return !loads_[thread].empty() || !replay_[thread].empty();

@@ -84,6 +84,9 @@ class Core {
   // Loads may follow an unanswered TXEND of their thread, which the core
   // rules allow and the default program order does not do
   bool loads_pass_txend = false;
+  // TXABORT may leave while earlier loads of its thread are in flight, which
+  // the core rules allow and the default program order does not do
+  bool txabort_passes_loads = false;
   int replay_limit = 2000;
   uint64_t loads_ok = 0;
   uint64_t loads_replayed = 0;
@@ -96,7 +99,7 @@ class Core {
  private:
   int alloc_id(int thread);
   bool load_gated(int thread) const;
-  static bool waits_for_loads(int op);
+  bool waits_for_loads(int op) const;
   bool final_loads_pending(int thread) const;
   bool streamable(int thread) const;
   void withdraw(const OpP& op);

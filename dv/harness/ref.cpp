@@ -96,6 +96,7 @@ void RefModel::end_tx(int t, uint64_t cycle, bool committed) {
     th.commit_lines = th.touched;
   } else {
     ++stats_.aborts[t];
+    th.aborted_serial = th.serial;
   }
   th.depth = 0;
   th.suspended = false;
@@ -349,8 +350,12 @@ void RefModel::load_response(uint64_t cycle, const OpP& op) {
   if (inflight != th.loads_in_flight.end()) th.loads_in_flight.erase(inflight);
   if (rsp.thread != t) STV_FAIL(cycle, "ref: load response names thread %d for thread %d", rsp.thread, t);
   bool same_tx = op->tx_serial == th.serial && th.depth > 0;
+  // A TXABORT can be answered before the loads that precede it, which then
+  // respond after the note of a transaction that has already ended
+  const bool ended_aborted = op->tracked && !same_tx && op->tx_serial && op->tx_serial == th.aborted_serial &&
+                             op->accept_cycle < th.aborted_close;
   // The note is processed before the responses of its cycle
-  bool doomed_before = same_tx && th.doomed;
+  bool doomed_before = (same_tx && th.doomed) || ended_aborted;
   if (rsp.status != LD_OK && rsp.data != 0)
     STV_FAIL(cycle, "ref: load 0x%llx returned %s with data 0x%016llx, zero expected",
              (unsigned long long)op->ld.addr, status_name(rsp.status), (unsigned long long)rsp.data);
@@ -371,6 +376,7 @@ void RefModel::load_response(uint64_t cycle, const OpP& op) {
     case LD_REPLAY:
       return;
     case LD_ABORTED:
+      if (ended_aborted) return;
       if (!op->tracked || !same_tx || !th.doomed)
         STV_FAIL(cycle, "ref: load 0x%llx of thread %d returned ABORTED, but %s",
                  (unsigned long long)op->ld.addr, t,
@@ -504,6 +510,7 @@ void RefModel::tx_response(uint64_t cycle, const OpP& op) {
           ok = false;
         }
         end_tx(t, cycle, ok);
+        if (!ok) th.aborted_close = op->accept_cycle;
         depth_after = 0;
       }
       break;
@@ -516,6 +523,7 @@ void RefModel::tx_response(uint64_t cycle, const OpP& op) {
           th.addr_learned = true;
         }
         end_tx(t, cycle, false);
+        th.aborted_close = op->accept_cycle;
         status = TX_ABORTED;
         depth_after = 0;
       }

@@ -29,7 +29,11 @@ load issued again after LD_REPLAY, waits for the response of every earlier TX
 operation except TXSTAT, so that each access is tracked or untracked without
 doubt. TXEND and TXABORT wait until every earlier load has responded, and the
 other TX operations are never presented in the same cycle as an earlier load
-of their thread. A load answered LD_REPLAY is issued again on its port.
+of their thread. A load answered LD_REPLAY is issued again on its port. A
+test can let TXABORT leave ahead of the responses of earlier loads, as the
+core rules allow, and the reference model then judges a tracked load
+answered after the TXABORT response against the abort note of its own
+transaction.
 
 ## 2 Running
 
