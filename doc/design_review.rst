@@ -1576,3 +1576,83 @@ failing case before it was fixed.
        earlier form by a yosys miter with temporal induction, at the default
        and the layout configuration.
      - ``make synth-budget-txs``, ``unit-txs-abt``, ``inject_state_vote_*``
+   * - 109
+     - ``make synth`` at full size failed at WC from the commit flop of a
+       thread through the rollback invalidate of the next-state planes and
+       the 1,024-line search for the lowest marked line to the flush
+       request of ``stv_txs``.
+     - medium
+     - A rollback never invalidates a line that keeps its error mark, so the
+       search runs on planes without the flash. The one line whose mark can
+       depend on it, an injected error bit set in the cycle of a rollback
+       that invalidates the line, is weighed against the search result
+       after the flash. The new request was proved equal to the old one by a
+       combinational SAT proof over every state at the default and the
+       layout configuration.
+     - ``make synth``, ``copy_wait_flush``, ``meet_a_flush_store``,
+       ``inject_state_*``
+   * - 110
+     - A load pipe timed alone has no time from ``thread_state_i`` to
+       ``ld_rsp_o``, because the response of a tracked load was gated by the
+       liveness of its transaction in the cycle it leaves.
+     - medium
+     - ``stv_abt`` flags the cycle in which a transaction aborts or closes,
+       one edge before doomed, the notification and ``active`` change. The
+       pipes register the liveness a cycle ahead and hold the final status,
+       with LD_ABORTED and zero data applied, in the response flops.
+     - ``race_note_load_*``, ``perf_abort_latency_*``, ``make pnr-req_load_pipe1``
+   * - 111
+     - The committed-line search of a miss ran combinationally through
+       ``stv_wb`` and ``stv_sig`` and back into the MSHR file in one cycle.
+     - medium
+     - Both buffers answer from flops in the cycle after the address, which
+       the pipes' miss flops give in the miss cycle, so the REQ still leaves
+       in T+5. The MSHR file adds the line offered to the writeback buffer,
+       a committed victim-buffer insert and the speculative entries whose
+       owner commits in the answer cycle. An entry that leaves meanwhile
+       still counts, which only makes the miss wait for its poll. No test
+       reaches the three additions (README known issue 26).
+     - ``mshr_miss_request_latency``, ``race_miss_*``, ``vb_committed_miss``,
+       ``unit-mshr``
+   * - 112
+     - The install's line-state update, eviction and inserts were formed
+       combinationally from the flash and the snoop set locks of their own
+       cycle.
+     - medium
+     - They leave flops, chosen one cycle ahead from the set locks that
+       cover the cycle they leave in and from the flashes of the choice
+       cycle. A flash in the cycle they leave in is applied by ``stv_txs``,
+       ``stv_sig`` and the victim buffer as for any update of that cycle. A
+       written victim's buffer insert is offered first and its update
+       follows once the buffer took it, under the line lock.
+     - ``unit-mshr``, ``install_*``, ``race_flash_victim_*``,
+       ``random_agents8_inject``
+   * - 113
+     - The store pipe's query of a pending load in the miss table ran
+       combinationally from its S2 line to the answer.
+     - low
+     - The store pipe asks with its S1 line and the table registers the
+       answer from its state after the edge and the load misses sent in the
+       S1 cycle.
+     - ``unit-miss-table``, ``race_store_miss_*``, ``miss_burst_overflow_stores``
+   * - 114
+     - The lookup answer of ``stv_tag`` waited for the parity tree of the
+       tag entries after the macro read.
+     - low
+     - Each copy compares the macro word ahead of the read hold and the
+       write bypass, and a way matches when its tag and its parity bit equal
+       the lookup tag and that tag's registered parity, which is the old
+       term. Only the tag error waits for the parity tree.
+     - ``inject_tag_parity``, ``tag_*``, ``race_tag_parity_*`` (known
+       failures that predate the change)
+   * - 115
+     - ``state_o`` of ``stv_txs`` left the replay of the read cycle's
+       updates behind its flops, under the 80/20 split.
+     - low
+     - The lookup and side reads take their set's words from the next-state
+       planes, with the vote, the error mark and the parity result, and
+       register them, so ``state_o`` leaves flops. The new form was proved
+       equal to the old one by temporal induction at the formal and the
+       layout configuration. The proof at the default configuration did not
+       finish.
+     - ``unit-txs-abt``, ``inject_state_vote_*``, ``race_state_vote_*``

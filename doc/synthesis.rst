@@ -46,7 +46,8 @@ CI.
      - Unit ``stv_NAME`` at the layout configuration, through ``finish``
      - ``build/syn/pnr/NAME``
    * - ``make pnr``
-     - Every unit of ``PNR_UNITS``, one after another
+     - Every unit of ``PNR_UNITS`` and submodule of ``PNR_SUBUNITS``,
+       ``PNR_JOBS`` at a time, failing when any of them misses
      - ``build/syn/pnr``
    * - ``make pnr-table``
      - Layout table of every unit laid out so far
@@ -382,7 +383,9 @@ flow writes into its ``logs`` folder, the ``pnr_timing.rpt`` of
 A unit whose metric, slack line or wall time is not found is named on the
 error output and the command fails, so a missing figure never appears as a
 blank or a zero. ``make pnr-NAME`` removes ``wall_seconds`` before it starts,
-so a run that fails leaves its unit without a row.
+so a run that fails leaves its unit without a row. ``make pnr`` ends with the
+same table for every unit of ``PNR_UNITS`` and ``PNR_SUBUNITS`` and fails
+when one of them has no row or misses a requirement.
 
 The columns and their sources are given in the following table.
 
@@ -419,13 +422,14 @@ The columns and their sources are given in the following table.
      - Commit of the RTL that was laid out, added by hand
 
 The units and submodules laid out to the end are given in the following
-table. A run made before ceab94f on sources of the unit that ceab94f leaves
-unchanged, apart from package fields that do not reach its ports, is given
-as ceab94f. The sources of ``stv_ras`` at f63aed5 differ from ceab94f only
-in assertions. The rows of 1344366 and 4912aeb predate the dirty field of
-the line-state update, so each of their update ports is one bit narrower.
-The runs were made at ``NUM_CORES`` 2 on a machine shared with up to three
-other layouts, a CI run and simulation builds, which accounts for their wall
+table, with the commit of the RTL each run was made on. A unit whose sources
+are the same at that commit as in the current RTL, apart from package fields
+that do not reach its ports, is not laid out again, and the flow gives the
+same figures on the same sources (``pnr-data_bank`` and ``pnr-data_fix``
+were run again and matched their earlier rows to the tenth of a ps). The
+sources of ``stv_ras`` at f63aed5 differ from the current RTL only in
+assertions. The runs were made at ``NUM_CORES`` 2 on a machine shared with up
+to four other layouts and simulation builds, which accounts for their wall
 times.
 
 .. list-table::
@@ -446,18 +450,18 @@ times.
      - Result
      - RTL
    * - ``pnr-abt``
-     - 6,242
-     - 6,351
+     - 6,631
+     - 6,727
      - 0
      - 0
      - 0
-     - +70.9
-     - +51.8
-     - +131.2
-     - +24.9
-     - 125 min
+     - +71.9
+     - +56.9
+     - +131.5
+     - +22.8
+     - 25 min
      - pass
-     - ceab94f
+     - beb904e
    * - ``pnr-ras``
      - 16,474
      - 16,122
@@ -472,55 +476,29 @@ times.
      - pass
      - f63aed5
    * - ``pnr-snp``
-     - 14,584
-     - 15,461
+     - 14,727
+     - 15,605
      - 0
      - 0
      - 0
-     - +129.6
-     - +33.6
-     - +400.6
-     - +25.1
-     - 81 min
+     - +79.7
+     - +33.4
+     - +382.3
+     - +26.3
+     - 93 min
      - pass
-     - 1344366
-   * - ``pnr-tag``
-     - 22,685
-     - 22,639
+     - 92749a8
+   * - ``pnr-fab``
+     - 32,629
+     - 32,027
      - 0
      - 0
      - 0
-     - −293.5
-     - +19.2
-     - +124.0
-     - +28.6
-     - 144 min
-     - fail
-     - ceab94f
-   * - ``pnr-txs``
-     - 32,329
-     - 31,459
-     - 0
-     - 0
-     - 0
-     - −186.2
-     - +53.5
-     - −13.2
-     - +28.2
-     - 55 min
-     - fail
-     - da3ee41
-   * - ``pnr-data_line_wr``
-     - 5,766
-     - 5,904
-     - 0
-     - 0
-     - 0
-     - +194.0
-     - +50.0
-     - +376.7
-     - +38.1
-     - 20 min
+     - +126.3
+     - +55.0
+     - +422.8
+     - +23.5
+     - 69 min
      - pass
      - ceab94f
    * - ``pnr-data_bank``
@@ -533,9 +511,9 @@ times.
      - +69.3
      - +232.9
      - +40.9
-     - 3 min
+     - 9 min
      - pass
-     - ceab94f
+     - 92749a8
    * - ``pnr-data_fix``
      - 6,780
      - 7,690
@@ -562,18 +540,18 @@ times.
      - 20 min
      - pass
      - ceab94f
-   * - ``pnr-data_sched``
-     - 17,630
-     - 18,042
+   * - ``pnr-data_line_wr``
+     - 5,766
+     - 5,904
      - 0
      - 0
      - 0
-     - −0.6
-     - +46.9
-     - +321.5
-     - +34.6
-     - 72 min
-     - fail
+     - +194.0
+     - +50.0
+     - +376.7
+     - +38.1
+     - 20 min
+     - pass
      - ceab94f
    * - ``pnr-data_scrub``
      - 7,615
@@ -588,71 +566,45 @@ times.
      - 24 min
      - pass
      - ceab94f
-   * - ``pnr-fab``
-     - 32,629
-     - 32,027
-     - 0
-     - 0
-     - 0
-     - +126.3
-     - +55.0
-     - +422.8
-     - +23.5
-     - 69 min
-     - pass
-     - ceab94f
-   * - ``pnr-req_miss_table``
-     - 7,483
-     - 7,134
-     - 0
-     - 0
-     - 0
-     - −496.2
-     - +58.9
-     - −262.2
-     - +33.9
-     - 20 min
-     - fail
-     - ceab94f
-   * - ``pnr-mshr_file``
-     - 22,098
-     - 21,894
-     - 0
-     - 0
-     - 0
-     - −668.2
-     - +35.9
-     - −334.8
-     - +19.7
-     - 62 min
-     - fail
-     - 4912aeb
    * - ``pnr-req_load_pipe0``
-     - 14,280
-     - 15,291
+     - 13,870
+     - 14,885
      - 0
      - 0
      - 0
-     - −472.7
-     - +54.1
-     - −368.4
-     - +31.1
-     - 37 min
-     - fail
-     - da3ee41
+     - +5.2
+     - +42.3
+     - +33.9
+     - +31.2
+     - 60 min
+     - pass
+     - beb904e
    * - ``pnr-req_load_pipe1``
-     - 14,461
-     - 15,552
+     - 14,347
+     - 15,437
      - 0
      - 0
      - 0
-     - −475.0
-     - +47.2
-     - −364.9
-     - +32.1
-     - 37 min
-     - fail
-     - da3ee41
+     - +7.1
+     - +35.6
+     - +40.0
+     - +33.1
+     - 73 min
+     - pass
+     - bdfe5eb
+   * - ``pnr-req_miss_table``
+     - 7,427
+     - 7,149
+     - 0
+     - 0
+     - 0
+     - +396.0
+     - +68.4
+     - +525.9
+     - +40.1
+     - 105 min
+     - pass
+     - efad12e
    * - ``pnr-req_sdb``
      - 9,648
      - 9,328
@@ -667,111 +619,142 @@ times.
      - pass
      - ceab94f
    * - ``pnr-req_store_pipe``
-     - 23,064
-     - 22,995
+     - 20,250
+     - 20,193
      - 0
      - 0
      - 0
-     - −608.6
-     - +36.4
-     - −313.2
-     - +31.7
-     - 61 min
+     - −572.9
+     - +35.1
+     - −298.8
+     - +32.7
+     - 139 min
      - fail
-     - da3ee41
+     - 0af48ca
+   * - ``pnr-mshr_copy``
+     - 3,792
+     - 4,082
+     - 0
+     - 0
+     - 0
+     - +212.0
+     - +72.9
+     - +450.8
+     - +27.1
+     - 19 min
+     - pass
+     - d7367f7
+   * - ``pnr-mshr_fill``
+     - 5,210
+     - 6,129
+     - 0
+     - 0
+     - 0
+     - +48.6
+     - +30.8
+     - +269.1
+     - −0.9
+     - 40 min
+     - fail
+     - beb904e
 
 Every finished run of the table routes every net with no DRC or antenna
-violation and meets hold at both corners. The worst setup path at WC of each
-failing run is given in the following table.
+violation, and every one but ``pnr-mshr_fill`` meets hold at both corners.
+The worst path of each failing run is given in the following table.
 
 .. list-table::
    :header-rows: 1
    :widths: 22 78
 
    * - Target
-     - Worst setup path at WC
-   * - ``pnr-tag``
-     - The tag copy read through the parity of the tag entries to
-       ``lookup_rsp_o``, under the 60/40 split of the lookup answer, with a
-       clock insertion delay of about 245 ps at the launching flop. The
-       victim answer is not among the failing paths.
-   * - ``pnr-txs``
-     - The registered flash of ``u_lookup`` through the replay to
-       ``state_o``, under the 80/20 split of the state words, which leaves
-       420 ps after a clock insertion delay of about 203 ps at the flop. At
-       BC the flop of ``sig_insert_o`` to its port fails, whose 90/10 split
-       leaves the sender 235 ps.
-   * - ``pnr-data_sched``
-     - The flop of ``ld_steal_o`` to its port, 0.6 ps short of the 30% left
-       by the output delay once the clock insertion delay is paid.
-   * - ``pnr-req_miss_table``
-     - ``query_line_i`` to ``query_hit_o``, the combinational query of a
-       pending load by the store pipe's S2 line. Both ends keep the default
-       budget, so the path has no time between the port delays.
-   * - ``pnr-mshr_file``
-     - ``update_all_i`` to ``move_o``, combinational from the line-state
-       updates to the MSHR moves. Both ends keep the default budget.
-   * - ``pnr-req_load_pipe0``, ``pnr-req_load_pipe1``
-     - ``thread_state_i`` to ``ld_rsp_o``, the liveness check of a tracked
-       load's transaction on its way to the response port, at 30% in and
-       30% out. At BC ``lookup_rsp_i`` to ``probe_t1_o`` fails. Both pipes
-       are laid out at a utilization of 30%
-       (``PNR_UTILIZATION_req_load_pipe0`` and
-       ``PNR_UTILIZATION_req_load_pipe1``), because the 2,690 pins do not
-       fit the die edge at the default.
+     - Worst path
+   * - ``pnr-mshr_fill``
+     - Setup passes at both corners. Hold misses by 0.9 ps at BC, from the
+       write-enable flop of a fill buffer tile to the ``wen_in`` pin of its
+       ``fakeregfile_32x46`` macro, whose hold time is 50 ps.
    * - ``pnr-req_store_pipe``
-     - ``mshr_lock_i`` to ``miss_valid_o``, the S2 outcome from same-cycle
-       locks (section 7). At BC ``mshr_lock_i`` to ``sdb_push_valid_o``
-       fails.
+     - ``snp_lock_i`` to ``miss_valid_o``, the S2 outcome of a store from the
+       snoop and MSHR line locks of the same cycle, and at BC ``mshr_lock_i`` to
+       ``sdb_push_valid_o``. Every S2 output of the store pipe depends on inputs
+       of its own cycle (locks, rollback and liveness, the load probes and
+       invalidates, ``sdb_ready_i``), and such a path has no time between the
+       default port delays (section 7).
 
-The worst setup path at WC of ``stv_abt`` runs from ``txop_i`` to
-``txop_ready_o`` within one cycle, under the split that section 6.1 of the
-microarchitecture document names, that of ``stv_ras`` from ``apb_req_i``
-to ``apb_rsp_o``, within one cycle, and that of ``stv_snp`` from the clock
-through the flop of ``lookup_req_o`` to ``wb_lookup_addr_o``. ``stv_snp``
-carries whole lines on its ports, so its pins fit the die edge only at a
-utilization of 20% (``PNR_UTILIZATION_snp``).
-
-The layouts that were stopped before the timing report are given in the
-following table, with the stage each reached and its worst WC setup slack
-there, with propagated clocks. The runs of ``stv_sig`` and ``stv_wb`` were
-stopped to free memory for other runs. The reason for stopping the run of
-``mshr_install`` was not recorded.
+The layouts that did not reach the timing report on the current RTL are
+given in the following table, with the stage each reached and its worst WC
+setup slack there, with propagated clocks, where the run printed one.
 
 .. list-table::
    :header-rows: 1
-   :widths: 13 20 11 10 46
+   :widths: 16 16 10 10 48
 
    * - Target
      - Stage
      - Setup WC
      - RTL
-     - Worst path, and note
-   * - ``pnr-sig``
-     - after global routing
-     - −447.9
-     - ceab94f
-     - ``vb_search_addr_i`` to ``vb_search_hit_o``, the combinational
-       committed-line search of a miss.
-   * - ``pnr-wb``
-     - after global routing
-     - −462.1
-     - 1cc25bb
-     - ``search_addr_i`` to ``search_hit_o``, the same search in the
-       writeback buffer.
+     - Note
+   * - ``pnr-txs``
+     - detailed routing
+     - −192.7
+     - 8e8ba87
+     - Killed by the kernel for memory in detailed routing beside other runs.
+       The figure is that after global routing, where all 246 failing endpoints
+       are the flop-driven outputs under the 90/10 splits (``sig_insert_o``,
+       ``sig_insert_valid_o``, ``parity_error_o``), whose flops the clock reaches
+       about 257 ps after the edge. ``state_o`` had +16.6 ps after clock tree
+       synthesis. The RTL lacks the flash-free flush search of 6f45f13.
    * - ``pnr-mshr_install``
-     - in detailed routing
+     - global routing
+     - −614.6
+     - d7367f7
+     - Stopped with routing congestion after the timing repair (GRT-0116) at
+       a utilization of 20%. The figure is that after clock tree synthesis, at
+       the give-back port ``back_valid_o``, which runs combinationally from the
+       joins, the victim answer, the copy locks and ``flash_i`` to the MSHR file.
+   * - ``pnr-tag``
+     - not started
      - –
-     - f275ddb
-     - The install sequences, the victim handling and the clean-copy
-       engine's requests. Its 4,393 pins need a utilization of 15%
-       (``PNR_UTILIZATION_mshr_install``).
+     - 07e65f9
+     - Queued behind other layouts and stopped at the end of the session. The
+       last finished layout, on ceab94f, missed by 293.5 ps at WC at the lookup
+       answer, which has +253.8 ps in ``make synth-unit-tag`` now (section 4.2).
+   * - ``pnr-mshr_file``
+     - not started
+     - –
+     - 5e0e8dd
+     - As ``pnr-tag``. The last finished layout, on 4912aeb, missed by
+       668.2 ps at WC. ``make synth-unit-mshr_file`` misses by 472.3 ps at the
+       hand-over of a line in the cycle of its last data beat.
+   * - ``pnr-wb``
+     - not started
+     - –
+     - 5e0e8dd
+     - As ``pnr-tag``. ``make synth-unit-wb`` passes at +76.2 ps, with two
+       flop-to-output paths at +166 and +250 ps.
+   * - ``pnr-sig``
+     - not started
+     - –
+     - 5e0e8dd
+     - As ``pnr-tag``. ``make synth-unit-sig`` misses by 33.3 ps at WC
+       (``txs_insert_i`` to ``sig_st_hit_o``).
+   * - ``pnr-data_sched``
+     - detailed routing
+     - –
+     - 07e65f9
+     - Still in detailed routing at the end of the session and stopped.
+       ``make synth-unit-data_sched`` gives +137.7 ps, with ``ld_steal_o`` now
+       driven by its own flop (+550.9). The last finished layout, on ceab94f,
+       missed by 0.6 ps at that output.
 
-Every flop-to-output path of a unit laid out alone loses the insertion
-delay of its clock tree, about 250 ps, against the ideal clock of
-``make synth-unit-NAME``, because the port delays are referenced to the
-clock source. An output must therefore leave its flop with more than about
-300 ps of slack in synthesis to pass layout.
+Every flop-to-output path of a unit laid out alone pays the insertion delay
+of its clock tree, 110 to 140 ps at WC in the small units and about 250 ps
+in ``stv_tag`` and ``stv_txs``, against the ideal clock of
+``make synth-unit-NAME``, because the port delays are referenced to the clock
+source. An output that leaves its flop through a 10% budget (the 90/10 splits
+of ``sig_insert_o``, ``sig_insert_valid_o`` and ``parity_error_o`` of
+``stv_txs``) cannot meet it in a layout of the sender alone, because the
+insertion delay exceeds the 185.3 ps that the budget leaves after the
+uncertainty.
 
 4.2 Layout by submodule
 -----------------------
@@ -847,98 +830,122 @@ the following table.
 ``make synth-unit-NAME`` runs the synthesis and timing steps of
 ``make pnr-NAME`` with the same settings in ``build/syn/unit/NAME``. Its
 results are given in the following table, with the setup slack of
-``syn/synth_timing.tcl`` after buffering in ps. A dash marks a figure that
-the run did not record. The submodules of ``stv_data`` are timed under the
-splits between submodules that ``syn/budgets.tcl`` gives (section 6.1 of the
-microarchitecture document), and the others under the inter-unit budget on
-every port.
+``syn/synth_timing.tcl`` after buffering in ps and the commit of the RTL.
+A dash marks a figure that the run did not record. The submodules of
+``stv_data`` are timed under the splits between submodules that
+``syn/budgets.tcl`` gives (section 6.1 of the microarchitecture document),
+and the others under the inter-unit budget on every port.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 10 11 11 10 36
+   :widths: 22 11 11 10 46
 
    * - Target
-     - Cells
      - Setup WC
      - Setup BC
      - RTL
      - Worst path
    * - ``synth-unit-data_bank``
-     - –
      - +263.1
      - +291.6
      - ceab94f
      - macro read to ``rdata_o``
    * - ``synth-unit-data_fix``
-     - –
      - +196.0
      - +374.7
      - 72c7d2f
      - ``bank_row_i`` to a slot flop
    * - ``synth-unit-data_line_rd``
-     - –
      - +254.0
      - +402.5
      - ceab94f
      - ``bank_row_i`` to ``cancel_q``
    * - ``synth-unit-data_line_wr``
-     - –
      - +314.1
      - +433.7
      - ceab94f
      - ``grant_i`` to ``done_q``
    * - ``synth-unit-data_sched``
-     - –
-     - +145.5
-     - +346.9
-     - ceab94f
-     - ``ld_valid_i`` to ``line_wr_grant_o``
+     - +137.7
+     - +358.2
+     - 07e65f9
+     - ``ld_valid_i`` to ``line_wr_grant_o``; ``ld_steal_o`` +550.9
    * - ``synth-unit-data_scrub``
-     - –
      - +169.6
      - +365.6
      - 72c7d2f
      - ``bank_row_i`` to the plan flops
    * - ``synth-unit-req_load_pipe0``
-     - 7,835
-     - +377.4
-     - +648.9
-     - 9ba3d10
-     - –
+     - +39.8
+     - +55.0
+     - bdfe5eb
+     - tag way to ``sdb_early_query_o`` under its 5% window
    * - ``synth-unit-req_load_pipe1``
-     - 7,945
-     - +378.8
-     - +642.6
-     - 9ba3d10
-     - –
+     - +39.8
+     - +55.0
+     - bdfe5eb
+     - as port 0
    * - ``synth-unit-req_miss_table``
-     - 5,632
-     - +325.6
-     - +620.8
-     - 9ba3d10
+     - +550.9
+     - +609.6
+     - efad12e
      - –
    * - ``synth-unit-req_sdb``
-     - 9,533
      - +48.3
      - +485.7
      - 62e494b
      - –
    * - ``synth-unit-req_store_pipe``
-     - 13,851
-     - +189.2
-     - +552.2
-     - 9ba3d10
+     - −643.1
+     - −334.8
+     - 0af48ca
+     - the S2 outcome from inputs of the same cycle
+   * - ``synth-unit-mshr_file``
+     - −472.3
+     - −252.8
+     - 5e0e8dd
+     - ``fab_rdat_i`` to ``move_o``, the hand-over of a line in the cycle of
+       its last data beat
+   * - ``synth-unit-mshr_install``
+     - −619.7
+     - −326.9
+     - d7367f7
+     - the give-back port ``back_*``, combinational from the joins, the victim
+       answer, the copy locks and ``flash_i``
+   * - ``synth-unit-mshr_copy``
+     - +395.3
+     - +531.2
+     - d7367f7
      - –
-   * - ``synth-unit-req_store_queue``
-     - 4,677
-     - +1,058.2
-     - +1,335.9
-     - 9ba3d10
+   * - ``synth-unit-mshr_fill``
+     - +366.1
+     - +409.3
+     - d7367f7
      - –
+   * - ``synth-unit-tag``
+     - +79.7
+     - +136.0
+     - 07e65f9
+     - ``victim_i`` to ``victim_set_o``; the lookup answer +253.8
+   * - ``synth-unit-txs``
+     - +80.3
+     - +139.0
+     - 8e8ba87
+     - ``parity_error_o`` and ``sig_insert_o`` under their 90/10 splits
+   * - ``synth-unit-wb``
+     - +76.2
+     - +134.2
+     - 5e0e8dd
+     - ``snp_read_rsp_o`` (+166) and ``fab_wdat_o`` (+250), from flops
+   * - ``synth-unit-sig``
+     - −33.3
+     - +209.1
+     - 5e0e8dd
+     - ``txs_insert_i`` to ``sig_st_hit_o`` under the 90/10 split of the insert
 
-In the runs of the ``stv_data`` submodules every flop-to-output path has at
-least +347.6 ps at WC, to leave room for the clock insertion delay of a
-layout.
+In the runs of the ``stv_data`` submodules of ceab94f every flop-to-output
+path has at least +347.6 ps at WC, to leave room for the clock insertion
+delay of a layout.
 
 Each data bank holds two ``fakeram_32x46`` macros and the flops that keep the
 last word read, and one layout stands for all 16 banks. The two load pipes
@@ -948,18 +955,27 @@ so both are laid out. ``stv_req_store_pipe`` holds one
 therefore left out of ``PNR_SUBUNITS``, and ``pnr-req_store_queue`` serves
 only to check it alone.
 
+``stv_mshr`` is laid out as ``mshr_file``, ``mshr_install``,
+``mshr_copy`` (the clean-copy engine ``stv_mshr_copy``) and ``mshr_fill``
+(the fill buffer, ``stv_ram_1r1w`` with the parameters of ``u_fill``).
+
 The submodule layouts do not cover the logic of the unit tops. In
 ``stv_data`` this is the read return of the store data buffer with its merge
 decoder, the write-back slots of the line reads and the scrubber, the error
-event holding and selection, error injection and the bank request wiring.
-The logic of ``stv_req`` is below the threshold for a kept module, so yosys
-merges it into ``stv_top``. ``stv_mshr`` is laid out as ``mshr_file`` and
-``mshr_install``, without its fill buffer and clean-copy engine. A path from
-one submodule into another is timed in each layout against the block's port
-delays (705.9 ps at each end) and never as a whole. In the block,
-``bank_row_o`` of ``stv_data_sched`` drives the address of the bank macro
-directly, so its layout alone charges that path a larger output delay than
-the block does.
+event holding and selection, error injection and the bank request wiring
+(10,625 cells at the default configuration in the run of section 6). In
+``stv_mshr`` it is the fill buffer write staging, the arbitration of the line
+read, writeback and line-state update ports between the install and the copy
+engine, the error and abort registers, and the line drops and rollbacks that
+are applied to the record handed from the MSHR file to the install
+(8,542 cells). The logic of ``stv_req`` is below the threshold for a kept
+module, so yosys merges it into ``stv_top``. This logic is timed only by
+``make synth``, ``make synth-layout`` and ``make synth-budget-NAME`` of its
+unit. A path from one submodule into another is timed in each layout against
+the block's port delays (705.9 ps at each end) and never as a whole. In the
+block, ``bank_row_o`` of ``stv_data_sched`` drives the address of the bank
+macro directly, so its layout alone charges that path a larger output delay
+than the block does.
 
 5 Gate-level check
 ==================
@@ -1086,9 +1102,9 @@ the netlist of section 3.1.
 ``make synth`` synthesizes the whole block at the default configuration. The
 timing step buffers the mapped netlist with the pre-placement gain buffering
 of ``repair_design`` at a fanout limit of 16, because without a placement
-``repair_design`` only resizes. The summary ends with ``FAIL synth``,
-because the WC setup slack after buffering is negative. The results are
-given in the following table.
+``repair_design`` only resizes. The run passes when the setup slack after
+buffering is not negative at WC and BC. The results of the run on the
+current RTL are given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -1097,108 +1113,45 @@ given in the following table.
    * - Figure
      - Value
    * - RTL
-     - 20c0780, ``NUM_CORES`` 1, on a machine shared with four unit
-       layouts and simulation builds
+     - d6e0345, ``NUM_CORES`` 2, on a machine shared with four unit layouts
+       and simulation builds
    * - Standard cells
-     - 811,455
+     - 828,727
    * - Area, cells and macros
-     - 128,732 um²
+     - 130,384 um²
    * - Macros
      - 32 ``fakeram_256x64``, 16 ``fakeram_512x8``, 13 ``fakeram_32x46``,
        20 ``fakeregfile_128x64``, 25 ``fakeregfile_32x46``
    * - Setup slack, mapped netlist, WC and BC
      - −6,005.2 ps and −1,139.5 ps
    * - Setup slack after buffering, WC and BC
-     - −428.8 ps and +476.8 ps
+     - −548.9 ps and +513.0 ps
    * - Reset net setup slack, WC and BC
-     - −156,009.2 ps and −65,113.6 ps
+     - −156,423.8 ps and −65,288.4 ps
+   * - Worst WC endpoint after buffering
+     - ``u_txs/flush_set_o[6]``, from ``u_mshr/u_file/app_swap_q[0]``
    * - Run time, synthesis and timing
-     - 153 min, of which 133 min in yosys with 2.1 GB peak memory
+     - about 130 min
 
-The ten worst endpoints at WC, from −428.8 to −413.9 ps, all run from
-``commit_q`` of the first thread in ``stv_abt`` to the registered victim
-answer ``victim_rsp_o`` of ``stv_tag``. The worst path after buffering into
-each top-level instance at WC, and the cells of each unit summed over its
-kept modules, are given in the following table. The top level's own logic is
-279 cells.
+The run fails. Its worst endpoints at WC run from the registered placement
+of a swap-back miss in the MSHR file through the MSHR line lock, about
+650 ps with the buffering of its fanout, and the store pipe's S2 SET_WRITE
+update, about 580 ps, into the lowest-marked-line search of ``stv_txs``,
+which reads the line-state updates of its cycle. The store pipe's part is
+the budget miss of section 7. ``u_tag`` (+12.1 ps) meets its paths from the
+same flop by a small margin, and every other instance has at least
++94.9 ps at WC. At BC every instance has positive slack.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 20 10 12 58
-
-   * - Instance
-     - Cells
-     - Slack (ps)
-     - From, to
-   * - ``u_tag``
-     - 47,474
-     - −428.8
-     - ``commit_q`` of ``stv_abt`` to ``victim_rsp_o``
-   * - ``u_txs``
-     - 343,606
-     - −247.7
-     - ``commit_q`` of ``stv_abt`` to ``capacity_q``
-   * - ``u_mshr``
-     - 81,281
-     - +21.2
-     - ``commit_q`` of ``stv_abt`` to ``u_install/u_wake/store_entry_q``
-   * - top
-     - 279
-     - +33.5
-     - ``apb_req_i`` to ``apb_rsp_o``
-   * - ``u_ras``
-     - 13,944
-     - +186.9
-     - ``apb_req_i`` to ``log_overflow_q``
-   * - ``u_sig``
-     - 100,964
-     - +259.6
-     - ``commit_q`` of ``stv_abt`` to ``u_victim/read_index_q``
-   * - ``u_data``
-     - 76,441
-     - +344.2
-     - tag copy macro read to the write data of a bank macro
-   * - ``u_req.u_sdb``
-     - in ``u_req``
-     - +400.4
-     - ``u_mshr/u_file/state_q`` to ``check_q``
-   * - ``u_fab``
-     - 26,262
-     - +452.6
-     - ``u_track/resend_pend_q`` to ``u_track/timer_q``
-   * - ``u_wb``
-     - 35,405
-     - +467.0
-     - ``u_mshr/u_file/state_q`` to ``spec_writer_q``
-   * - ``u_req`` load pipes
-     - in ``u_req``
-     - +530.2
-     - tag copy macro read to ``update_valid_o``
-   * - ``u_abt``
-     - 5,291
-     - +838.1
-     - ``u_sig/last_sent_q`` to ``conflict_addr_q``
-   * - ``u_req.u_store``
-     - in ``u_req``
-     - +956.7
-     - ``u_mshr/u_file/state_q`` to ``copy_q``
-   * - ``u_snp``
-     - 10,142
-     - +962.6
-     - tag copy macro read to ``pending_q``
-   * - ``u_req.u_miss_table``
-     - in ``u_req``
-     - +987.7
-     - ``rsp_ctx_q`` of a load pipe to ``count_q``
-
-``u_req`` is 70,366 cells in all. At BC every instance has positive slack.
-The two failing paths start at the commit flop of a thread, whose flash
-fans out across the block, and end in the victim answer of ``stv_tag`` and
-the write-set count of ``stv_txs``. From ceab94f on, the victim answer is
-selected behind the way flops of ``stv_tag``, which this run does not
-include. The unit budget runs of section 7 pass for ``stv_abt``,
-``stv_tag`` and ``stv_txs``, but a unit timed alone drives one fixed load on
-each output, so they do not see the buffering of that fanout.
+On 92749a8 the same run ended at 822,168 cells with −129.8 ps at WC and
++472.0 ps at BC after buffering. Its ten worst endpoints ran from the commit
+flop of a thread in ``stv_abt`` through the rollback invalidate of the
+next-state planes of ``stv_txs`` and the search for the lowest marked line to
+the flush request flops. A rollback never invalidates a line that keeps its
+error mark, so the search now runs on planes without the flash, and only an
+injected flip of the error bit in the cycle of a rollback is weighed against
+the search result after the flash. Every other instance had positive slack
+in that run, ``u_tag`` +106.2 ps, ``u_ras`` +175.0 ps and ``u_mshr``
++196.3 ps the smallest.
 
 7 Units timed alone
 ===================
@@ -1210,24 +1163,19 @@ output delay and an input with a 30% input delay, ports that ``stv_top``
 connects to its own ports keep 30% in and out, and the signals of
 ``syn/budgets.tcl`` have their own split. An input-to-output path is
 therefore only met where a split names it. A unit passes when its setup
-slack after the pre-placement buffering is not negative at WC and BC. The
-report ``synth_timing.rpt`` gives the worst path from the inputs and to the
-outputs besides the figures of section 6.
+slack after the pre-placement buffering is not negative at WC and BC.
 
 The handshakes between units are registered. The events, the state-word
-reads and most unit outputs leave flops. Misses are placed one cycle after
-the pipe presents them, the REQ readies of ``stv_fab``, the allocation
-readies of ``stv_wb`` and the victim-buffer readies of ``stv_sig`` leave
-flops, the snoop lookups and set locks leave flops and ``stv_mshr``
-registers them, the store data buffer requests its banks one cycle ahead,
-the load pipes send the R update and the sibling abort from flops, and the
-tag array takes the state words under named splits.
+reads and most unit outputs leave flops. The miss searches of the writeback
+and victim buffers are answered from flops in the cycle after their address,
+which the pipes' miss flops give in the miss cycle. The install's line-state
+update, eviction and inserts, the clean-copy engine's ready and CLEAN, the
+load responses and the T+1 liveness of the load pipes and the miss table's
+answer to the store pipe leave flops.
 
-The results are given in the following table, in ps after buffering. A run
-made before ceab94f on sources of the unit that ceab94f leaves unchanged,
-apart from package fields that do not reach its ports, is given as ceab94f.
-The sources of ``stv_ras`` at d4f9074 differ from ceab94f only in
-assertions.
+The results are given in the following table, in ps after buffering, with
+the commit of the RTL of each run. The sources of ``stv_ras`` at d4f9074
+differ from the current RTL only in assertions.
 
 .. list-table::
    :header-rows: 1
@@ -1238,21 +1186,20 @@ assertions.
      - RTL
      - Worst path, and note
    * - ``stv_abt``
-     - +116.6, +151.0 (pass)
-     - ceab94f
+     - +116.5, +150.9 (pass)
+     - beb904e
      - ``txop_i`` to ``txop_ready_o`` under its named split.
    * - ``stv_ras``
      - +88.7, +507.1 (pass)
      - d4f9074
      - –
    * - ``stv_tag``
-     - +24.3, +135.4 (pass)
-     - ceab94f
-     - ``state_i[95]`` to ``lookup_rsp_o[27]`` under the 80/20 split of the
-       state words.
+     - +23.4, +135.4 (pass)
+     - 07e65f9
+     - –
    * - ``stv_data``
-     - +76.2, +304.5 (pass)
-     - 19f16c8
+     - +76.2, +304.4 (pass)
+     - 07e65f9
      - Read flop of a bank to ``sdb_rd_code_o``.
    * - ``stv_req_sdb``
      - +14.7, +359.2 (pass)
@@ -1267,64 +1214,55 @@ assertions.
      - 19f16c8
      - ``lookup_req_o`` flop to ``wb_lookup_addr_o``.
    * - ``stv_txs``
-     - +48.0, +139.0 (pass)
-     - da3ee41
-     - A registered update edit of ``u_lookup`` to ``state_o`` under the
-       80/20 split of the state words. The injected flip is registered per
-       way, and the rollback wipe selects between the replay of a kept and a
-       wiped line.
+     - +80.3, +139.0 (pass)
+     - 8e8ba87
+     - ``parity_error_o`` and ``sig_insert_o`` under their 90/10 splits.
    * - ``stv_wb``
-     - −477.8, −250.8
-     - d4f9074
-     - ``search_addr_i`` to ``search_hit_o``, the committed-line search of
-       ``stv_mshr``, which is combinational from input to output. Every
-       other endpoint passes.
-   * - ``stv_sig``
-     - −592.3, −307.0
-     - ceab94f
-     - ``vb_insert_i`` to ``vb_search_hit_o``, the same search among the
-       committed victim-buffer entries, then ``txs_insert_i`` to
-       ``sig_st_hit_o`` (−45.3 at WC) under the 90/10 split of the insert.
-   * - ``stv_req``
-     - −707.7, −369.6
-     - da3ee41
-     - ``thread_state_i`` to ``update_valid_o`` of the store pipe (the
-       SET_WRITE decided from the thread state, the locks and the flash in
-       S2), then ``miss_valid_o`` of the store pipe (−584.4), ``snp_lock_i``
-       to ``copy_valid_o`` (−393.4), ``lookup_rsp_i`` to port 1's
-       ``ld_bank_valid_o`` (−39.2) and ``st_req_i`` to the store pipe's
-       ``lookup_valid_o`` (−10.2).
-   * - ``stv_req_store_pipe``
-     - −633.5, −333.4
-     - da3ee41
-     - ``load_t2_i`` to ``store_probe_o`` and ``update_valid_o``, then
-       ``ecc_abort_taken_o`` and ``sdb_push_valid_o``, the S2 outcome from
-       the loads and locks of the same cycle. Inside ``stv_req`` the same
-       outputs are the paths above.
+     - +47.4, +118.6 (pass)
+     - 5e0e8dd
+     - ``flash_i`` to ``fab_req_valid_o`` under its 60/40 split.
    * - ``stv_mshr``
-     - −877.5, −446.0
-     - 60b8041
-     - ``flash_i`` to ``update_o``, the install's line-state update
-       combinational from the flash, then ``thread_state_i`` and the
-       install's victim flop to ``update_o`` (about −380) and ``copy_i`` to
-       ``copy_ready_o`` (−331).
+     - +28.8, +256.6 (pass)
+     - beb904e
+     - The install's flop of ``u_seq`` to ``victim_o``.
+   * - ``stv_sig``
+     - −1.2, +218.6
+     - beb904e
+     - ``txs_insert_i`` to ``sig_st_hit_o``, the compare of an insert that
+       arrives 10% into the cycle with the registered test address. Every other
+       endpoint passes.
+   * - ``stv_req``
+     - −645.1, −339.2
+     - beb904e
+     - ``snp_lock_i`` to the store pipe's ``update_valid_o``, then its
+       ``miss_valid_o`` (−583.0), the S2 outcome from inputs of the same cycle.
+   * - ``stv_req_store_pipe``
+     - −657.3, −343.3
+     - 0af48ca
+     - ``load_t2_i`` and the locks to ``store_probe_o``, ``update_valid_o``,
+       ``ecc_abort_taken_o``, ``sdb_push_valid_o`` and ``miss_valid_o``, the S2
+       outcome from inputs of the same cycle.
 
-The failures are the committed-line search of a miss (``stv_mshr`` asks
-``stv_wb`` and ``stv_sig`` and uses the answer in the same cycle), the store
-pipe's S2 outcome from same-cycle locks and thread state, and the install's
-line-state update from the flash. Each needs one more registered stage
-between two units: a search answered in the next cycle, a store update sent
-from a flop with its readers checking the register, and an install update
-registered with ``stv_txs`` checking it. They were not built, because the
-plan allowed two rounds of timing work, and they are listed as a known issue
-in the README.
+The remaining failures are the store pipe's S2 outcome, which is decided
+from the locks, the thread state, the load probes and the store buffer
+ready of its own cycle, and the compare in ``stv_sig`` of a signature insert
+that leaves ``stv_txs`` under the 90/10 split. Closing the first needs the
+lock sources to raise their locks one cycle ahead, or a registered S3
+update that every reader checks. Closing the second needs ``stv_sig`` to
+take the insert one cycle later and to check the registered insert, which
+also removes the 90/10 split that the layout of ``stv_txs`` cannot meet
+(section 4.1).
 
 8 Not run
 =========
 
 A figure whose RTL is given as a commit other than the current RTL was not
-run again on the current RTL. The current RTL is da3ee41, which differs
-from ceab94f only in ``stv_txs_lookup``, ``stv_req``, ``stv_req_load_pipe``
-and ``stv_req_store_pipe``. The harness tests were
-never run on the netlist with the ASAP7 Verilog cell models, which Verilator
-could not build, so ``make gate`` is the only run that uses them.
+run again on the current RTL. The current RTL is beb904e. The layouts of
+section 4.1 that did not finish on it are listed there. ``make synth-layout``,
+``make gate``, ``make gate-rtl``, ``make gate-harness`` and
+``make gate-harness-rtl`` were last run on da3ee41 (sections 3 and 5) and not
+on the current RTL. ``make synth-unit-req_store_queue`` was not run after the
+store queue was changed to keep its oldest store in entry 0. The harness
+tests were never run on the netlist with the ASAP7 Verilog cell models,
+which Verilator could not build, so ``make gate`` is the only run that uses
+them.

@@ -123,7 +123,7 @@ random run of the harness is
 | `make model` | the Murphi models in rumur (outside CI; apt package `rumur`) |
 | `make synth`, `make synth-layout` | the OpenROAD flow's synthesis on ASAP7 at full size and at the layout configuration (outside CI; `doc/synthesis.rst`) |
 | `make synth-budget-NAME` | one unit alone at the default configuration, timed against the inter-unit port budgets (outside CI; `doc/synthesis.rst`) |
-| `make pnr`, `make pnr-NAME` | every unit, or one, at the layout configuration through routing (outside CI; `doc/synthesis.rst`) |
+| `make pnr`, `make pnr-NAME` | every unit and submodule of `PNR_UNITS` and `PNR_SUBUNITS`, `PNR_JOBS` (2) at a time, or one, at the layout configuration through routing, failing when any layout misses or leaves a figure out (outside CI; `doc/synthesis.rst`) |
 | `make pnr-table` | the layout table of every laid-out unit, failing on any missing report |
 | `make gate` | the synthesized layout netlist in Icarus, from X through reset and a miss and a hit (outside CI) |
 | `make gate-harness` | the C++ harness on the synthesized layout netlist, flattened to Liberty cell functions, running `commit_basic`, `abort_restores_image` and `requirement_example` (outside CI) |
@@ -195,9 +195,9 @@ except where the row says otherwise.
 | Commit atomicity, 2 sets and 2 ways | proved | proved unbounded (abc pdr) | `make formal` (`formal-abt`) |
 | No two MSHRs for one line, 2 sets and 2 ways | proved | proved unbounded (k-induction, depth 4) | `make formal` (`formal-mshr`) |
 | Protocol models | escalation and RETRY checked at three caches by two lines | every run of `make model` ends as expected; at three caches by two lines the escalation model runs without the token holder's clean copies and dirty evictions (`retry_without_writebacks`, 383,590 states), which `retry_one_line` checks at three caches by one line (known issue 5) | `make model` |
-| Each unit alone at the default configuration, against the inter-unit port budgets | no negative setup slack at WC and BC | `stv_abt`, `stv_ras`, `stv_tag`, `stv_txs`, `stv_data`, `stv_fab`, `stv_snp` and the store data buffer pass. `stv_mshr`, `stv_req`, `stv_req_store_pipe`, `stv_sig` and `stv_wb` miss, with the figures and RTL of known issue 2 (Synthesis Results, section 7) | `make synth-budget-NAME` |
-| Synthesis at full size, ASAP7 at 425 MHz (2.353 ns) | synthesized and timed, no negative slack | misses at WC, with the figures and RTL of known issue 2 (Synthesis Results, section 6) | `make synth` |
-| Layout, unit by unit at the layout configuration | every net routed, no DRC violation, no negative setup or hold slack at both corners | every finished run routes every net with no DRC violation and meets hold. The units and submodules that known issue 3 names as passing meet setup, and the others miss it or were not finished, with the figures and RTL given there (Synthesis Results, section 4.1) | `make pnr-NAME`, `make pnr-table` |
+| Each unit alone at the default configuration, against the inter-unit port budgets | no negative setup slack at WC and BC | `stv_abt`, `stv_ras`, `stv_tag`, `stv_txs`, `stv_data`, `stv_fab`, `stv_snp`, `stv_wb`, `stv_mshr` and the store data buffer pass. `stv_req`, `stv_req_store_pipe` and `stv_sig` miss, with the figures and RTL of known issue 2 (Synthesis Results, section 7) | `make synth-budget-NAME` |
+| Synthesis at full size, ASAP7 at 425 MHz (2.353 ns) | synthesized and timed, no negative slack | misses: `make synth` on d6e0345 ends at 828,727 cells with -548.9 ps at WC and +513.0 ps at BC after buffering, with the paths of known issue 2 (Synthesis Results, section 6) | `make synth` |
+| Layout, unit by unit at the layout configuration | every net routed, no DRC violation, no negative setup or hold slack at both corners | every finished run routes every net with no DRC violation. 14 of the 23 units and submodules pass setup and hold at both corners, 2 miss, and 7 did not finish on the current RTL, with the figures and RTL of known issue 3 (Synthesis Results, section 4.1) | `make pnr`, `make pnr-NAME`, `make pnr-table` |
 | Synthesis of the whole block at the layout configuration, ASAP7 at 425 MHz | no negative setup slack | 334,850 cells and 86 macros on da3ee41, with a setup slack after pre-placement buffering of +111.5 ps at WC and +523.6 ps at BC (Synthesis Results, section 3.1) | `make synth-layout` |
 | Gate-level check | the netlist leaves reset from X with every control output known, and passes one top-level test | the layout netlist of da3ee41 leaves reset with every control output known and serves a miss in 21 cycles and a hit in 3 (Icarus), `make gate-rtl` passes on da3ee41, and the netlist passes `commit_basic`, `abort_restores_image` and `requirement_example` in the C++ harness, flattened to Liberty cell functions (known issue 4, Synthesis Results, section 5) | `make gate`, `make gate-rtl`, `make gate-harness` |
 
@@ -206,8 +206,8 @@ except where the row says otherwise.
 Each line is a failing test, a missed target or a feature not yet built, with its reason.
 
 1. `perf_miss_bandwidth` misses: 7.392 B per cycle against 8 at a 128-cycle fabric latency. 8 B per cycle needs every MSHR turned over in 128 cycles, which leaves nothing for the second beat or the L1 itself. A use takes 138.48 cycles, 129.33 from the REQ to the last RDAT beat and 9.15 in the L1 (the registered placement of the miss, the send from the MSHR's REQ register, the registered REQ and RDAT ports, and the wait for the install's victim way, which stv_tag now answers from flops two cycles after the request). The best figure was 7.672 B per cycle, before the MSHR was kept until its install had a victim way. Asking for the victim way while the data beats arrive would win most of the L1 cycles back and was not built. The same victim answer slowed installs of one set, so `perf_install_rate` fell from 11.707 to 9.968 B per cycle.
-2. Full-size timing at 425 MHz is not met (Synthesis Results, sections 6 and 7). `stv_abt`, `stv_ras`, `stv_tag`, `stv_txs`, `stv_data`, `stv_fab`, `stv_snp` and the store data buffer meet their inter-unit budgets at WC and BC (`make synth-budget-NAME`). The worst path of each other unit at WC and BC after buffering, with the commit of the RTL it was measured on, is: `stv_mshr` -877.5 and -446.0 ps on 60b8041 (`flash_i` to the install's line-state update `update_o`), `stv_req` -707.7 and -369.6 ps on da3ee41 (`thread_state_i` to the store pipe's SET_WRITE `update_valid_o`), `stv_req_store_pipe` -633.5 and -333.4 ps on da3ee41 (`load_t2_i` to its S2 outcome), `stv_sig` -592.3 and -307.0 ps on ceab94f (`vb_insert_i` to `vb_search_hit_o`) and `stv_wb` -477.8 and -250.8 ps on d4f9074 (`search_addr_i` to `search_hit_o`). The last two are the committed-line search of a miss, which is combinational from input to output. Each needs one more registered stage between two units, which was not built because the plan allowed two rounds of timing work. `make synth` at full size, on 20c0780, ends at 811,455 cells and -428.8 ps at WC and +476.8 ps at BC after buffering, so the block as a whole misses 425 MHz. Its ten worst endpoints run from the commit flop of a thread in `stv_abt` to the victim answer of `stv_tag`, and the next failing instance is `stv_txs` (-247.7 ps, to its write-set count). Both units pass their budgets alone, which drive one fixed load on each output and so do not see the fanout of the flash. From ceab94f on, the victim answer of `stv_tag` is selected behind the way flops, and `make synth` has not been run on that RTL.
-3. Layout, unit by unit at the layout configuration, misses setup in part of the units (Synthesis Results, section 4, `make pnr-NAME`). Every finished run routes every net with no DRC violation and meets hold. `stv_abt` (+70.9 ps WC setup), `stv_ras` (+16.9 ps), `stv_snp` (+129.6 ps) and `stv_fab` (+126.3 ps), and the submodules `data_bank`, `data_fix`, `data_line_rd`, `data_line_wr`, `data_scrub` (+126.6 ps) and `req_sdb` (+31.1 ps), pass at both corners. These rows are of ceab94f, except `stv_ras` (f63aed5, which differs from ceab94f only in assertions) and `stv_snp` (1344366, before the dirty field of the line-state update). The following runs miss setup, with the commit of their RTL: `stv_tag` by 293.5 ps at WC on ceab94f (the tag copy read through the entry parity to `lookup_rsp_o` under the 60/40 split of the lookup answer), `stv_txs` by 186.2 ps at WC and 13.2 ps at BC on da3ee41 (at WC the registered flash of the lookup replay to `state_o`, whose 80/20 split leaves 420 ps after a clock insertion delay of about 203 ps, and at BC the flop `sig_insert_o` to its port, whose 90/10 split leaves 235 ps), `data_sched` by 0.6 ps at WC on ceab94f (the flop of `ld_steal_o` to its port), `req_miss_table` by 496.2 ps at WC and 262.2 ps at BC on ceab94f (the combinational query of a pending load by the store pipe, which has no time between the default port delays), `mshr_file` by 668.2 ps at WC and 334.8 ps at BC on 4912aeb (`update_all_i` to `move_o`, combinational from the line-state updates), `req_load_pipe0` and `req_load_pipe1` by 472.7 and 475.0 ps at WC and 368.4 and 364.9 ps at BC on da3ee41 (`thread_state_i` to `ld_rsp_o`, the liveness check of a tracked load on its way to the response port) and `req_store_pipe` by 608.6 ps at WC and 313.2 ps at BC on da3ee41 (`mshr_lock_i` to `miss_valid_o`, the S2 outcome of known issue 2). The RTL of `mshr_file` at 4912aeb precedes the dirty field of the line-state update, so its update ports are one bit narrower. The layouts of `stv_sig` (-447.9 ps at WC after global routing, on ceab94f) and `stv_wb` (-462.1 ps, on 1cc25bb) were stopped to free memory, and both fail at the combinational committed-line search of known issue 2. The layout of `mshr_install` (f275ddb) was stopped in detailed routing, for a reason that was not recorded, and has no figure. `stv_data`, `stv_req`, `stv_mshr` and `stv_sig` are above 40,000 cells at the layout configuration, and the first three are laid out by submodule (`PNR_SUBUNITS`, `make pnr-subunits`), without the glue logic of the unit tops and, for `stv_mshr`, without its fill buffer and clean-copy engine.
+2. Full-size timing and the unit budgets (Synthesis Results, sections 6 and 7). `make synth` at full size on d6e0345 ends at 828,727 cells and -548.9 ps at WC and +513.0 ps at BC after buffering, so the block as a whole misses 425 MHz. Its worst endpoints run from the MSHR file's registered swap-back placement through the MSHR line lock and the store pipe's S2 SET_WRITE update into the lowest-marked-line search of `stv_txs`, which reads the line-state updates of its cycle. The store pipe's share is its budget miss below. On 92749a8 the run missed by 129.8 ps at WC, from the commit flash through the same search, which no longer depends on the flash. `stv_abt`, `stv_ras`, `stv_tag`, `stv_txs`, `stv_data`, `stv_fab`, `stv_snp`, `stv_wb`, `stv_mshr` and the store data buffer meet their inter-unit budgets at WC and BC (`make synth-budget-NAME`). Three runs miss, after buffering at WC and BC, with the commit of their RTL: `stv_req` by 645.1 and 339.2 ps on beb904e (`snp_lock_i` to the store pipe's `update_valid_o`), `stv_req_store_pipe` by 657.3 and 343.3 ps on 0af48ca, and `stv_sig` by 1.2 ps at WC on beb904e (`txs_insert_i` to `sig_st_hit_o` under the 90/10 split of the insert). The store pipe decides every S2 outcome (the buffer push, the SET_WRITE update, the miss and the store probe) from the snoop and MSHR line locks, the thread's rollback and liveness, the load probes and the buffer ready of its own cycle, and such a path has no time between the default port budgets. Closing it needs the lock sources to raise their locks one cycle ahead, or a registered S3 update that every reader checks, and neither was built. The `stv_sig` miss, and the 90/10 outputs of `stv_txs` in known issue 3, need the insert to be taken one cycle later and checked in its register.
+3. Layout, unit by unit at the layout configuration, misses in part of the units (Synthesis Results, section 4, `make pnr`), so `make pnr` fails. `stv_data`, `stv_req` and `stv_mshr` are above 40,000 cells at the layout configuration and are laid out by submodule (`PNR_SUBUNITS`), the other units whole, and the logic of the unit tops is not laid out (known issue 27). Every finished run routes every net with no DRC or antenna violation. On the current RTL, or on sources that are the same in it, `stv_abt` (+71.9 ps WC setup), `stv_ras` (+16.9), `stv_snp` (+79.7) and `stv_fab` (+126.3), and the submodules `data_bank`, `data_fix`, `data_line_rd`, `data_line_wr`, `data_scrub`, `req_load_pipe0` (+5.2), `req_load_pipe1` (+7.1), `req_miss_table` (+396.0), `req_sdb` (+31.1) and `mshr_copy` (+212.0) pass setup and hold at both corners. `req_store_pipe` misses setup by 572.9 ps at WC and 298.8 ps at BC on 0af48ca (`snp_lock_i` to `miss_valid_o`, the S2 outcome of known issue 2), and `mshr_fill` meets setup but misses hold by 0.9 ps at BC on beb904e (a tile's write-enable flop to its macro's `wen_in`). The layout of `data_sched` (07e65f9) was still in detailed routing at the end of the session and has no figure. `make synth-unit-data_sched` gives +137.7 ps, with `ld_steal_o` now driven by its own flop (+550.9), and its last finished layout, on ceab94f, missed by 0.6 ps at that output. The layout of `stv_txs` (8e8ba87) was killed by the kernel for memory in detailed routing, at -192.7 ps WC after global routing, where every failing endpoint is a flop-driven output under a 90/10 split (`sig_insert_o`, `sig_insert_valid_o`, `parity_error_o`): the clock reaches those flops about 257 ps after the edge, more than the 185.3 ps that a 10% budget leaves, so no RTL inside `stv_txs` can meet them. The layout of `mshr_install` (d7367f7) stopped in global routing with congestion at 20% utilization, at -614.6 ps WC after clock tree synthesis (the give-back port to the MSHR file, combinational from the joins, the victim answer and `flash_i`). The layouts of `stv_tag`, `stv_wb`, `stv_sig` and `mshr_file` were queued behind other runs and not started on the current RTL. Their synthesis runs (`make synth-unit-NAME`) give +79.7 ps for `stv_tag` (its lookup answer +253.8, against about 300 ps that a layout costs a flop-to-output path), +76.2 for `stv_wb`, -33.3 for `stv_sig` and -472.3 for `mshr_file` (the hand-over of a line in the cycle of its last data beat). Their last finished layouts are of older RTL: `stv_tag` -293.5 ps on ceab94f and `mshr_file` -668.2 ps on 4912aeb.
 4. The harness runs on the synthesized layout netlist only with its cells replaced by their Liberty functions (`make gate-harness`), because Verilator did not finish building the netlist with the ASAP7 Verilog cell models in 35 minutes. That run is two-state, so unknown values at the outputs are checked only by `make gate` in Icarus. The harness has the default geometry built in, so only tests valid at the layout configuration run on the netlist. Its build time and peak memory are given in section 5.2 of the Synthesis Results.
 5. The escalation and RETRY model with every part enabled does not fit the 300 s limit at three caches by two lines (21,555,720 states, explored in about 2,875 s in one run outside `make model`, liveness not finished). `make model` checks that size without the token holder's clean copies and dirty evictions (`retry_without_writebacks`, 383,590 states). Those writebacks are checked at three caches by one line (`retry_one_line`), and lost and repeated RETRY answers at two caches by one line (`retry_lost`). The `pipeline` run took 237 s on a loaded machine, close to the limit.
 6. A poisoned word with one more flipped bit decodes as corrected on 16 of its 72 bit positions, a limit of the code (see the SECDED section of `doc/ras_codes.rst`).
@@ -230,3 +230,6 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 23. Harness limits: the serial checker orders the plain stores of the two threads to one word by acceptance, which is stricter than the specification, so `miss_burst_overflow_stores` stores to alternate words. The reference model does not tell LD_POISON from LD_REPLAY, does not know that a line whose state word failed parity and was taken as valid is poisoned afterwards, and accepts the old value for a load accepted in the cycle of the TX response that shows a store performed, so the tests of these cases check the outcome themselves. In tests with tag injection every LD_REPLAY of a sibling load is exempt from the sibling-conflict check.
 24. A tracked load accepted in the cycle after an untracked sibling store to its line is ordered before that store. The store is in S2 while the load is in T+1, and it gives way and runs again so that it meets the load's R bit. The load returns the old value and its transaction aborts with CONFLICT_SIB, where section 8 of the specification (a load and a sibling store to one line in adjacent cycles) orders the store first and lets the transaction commit. The data stays serializable, because the transaction aborts. `hold_late_tracked` fails on it (dv/FAILURES.md, case 4); behind a correction hold only a load in T+1 meets it. It was not mended here. The same give-way keeps a tracked load from seeing a sibling store that leaves its queue after the load was accepted (section 4.2), and a mend must tell the two apart.
 25. A load whose tag copy passes parity returns LD_REPLAY when it is accepted two cycles after a load or store of the same line that reads a failing copy, although section 4.4 of the specification allows a tag replay only for a copy that fails. The load hits when it is issued again, so no data is lost. `race_tag_parity_port0`, `race_tag_parity_port1` and `race_tag_parity_store` fail on it (dv/FAILURES.md, case 5). Lookups at the other offsets from -4 to 8 cycles hit without a replay.
+26. The registered miss search of `stv_wb` and `stv_sig` answers in the cycle after the miss, and `stv_mshr_file` adds what changes in that cycle (the line offered to the writeback buffer, a committed victim-buffer insert, and the speculative entries whose owner commits in that cycle). No test reaches these cases: a copy of the design without the three additions passes `unit-mshr` and every top-level test that was run on it. The `race_miss_*` sweeps check the REQ against the writeback's RSP_COMP, but do not place an eviction or a commit in the answer cycle of a miss to the same line.
+27. The logic in the unit tops of `stv_data` and `stv_mshr` (about 10,600 and 8,500 cells at the default configuration) and the glue of `stv_req` and `stv_top` are not laid out, because `make pnr` lays those units out by submodule. It is timed only by `make synth`, `make synth-layout` and the unit budget runs (Synthesis Results, section 4.2). Paths from one submodule into another are timed against the port delays at each end and never as a whole.
+28. Known weak spots of the retimed RTL, none of them reached by a test: the load pipe treats a load as no longer live when its thread has begun another transaction since, so a stale load whose 8-bit sequence number matches again after 256 transactions answers LD_ABORTED, where the earlier logic answered it as live. The miss table's registered answer also counts a woken load that misses again. `unit-miss-table` checks only that a waiting load is found, so a spurious hit would pass it. A swap-back SET_WRITE whose owner's W flag was already cleared keeps its line when a rollback of that thread lands in its cycle. The new form of `stv_txs_lookup` (the lookup words read from the next-state planes) was proved equal to the old one by temporal induction at the formal and the layout configuration, but the proof at the default configuration did not finish.
