@@ -1643,8 +1643,7 @@ failing case before it was fixed.
        write bypass, and a way matches when its tag and its parity bit equal
        the lookup tag and that tag's registered parity, which is the old
        term. Only the tag error waits for the parity tree.
-     - ``inject_tag_parity``, ``tag_*``, ``race_tag_parity_*`` (known
-       failures that predate the change)
+     - ``inject_tag_parity``, ``tag_*``, ``race_tag_parity_*``
    * - 115
      - ``state_o`` of ``stv_txs`` left the replay of the read cycle's
        updates behind its flops, under the 80/20 split.

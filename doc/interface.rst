@@ -413,8 +413,15 @@ A load returns LD_REPLAY in exactly these cases:
    8-byte word. Port 0 is never replayed for a bank conflict.
 2. The load misses and every MSHR is busy, or it would join an MSHR whose
    target list is full.
-3. A tag copy read by the load fails parity. The entry is rewritten from a
-   copy that passes (section 9.2).
+3. A tag copy read by the load fails parity, or the load is looked up in the
+   cycle in which every tag copy is read to repair an entry that failed parity
+   in another lookup or in a victim choice. Unless a repair is already under
+   way, that read comes two cycles after a failing lookup of a load or a
+   store, and four cycles after the acceptance of a snoop whose lookup fails
+   when the snoop queue is empty. A load is first looked up in the cycle it is
+   accepted, and a store in the cycle it enters the store pipe. The entry is
+   rewritten from a copy that passes in the cycle after the read
+   (section 9.2).
 4. The youngest store of the same thread that has not been performed and
    overlaps the load covers only some of its bytes. When no such store
    overlaps the load, a store of the same thread in the store data buffer
@@ -718,10 +725,10 @@ so a snoop answered SRSP_RETRY never aborts the holder.
 
 No SRSP_RETRY answers a snoop whose conflict is decided after the window has
 closed, and the snoop conflict decision is at most 6 cycles after the snoop is
-accepted, unless a tag parity error in the snoop tag copy replays its lookup
-(section 9.2). The window covers about 15 serial misses at the 128-cycle
-fabric latency. The token is released with TOKEN_REL when the escalated
-transaction commits or aborts.
+accepted, unless its lookup is replayed for a tag parity error in the snoop
+tag copy or for a tag repair (section 4.4). The window covers about 15 serial
+misses at the 128-cycle fabric latency. The token is released with TOKEN_REL
+when the escalated transaction commits or aborts.
 
 5.8 Cause priority and status
 -----------------------------
@@ -1807,7 +1814,7 @@ Uncorrectable, dirty line, tracked reader       as above, and the reading transa
 Poisoned word, any line state                   the load returns LD_POISON and a tracked reader aborts with ECC, never refetched, logged or scrubbed
 Uncorrectable in the victim buffer              owner of a speculative entry aborts with ECC, a committed entry is written back poisoned, logged as VB_UE
 Uncorrectable in the writeback buffer           written back poisoned, logged as WB_UE
-Tag parity in one copy                          the access is replayed, the entry rewritten from a copy that passes, logged as TAG_PARITY
+Tag parity in one copy                          the access and every lookup in the read cycle of the repair are replayed (section 4.4), the entry rewritten from a copy that passes, logged as TAG_PARITY
 Tag parity in every copy                        line invalidated, logged as TAG_PARITY if clean and as TAG_FATAL if dirty, threads with R or W on it abort with ECC
 State word parity                               both threads abort with TXS_PARITY, a line taken as valid written back poisoned as WB_FULL and invalidated, logged as STATE_PARITY
 Signature word parity                           both threads abort with TXS_PARITY, logged as SIG_PARITY

@@ -246,11 +246,11 @@ Answer   in queue order, downgrades or invalidates, reads the data after the sto
 
 The first lookup never stalls, so the conflict decision is at most 6 cycles
 after the snoop is accepted (3 snoops ahead of it, then P0 and P1). A tag
-parity error in the snoop tag copy leaves the decision to the plan lookup,
-which follows the repair. The next snoop is
-planned while the previous one answers, and RETRY and answers without data
-leave straight from the plan stage. Each snoop uses the snoop tag copy twice, so
-the pipe sustains one snoop every two cycles. The interlock holds the line
+error in the first lookup, from a parity error in the snoop tag copy or a read
+taken by a repair, leaves the decision to the plan lookup, which follows the
+repair. The next snoop is planned while the previous one answers, and RETRY
+and answers without data leave straight from the plan stage. Each snoop uses
+the snoop tag copy twice, so the pipe sustains one snoop every two cycles. The interlock holds the line
 from P1 until the response, and its set from the plan stage until the response.
 
 Both lookups leave flops. The first lookup goes in the cycle after the snoop

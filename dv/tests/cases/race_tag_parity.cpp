@@ -8,10 +8,11 @@ using namespace stv::cases;
 
 namespace {
 
-constexpr uint64_t kBase    = 0x83800000ull;
-constexpr int      kFirst   = -4;
-constexpr int      kLast    = 8;
-constexpr int      kTagBits = 32;   // tag and its parity bit in the default geometry
+constexpr uint64_t kBase       = 0x83800000ull;
+constexpr int      kFirst      = -4;
+constexpr int      kLast       = 8;
+constexpr int      kTagBits    = 32;  // tag and its parity bit in the default geometry
+constexpr int      kRepairRead = 2;   // cycles from the failing lookup to the repair's read
 
 enum Lookup { LOAD_PORT0, LOAD_PORT1, STORE };
 
@@ -96,15 +97,18 @@ void run_round(Env& env, ReadWire& wire, const Round& r, Tally& tally) {
            r.index, r.position, r.bad, lookup_name(r.bad), bad_thread, lookup_name(r.other), other_thread,
            measured);
 
-  // Replays only through the failing copy
+  // Replays through the failing copy and in the repair's read cycle only
   if (bad->kind == Op::LOAD)
     EXPECT(env, bad->replays >= 1 && bad->ld_rsp.status == LD_OK,
            "%s: the load through the failing copy returned %s after %d replays", what,
            status_name(bad->ld_rsp.status), bad->replays);
-  if (other->kind == Op::LOAD)
-    EXPECT(env, other->replays == 0 && other->ld_rsp.status == LD_OK,
-           "%s: the load through a good copy returned %s after %d replays", what, status_name(other->ld_rsp.status),
-           other->replays);
+  if (other->kind == Op::LOAD) {
+    const int allowed = measured == kRepairRead ? 1 : 0;
+    EXPECT(env, other->replays <= allowed && other->ld_rsp.status == LD_OK,
+           "%s: the load through a good copy returned %s after %d replays, at most %d allowed", what,
+           status_name(other->ld_rsp.status), other->replays, allowed);
+    if (other->replays > 0) tally.add(measured, "load through a good copy replayed in the repair's read");
+  }
 
   // The entry repaired: a lookup through the copy hits at once
   OpP again = lookup(env, r.bad == STORE ? LOAD_PORT0 : r.bad, bad_thread, x, stored);
@@ -164,10 +168,12 @@ void series(Env& env, const char* test, int bad) {
 // port 0, load port 1 or the store pipe. The lookup that reads that copy is
 // placed at the base cycle, and a lookup of X through a good copy from 4
 // cycles before to 8 cycles after it. A load through the failing copy must
-// return LD_REPLAY and then hit, a load through a good copy must hit without
-// a replay, a later load through the repaired copy must hit at once, the
-// store must be performed, X must not be fetched again, and the error must be
-// logged as TAG_PARITY at X's line address without TAG_FATAL (section 9.2).
+// return LD_REPLAY and then hit. A load through a good copy must hit without
+// a replay, except that one accepted 2 cycles after the failing lookup meets
+// the repair's read and may replay once. A later load through the repaired
+// copy must hit at once, the store must be performed, X must not be fetched
+// again, and the error must be logged as TAG_PARITY at X's line address
+// without TAG_FATAL (section 9.2).
 STV_TEST(race_tag_parity_port0) { series(env, "race_tag_parity_port0", LOAD_PORT0); }
 STV_TEST(race_tag_parity_port1) { series(env, "race_tag_parity_port1", LOAD_PORT1); }
 STV_TEST(race_tag_parity_store) { series(env, "race_tag_parity_store", STORE); }

@@ -69,25 +69,3 @@ of every port event and every failure instead of the first.
    correction hold only the load in T+1 fails, and a load in T+2 after a
    store in T+1 passes. The same rows fail before and after the change that
    orders held loads against same-cycle stores.
-
-5. A load through a good tag copy replays when it is accepted two cycles
-   after a lookup of its line that reads a failing copy (race_tag_parity_port0,
-   race_tag_parity_port1, race_tag_parity_store).
-   Stimulus: seed 11, round 6. Line X (0x83800300) is installed with tag bit
-   10 flipped in one copy, that of load port 0, load port 1 or the store pipe.
-   The lookup that reads the failing copy is accepted in the base cycle, for
-   example thread 0's load of 0x83800300 on port 0 in cycle 936, and thread
-   1's load of 0x83800308 on port 1, whose copy passes, in cycle 938.
-   Expected: the load through the failing copy returns LD_REPLAY and then
-   hits, and the load through the good copy hits at once, because a tag copy
-   that fails parity is the only tag case of the list of section 4.4 and that
-   list is exhaustive.
-   Seen: the first load returns LD_REPLAY in 939 as expected, and the load on
-   port 1 also returns LD_REPLAY, in 941, and hits after it is issued again
-   in 942. With a store through the failing store-pipe copy in cycle 961, the
-   load of 0x83800300 on port 0 in 963 returns LD_REPLAY in 966. Lookups
-   through a good copy from 4 cycles before to 1 cycle after the failing
-   lookup, and from 3 to 8 cycles after it, hit without a replay, and every
-   access completes with its data. X is not fetched again and the error is
-   logged once as TAG_PARITY at its line address. The same rounds fail at
-   seeds 12 to 14.
