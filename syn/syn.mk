@@ -9,7 +9,9 @@ SYN_CONFIG := $(abspath syn/config.mk)
 # Reduced configuration for layout, selected by a define in stv_pkg
 SYN_PNR_DEFINES ?= -DSTV_LAYOUT
 
-SYN_FLOW = env TMPDIR=/tmp $(MAKE) --no-print-directory -C $$FLOW_HOME \
+# The flow's goals (finish, then the timing run) must run in order, so its
+# make never takes jobs from the jobserver of make pnr.
+SYN_FLOW = env TMPDIR=/tmp $(MAKE) -j1 --no-print-directory -C $$FLOW_HOME \
              DESIGN_CONFIG=$(SYN_CONFIG) NUM_CORES=$(SYN_CORES)
 
 SYN_TIMING = run RUN_SCRIPT=$(abspath syn/synth_timing.tcl)
