@@ -132,7 +132,12 @@ that same edge, so the response of a load whose transaction ends is
 registered as LD_ABORTED with zero data, and the response port, the T+1
 probe and the bank claim of port 0 carry no path from the thread state. A
 new transaction starts only after the thread has been inactive, so a load
-that was not live never becomes live again. Port 0 claims its bank without
+that was not live never becomes live again. A load that misses keeps a live
+bit by thread and load id, which is set when the MSHR takes the miss and
+cleared by the end flag of its thread, and it is live when it is issued again
+only while that bit is set. The sequence number is not compared for this,
+because the wait for a fill has no bound and the 8-bit number matches again
+after 256 transactions. Port 0 claims its bank without
 the steal flags, and port 1 applies the shared steal flags and port 0's tag
 answer to the claim itself. In reset the ready of each load port is held
 low by stv_req, outside the pipe. The hold and valid flops drive the whole
@@ -727,7 +732,8 @@ data buffer ports.
      - 70%
      - The end flag comes from the abort requests and the TX operation of
        the cycle through the arbitration, and the load pipes only register
-       the liveness of their T+1 load and of their response with it.
+       the liveness of their T+1 load, their response and their waiting misses
+       with it.
    * - ``stv_txs`` ``sig_insert_valid_o``, ``sig_insert_o``
      - ``stv_sig`` ``txs_insert_valid_i``, ``txs_insert_i``
      - 90%

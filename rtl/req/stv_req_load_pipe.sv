@@ -302,6 +302,27 @@ module stv_req_load_pipe
     end
   end
 
+  // Liveness of a missed tracked load, cleared by the end flag of its thread.
+  // The 8-bit sequence number cannot stand for it, because a wait for the fill
+  // is unbounded and the number matches again after 256 transactions.
+  logic [Threads-1:0][(1<<LoadIdBits)-1:0] miss_live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      miss_live_q <= '0;
+    end else begin
+      for (int unsigned t = 0; t < Threads; t++) begin
+        if (thread_end_i[t]) begin
+          miss_live_q[t] <= '0;
+        end
+      end
+      if (miss_counted_o) begin
+        miss_live_q[rsp_ctx_q.thread][rsp_ctx_q.id] <= rsp_ctx_q.tracked
+            && rsp_status_q != LD_ABORTED && !thread_end_i[rsp_ctx_q.thread];
+      end
+    end
+  end
+
   assign core_req = ld_req_i;
   assign check_thread = take_wake ? wake_q.thread : core_req.thread;
   assign check_addr = take_wake ? wake_q.addr : core_req.addr;
@@ -343,7 +364,7 @@ module stv_req_load_pipe
       s1_d.seq     = wake_q.seq;
       s1_d.error   = wake_q.error;
       s1_d.wake    = 1'b1;
-      s1_d.live    = seq_live(thread_state_i[wake_q.thread], wake_q.seq);
+      s1_d.live    = miss_live_q[wake_q.thread][wake_q.id];
     end else begin
       s1_d.thread = core_req.thread;
       s1_d.id = core_req.id;
@@ -1091,6 +1112,14 @@ module stv_req_load_pipe
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s1_valid_q && s1_q.live && thread_state_i[s1_q.thread].active
       |-> thread_state_i[s1_q.thread].seq == s1_q.seq);
+
+  // A waiting load is live only while its own transaction runs
+  a_wake_live_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      take_wake && miss_live_q[wake_q.thread][wake_q.id]
+      |-> seq_live(
+      thread_state_i[wake_q.thread], wake_q.seq
+  ));
 
   a_miss_only_on_complete :
   assert property (@(posedge clk_i) disable iff (!rst_ni) miss_valid_o |-> advance);

@@ -232,4 +232,4 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 25. A load whose tag copy passes parity returns LD_REPLAY when it is accepted two cycles after a load or store of the same line that reads a failing copy, although section 4.4 of the specification allows a tag replay only for a copy that fails. The load hits when it is issued again, so no data is lost. `race_tag_parity_port0`, `race_tag_parity_port1` and `race_tag_parity_store` fail on it (dv/FAILURES.md, case 5). Lookups at the other offsets from -4 to 8 cycles hit without a replay.
 26. The registered miss search of `stv_wb` and `stv_sig` answers in the cycle after the miss, and `stv_mshr_file` adds what changes in that cycle (the line offered to the writeback buffer, a committed victim-buffer insert, and the speculative entries whose owner commits in that cycle). No test reaches these cases: a copy of the design without the three additions passes `unit-mshr` and every top-level test that was run on it. The `race_miss_*` sweeps check the REQ against the writeback's RSP_COMP, but do not place an eviction or a commit in the answer cycle of a miss to the same line.
 27. The logic in the unit tops of `stv_data` and `stv_mshr` (about 10,600 and 8,500 cells at the default configuration) and the glue of `stv_req` and `stv_top` are not laid out, because `make pnr` lays those units out by submodule. It is timed only by `make synth`, `make synth-layout` and the unit budget runs (Synthesis Results, section 4.2). Paths from one submodule into another are timed against the port delays at each end and never as a whole.
-28. Known weak spots of the retimed RTL, none of them reached by a test: the load pipe treats a load as no longer live when its thread has begun another transaction since, so a stale load whose 8-bit sequence number matches again after 256 transactions answers LD_ABORTED, where the earlier logic answered it as live. The miss table's registered answer also counts a woken load that misses again. `unit-miss-table` checks only that a waiting load is found, so a spurious hit would pass it. A swap-back SET_WRITE whose owner's W flag was already cleared keeps its line when a rollback of that thread lands in its cycle. The new form of `stv_txs_lookup` (the lookup words read from the next-state planes) was proved equal to the old one by temporal induction at the formal and the layout configuration, but the proof at the default configuration did not finish.
+28. The retimed RTL has weak spots that no test reaches. The miss table's registered answer also counts a woken load that misses again. `unit-miss-table` checks only that a waiting load is found, so a spurious hit would pass it. A swap-back SET_WRITE whose owner's W flag was already cleared keeps its line when a rollback of that thread lands in its cycle. The new form of `stv_txs_lookup` (the lookup words read from the next-state planes) was proved equal to the old one by temporal induction at the formal and the layout configuration, but the proof at the default configuration did not finish.
