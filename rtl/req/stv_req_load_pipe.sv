@@ -652,6 +652,7 @@ module stv_req_load_pipe
   assign probe_t1_o.thread = s1_q.thread;
   assign probe_t1_o.tracked = s1_q.tracked && s1_live;
   assign probe_t1_o.read_set = s1_q.tracked && s1_live;
+  assign probe_t1_o.fresh = !late_q && !s1_q.wake;
 
   assign inflight_t1_o.valid = s1_valid_q && !s1_q.error;
   assign inflight_t1_o.addr = s1_line;
@@ -881,6 +882,7 @@ module stv_req_load_pipe
   assign probe_t2_o.thread = s2_q.thread;
   assign probe_t2_o.tracked = s2_q.tracked;
   assign probe_t2_o.read_set = s2_q.read_set;
+  assign probe_t2_o.fresh = 1'b0;
 
   assign inflight_t2_o.valid = s2_valid_q && s2_q.kind != KIND_ERROR;
   assign inflight_t2_o.addr = line_of(s2_q.addr);

@@ -19,13 +19,15 @@ package stv_req_pkg;
 
   // A load in T+1 or T+2. read_set is the R bit that the load has set (T+2).
   // In T+1 it repeats tracked, because the R bit is known only from the tag
-  // answer of that cycle.
+  // answer of that cycle. fresh marks a T+1 load accepted from the core in
+  // the previous cycle, neither held nor woken.
   typedef struct packed {
     logic       valid;
     line_addr_t addr;
     thread_t    thread;
     logic       tracked;
     logic       read_set;
+    logic       fresh;
   } load_probe_t;
 
   // The store in S2. perform is high when it enters the store data buffer

@@ -92,6 +92,7 @@ module stv_req_store_pipe
   typedef struct packed {
     thread_t      thread;
     store_entry_t entry;
+    logic         bypassed;
   } stage1_t;
 
   typedef struct packed {
@@ -109,6 +110,7 @@ module stv_req_store_pipe
     logic               installed;
     logic [Threads-1:0] read;
     logic               dropped;
+    logic               bypassed;
   } stage2_t;
 
   typedef struct packed {
@@ -377,8 +379,9 @@ module stv_req_store_pipe
   // s1_valid_q marks unused.
   always_ff @(posedge clk_i) begin
     if (issue_any || st_req_valid_i) begin
-      s1_q.thread <= s0_thread;
-      s1_q.entry  <= s0_entry;
+      s1_q.thread   <= s0_thread;
+      s1_q.entry    <= s0_entry;
+      s1_q.bypassed <= !issue_any;
     end
   end
 
@@ -460,6 +463,7 @@ module stv_req_store_pipe
       s2_q.installed <= line_wake_valid_i && line_wake_addr_i == s1_line;
       s2_q.read <= s1_read;
       s2_q.dropped <= s1_dropped;
+      s2_q.bypassed <= s1_q.bypassed;
     end
   end
 
@@ -548,9 +552,12 @@ module stv_req_store_pipe
       // meets its R bit. The load's own R flag is not checked, to keep its
       // tag answer off this path. A load that already has R is a conflict
       // that this store sees in its lookup or in the load updates, and the
-      // conflict comes first.
+      // conflict comes first. A store that entered the pipe when it was
+      // accepted is ordered ahead of a load accepted in the next cycle, so it
+      // performs and the load sees it.
       if (load_t1_i[p].valid && load_t1_i[p].tracked && load_t1_i[p].addr == line
-          && !(load_t1_i[p].thread == thread && s2_q.entry.tracked)) begin
+          && !(load_t1_i[p].thread == thread && s2_q.entry.tracked)
+          && !(s2_q.bypassed && load_t1_i[p].fresh)) begin
         yield = 1'b1;
       end
     end
