@@ -294,6 +294,28 @@ std::vector<Case> sweep(int slot, bool sibling) {
   return cases;
 }
 
+// Tracked loads of both threads with and without a hold, own and sibling
+// stores, with the load and one cycle ahead of it
+std::vector<Case> tracked_sweep(int port) {
+  std::vector<Case> cases;
+  for (int error : {kSingleBit, kNoError})
+    for (int loader = 0; loader < 2; ++loader)
+      for (int slot : {1, 2})
+        for (int sibling = 0; sibling < 2; ++sibling)
+          for (int before = 0; before < 2; ++before) {
+            Case c;
+            c.port = port;
+            c.error = error;
+            c.tracked = true;
+            c.loader = loader;
+            c.slot = slot;
+            c.sibling = sibling;
+            c.before = before;
+            cases.push_back(c);
+          }
+  return cases;
+}
+
 }  // namespace
 
 // =============================================================================
@@ -354,22 +376,13 @@ STV_TEST(hold_late_poison) {
 // The sweep is repeated with a good word A, so that no pipe holds.
 STV_TEST(hold_late_tracked) {
   start(env);
-  std::vector<Case> cases;
-  for (int error : {kSingleBit, kNoError})
-    for (int loader = 0; loader < 2; ++loader)
-      for (int slot : {1, 2})
-        for (int sibling = 0; sibling < 2; ++sibling)
-          for (int before = 0; before < 2; ++before) {
-            Case c;
-            c.error = error;
-            c.tracked = true;
-            c.loader = loader;
-            c.slot = slot;
-            c.sibling = sibling;
-            c.before = before;
-            cases.push_back(c);
-          }
-  Rounds(env, "hold_late_tracked", 0x81040000ull).run(cases);
+  Rounds(env, "hold_late_tracked", 0x81040000ull).run(tracked_sweep(0));
+}
+
+// The same sweep on load port 1
+STV_TEST(hold_late_tracked_port1) {
+  start(env);
+  Rounds(env, "hold_late_tracked_port1", 0x81100000ull).run(tracked_sweep(1));
 }
 
 // The store of B is full and tracked, in a transaction that its thread began

@@ -228,7 +228,6 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 21. While a thread's overflow count in the miss table holds loads, every store of the thread is held. Under the miss bursts of `miss_burst_overflow_stores` stores were refused for up to about 190 cycles. The per-load record of the count relies on a thread never reusing a load id while that load is outstanding (section 4.3 of the specification).
 22. Section 9.5 of the specification logs a state-word error found while an earlier one waits for its tag read after that one. In `stv_txs_locate` the second event, which carries no address, can reach the log first.
 23. Harness limits: the serial checker orders the plain stores of the two threads to one word by acceptance, which is stricter than the specification, so `miss_burst_overflow_stores` stores to alternate words. The reference model does not tell LD_POISON from LD_REPLAY, does not know that a line whose state word failed parity and was taken as valid is poisoned afterwards, and accepts the old value for a load accepted in the cycle of the TX response that shows a store performed, so the tests of these cases check the outcome themselves. In tests with tag injection every LD_REPLAY of a sibling load is exempt from the sibling-conflict check.
-24. A tracked load accepted in the cycle after an untracked sibling store to its line is ordered before that store. The store is in S2 while the load is in T+1, and it gives way and runs again so that it meets the load's R bit. The load returns the old value and its transaction aborts with CONFLICT_SIB, where section 8 of the specification (a load and a sibling store to one line in adjacent cycles) orders the store first and lets the transaction commit. The data stays serializable, because the transaction aborts. `hold_late_tracked` fails on it (dv/FAILURES.md, case 4); behind a correction hold only a load in T+1 meets it. It was not mended here. The same give-way keeps a tracked load from seeing a sibling store that leaves its queue after the load was accepted (section 4.2), and a mend must tell the two apart.
 25. A load whose tag copy passes parity returns LD_REPLAY when it is accepted two cycles after a load or store of the same line that reads a failing copy, although section 4.4 of the specification allows a tag replay only for a copy that fails. The load hits when it is issued again, so no data is lost. `race_tag_parity_port0`, `race_tag_parity_port1` and `race_tag_parity_store` fail on it (dv/FAILURES.md, case 5). Lookups at the other offsets from -4 to 8 cycles hit without a replay.
 26. The registered miss search of `stv_wb` and `stv_sig` answers in the cycle after the miss, and `stv_mshr_file` adds what changes in that cycle (the line offered to the writeback buffer, a committed victim-buffer insert, and the speculative entries whose owner commits in that cycle). No test reaches these cases: a copy of the design without the three additions passes `unit-mshr` and every top-level test that was run on it. The `race_miss_*` sweeps check the REQ against the writeback's RSP_COMP, but do not place an eviction or a commit in the answer cycle of a miss to the same line.
 27. The logic in the unit tops of `stv_data` and `stv_mshr` (about 10,600 and 8,500 cells at the default configuration) and the glue of `stv_req` and `stv_top` are not laid out, because `make pnr` lays those units out by submodule. It is timed only by `make synth`, `make synth-layout` and the unit budget runs (Synthesis Results, section 4.2). Paths from one submodule into another are timed against the port delays at each end and never as a whole.

@@ -46,30 +46,6 @@ of every port event and every failure instead of the first.
    TXEND response before it presents the loads that follow, so the L1 is
    within its specification here.
 
-4. A tracked load in the cycle after an untracked sibling store to its line
-   is ordered before the store (hold_late_tracked).
-   Stimulus: seed 11, round 3. Word 0x81040318 of a modified line holds a
-   single-bit error, and word 0x81040368 of another modified line holds
-   0xb0b012345678030b. Both store queues are empty and thread 0 is in a
-   transaction. In cycle 1076 port 0 accepts thread 0's load of 0x81040318
-   and the store port accepts thread 1's full store of 0x1b1b87654321031b to
-   0x81040368. In cycle 1077 port 0 accepts thread 0's load of 0x81040368.
-   Expected: with no other store waiting, the store enters the store pipe in
-   its acceptance cycle (section 4.5). The load is accepted later, so it
-   returns the new value, and no conflict arises, so the transaction commits
-   (section 4.2, and the row of section 8 for a load and a sibling store to
-   one line in adjacent cycles).
-   Seen: the corrected word returns in 1080 and ld_req_ready_o[0] is low in
-   1079 as required, but the load of 0x81040368 returns LD_OK with the old
-   value in 1081, and thread 0 receives an abort note with CONFLICT_SIB in
-   1083. The untracked loads of hold_late_t1_sibling return the new value
-   in the same timing. The rows without a planted error fail the same way
-   for a load accepted one cycle after the store, for example round 23 (store
-   in 6021, load in 6022, old value in 6025, note in 6028). Behind a
-   correction hold only the load in T+1 fails, and a load in T+2 after a
-   store in T+1 passes. The same rows fail before and after the change that
-   orders held loads against same-cycle stores.
-
 5. A load through a good tag copy replays when it is accepted two cycles
    after a lookup of its line that reads a failing copy (race_tag_parity_port0,
    race_tag_parity_port1, race_tag_parity_store).
