@@ -45,32 +45,3 @@ of every port event and every failure instead of the first.
    breaks rule 1 of section 4.7, which requires the core to wait for the
    TXEND response before it presents the loads that follow, so the L1 is
    within its specification here.
-
-4. A tracked load accepted in the cycle after a sibling store that entered
-   the store pipe at acceptance is ordered before the store
-   (race_sibling_store_load).
-   Stimulus: seed 11, row 36. Line 0x84800900 is modified in the L1, word
-   0x84800910 holds 0x5a00000000240001 and both store queues are empty.
-   Thread 1 is in a transaction. In cycle 4659 the store port accepts thread
-   0's untracked full store of 0x5a00000000240004 to 0x84800910, and in 4660
-   port 0 accepts thread 1's load of that word. In row 100 thread 0's store
-   to 0x84801910 is tracked in its own transaction, accepted in 14028, and
-   thread 1's tracked load follows in 14029.
-   Expected: the store enters the pipe in its acceptance cycle (section 4.5),
-   so it is ordered first (section 4.2, and the row of section 8 for a load
-   and a sibling store to one line in adjacent cycles). An untracked store
-   gives the load the new value and the loader commits. A tracked store
-   puts the line in its thread's write set, so the load requests the abort
-   of the store's thread with CONFLICT_SIB, returns LD_REPLAY, then returns
-   the old value, and the loader commits (section 5.3). Memory then holds the
-   old word.
-   Seen: row 36 returns the old value in 4663, and thread 1 receives an abort
-   note with CONFLICT_SIB in 4666. Row 100 returns the old value in 14032
-   without a replay, thread 1 is aborted with CONFLICT_SIB in 14035, thread
-   0 commits and memory holds the tracked store's value. Exactly the 8 rows
-   of offset +1 with an entering store and a tracked load fail, on both
-   ports, on the same and another word, and with a tracked or untracked
-   store, at seeds 11 to 13. An untracked load at offset +1 passes, and
-   against a tracked store it aborts the store's thread as required. The
-   outcomes seen are serializable with the load ordered first. Every other
-   offset, the queued-store rows and the rows with an SNP_SHARED pass.
