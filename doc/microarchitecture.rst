@@ -103,9 +103,9 @@ held in T+1 looks its line up again in the hold cycle and runs its T+1 one
 cycle late. A store performed in that late cycle was accepted no earlier
 than the load and is ordered after it, so the load keeps the store data
 buffer's T+1 answer of the late cycle for its T+2 merge, and its conflict
-check does not count that store's W bit. Stores are never held back for the
-late load, because a sibling store run again would be missed by loads
-accepted after it. When both ports hold in one cycle to correct words of one
+check does not count that store's W bit. A tracked late load still makes a
+store of its line in S2 give way and run again, as in any T+1 cycle, because
+that store is ordered after the load. When both ports hold in one cycle to correct words of one
 line, only port 0 sends the error policy's invalidate.
 
 The R update and the sibling abort decided in T+1 leave the load pipe from
@@ -120,7 +120,13 @@ for a constrained transaction. A snoop counts the load in T+2 as in flight. An u
 thread that is flashed in T+1 is dropped, as the flash would have cleared the
 bit. The victim choice of stv_tag in T+1 does not see the R bit, but the
 install follows every update of its victim from the answer on, so the bit
-still goes with the line. The update and abort of the error policy leave the
+still goes with the line. A store in S2 gives way and runs again when a
+tracked load of its line is in T+1, unless the load is of the store's own
+thread and the store is tracked, so that the load is ordered first and the store then meets its R
+bit. It does not give way when it entered the pipe in its acceptance cycle and
+the load was accepted from the core in the next cycle, because section 4.2 of
+the specification orders such a store first. It performs in the load's T+1
+cycle, and the load takes its data and its W bit in T+2. The update and abort of the error policy leave the
 same way one cycle after the hold, and a load in T+1, or a store in S1 or
 S2, that meets such an invalidate of its line replays or runs again.
 
