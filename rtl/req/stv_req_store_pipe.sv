@@ -436,6 +436,26 @@ module stv_req_store_pipe
     end
   end
 
+  // Conflicts that the lookup answer already shows
+  thread_t s1_sibling;
+  logic    s1_sibling_seen;
+  logic    s1_own_seen;
+  logic    s2_sibling_seen_q;
+  logic    s2_own_seen_q;
+
+  assign s1_sibling = !s1_q.thread;
+  assign s1_sibling_seen = (lookup_rsp_i.hit && (lookup_rsp_i.state.rd[s1_sibling]
+                                                 || lookup_rsp_i.state.wr[s1_sibling]))
+                           || sig_hit_i[s1_sibling]
+                           || (vb_lookup_rsp_i.hit && !vb_lookup_rsp_i.committed
+                               && vb_lookup_rsp_i.owner == s1_sibling);
+  assign s1_own_seen = !s1_q.entry.tracked
+                       && ((lookup_rsp_i.hit && (lookup_rsp_i.state.rd[s1_q.thread]
+                                                 || lookup_rsp_i.state.wr[s1_q.thread]))
+                           || sig_hit_i[s1_q.thread]
+                           || (vb_lookup_rsp_i.hit && !vb_lookup_rsp_i.committed
+                               && vb_lookup_rsp_i.owner == s1_q.thread));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_valid_q <= 1'b0;
@@ -460,6 +480,8 @@ module stv_req_store_pipe
       s2_q.installed <= line_wake_valid_i && line_wake_addr_i == s1_line;
       s2_q.read <= s1_read;
       s2_q.dropped <= s1_dropped;
+      s2_sibling_seen_q <= s1_sibling_seen;
+      s2_own_seen_q <= s1_own_seen;
     end
   end
 
@@ -473,18 +495,11 @@ module stv_req_store_pipe
   // S2: conflicts, perform or park
   // ===========================================================================
 
-  typedef enum logic [2:0] {
-    OUT_DROP,
-    OUT_FLUSHED,
-    OUT_REWIND,
-    OUT_PARK,
-    OUT_PERFORM
-  } outcome_e;
-
   thread_t    thread;
   thread_t    sibling;
   line_addr_t line;
   set_t       set;
+  logic       tracked;
   logic       live;
   logic       locked;
   logic       sibling_load;
@@ -500,18 +515,31 @@ module stv_req_store_pipe
   logic       s2_copy_held;
   logic       last_line;
   logic       copy_free;
-  outcome_e   outcome;
   logic       last_valid_q;
-  line_addr_t last_addr_q;
-  thread_t    last_thread_q;
-  logic       last_tracked_q;
 
   assign thread = s2_q.thread;
   assign sibling = !s2_q.thread;
   assign line = line_of(s2_q.entry.addr);
   assign set = set_t'(line[SetBits-1:0]);
+  assign tracked = s2_q.entry.tracked;
   assign live = seq_live(thread_state_i[thread], s2_q.entry.seq);
-  assign s2_copy_held = copy_held(line, thread, s2_q.entry.tracked);
+  assign s2_copy_held = copy_held(line, thread, tracked);
+
+  // Store of S2 against the line of S1, for the store that S2 performs at
+  // this edge. A stage that does not move keeps its line, so an empty S1
+  // counts as the same line and thread.
+  logic s1_last_line;
+  logic last_line_q;
+  logic last_own_q;
+  logic last_sibling_q;
+
+  assign s1_last_line = !s1_valid_q || s1_line == line;
+
+  always_ff @(posedge clk_i) begin
+    last_line_q    <= s1_last_line;
+    last_own_q     <= s1_last_line && s2_q.entry.tracked && (!s1_valid_q || s1_q.thread == thread);
+    last_sibling_q <= s1_last_line && s2_q.entry.tracked && s1_valid_q && s1_q.thread != thread;
+  end
 
   always_comb begin
     locked = 1'b0;
@@ -524,24 +552,14 @@ module stv_req_store_pipe
     end
   end
 
-  // Loads whose R bit and stores whose W bit were written after our lookup.
   // An invalidate of the line in a load pipe's register reaches the flops at
   // this edge, so the store gives way to it and runs again.
   always_comb begin
-    sibling_load = s2_q.read[sibling];
-    own_load = s2_q.read[thread];
     yield = s2_q.dropped;
     for (int unsigned p = 0; p < 2; p++) begin
       if (ld_update_valid_i[p] && ld_update_i[p].kind == UPD_INVALIDATE
           && ld_update_i[p].addr == line) begin
         yield = 1'b1;
-      end
-      if (load_t2_i[p].valid && load_t2_i[p].read_set && load_t2_i[p].addr == line) begin
-        if (load_t2_i[p].thread == sibling) begin
-          sibling_load = 1'b1;
-        end else begin
-          own_load = 1'b1;
-        end
       end
       // A tracked load in T+1 sets R in the next cycle. The store gives way
       // and runs again, so that the load is ordered first and the store then
@@ -556,126 +574,201 @@ module stv_req_store_pipe
     end
   end
 
-  assign sibling_store = last_valid_q && last_tracked_q && last_thread_q == sibling
-                         && last_addr_q == line;
-  assign own_store = last_valid_q && last_tracked_q && last_thread_q == thread
-                     && last_addr_q == line;
+  // Loads in T+2 whose R bit is written after our lookup
+  always_comb begin
+    sibling_load = 1'b0;
+    own_load = 1'b0;
+    for (int unsigned p = 0; p < 2; p++) begin
+      if (load_t2_i[p].valid && load_t2_i[p].read_set && load_t2_i[p].addr == line) begin
+        if (load_t2_i[p].thread == sibling) begin
+          sibling_load = 1'b1;
+        end else begin
+          own_load = 1'b1;
+        end
+      end
+    end
+  end
 
-  assign sibling_conflict = (s2_q.hit && (s2_q.state.rd[sibling] || s2_q.state.wr[sibling]))
-                            || s2_q.sig[sibling]
-                            || (s2_q.vb.hit && !s2_q.vb.committed && s2_q.vb.owner == sibling)
-                            || sibling_load || sibling_store;
-  assign self_conflict = !s2_q.entry.tracked
-                         && ((s2_q.hit && (s2_q.state.rd[thread] || s2_q.state.wr[thread]))
-                             || s2_q.sig[thread]
-                             || (s2_q.vb.hit && !s2_q.vb.committed && s2_q.vb.owner == thread)
-                             || own_load || own_store);
+  // Stores whose W bit was written after our lookup
+  assign last_line = last_valid_q && last_line_q;
+  assign own_store = last_valid_q && last_own_q;
+  assign sibling_store = last_valid_q && last_sibling_q;
+
+  assign sibling_conflict = s2_sibling_seen_q || s2_q.read[sibling] || sibling_store
+                            || sibling_load;
+  assign self_conflict = s2_own_seen_q || (!tracked && (s2_q.read[thread] || own_load
+                                                        || own_store));
   assign held = sibling_conflict && thread_state_i[sibling].escalated
                 && !thread_state_i[sibling].window_closed;
+
   // The store performed in the previous cycle wrote its line after our state
   // read. A line it made dirty needs a copy, and one it gave our W needs none.
-  assign last_line = last_valid_q && last_addr_q == line;
-  assign copy_needed = s2_q.entry.tracked && s2_q.hit && (s2_q.state.dirty || last_line)
+  assign copy_needed = tracked && s2_q.hit && (s2_q.state.dirty || last_line)
                        && !(s2_q.state.wr[thread] || own_store);
 
   // A later store of the owner to a copy-pending line waits for the same
   // copy, whatever its lookup showed. The mark is taken from the request and
   // engine registers, so the store one cycle behind also sees it.
-  assign copy_pending = s2_q.entry.tracked && (copy_requested(
+  assign copy_pending = tracked && (copy_requested(
       line, thread
   ) || (engine_valid_q && !engine_done_q && engine_q.addr == line && engine_thread_q == thread));
 
-  always_comb begin
-    if (s2_q.entry.tracked && flash_i.rollback[thread]) begin
-      outcome = OUT_FLUSHED;
-    end else if (s2_q.entry.tracked && !live) begin
-      outcome = OUT_DROP;
-    end else if (s2_q.tag_error || (s2_q.hit && s2_q.state.error)) begin
-      outcome = OUT_REWIND;
-    end else if (sibling_conflict || self_conflict) begin
-      outcome = held ? OUT_PARK : OUT_REWIND;
-    end else if (locked || s2_q.locked) begin
-      outcome = OUT_PARK;
-    end else if (yield) begin
-      outcome = OUT_REWIND;
-    end else if (!s2_q.hit || !s2_q.state.excl || (copy_needed && !copy_free)) begin
-      outcome = OUT_PARK;
-    end else if (pending_load_i) begin
-      // The store waits until the older loads woken on the line have read it
-      outcome = OUT_PARK;
-    end else if (!sdb_ready_i) begin
-      outcome = OUT_REWIND;
-    end else begin
-      outcome = OUT_PERFORM;
-    end
-  end
+  // ---------------------------------------------------------------------------
+  // S2 outcome
+  // ---------------------------------------------------------------------------
+
+  // The outcome is a priority chain: flushed or dropped, then a tag or state
+  // error, a conflict, a lock, a yield, a miss or busy copy, an older pending
+  // load and a full store buffer. It is written out as flat terms, so that
+  // the inputs of this cycle meet candidates taken from flops at the last
+  // gates. A store behind a pending load parks until the older loads woken
+  // on the line have read it.
+  logic error;
+  logic conflict;
+  logic stalled;
+  logic parked;
+  logic early_conflict;
+  logic perform_early;
+  logic miss_early;
+  logic dead;
+  logic late_conflict;
+  logic blocked;
+  logic perform;
+  logic miss;
+  logic conflict_abort;
+  logic drop;
+  logic rewind_early;
+  logic park_early;
+
+  // Flop terms
+  assign error = s2_q.tag_error || (s2_q.hit && s2_q.state.error);
+  assign early_conflict = s2_sibling_seen_q || s2_q.read[sibling] || sibling_store
+                          || s2_own_seen_q || (!tracked && (s2_q.read[thread] || own_store));
+  assign parked = !s2_q.hit || !s2_q.state.excl || (copy_needed && !copy_free);
+  assign perform_early = s2_valid_q && !error && !early_conflict && !s2_q.locked && !parked;
+  assign miss_early = s2_valid_q && !error && !early_conflict && !s2_q.locked
+                      && (!s2_q.hit || !s2_q.state.excl);
+
+  // Input terms
+  assign dead = tracked && (flash_i.rollback[thread] || !live);
+  assign late_conflict = sibling_load || (!tracked && own_load);
+  assign blocked = dead || late_conflict || locked || yield;
+
+  // Outcomes
+  assign conflict = sibling_conflict || self_conflict;
+  assign stalled = locked || s2_q.locked;
+  assign perform = perform_early && !blocked && !pending_load_i && sdb_ready_i;
+  assign miss = miss_early && !blocked;
+  assign conflict_abort = s2_valid_q && conflict && !dead;
+  assign drop = tracked && !flash_i.rollback[thread] && !live;
+  assign rewind_early = error || (conflict ? !held
+                                           : !stalled && (yield || (!parked && !pending_load_i
+                                                                    && !sdb_ready_i)));
+  assign park_early = !error && (conflict ? held
+                                          : stalled || (!yield && (parked || pending_load_i)));
 
   for (genvar t = 0; t < Threads; t++) begin : gen_outcome
     logic mine;
     assign mine = s2_valid_q && thread == thread_t'(t);
     assign hold[t] = mine && (s2_q.stop || (s2_q.copy && !copy_free)) && !last_line;
-    assign pop[t] = mine && (outcome == OUT_DROP || outcome == OUT_PERFORM);
-    assign rewind[t] = mine && outcome == OUT_REWIND;
-    assign park[t] = mine && outcome == OUT_PARK;
+    assign pop[t] = mine && (drop || perform);
+    assign rewind[t] = mine && !dead && rewind_early;
+    assign park[t] = mine && !dead && park_early;
     assign kill[t] = rewind[t] || park[t] || flush[t];
   end
 
   // Abort requests. An ECC abort from the store buffer takes the port in a
-  // cycle that S2 leaves free.
-  logic       abort_valid_d;
-  abort_req_t abort_d;
+  // cycle that S2 leaves free. The request leaves flops in the next cycle, to
+  // keep the S2 outcome off the input of stv_abt, and its fields are picked
+  // after the flops, so that the late conflict terms load only the pick.
+  typedef enum logic [1:0] {
+    PICK_NONE,
+    PICK_ECC,
+    PICK_SIBLING,
+    PICK_SELF
+  } abort_pick_e;
+
+  abort_pick_e               abort_pick;
+  abort_pick_e               abort_pick_q;
+  logic                      abort_open_q;
+  thread_t                   abort_store_thread_q;
+  thread_t                   abort_ecc_thread_q;
+  seq_t        [Threads-1:0] abort_seq_q;
+  logic        [Threads-1:0] abort_signature_q;
+  line_addr_t                abort_line_q;
+  line_addr_t                abort_ecc_line_q;
+  thread_t                   abort_thread;
 
   always_comb begin
-    abort_valid_d = 1'b0;
-    abort_d = '0;
-    abort_d.addr_valid = 1'b1;
-    abort_d.addr = line;
-    if (ecc_abort_valid_i) begin
-      abort_valid_d = 1'b1;
-      abort_d.thread = ecc_abort_thread_i;
-      abort_d.seq = thread_state_i[ecc_abort_thread_i].seq;
-      abort_d.cause = CAUSE_ECC;
-      abort_d.addr = ecc_abort_line_i;
-    end
-    if (s2_valid_q && outcome inside {OUT_REWIND, OUT_PARK}
-        && (sibling_conflict || self_conflict)) begin
-      abort_d.addr = line;
-      if (sibling_conflict) begin
-        abort_valid_d = 1'b1;
-        abort_d.thread = sibling;
-        abort_d.seq = thread_state_i[sibling].seq;
-        abort_d.cause = CAUSE_CONFLICT_SIB;
-        abort_d.signature = s2_q.sig[sibling]
-            && !(s2_q.hit && (s2_q.state.rd[sibling] || s2_q.state.wr[sibling]));
-      end else if (self_conflict) begin
-        abort_valid_d = 1'b1;
-        abort_d.thread = thread;
-        abort_d.seq = thread_state_i[thread].seq;
-        abort_d.cause = CAUSE_CONFLICT_SELF;
-        abort_d.signature = s2_q.sig[thread]
-            && !(s2_q.hit && (s2_q.state.rd[thread] || s2_q.state.wr[thread]));
-      end
+    if (conflict_abort) begin
+      abort_pick = sibling_conflict ? PICK_SIBLING : PICK_SELF;
+    end else if (ecc_abort_valid_i) begin
+      abort_pick = PICK_ECC;
+    end else begin
+      abort_pick = PICK_NONE;
     end
   end
 
-  // The request leaves flops in the next cycle, to keep the S2 outcome off
-  // the input of stv_abt
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      abort_valid_o <= 1'b0;
-      abort_o <= '0;
+      abort_pick_q <= PICK_NONE;
+      abort_open_q <= 1'b0;
+      abort_store_thread_q <= '0;
+      abort_ecc_thread_q <= '0;
+      abort_seq_q <= '0;
+      abort_signature_q <= '0;
+      abort_line_q <= '0;
+      abort_ecc_line_q <= '0;
     end else begin
-      abort_valid_o <= abort_valid_d;
-      abort_o <= abort_d;
+      abort_pick_q <= abort_pick;
+      abort_open_q <= 1'b1;
+      abort_store_thread_q <= thread;
+      abort_ecc_thread_q <= ecc_abort_thread_i;
+      for (int unsigned t = 0; t < Threads; t++) begin
+        abort_seq_q[t] <= thread_state_i[t].seq;
+        abort_signature_q[t] <= s2_q.sig[t] && !(s2_q.hit && (s2_q.state.rd[t] || s2_q.state.wr[t]));
+      end
+      abort_line_q <= line;
+      abort_ecc_line_q <= ecc_abort_line_i;
     end
   end
 
-  assign ecc_abort_taken_o = ecc_abort_valid_i && !(s2_valid_q
-      && outcome inside {OUT_REWIND, OUT_PARK} && (sibling_conflict || self_conflict));
+  always_comb begin
+    unique case (abort_pick_q)
+      PICK_ECC:     abort_thread = abort_ecc_thread_q;
+      PICK_SIBLING: abort_thread = !abort_store_thread_q;
+      default:      abort_thread = abort_store_thread_q;
+    endcase
+  end
+
+  assign abort_valid_o = abort_pick_q != PICK_NONE;
+
+  always_comb begin
+    abort_o = '0;
+    abort_o.addr_valid = abort_open_q;
+    abort_o.addr = abort_pick_q == PICK_ECC ? abort_ecc_line_q : abort_line_q;
+    if (abort_valid_o) begin
+      abort_o.thread = abort_thread;
+      abort_o.seq = abort_seq_q[abort_thread];
+    end
+    unique case (abort_pick_q)
+      PICK_ECC: abort_o.cause = CAUSE_ECC;
+      PICK_SIBLING: begin
+        abort_o.cause = CAUSE_CONFLICT_SIB;
+        abort_o.signature = abort_signature_q[abort_thread];
+      end
+      PICK_SELF: begin
+        abort_o.cause = CAUSE_CONFLICT_SELF;
+        abort_o.signature = abort_signature_q[abort_thread];
+      end
+      default:  ;
+    endcase
+  end
+
+  assign ecc_abort_taken_o = ecc_abort_valid_i && !(s2_valid_q && conflict && !dead);
 
   // Miss or upgrade
-  assign miss_valid_o = s2_valid_q && outcome == OUT_PARK && !locked && !s2_q.locked && !held
-                        && !sibling_conflict && (!s2_q.hit || !s2_q.state.excl);
+  assign miss_valid_o = miss_early && !blocked;
   always_comb begin
     miss_o = '0;
     miss_o.port = PORT_ST;
@@ -698,7 +791,7 @@ module stv_req_store_pipe
   logic [CopyRequests-1:0] copy_aborted;
   logic                    copy_taken;
 
-  assign copy_start = sdb_push_valid_o && copy_needed;
+  assign copy_start = perform && copy_needed;
   assign copy_free  = !copy_valid_q[CopyRequests-1];
 
   // A snoop that locks the line of the oldest request holds it back. The line
@@ -882,7 +975,7 @@ module stv_req_store_pipe
       park_wake = '0;
       park_wake[WakeMshr] = 1'b1;
       park_woken = (store_wake_i[WakeMshr] || copy_drop) && !copy_start;
-    end else if (miss_valid_o) begin
+    end else if (miss) begin
       park_wake  = '0;
       park_line  = 1'b1;
       park_woken = line_installed || (mshr_line_valid_i && mshr_line_addr_i == line);
@@ -894,15 +987,16 @@ module stv_req_store_pipe
       miss_sent_q <= 1'b0;
       refused_thread_q <= '0;
     end else begin
-      miss_sent_q <= miss_valid_o;
+      miss_sent_q <= miss;
       refused_thread_q <= thread;
     end
   end
 
   assign refused = miss_sent_q && !miss_accept_i;
 
-  // Perform
-  assign sdb_push_valid_o = s2_valid_q && outcome == OUT_PERFORM;
+  // Perform. The valid ports repeat the perform terms instead of reading one
+  // net, to keep the internal loads off the port drivers.
+  assign sdb_push_valid_o = perform_early && !blocked && !pending_load_i && sdb_ready_i;
   assign sdb_push_o.line = line;
   assign sdb_push_o.set = set;
   assign sdb_push_o.way = s2_q.way;
@@ -914,7 +1008,7 @@ module stv_req_store_pipe
   assign sdb_push_o.waiting = copy_needed || copy_pending;
 
   always_comb begin
-    update_valid_o = sdb_push_valid_o;
+    update_valid_o = perform_early && !blocked && !pending_load_i && sdb_ready_i;
     update_o = '0;
     update_o.kind = UPD_SET_WRITE;
     update_o.set = set;
@@ -928,15 +1022,7 @@ module stv_req_store_pipe
     if (!rst_ni) begin
       last_valid_q <= 1'b0;
     end else begin
-      last_valid_q <= sdb_push_valid_o;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (sdb_push_valid_o) begin
-      last_addr_q <= line;
-      last_thread_q <= thread;
-      last_tracked_q <= s2_q.entry.tracked;
+      last_valid_q <= perform;
     end
   end
 
@@ -944,7 +1030,7 @@ module stv_req_store_pipe
   assign pending_line_o = s1_line;
 
   assign store_probe_o.valid = s2_valid_q;
-  assign store_probe_o.perform = sdb_push_valid_o;
+  assign store_probe_o.perform = perform_early && !blocked && !pending_load_i && sdb_ready_i;
   assign store_probe_o.addr = line;
   assign store_probe_o.thread = thread;
   assign store_probe_o.tracked = s2_q.entry.tracked;
