@@ -1232,26 +1232,31 @@ differ from the current RTL only in assertions.
        arrives 10% into the cycle with the registered test address. Every other
        endpoint passes.
    * - ``stv_req``
-     - −645.1, −339.2
-     - beb904e
+     - −452.6, −245.1
+     - 4da5553
      - ``snp_lock_i`` to the store pipe's ``update_valid_o``, then its
-       ``miss_valid_o`` (−583.0), the S2 outcome from inputs of the same cycle.
+       ``miss_valid_o`` (−434.0) and ``copy_valid_o`` (−390.5). Every other
+       endpoint passes.
    * - ``stv_req_store_pipe``
-     - −657.3, −343.3
-     - 0af48ca
-     - ``load_t2_i`` and the locks to ``store_probe_o``, ``update_valid_o``,
-       ``ecc_abort_taken_o``, ``sdb_push_valid_o`` and ``miss_valid_o``, the S2
-       outcome from inputs of the same cycle.
+     - −456.1, −246.1
+     - 4da5553
+     - ``snp_lock_i`` to ``store_probe_o``, ``update_valid_o`` and
+       ``miss_valid_o`` (−455.7), then to ``copy_valid_o`` (−439.3), and
+       ``load_t2_i`` to ``ecc_abort_taken_o`` (−417.0).
 
-The remaining failures are the store pipe's S2 outcome, which is decided
-from the locks, the thread state, the load probes and the store buffer
-ready of its own cycle, and the compare in ``stv_sig`` of a signature insert
-that leaves ``stv_txs`` under the 90/10 split. Closing the first needs the
-lock sources to raise their locks one cycle ahead, or a registered S3
-update that every reader checks. Closing the second needs ``stv_sig`` to
-take the insert one cycle later and to check the registered insert, which
-also removes the 90/10 split that the layout of ``stv_txs`` cannot meet
-(section 4.1).
+The remaining failures are the store pipe's S2 outcome and clean-copy
+valid, and the compare in ``stv_sig`` of a signature insert that leaves
+``stv_txs`` under the 90/10 split. The S2 outcome is written as flat terms,
+in which the locks, the load probes, the thread state and the store buffer
+ready of its own cycle meet candidates taken from flops at the last gates.
+Each of its failing paths is therefore the compare of a line address that
+arrives at 30% of the period with the line of S2, followed by a few gates.
+The clean-copy valid compares the snoop locks with the oldest request's
+line in the same way. Closing the first needs the lock sources to raise
+their locks one cycle ahead, or a registered S3 update that every reader
+checks. Closing the second needs ``stv_sig`` to take the insert one cycle
+later and to check the registered insert, which also removes the 90/10
+split that the layout of ``stv_txs`` cannot meet (section 4.1).
 
 8 Not run
 =========
