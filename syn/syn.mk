@@ -70,6 +70,10 @@ PNR_UTILIZATION_data_scrub := 25
 PNR_UTILIZATION_req_load_pipe0 := 30
 PNR_UTILIZATION_req_load_pipe1 := 30
 
+# stv_sig at the default utilization leaves no legal site for a hold buffer
+# in the detailed placement of clock tree synthesis (DPL-0036)
+PNR_UTILIZATION_sig := 30
+
 # stv_mshr_install has 3,376 pins against 2,788 pin positions at the default
 # utilization, and about 3,940 at 20%
 PNR_UTILIZATION_mshr_install := 20
