@@ -105,6 +105,14 @@ void RefModel::end_tx(int t, uint64_t cycle, bool committed) {
   clear_accesses(th);
 }
 
+// Loads of an aborted transaction can answer after any number of later
+// transactions of the thread, and every one of them returns LD_ABORTED
+void RefModel::close_aborted(int t, uint64_t accepted) {
+  RefThread& th = th_[t];
+  th.aborted_close = accepted;
+  if (th.tracked_loads.count(th.aborted_serial)) th.aborted_in_flight[th.aborted_serial] = accepted;
+}
+
 void RefModel::record_abort(int t, uint64_t cycle, int cause, uint64_t line, bool line_valid,
                             int code) {
   RefThread& th = th_[t];
@@ -282,6 +290,7 @@ void RefModel::accept(uint64_t cycle, const OpP& op) {
     }
     uint64_t line = line_of(op->ld.addr);
     th.loads_in_flight.insert(line);
+    if (op->tracked) ++th.tracked_loads[op->tx_serial];
     if (op->tracked && !th.doomed) th.touched.insert(line);
     note_touch(t, line, cycle);
     // The load's conflict is decided in the next cycle, which may be the
@@ -352,8 +361,16 @@ void RefModel::load_response(uint64_t cycle, const OpP& op) {
   bool same_tx = op->tx_serial == th.serial && th.depth > 0;
   // A TXABORT can be answered before the loads that precede it, which then
   // respond after the note of a transaction that has already ended
-  const bool ended_aborted = op->tracked && !same_tx && op->tx_serial && op->tx_serial == th.aborted_serial &&
-                             op->accept_cycle < th.aborted_close;
+  auto closed = th.aborted_in_flight.find(op->tx_serial);
+  const bool ended_aborted =
+      op->tracked && !same_tx && op->tx_serial &&
+      ((op->tx_serial == th.aborted_serial && op->accept_cycle < th.aborted_close) ||
+       (closed != th.aborted_in_flight.end() && op->accept_cycle < closed->second));
+  auto count = th.tracked_loads.find(op->tx_serial);
+  if (op->tracked && count != th.tracked_loads.end() && --count->second == 0) {
+    th.tracked_loads.erase(count);
+    th.aborted_in_flight.erase(op->tx_serial);
+  }
   // The note is processed before the responses of its cycle
   bool doomed_before = (same_tx && th.doomed) || ended_aborted;
   if (rsp.status != LD_OK && rsp.data != 0)
@@ -510,7 +527,7 @@ void RefModel::tx_response(uint64_t cycle, const OpP& op) {
           ok = false;
         }
         end_tx(t, cycle, ok);
-        if (!ok) th.aborted_close = op->accept_cycle;
+        if (!ok) close_aborted(t, op->accept_cycle);
         depth_after = 0;
       }
       break;
@@ -523,7 +540,7 @@ void RefModel::tx_response(uint64_t cycle, const OpP& op) {
           th.addr_learned = true;
         }
         end_tx(t, cycle, false);
-        th.aborted_close = op->accept_cycle;
+        close_aborted(t, op->accept_cycle);
         status = TX_ABORTED;
         depth_after = 0;
       }

@@ -48,6 +48,8 @@ struct RefThread {
   std::set<uint64_t> counted;   // lines with R or W surely set
   uint64_t aborted_serial = 0;          // of the last aborted transaction
   uint64_t aborted_close = 0;           // acceptance of the TX operation that ended it
+  std::map<uint64_t, int> tracked_loads;           // transaction -> tracked loads in flight
+  std::map<uint64_t, uint64_t> aborted_in_flight;  // aborted transaction with loads in flight -> its close
   uint64_t commit_point = 0;            // of the last committed transaction
   std::set<uint64_t> commit_lines;      // lines that transaction touched
   std::vector<WordRef> reads;
@@ -115,6 +117,7 @@ class RefModel {
   void performed(int t, uint64_t cycle);
   void begin(int t, uint64_t cycle, bool constrained);
   void end_tx(int t, uint64_t cycle, bool committed);
+  void close_aborted(int t, uint64_t accepted);
   void record_abort(int t, uint64_t cycle, int cause, uint64_t line, bool line_valid, int code);
   bool cause_justified(int t, int cause, uint64_t cycle, std::string& why) const;
   int retry_hint(const RefThread& th) const;

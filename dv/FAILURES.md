@@ -91,3 +91,44 @@ of every port event and every failure instead of the first.
    access completes with its data. X is not fetched again and the error is
    logged once as TAG_PARITY at its line address. The same rounds fail at
    seeds 12 to 14.
+
+6. A tracked load in the cycle after a sibling store that entered the store
+   pipe at acceptance is ordered before that store (order_store_then_load).
+   Stimulus: seed 11, round 24. Line 0x80341e00 is modified, word 0x80341e20
+   holds 0x96ecad121e0201fe and both store queues are empty. Thread 0 is in a
+   transaction. In cycle 3879 thread 1's full untracked store of
+   0xd25ec1e8b57b018a to 0x80341e20 is accepted, and in 3880 port 0 accepts
+   thread 0's tracked load of that word.
+   Expected: with no other store waiting, the store enters the pipe in its
+   acceptance cycle and is ordered by acceptance (section 4.5), so the load
+   returns the new value and no conflict arises (section 4.2, and the row of
+   section 8 for a load and a sibling store to one line in adjacent cycles).
+   After a tracked store the load meets the writer's W, so the writer aborts
+   with CONFLICT_SIB, the load returns LD_REPLAY and then the old value, and
+   the loader commits (section 5.3).
+   Seen: the load returns LD_OK with the old value in 3883, and thread 0
+   receives an abort note with CONFLICT_SIB in 3886. After a tracked store
+   (round 72, store in 12237, load in 12238) the load returns the old value
+   at once, the loader aborts with CONFLICT_SIB in 12244 and the writer
+   commits, so the store stands. The 16 failing rows are every tracked load
+   in T+1, on both ports, both threads and both words of the line. Untracked
+   loads in T+1, every load in T+2 and T+3, and the control rows with the
+   store queued behind a parked miss pass.
+
+7. A tracked load of an aborted transaction is answered as live after 256
+   further transactions of its thread (seq_wrap_waiting_load).
+   Stimulus: seed 11, round 3. FAB_TIMEOUT is 0xffff. Thread 0 begins a
+   transaction, and its tracked load of 0x8043b198 is accepted in cycle 2392
+   and misses. The home node holds the answer. Thread 0's TXABORT is answered
+   ABORTED in 2416, and 255 pairs of TXBEGIN and TXABORT follow, then one
+   more TXBEGIN (depth 1, answered in 4460). The fill is then released.
+   Expected: the load returns LD_ABORTED, because its transaction has aborted
+   (section 5.2), and the open transaction holds nothing of the line, so an
+   SNP_INV of it leaves the transaction to commit.
+   Seen: the load returns LD_OK in 4476, the SNP_INV sent in 4477 aborts the
+   open transaction with CONFLICT_EXT in 4482, and TXEND returns ABORTED.
+   With 511 pairs (512 further TXBEGINs) the same happens. With 0, 1, 254,
+   256 and 257 pairs the load returns LD_ABORTED and the transaction commits.
+   A load joined to an untracked miss of thread 1 fails at the same counts.
+   A tracked store miss dropped by an abort (seq_wrap_waiting_store) is never
+   seen and leaves no W at any of these counts.
