@@ -96,7 +96,6 @@ void RefModel::end_tx(int t, uint64_t cycle, bool committed) {
     th.commit_lines = th.touched;
   } else {
     ++stats_.aborts[t];
-    th.aborted_serial = th.serial;
   }
   th.depth = 0;
   th.suspended = false;
@@ -351,9 +350,11 @@ void RefModel::load_response(uint64_t cycle, const OpP& op) {
   if (rsp.thread != t) STV_FAIL(cycle, "ref: load response names thread %d for thread %d", rsp.thread, t);
   bool same_tx = op->tx_serial == th.serial && th.depth > 0;
   // A TXABORT can be answered before the loads that precede it, which then
-  // respond after the note of a transaction that has already ended
-  const bool ended_aborted = op->tracked && !same_tx && op->tx_serial && op->tx_serial == th.aborted_serial &&
-                             op->accept_cycle < th.aborted_close;
+  // respond after the note of a transaction that has already ended. A missed
+  // load can wait through several later transactions.
+  const auto closed = th.aborted_close.find(op->tx_serial);
+  const bool ended_aborted = op->tracked && !same_tx && op->tx_serial && closed != th.aborted_close.end() &&
+                             op->accept_cycle < closed->second;
   // The note is processed before the responses of its cycle
   bool doomed_before = (same_tx && th.doomed) || ended_aborted;
   if (rsp.status != LD_OK && rsp.data != 0)
@@ -510,7 +511,7 @@ void RefModel::tx_response(uint64_t cycle, const OpP& op) {
           ok = false;
         }
         end_tx(t, cycle, ok);
-        if (!ok) th.aborted_close = op->accept_cycle;
+        if (!ok) th.aborted_close[th.serial] = op->accept_cycle;
         depth_after = 0;
       }
       break;
@@ -523,7 +524,7 @@ void RefModel::tx_response(uint64_t cycle, const OpP& op) {
           th.addr_learned = true;
         }
         end_tx(t, cycle, false);
-        th.aborted_close = op->accept_cycle;
+        th.aborted_close[th.serial] = op->accept_cycle;
         status = TX_ABORTED;
         depth_after = 0;
       }

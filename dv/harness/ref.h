@@ -46,8 +46,7 @@ struct RefThread {
   std::map<uint64_t, uint64_t> read_lines;                 // line -> first OK response cycle
   std::set<uint64_t> touched;   // every line a tracked access was accepted for
   std::set<uint64_t> counted;   // lines with R or W surely set
-  uint64_t aborted_serial = 0;          // of the last aborted transaction
-  uint64_t aborted_close = 0;           // acceptance of the TX operation that ended it
+  std::map<uint64_t, uint64_t> aborted_close;  // aborted serial -> acceptance of the TX operation that ended it
   uint64_t commit_point = 0;            // of the last committed transaction
   std::set<uint64_t> commit_lines;      // lines that transaction touched
   std::vector<WordRef> reads;

@@ -5,6 +5,7 @@
 #include <string>
 
 #include "copy_steps.h"
+#include "race_steps.h"
 
 using namespace stv;
 using namespace stv::cases;
@@ -13,6 +14,7 @@ namespace {
 
 constexpr uint64_t kHeldBase = 0x81180000ull;
 constexpr uint64_t kFullBase = 0x811c0000ull;
+constexpr uint64_t kMissBase = 0x81240000ull;
 constexpr uint64_t kWait = 4000;
 constexpr int kWordA = 3;
 constexpr int kWordB = 5;
@@ -223,6 +225,97 @@ void full_round(Env& env, bool store_tracked, int round) {
   if (env.opt.verbose) printf("review_order_sdb_full: round %d: %s\n", round, name);
 }
 
+// =============================================================================
+// Liveness of a tracked miss across TX operations
+// =============================================================================
+enum Wait { kNested, kSuspend, kWrap, kWrapJoin };
+const char* const kWaitName[] = {"an inner TXBEGIN", "TXSUSPEND and TXRESUME",
+                                 "TXABORT and 256 TXBEGINs", "TXABORT and 256 TXBEGINs after a sibling miss"};
+
+void miss_round(Env& env, FillHold& hold, int port, int wait, int round) {
+  const char* name = kWaitName[wait];
+  const uint64_t line = kMissBase + 4 * kLineBytes * uint64_t(round);
+  const bool wrap = wait == kWrap || wait == kWrapJoin;
+
+  // Thread 0's tracked miss waits for its fill, joined to a sibling miss in
+  // the last case
+  hold.arm(line);
+  OpP sibling;
+  if (wait == kWrapJoin) {
+    sibling = env.core.load(1, line, SIZE_8, 1 - port);
+    if (!hold.wait_held()) return;
+  }
+  env.do_tx(0, OP_TXBEGIN);
+  OpP load = env.core.load(0, line, SIZE_8, port);
+  if (!hold.wait_held()) return;
+  env.run(20);
+
+  // TX operations during the wait
+  if (wait == kNested) {
+    env.do_tx(0, OP_TXBEGIN);
+  } else if (wait == kSuspend) {
+    env.do_tx(0, OP_TXSUSPEND);
+    env.do_tx(0, OP_TXRESUME);
+  } else {
+    // TXEND must wait for the load, so each transaction ends in TXABORT
+    env.core.txabort_passes_loads = true;
+    env.do_tx(0, OP_TXABORT);
+    for (int k = 0; k < 255 && !Log::get().stopped(); ++k) {
+      env.do_tx(0, OP_TXBEGIN);
+      env.do_tx(0, OP_TXABORT);
+    }
+    env.core.txabort_passes_loads = false;
+    env.do_tx(0, OP_TXBEGIN);
+  }
+  EXPECT(env, !load->done, "round %d (port %d, %s): the load answered %s before its fill", round, port, name,
+         status_name(load->ld_rsp.status));
+
+  Notes notes;
+  env.per_cycle = [&](uint64_t cycle) { notes.sample(env, cycle); };
+  hold.release();
+  env.wait(load, kWait);
+  if (sibling) env.wait(sibling, kWait);
+  if (Log::get().stopped()) {
+    env.per_cycle = nullptr;
+    return;
+  }
+
+  // A live load answers with the line and puts it in the read set. One of an
+  // ended transaction answers LD_ABORTED and leaves the open one alone.
+  const uint64_t want = env.serial.committed(line);
+  if (wrap) {
+    EXPECT(env, load->ld_rsp.status == LD_ABORTED,
+           "round %d (port %d, %s): the load of the aborted transaction returned %s 0x%llx, LD_ABORTED expected",
+           round, port, name, status_name(load->ld_rsp.status), (unsigned long long)load->ld_rsp.data);
+  } else {
+    EXPECT(env, load->ld_rsp.status == LD_OK && load->ld_rsp.data == want,
+           "round %d (port %d, %s): the load returned %s 0x%llx, LD_OK 0x%llx expected", round, port, name,
+           status_name(load->ld_rsp.status), (unsigned long long)load->ld_rsp.data, (unsigned long long)want);
+  }
+  env.do_store(1, line + 8, 0x5a5a000000000000ull | uint64_t(round));
+  env.run(20);
+  env.per_cycle = nullptr;
+  if (wrap) {
+    EXPECT(env, !notes.cycle[0], "round %d (port %d, %s): the open transaction got an abort note with cause %s",
+           round, port, name, cause_name(notes.cause[0]));
+  } else {
+    EXPECT(env, notes.cycle[0] && notes.cause[0] == CAUSE_CONFLICT_SIB,
+           "round %d (port %d, %s): the sibling store to the read line %s an abort note with cause %s, "
+           "CONFLICT_SIB expected",
+           round, port, name, notes.cycle[0] ? "gave" : "gave no", cause_name(notes.cause[0]));
+  }
+
+  // Close
+  if (wait == kNested) env.do_tx(0, OP_TXEND);
+  OpP end = env.do_tx(0, OP_TXEND);
+  const int status = wrap ? TX_OK : TX_ABORTED;
+  EXPECT(env, end->tx_rsp.status == status, "round %d (port %d, %s): TXEND returned status %d cause %s, %d expected",
+         round, port, name, end->tx_rsp.status, cause_name(end->tx_rsp.cause), status);
+  if (end->tx_rsp.status == TX_ABORTED && end->tx_rsp.depth != 0) env.do_tx(0, OP_TXABORT);
+  fence(env);
+  if (env.opt.verbose) printf("review_miss_live: round %d: port %d, %s\n", round, port, name);
+}
+
 }  // namespace
 
 // =============================================================================
@@ -267,4 +360,28 @@ STV_TEST(review_order_sdb_full) {
     full_round(env, store_tracked, round++);
   }
   printf("review_order_sdb_full: %d rounds\n", round);
+}
+
+// Thread 0's tracked load misses and its fill is held at the home node while
+// the thread runs TX operations. Across an inner TXBEGIN, or a TXSUSPEND and
+// TXRESUME, the transaction stays live, so the load returns the line and a
+// later sibling store to it aborts the thread (sections 4.3, 5.1 and 5.3).
+// After TXABORT and 256 more TXBEGINs, each but the last closed by TXABORT,
+// which bring the 8-bit sequence number back to that of the aborted
+// transaction, the load returns
+// LD_ABORTED and the open transaction commits although the sibling has
+// stored to the line (section 5.2). The last case joins the load to an
+// untracked miss of the sibling on the other port.
+STV_TEST(review_miss_live) {
+  bring_up(env);
+  env.apb_write(reg::kFabTimeout, 0xffff);
+  env.home.config().fab_timeout = 0xffff;
+  FillHold hold(env);
+  int round = 0;
+  for (int port = 0; port < 2; ++port)
+    for (int wait : {kNested, kSuspend, kWrap, kWrapJoin}) {
+      if (Log::get().stopped()) break;
+      miss_round(env, hold, port, wait, round++);
+    }
+  printf("review_miss_live: %d rounds\n", round);
 }
