@@ -45,3 +45,25 @@ of every port event and every failure instead of the first.
    breaks rule 1 of section 4.7, which requires the core to wait for the
    TXEND response before it presents the loads that follow, so the L1 is
    within its specification here.
+
+4. A store ordered ahead of a sibling load is rewound while the store data
+   buffer is full, and its rerun aborts the load's transaction
+   (review_order_sdb_full).
+   Stimulus: seed 11. Every writeback entry is held by copies of thread 0,
+   and thread 0's tracked stores to the eight words of one modified line
+   wait in the store data buffer for that line's clean copy, which fills the
+   buffer. With both store queues empty, thread 1 stores to word 0x811c0468
+   of another modified line in cycle 1265, and thread 0's tracked load of
+   that word is accepted on port 0 in cycle 1266. Round 1 repeats this with
+   a tracked store of thread 1 (word 0x811d0468, cycles 2569 and 2570).
+   Expected: the store entered the pipe in its acceptance cycle and is
+   ordered first (sections 4.2 and 8). A full store data buffer is not among
+   the causes of section 4.5 that delay a store. The load therefore returns
+   0xd1d100000000001d in round 0 and thread 0 commits. In round 1 the load
+   meets thread 1's W bit, aborts thread 1 with CONFLICT_SIB and replays.
+   Seen: the store is rewound in S2 because the buffer has no free entry.
+   The load returns the old value 0xc0c000000000000c in cycle 1269 and sets
+   R, and the rerun of the store meets that R bit and aborts thread 0 with
+   CONFLICT_SIB (note in cycle 1272). In round 1 thread 0 is aborted in the
+   same way and thread 1 is not. With four waiting stores instead of eight,
+   so that the buffer keeps a free entry, both rounds pass.
