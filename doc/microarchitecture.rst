@@ -513,8 +513,13 @@ The reads take the parity check and the vote of each word as it is written,
 which covers an odd injected flip. An upset that strikes a flop after the
 read is not in the registered word, so the lookups and the victim and scrub
 reads see such an upset one cycle late, as the check of the stored words
-does (section 3.5). The error flush request is found on the next-state planes and
-registered, so it names the lowest marked line of the flops in every cycle.
+does (section 3.5). The error flush request is searched on the words that the
+flops hold, with their vote and error mark, so no input of the cycle reaches
+the search. The lowest marked line other than the one named is registered
+together with the named line, and the request names the lower of the two that
+the flops still mark. A mark is therefore named from the cycle after the flops
+first show it, and the request does not lapse when the named line is flushed
+while another marked line waits.
 The constrained-line count of section 5.6 of the interface specification adds
 the lines of each cycle one edge later, and the access that would pass the
 limit is found by comparing its new lines with the room left after the

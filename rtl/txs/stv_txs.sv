@@ -611,76 +611,77 @@ module stv_txs
   // Flush request
   // ===========================================================================
 
-  // The lowest valid line with the error mark. It is found on the next-state
-  // planes and registered, so the request names the marked line of the flops.
-  // An injected flip of the valid bit lands after the search and is judged by
-  // the vote in the next cycle.
-  //
-  // A rollback never invalidates a line that keeps its mark, so the search
-  // runs on planes without the flash. Only an injected flip that sets the
-  // mark of a line which the rollback invalidates depends on the flash, and
-  // that line is weighed against the search result after it.
-  plane_t                   held;
-  plane_t                   marked_others;
-  logic                     inject_error;
-  logic                     inject_candidate;
-  logic       [Threads-1:0] inject_written;
-  logic                     inject_wiped;
-  logic                     inject_first;
-  logic                     inject_taken;
-  logic                     others_found;
-  set_index_t               others_set;
-  way_index_t               others_way;
-  logic                     flush_found;
-  set_index_t               flush_set;
-  way_index_t               flush_way;
-  logic                     flush_valid_q;
-  set_index_t               flush_set_q;
-  way_index_t               flush_way_q;
+  // The search runs on the words of the flops, with the vote and the error
+  // mark that every reader sees, and no input of the cycle reaches it. The
+  // update ports of the cycle can clear a mark, so the line named and the
+  // lowest other marked line are both registered, and the request takes the
+  // lower of the two that the flops still mark. A new mark is therefore named
+  // one cycle after the flops first show it.
+  plane_t     marked;
+  plane_t     named_hit;
+  plane_t     others;
+  logic       others_found;
+  set_index_t others_set;
+  way_index_t others_way;
+  logic       named_valid_q;
+  set_index_t named_set_q;
+  way_index_t named_way_q;
+  logic       other_valid_q;
+  set_index_t other_set_q;
+  way_index_t other_way_q;
+  logic       named_live;
+  logic       other_live;
+  logic       other_first;
+  logic       flush_valid;
+  set_index_t flush_set;
+  way_index_t flush_way;
 
-  assign held = live & ~kill_line & error_d;
-  assign inject_error = inject_flip[PosError];
-  assign marked_others = held & ~(inject_hit &{$bits(plane_t) {inject_error}});
+  assign marked = valid_word & (error_q | bad);
+
+  // Two candidates at most, each still marked
+  assign named_live = named_valid_q && marked[named_set_q][named_way_q];
+  assign other_live = other_valid_q && marked[other_set_q][other_way_q];
+  assign other_first = other_live &&
+      (!named_live || {other_set_q, other_way_q} < {named_set_q, named_way_q});
+
+  assign flush_valid = named_live || other_live;
+  assign flush_set = other_first ? other_set_q : named_set_q;
+  assign flush_way = other_first ? other_way_q : named_way_q;
+
+  // Lowest marked line other than the one named
+  assign named_hit = decode(flush_valid, set_t'(flush_set), way_t'(flush_way));
+  assign others = marked & ~named_hit;
 
   stv_txs_first #(
       .Cfg(Cfg)
   ) u_flush_first (
-      .marked_i(marked_others),
+      .marked_i(others),
       .found_o (others_found),
       .set_o   (others_set),
       .way_o   (others_way)
   );
 
-  always_comb begin
-    inject_candidate = inject_error && (inject_hit & held) != '0;
-    for (int thread = 0; thread < Threads; thread++) begin
-      inject_written[thread] = (inject_hit & wr_written[thread] & ~keep) != '0;
-    end
-    inject_first = !others_found ||
-        {set_of(inject_set), way_of(inject_way)} < {others_set, others_way};
-  end
-
-  assign inject_wiped = (flash_i.rollback & inject_written) != '0;
-  assign inject_taken = inject_candidate && !inject_wiped;
-  assign flush_found  = others_found || inject_taken;
-  assign flush_set    = inject_taken && inject_first ? set_of(inject_set) : others_set;
-  assign flush_way    = inject_taken && inject_first ? way_of(inject_way) : others_way;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      flush_valid_q <= 1'b0;
-      flush_set_q   <= '0;
-      flush_way_q   <= '0;
+      named_valid_q <= 1'b0;
+      named_set_q   <= '0;
+      named_way_q   <= '0;
+      other_valid_q <= 1'b0;
+      other_set_q   <= '0;
+      other_way_q   <= '0;
     end else begin
-      flush_valid_q <= flush_found;
-      flush_set_q   <= flush_set;
-      flush_way_q   <= flush_way;
+      named_valid_q <= flush_valid;
+      named_set_q   <= flush_set;
+      named_way_q   <= flush_way;
+      other_valid_q <= others_found;
+      other_set_q   <= others_set;
+      other_way_q   <= others_way;
     end
   end
 
-  assign flush_valid_o = flush_valid_q;
-  assign flush_set_o   = set_t'(flush_set_q);
-  assign flush_way_o   = way_t'(flush_way_q);
+  assign flush_valid_o = flush_valid;
+  assign flush_set_o   = set_t'(flush_set);
+  assign flush_way_o   = way_t'(flush_way);
 
   // ===========================================================================
   // Abort requests and error events
@@ -975,10 +976,9 @@ module stv_txs
         (insert[port].thread & (flash_i.commit | flash_i.rollback)) == '0);
   end
 
-  // Victim, scrub and flush outputs match a direct read of the flops
+  // Victim and scrub outputs match a direct read of the flops
   set_index_t victim_set_q;
   set_index_t scrub_set_q;
-  plane_t     marked_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -990,8 +990,6 @@ module stv_txs
     end
   end
 
-  assign marked_q = valid_word & error_q;
-
   a_victim_word :
   assert property (@(posedge clk_i) disable iff (!rst_ni) victim_state_o == words[victim_set_q]);
 
@@ -999,10 +997,57 @@ module stv_txs
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       scrub_state_o == words[scrub_set_q][scrub_way_q]);
 
+  // Flush timing
+  plane_t words_marked;
+  plane_t marked_past_q;
+  plane_t named_past_q;
+  plane_t first_past;
+  plane_t other_past;
+
+  for (genvar set = 0; set < Cfg.Sets; set++) begin : gen_marked_set
+    for (genvar way = 0; way < Cfg.Ways; way++) begin : gen_marked_way
+      assign words_marked[set][way] = words[set][way].valid && words[set][way].error;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      marked_past_q <= '0;
+      named_past_q  <= '0;
+    end else begin
+      marked_past_q <= words_marked;
+      named_past_q  <= decode(flush_valid_o, flush_set_o, flush_way_o);
+    end
+  end
+
+  // Lowest marked line of the cycle before, and the lowest one besides the
+  // line named then
+  assign first_past = marked_past_q & (~marked_past_q + 1'b1);
+  assign other_past = (marked_past_q & ~named_past_q) & (~(marked_past_q & ~named_past_q) + 1'b1);
+
+  // The request names a line that the flops mark in this cycle and in the
+  // one before, so no input of the current cycle is needed
+  logic named_now;
+  logic named_before;
+  logic named_first;
+
+  assign named_now    = words_marked[flush_set][flush_way];
+  assign named_before = marked_past_q[flush_set][flush_way];
+  assign named_first  = first_past[flush_set][flush_way];
+
   a_flush_marked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      flush_valid_o == (marked_q != '0) &&
-      (!flush_valid_o || marked_q[flush_set_q][flush_way_q]));
+      flush_valid_o |-> named_now && named_before);
+
+  // The lowest line marked in both cycles is named
+  a_flush_lowest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (first_past & words_marked) != '0 |-> flush_valid_o && named_first);
+
+  // The request does not pause when the line it named loses its mark
+  a_flush_follows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (other_past & words_marked) != '0 |-> flush_valid_o);
   // verilator lint_on SYNCASYNCNET
 `endif
 
