@@ -515,11 +515,12 @@ read is not in the registered word, so the lookups and the victim and scrub
 reads see such an upset one cycle late, as the check of the stored words
 does (section 3.5). The error flush request is searched on the words that the
 flops hold, with their vote and error mark, so no input of the cycle reaches
-the search. The lowest marked line other than the one named is registered
-together with the named line, and the request names the lower of the two that
-the flops still mark. A mark is therefore named from the cycle after the flops
-first show it, and the request does not lapse when the named line is flushed
-while another marked line waits.
+the search. The registered request takes the lower of the line named and the
+lowest other marked line, and leaves out either one that an install, an
+invalidation, a tag kill or an injection reaches in that cycle, because only
+these clear the mark of a marked line. A mark is therefore named from the
+cycle after the flops first show it, and the request does not lapse when the
+named line is flushed while another marked line waits.
 The constrained-line count of section 5.6 of the interface specification adds
 the lines of each cycle one edge later, and the access that would pass the
 limit is found by comparing its new lines with the room left after the

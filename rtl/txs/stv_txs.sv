@@ -612,45 +612,44 @@ module stv_txs
   // ===========================================================================
 
   // The search runs on the words of the flops, with the vote and the error
-  // mark that every reader sees, and no input of the cycle reaches it. The
-  // update ports of the cycle can clear a mark, so the line named and the
-  // lowest other marked line are both registered, and the request takes the
-  // lower of the two that the flops still mark. A new mark is therefore named
-  // one cycle after the flops first show it.
+  // mark that every reader sees, so no input of the cycle reaches it. The
+  // request of the next cycle takes the lower of the line named now and the
+  // lowest other marked line, leaving out either one if an install, an
+  // invalidation, a tag kill or an injection of this cycle reaches it. Only
+  // those clear the mark of a marked line, so the request never names an
+  // unmarked line and does not lapse when its line is flushed. A new mark is
+  // named from the cycle after the flops first show it.
   plane_t     marked;
   plane_t     named_hit;
   plane_t     others;
   logic       others_found;
   set_index_t others_set;
   way_index_t others_way;
-  logic       named_valid_q;
-  set_index_t named_set_q;
-  way_index_t named_way_q;
-  logic       other_valid_q;
-  set_index_t other_set_q;
-  way_index_t other_way_q;
-  logic       named_live;
-  logic       other_live;
+  logic       named_kept;
+  logic       other_kept;
   logic       other_first;
   logic       flush_valid;
   set_index_t flush_set;
   way_index_t flush_way;
+  logic       flush_valid_q;
+  set_index_t flush_set_q;
+  way_index_t flush_way_q;
 
-  assign marked = valid_word & (error_q | bad);
+  // Line reached by a port that can clear its mark
+  function automatic logic line_cleared(set_index_t set, way_index_t way);
+    logic cleared;
+    cleared = inject_here && set_of(inject_set) == set && way_of(inject_way) == way;
+    cleared = cleared || (kill_valid_i && set_of(kill_set_i) == set && way_of(kill_way_i) == way);
+    for (int port = 0; port < UpdatePorts; port++) begin
+      cleared = cleared || (update_valid_i[port] && port_fresh[port] &&
+                            set_of(update_i[port].set) == set && way_of(update_i[port].way) == way);
+    end
+    return cleared;
+  endfunction
 
-  // Two candidates at most, each still marked
-  assign named_live = named_valid_q && marked[named_set_q][named_way_q];
-  assign other_live = other_valid_q && marked[other_set_q][other_way_q];
-  assign other_first = other_live &&
-      (!named_live || {other_set_q, other_way_q} < {named_set_q, named_way_q});
-
-  assign flush_valid = named_live || other_live;
-  assign flush_set = other_first ? other_set_q : named_set_q;
-  assign flush_way = other_first ? other_way_q : named_way_q;
-
-  // Lowest marked line other than the one named
-  assign named_hit = decode(flush_valid, set_t'(flush_set), way_t'(flush_way));
-  assign others = marked & ~named_hit;
+  assign marked    = valid_word & (error_q | bad);
+  assign named_hit = decode(flush_valid_q, set_t'(flush_set_q), way_t'(flush_way_q));
+  assign others    = marked & ~named_hit;
 
   stv_txs_first #(
       .Cfg(Cfg)
@@ -661,27 +660,31 @@ module stv_txs
       .way_o   (others_way)
   );
 
+  // Two candidates at most, each kept marked
+  assign named_kept = flush_valid_q && !line_cleared(flush_set_q, flush_way_q);
+  assign other_kept = others_found && !line_cleared(others_set, others_way);
+  assign other_first = other_kept &&
+      (!named_kept || {others_set, others_way} < {flush_set_q, flush_way_q});
+
+  assign flush_valid = named_kept || other_kept;
+  assign flush_set = other_first ? others_set : flush_set_q;
+  assign flush_way = other_first ? others_way : flush_way_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      named_valid_q <= 1'b0;
-      named_set_q   <= '0;
-      named_way_q   <= '0;
-      other_valid_q <= 1'b0;
-      other_set_q   <= '0;
-      other_way_q   <= '0;
+      flush_valid_q <= 1'b0;
+      flush_set_q   <= '0;
+      flush_way_q   <= '0;
     end else begin
-      named_valid_q <= flush_valid;
-      named_set_q   <= flush_set;
-      named_way_q   <= flush_way;
-      other_valid_q <= others_found;
-      other_set_q   <= others_set;
-      other_way_q   <= others_way;
+      flush_valid_q <= flush_valid;
+      flush_set_q   <= flush_set;
+      flush_way_q   <= flush_way;
     end
   end
 
-  assign flush_valid_o = flush_valid;
-  assign flush_set_o   = set_t'(flush_set);
-  assign flush_way_o   = way_t'(flush_way);
+  assign flush_valid_o = flush_valid_q;
+  assign flush_set_o   = set_t'(flush_set_q);
+  assign flush_way_o   = way_t'(flush_way_q);
 
   // ===========================================================================
   // Abort requests and error events
@@ -1001,6 +1004,7 @@ module stv_txs
   plane_t words_marked;
   plane_t marked_past_q;
   plane_t named_past_q;
+  plane_t inject_past_q;
   plane_t first_past;
   plane_t other_past;
 
@@ -1014,8 +1018,10 @@ module stv_txs
     if (!rst_ni) begin
       marked_past_q <= '0;
       named_past_q  <= '0;
+      inject_past_q <= '0;
     end else begin
       marked_past_q <= words_marked;
+      inject_past_q <= inject_hit;
       named_past_q  <= decode(flush_valid_o, flush_set_o, flush_way_o);
     end
   end
@@ -1031,23 +1037,24 @@ module stv_txs
   logic named_before;
   logic named_first;
 
-  assign named_now    = words_marked[flush_set][flush_way];
-  assign named_before = marked_past_q[flush_set][flush_way];
-  assign named_first  = first_past[flush_set][flush_way];
+  assign named_now    = words_marked[flush_set_q][flush_way_q];
+  assign named_before = marked_past_q[flush_set_q][flush_way_q];
+  assign named_first  = first_past[flush_set_q][flush_way_q];
 
   a_flush_marked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       flush_valid_o |-> named_now && named_before);
 
-  // The lowest line marked in both cycles is named
+  // The lowest line marked in both cycles is named. A line that took an
+  // injection may be left out for a cycle even when it keeps its mark.
   a_flush_lowest :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (first_past & words_marked) != '0 |-> flush_valid_o && named_first);
+      (first_past & words_marked & ~inject_past_q) != '0 |-> flush_valid_o && named_first);
 
   // The request does not pause when the line it named loses its mark
   a_flush_follows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (other_past & words_marked) != '0 |-> flush_valid_o);
+      (other_past & words_marked & ~inject_past_q) != '0 |-> flush_valid_o);
   // verilator lint_on SYNCASYNCNET
 `endif
 
