@@ -611,60 +611,64 @@ module stv_txs
   // Flush request
   // ===========================================================================
 
-  // The lowest valid line with the error mark. It is found on the next-state
-  // planes and registered, so the request names the marked line of the flops.
-  // An injected flip of the valid bit lands after the search and is judged by
-  // the vote in the next cycle.
-  //
-  // A rollback never invalidates a line that keeps its mark, so the search
-  // runs on planes without the flash. Only an injected flip that sets the
-  // mark of a line which the rollback invalidates depends on the flash, and
-  // that line is weighed against the search result after it.
-  plane_t                   held;
-  plane_t                   marked_others;
-  logic                     inject_error;
-  logic                     inject_candidate;
-  logic       [Threads-1:0] inject_written;
-  logic                     inject_wiped;
-  logic                     inject_first;
-  logic                     inject_taken;
-  logic                     others_found;
-  set_index_t               others_set;
-  way_index_t               others_way;
-  logic                     flush_found;
-  set_index_t               flush_set;
-  way_index_t               flush_way;
-  logic                     flush_valid_q;
-  set_index_t               flush_set_q;
-  way_index_t               flush_way_q;
+  // The search runs on the words of the flops, with the vote and the error
+  // mark that every reader sees, so no input of the cycle reaches it. The
+  // request of the next cycle takes the lower of the line named now and the
+  // lowest other marked line, leaving out either one if an install, an
+  // invalidation, a tag kill or an injection of this cycle reaches it. Only
+  // those clear the mark of a marked line, so the request never names an
+  // unmarked line and does not lapse when its line is flushed. A new mark is
+  // named from the cycle after the flops first show it.
+  plane_t     marked;
+  plane_t     named_hit;
+  plane_t     others;
+  logic       others_found;
+  set_index_t others_set;
+  way_index_t others_way;
+  logic       named_kept;
+  logic       other_kept;
+  logic       other_first;
+  logic       flush_valid;
+  set_index_t flush_set;
+  way_index_t flush_way;
+  logic       flush_valid_q;
+  set_index_t flush_set_q;
+  way_index_t flush_way_q;
 
-  assign held = live & ~kill_line & error_d;
-  assign inject_error = inject_flip[PosError];
-  assign marked_others = held & ~(inject_hit &{$bits(plane_t) {inject_error}});
+  // Line reached by a port that can clear its mark
+  function automatic logic line_cleared(set_index_t set, way_index_t way);
+    logic cleared;
+    cleared = inject_here && set_of(inject_set) == set && way_of(inject_way) == way;
+    cleared = cleared || (kill_valid_i && set_of(kill_set_i) == set && way_of(kill_way_i) == way);
+    for (int port = 0; port < UpdatePorts; port++) begin
+      cleared = cleared || (update_valid_i[port] && port_fresh[port] &&
+                            set_of(update_i[port].set) == set && way_of(update_i[port].way) == way);
+    end
+    return cleared;
+  endfunction
+
+  assign marked    = valid_word & (error_q | bad);
+  assign named_hit = decode(flush_valid_q, set_t'(flush_set_q), way_t'(flush_way_q));
+  assign others    = marked & ~named_hit;
 
   stv_txs_first #(
       .Cfg(Cfg)
   ) u_flush_first (
-      .marked_i(marked_others),
+      .marked_i(others),
       .found_o (others_found),
       .set_o   (others_set),
       .way_o   (others_way)
   );
 
-  always_comb begin
-    inject_candidate = inject_error && (inject_hit & held) != '0;
-    for (int thread = 0; thread < Threads; thread++) begin
-      inject_written[thread] = (inject_hit & wr_written[thread] & ~keep) != '0;
-    end
-    inject_first = !others_found ||
-        {set_of(inject_set), way_of(inject_way)} < {others_set, others_way};
-  end
+  // Two candidates at most, each kept marked
+  assign named_kept = flush_valid_q && !line_cleared(flush_set_q, flush_way_q);
+  assign other_kept = others_found && !line_cleared(others_set, others_way);
+  assign other_first = other_kept &&
+      (!named_kept || {others_set, others_way} < {flush_set_q, flush_way_q});
 
-  assign inject_wiped = (flash_i.rollback & inject_written) != '0;
-  assign inject_taken = inject_candidate && !inject_wiped;
-  assign flush_found  = others_found || inject_taken;
-  assign flush_set    = inject_taken && inject_first ? set_of(inject_set) : others_set;
-  assign flush_way    = inject_taken && inject_first ? way_of(inject_way) : others_way;
+  assign flush_valid = named_kept || other_kept;
+  assign flush_set = other_first ? others_set : flush_set_q;
+  assign flush_way = other_first ? others_way : flush_way_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -672,7 +676,7 @@ module stv_txs
       flush_set_q   <= '0;
       flush_way_q   <= '0;
     end else begin
-      flush_valid_q <= flush_found;
+      flush_valid_q <= flush_valid;
       flush_set_q   <= flush_set;
       flush_way_q   <= flush_way;
     end
@@ -975,10 +979,9 @@ module stv_txs
         (insert[port].thread & (flash_i.commit | flash_i.rollback)) == '0);
   end
 
-  // Victim, scrub and flush outputs match a direct read of the flops
+  // Victim and scrub outputs match a direct read of the flops
   set_index_t victim_set_q;
   set_index_t scrub_set_q;
-  plane_t     marked_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -990,8 +993,6 @@ module stv_txs
     end
   end
 
-  assign marked_q = valid_word & error_q;
-
   a_victim_word :
   assert property (@(posedge clk_i) disable iff (!rst_ni) victim_state_o == words[victim_set_q]);
 
@@ -999,10 +1000,61 @@ module stv_txs
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       scrub_state_o == words[scrub_set_q][scrub_way_q]);
 
+  // Flush timing
+  plane_t words_marked;
+  plane_t marked_past_q;
+  plane_t named_past_q;
+  plane_t inject_past_q;
+  plane_t first_past;
+  plane_t other_past;
+
+  for (genvar set = 0; set < Cfg.Sets; set++) begin : gen_marked_set
+    for (genvar way = 0; way < Cfg.Ways; way++) begin : gen_marked_way
+      assign words_marked[set][way] = words[set][way].valid && words[set][way].error;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      marked_past_q <= '0;
+      named_past_q  <= '0;
+      inject_past_q <= '0;
+    end else begin
+      marked_past_q <= words_marked;
+      inject_past_q <= inject_hit;
+      named_past_q  <= decode(flush_valid_o, flush_set_o, flush_way_o);
+    end
+  end
+
+  // Lowest marked line of the cycle before, and the lowest one besides the
+  // line named then
+  assign first_past = marked_past_q & (~marked_past_q + 1'b1);
+  assign other_past = (marked_past_q & ~named_past_q) & (~(marked_past_q & ~named_past_q) + 1'b1);
+
+  // The request names a line that the flops mark in this cycle and in the
+  // one before, so no input of the current cycle is needed
+  logic named_now;
+  logic named_before;
+  logic named_first;
+
+  assign named_now    = words_marked[flush_set_q][flush_way_q];
+  assign named_before = marked_past_q[flush_set_q][flush_way_q];
+  assign named_first  = first_past[flush_set_q][flush_way_q];
+
   a_flush_marked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      flush_valid_o == (marked_q != '0) &&
-      (!flush_valid_o || marked_q[flush_set_q][flush_way_q]));
+      flush_valid_o |-> named_now && named_before);
+
+  // The lowest line marked in both cycles is named. A line that took an
+  // injection may be left out for a cycle even when it keeps its mark.
+  a_flush_lowest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (first_past & words_marked & ~inject_past_q) != '0 |-> flush_valid_o && named_first);
+
+  // The request does not pause when the line it named loses its mark
+  a_flush_follows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (other_past & words_marked & ~inject_past_q) != '0 |-> flush_valid_o);
   // verilator lint_on SYNCASYNCNET
 `endif
 
