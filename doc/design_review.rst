@@ -1611,7 +1611,7 @@ failing case before it was fixed.
        a committed victim-buffer insert and the speculative entries whose
        owner commits in the answer cycle. An entry that leaves meanwhile
        still counts, which only makes the miss wait for its poll. No test
-       reaches the three additions (README known issue 26).
+       reaches the three additions (README known issue 24).
      - ``mshr_miss_request_latency``, ``race_miss_*``, ``vb_committed_miss``,
        ``unit-mshr``
    * - 112

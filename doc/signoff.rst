@@ -36,11 +36,11 @@ where each entry carries its reason. The file has no entries.
 -----------
 
 The figures below were measured by ``make coverage SEED=11 COV_JOBS=4`` on
-the 339 tests of the test list, in one run of ``.ci/run`` on a clean clone of
-the final main of the latest round. Four runs printed FAIL and contributed
-their data, the listed known failures ``perf_miss_bandwidth``,
+the 365 tests of the test list, in one run of ``.ci/run`` on a clean clone of
+main at a4ca727. Four runs printed FAIL and contributed their data, the
+listed known failures ``perf_miss_bandwidth``,
 ``fabric_beyond_bound_resent_next``, ``vb_swap_back_drain_tracked`` and
-``hold_late_tracked``. The
+``review_order_sdb_full``. The
 target counts a run as clean when it ends on its own and leaves its data
 file, and the tests' own verdicts are counted by ``make test``.
 
@@ -49,22 +49,22 @@ Unit      Lines             %        Branches          %
 ========  ================  =======  ================  =======
 abt       123 / 131         93.9     96 / 100          96.0
 common    25 / 25           100.0    18 / 18           100.0
-data      329 / 329         100.0    192 / 200         96.0
+data      328 / 328         100.0    192 / 200         96.0
 fab       167 / 170         98.2     151 / 152         99.3
-mshr      767 / 787         97.5     440 / 462         95.2
+mshr      794 / 816         97.3     462 / 484         95.5
 ras       107 / 107         100.0    49 / 52           94.2
-req       573 / 574         99.8     280 / 284         98.6
-sig       214 / 214         100.0    122 / 126         96.8
+req       590 / 593         99.5     303 / 306         99.0
+sig       225 / 225         100.0    127 / 130         97.7
 snp       174 / 175         99.4     134 / 138         97.1
-tag       222 / 223         99.6     133 / 134         99.3
-top       3 / 3             100.0    0 / 0             n/a
-txs       238 / 240         99.2     92 / 94           97.9
-wb        120 / 123         97.6     88 / 94           93.6
-total     3062 / 3101       98.7     1795 / 1854       96.8
+tag       250 / 251         99.6     157 / 158         99.4
+top       8 / 8             100.0    0 / 0             n/a
+txs       190 / 192         99.0     80 / 82           97.6
+wb        123 / 126         97.6     92 / 98           93.9
+total     3104 / 3147       98.6     1861 / 1918       97.0
 ========  ================  =======  ================  =======
 
 Line and branch coverage both meet the target, and all 13 cover properties of
-the test plan in the testbench top were hit. The 339 runs took 249 s with
+the test plan in the testbench top were hit. The 365 runs took 276 s with
 four jobs.
 
 2 Mutants

@@ -657,6 +657,32 @@ times.
      - 40 min
      - fail
      - beb904e
+   * - ``pnr-tag``
+     - 24,231
+     - 24,044
+     - 0
+     - 0
+     - 0
+     - −55.2
+     - +42.8
+     - +121.6
+     - +29.0
+     - 48 min
+     - fail
+     - 66062ed
+   * - ``pnr-wb``
+     - 26,968
+     - 27,746
+     - 0
+     - 0
+     - 0
+     - −97.1
+     - +60.3
+     - +71.3
+     - +27.5
+     - 48 min
+     - fail
+     - 66062ed
 
 Every finished run of the table routes every net with no DRC or antenna
 violation, and every one but ``pnr-mshr_fill`` meets hold at both corners.
@@ -672,6 +698,13 @@ The worst path of each failing run is given in the following table.
      - Setup passes at both corners. Hold misses by 0.9 ps at BC, from the
        write-enable flop of a fill buffer tile to the ``wen_in`` pin of its
        ``fakeregfile_32x46`` macro, whose hold time is 50 ps.
+   * - ``pnr-tag``
+     - The tag copy's registered read to ``lookup_rsp_o`` under the 60/40
+       split of the lookup answer, which pays the clock tree's insertion delay
+       in a layout of the unit alone.
+   * - ``pnr-wb``
+     - The buffer read to ``snp_read_rsp_o`` under its 45/55 split, with the
+       same insertion delay.
    * - ``pnr-req_store_pipe``
      - ``snp_lock_i`` to ``miss_valid_o``, the S2 outcome of a store from the
        snoop and MSHR line locks of the same cycle, and at BC ``mshr_lock_i`` to
@@ -702,7 +735,7 @@ setup slack there, with propagated clocks, where the run printed one.
        are the flop-driven outputs under the 90/10 splits (``sig_insert_o``,
        ``sig_insert_valid_o``, ``parity_error_o``), whose flops the clock reaches
        about 257 ps after the edge. ``state_o`` had +16.6 ps after clock tree
-       synthesis. The RTL lacks the flash-free flush search of 6f45f13.
+       synthesis. The RTL is older than the flush search on the state flops.
    * - ``pnr-mshr_install``
      - global routing
      - −614.6
@@ -711,40 +744,31 @@ setup slack there, with propagated clocks, where the run printed one.
        a utilization of 20%. The figure is that after clock tree synthesis, at
        the give-back port ``back_valid_o``, which runs combinationally from the
        joins, the victim answer, the copy locks and ``flash_i`` to the MSHR file.
-   * - ``pnr-tag``
-     - not started
-     - –
-     - 07e65f9
-     - Queued behind other layouts and stopped at the end of the session. The
-       last finished layout, on ceab94f, missed by 293.5 ps at WC at the lookup
-       answer, which has +253.8 ps in ``make synth-unit-tag`` now (section 4.2).
    * - ``pnr-mshr_file``
      - not started
      - –
      - 5e0e8dd
-     - As ``pnr-tag``. The last finished layout, on 4912aeb, missed by
-       668.2 ps at WC. ``make synth-unit-mshr_file`` misses by 472.3 ps at the
-       hand-over of a line in the cycle of its last data beat.
-   * - ``pnr-wb``
-     - not started
-     - –
-     - 5e0e8dd
-     - As ``pnr-tag``. ``make synth-unit-wb`` passes at +76.2 ps, with two
-       flop-to-output paths at +166 and +250 ps.
+     - Not started, for lack of memory beside the full-size synthesis. The
+       last finished layout, on 4912aeb, missed by 668.2 ps at WC.
+       ``make synth-unit-mshr_file`` misses by 472.3 ps at the hand-over of
+       a line in the cycle of its last data beat.
    * - ``pnr-sig``
-     - not started
+     - detailed routing
      - –
-     - 5e0e8dd
-     - As ``pnr-tag``. ``make synth-unit-sig`` misses by 33.3 ps at WC
-       (``txs_insert_i`` to ``sig_st_hit_o``).
+     - 539b1eb
+     - At the default utilization of 40% clock tree synthesis found no legal
+       site for a hold buffer (DPL-0036), so ``stv_sig`` is laid out at 30%.
+       That run was killed by the kernel for memory in detailed routing at
+       15.9 GB, beside the full-size synthesis. ``make synth-unit-sig`` misses
+       by 33.3 ps at WC (``txs_insert_i`` to ``sig_st_hit_o``).
    * - ``pnr-data_sched``
      - detailed routing
      - –
-     - 07e65f9
-     - Still in detailed routing at the end of the session and stopped.
-       ``make synth-unit-data_sched`` gives +137.7 ps, with ``ld_steal_o`` now
-       driven by its own flop (+550.9). The last finished layout, on ceab94f,
-       missed by 0.6 ps at that output.
+     - 66062ed
+     - Stopped in detailed routing to free memory for three other layouts.
+       ``make synth-unit-data_sched`` gives +137.7 ps, with ``ld_steal_o``
+       driven by its own flop (+550.9). The last finished layout, on
+       ceab94f, missed by 0.6 ps at that output.
 
 Every flop-to-output path of a unit laid out alone pays the insertion delay
 of its clock tree, 110 to 140 ps at WC in the small units and about 250 ps
@@ -1113,45 +1137,38 @@ current RTL are given in the following table.
    * - Figure
      - Value
    * - RTL
-     - d6e0345, ``NUM_CORES`` 2, on a machine shared with four unit layouts
-       and simulation builds
+     - a4ca727, ``NUM_CORES`` 2, on a machine shared with simulation and
+       unit synthesis runs
    * - Standard cells
-     - 828,727
+     - 821,277
    * - Area, cells and macros
-     - 130,384 um²
+     - 129,864 um²
    * - Macros
      - 32 ``fakeram_256x64``, 16 ``fakeram_512x8``, 13 ``fakeram_32x46``,
        20 ``fakeregfile_128x64``, 25 ``fakeregfile_32x46``
    * - Setup slack, mapped netlist, WC and BC
      - −6,005.2 ps and −1,139.5 ps
    * - Setup slack after buffering, WC and BC
-     - −548.9 ps and +513.0 ps
+     - −0.8 ps and +513.0 ps
    * - Reset net setup slack, WC and BC
-     - −156,423.8 ps and −65,288.4 ps
+     - −160,162.8 ps and −66,015.1 ps
    * - Worst WC endpoint after buffering
-     - ``u_txs/flush_set_o[6]``, from ``u_mshr/u_file/app_swap_q[0]``
+     - ``u_txs/u_lookup/gen_read[0].error_q``, from
+       ``u_mshr/u_file/app_swap_q[0]``
    * - Run time, synthesis and timing
-     - about 130 min
+     - about 45 min
 
-The run fails. Its worst endpoints at WC run from the registered placement
-of a swap-back miss in the MSHR file through the MSHR line lock, about
-650 ps with the buffering of its fanout, and the store pipe's S2 SET_WRITE
-update, about 580 ps, into the lowest-marked-line search of ``stv_txs``,
-which reads the line-state updates of its cycle. The store pipe's part is
-the budget miss of section 7. ``u_tag`` (+12.1 ps) meets its paths from the
-same flop by a small margin, and every other instance has at least
-+94.9 ps at WC. At BC every instance has positive slack.
-
-On 92749a8 the same run ended at 822,168 cells with −129.8 ps at WC and
-+472.0 ps at BC after buffering. Its ten worst endpoints ran from the commit
-flop of a thread in ``stv_abt`` through the rollback invalidate of the
-next-state planes of ``stv_txs`` and the search for the lowest marked line to
-the flush request flops. A rollback never invalidates a line that keeps its
-error mark, so the search now runs on planes without the flash, and only an
-injected flip of the error bit in the cycle of a rollback is weighed against
-the search result after the flash. Every other instance had positive slack
-in that run, ``u_tag`` +106.2 ps, ``u_ras`` +175.0 ps and ``u_mshr``
-+196.3 ps the smallest.
+The run misses by 0.8 ps at WC. Its worst endpoints are the registered
+lookup words of ``stv_txs`` and their error flags, reached from the
+registered swap-back placement of the MSHR file through the MSHR line lock
+and the store pipe's S2 SET_WRITE update into the next-state planes that the
+lookup reads. The store pipe's part is its budget miss of section 7. Every
+other instance has positive slack at WC, ``u_ras`` +94.9 ps, ``u_tag``
++139.3 ps and ``u_mshr`` +195.2 ps the smallest, and every instance has
+positive slack at BC. The error flush search of ``stv_txs``, which ended the
+worst paths before, now reads the state flops and no input of its cycle.
+Closing the rest needs the MSHR line lock to leave a flop or the store
+pipe's S2 outcome to be taken apart as section 7 describes.
 
 7 Units timed alone
 ===================
@@ -1215,7 +1232,7 @@ differ from the current RTL only in assertions.
      - ``lookup_req_o`` flop to ``wb_lookup_addr_o``.
    * - ``stv_txs``
      - +80.3, +139.0 (pass)
-     - 8e8ba87
+     - a4ca727
      - ``parity_error_o`` and ``sig_insert_o`` under their 90/10 splits.
    * - ``stv_wb``
      - +47.4, +118.6 (pass)
@@ -1232,17 +1249,19 @@ differ from the current RTL only in assertions.
        arrives 10% into the cycle with the registered test address. Every other
        endpoint passes.
    * - ``stv_req``
-     - −452.6, −245.1
-     - 4da5553
+     - −463.0, −250.2
+     - a4ca727
      - ``snp_lock_i`` to the store pipe's ``update_valid_o``, then its
-       ``miss_valid_o`` (−434.0) and ``copy_valid_o`` (−390.5). Every other
+       ``miss_valid_o`` (−443.3) and ``copy_valid_o`` (−425.6). Every other
        endpoint passes.
    * - ``stv_req_store_pipe``
-     - −456.1, −246.1
-     - 4da5553
-     - ``snp_lock_i`` to ``store_probe_o``, ``update_valid_o`` and
-       ``miss_valid_o`` (−455.7), then to ``copy_valid_o`` (−439.3), and
-       ``load_t2_i`` to ``ecc_abort_taken_o`` (−417.0).
+     - −465.0, −250.8
+     - a4ca727
+     - ``snp_lock_i`` to ``miss_valid_o``, ``store_probe_o`` and
+       ``update_valid_o`` (−461.1), ``sdb_push_valid_o`` (−417.2) and
+       ``copy_valid_o`` (−399.6), and ``load_t2_i`` to ``ecc_abort_taken_o``
+       (−371.0). The core-port paths to ``lookup_valid_o`` and
+       ``lookup_req_o`` fail only alone, where they get the inter-unit budget.
 
 The remaining failures are the store pipe's S2 outcome and clean-copy
 valid, and the compare in ``stv_sig`` of a signature insert that leaves

@@ -174,6 +174,8 @@ named beside it, which run under `make test`.
 | An answer to a resent request taken only by its own request, within the bound the specification sets for the home node | `fabric_late_repeat_read`, `fabric_late_repeat_writeback`, `fabric_late_repeat_token` |
 | Clean-copy requests dropped when a snoop locks their line or a state-word error flushes it | `copy_wait_snoop`, `copy_wait_flush` |
 | A queued store of the thread forwarded to a later load that it covers in full | `store_queue_forward`, `perf_hit_throughput` |
+| A sibling store that enters the store pipe in its acceptance cycle ordered ahead of every load accepted after it, which sees its data or its W bit | `order_store_ahead`, `order_store_then_load`, `race_sibling_store_load`, `hold_late_tracked`, `hold_late_tracked_port1`, `review_order_held_store` |
+| A tracked load of an aborted transaction answered LD_ABORTED after any number of later transactions of its thread | `seq_wrap_waiting_load`, `seq_wrap_waiting_store`, `review_miss_live` |
 
 ## Measured results
 
@@ -182,14 +184,14 @@ except where the row says otherwise.
 
 | Target | Requirement | Measured | Make target (test) |
 |---|---|---|---|
-| Hit throughput, random hits in transactions, 20,000 cycles, a load on both ports and a store offered in every cycle | at least 1.9 loads and 1 store per cycle | 1.920 loads, 1.000 stores per cycle with no idle slot (160 clean copies, 0.008 per store); 1,592 load replays, 1,208 of them port-1 bank conflicts | `make test` (`perf_hit_throughput`) |
+| Hit throughput, random hits in transactions, 20,000 cycles, a load on both ports and a store offered in every cycle | at least 1.9 loads and 1 store per cycle | 1.918 loads, 1.000 stores per cycle with no idle slot (160 clean copies, 0.008 per store); 1,632 load replays, 1,240 of them port-1 bank conflicts | `make test` (`perf_hit_throughput`) |
 | Abort latency, snoop accept to abort note | 12 cycles or fewer at write sets of 1 and 400 lines | 5 and 5 cycles | `make test` (`perf_abort_latency_1`, `perf_abort_latency_400`) |
 | Error injection, one per 1,000 accesses over 200,000 accesses | no silent corruption, every single-bit error corrected | 200 injected, 200 handled as specified, none missed | `make test` (`inject_errors`) |
-| Progress, 8 agents on one line | every escalated constrained transaction commits within 5 attempts | worst 5 attempts (577 escalated L1 commits) | `make test` (`progress_one_line`) |
-| Random run with 8 agents, conflicts and injection, with token and RETRY checks | serializable, pre-transaction image after every abort, exclusive token, bounded RETRY | passes: 1,085 and 1,151 L1 commits and 541 and 504 aborts of the two threads, 24 errors injected and handled, longest RETRY window 2,033 cycles, 5 late token answers and 3 TOKEN_REL resends | `make test` (`random_agents8_inject`) |
+| Progress, 8 agents on one line | every escalated constrained transaction commits within 5 attempts | worst 5 attempts (564 escalated L1 commits) | `make test` (`progress_one_line`) |
+| Random run with 8 agents, conflicts and injection, with token and RETRY checks | serializable, pre-transaction image after every abort, exclusive token, bounded RETRY | passes: 1,049 and 1,077 L1 commits and 539 and 527 aborts of the two threads, 23 errors injected and handled, longest RETRY window 2,025 cycles, 3 late token answers and 4 TOKEN_REL resends | `make test` (`random_agents8_inject`) |
 | Miss bandwidth, 16 MSHRs at a 128-cycle fabric latency | 8 B per cycle | 7.392 B per cycle (138.48 cycles per MSHR use, 9.15 of them in the L1); misses (known issue 1) | `make test` (`perf_miss_bandwidth`) |
 | Install rate at a 32-cycle fabric latency | not stated | 9.968 B per cycle (6.42 cycles per line) | `make test` (`perf_install_rate`) |
-| Line and branch coverage of `rtl/` | 90% | 98.7% of 3,101 lines, 96.8% of 1,854 branch arms, no exclusions | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% | 98.6% of 3,147 lines, 97.0% of 1,918 branch arms, no exclusions | `make coverage` |
 | Test-plan cover points | all hit | 13 of 13 | `make coverage` |
 | Mutants, 30 one-line faults across the units | every one killed, proved equivalent or waived (at most two) | of the 30 drawn rows 29 killed and 1 proved equivalent by eqy, and the 2 rows written for the held loads killed, none waived (section 2.2 of `doc/signoff.rst`) | `make mutants` |
 | Commit atomicity, 2 sets and 2 ways | proved | proved unbounded (abc pdr) | `make formal` (`formal-abt`) |
@@ -207,7 +209,7 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 
 1. `perf_miss_bandwidth` misses: 7.392 B per cycle against 8 at a 128-cycle fabric latency. 8 B per cycle needs every MSHR turned over in 128 cycles, which leaves nothing for the second beat or the L1 itself. A use takes 138.48 cycles, 129.33 from the REQ to the last RDAT beat and 9.15 in the L1 (the registered placement of the miss, the send from the MSHR's REQ register, the registered REQ and RDAT ports, and the wait for the install's victim way, which stv_tag now answers from flops two cycles after the request). The best figure was 7.672 B per cycle, before the MSHR was kept until its install had a victim way. Asking for the victim way while the data beats arrive would win most of the L1 cycles back and was not built. The same victim answer slowed installs of one set, so `perf_install_rate` fell from 11.707 to 9.968 B per cycle.
 2. Full-size timing and the unit budgets (Synthesis Results, sections 6 and 7). `make synth` at full size on d6e0345 ends at 828,727 cells and -548.9 ps at WC and +513.0 ps at BC after buffering, so the block as a whole misses 425 MHz. Its worst endpoints run from the MSHR file's registered swap-back placement through the MSHR line lock and the store pipe's S2 SET_WRITE update into the lowest-marked-line search of `stv_txs`, which reads the line-state updates of its cycle. The store pipe's share is its budget miss below. On 92749a8 the run missed by 129.8 ps at WC, from the commit flash through the same search, which no longer depends on the flash. `stv_abt`, `stv_ras`, `stv_tag`, `stv_txs`, `stv_data`, `stv_fab`, `stv_snp`, `stv_wb`, `stv_mshr` and the store data buffer meet their inter-unit budgets at WC and BC (`make synth-budget-NAME`). Three runs miss, after buffering at WC and BC, with the commit of their RTL: `stv_req` by 645.1 and 339.2 ps on beb904e (`snp_lock_i` to the store pipe's `update_valid_o`), `stv_req_store_pipe` by 657.3 and 343.3 ps on 0af48ca, and `stv_sig` by 1.2 ps at WC on beb904e (`txs_insert_i` to `sig_st_hit_o` under the 90/10 split of the insert). The store pipe decides every S2 outcome (the buffer push, the SET_WRITE update, the miss and the store probe) from the snoop and MSHR line locks, the thread's rollback and liveness, the load probes and the buffer ready of its own cycle, and such a path has no time between the default port budgets. Closing it needs the lock sources to raise their locks one cycle ahead, or a registered S3 update that every reader checks, and neither was built. The `stv_sig` miss, and the 90/10 outputs of `stv_txs` in known issue 3, need the insert to be taken one cycle later and checked in its register.
-3. Layout, unit by unit at the layout configuration, misses in part of the units (Synthesis Results, section 4, `make pnr`), so `make pnr` fails. `stv_data`, `stv_req` and `stv_mshr` are above 40,000 cells at the layout configuration and are laid out by submodule (`PNR_SUBUNITS`), the other units whole, and the logic of the unit tops is not laid out (known issue 27). Every finished run routes every net with no DRC or antenna violation. On the current RTL, or on sources that are the same in it, `stv_abt` (+71.9 ps WC setup), `stv_ras` (+16.9), `stv_snp` (+79.7) and `stv_fab` (+126.3), and the submodules `data_bank`, `data_fix`, `data_line_rd`, `data_line_wr`, `data_scrub`, `req_load_pipe0` (+5.2), `req_load_pipe1` (+7.1), `req_miss_table` (+396.0), `req_sdb` (+31.1) and `mshr_copy` (+212.0) pass setup and hold at both corners. `req_store_pipe` misses setup by 572.9 ps at WC and 298.8 ps at BC on 0af48ca (`snp_lock_i` to `miss_valid_o`, the S2 outcome of known issue 2), and `mshr_fill` meets setup but misses hold by 0.9 ps at BC on beb904e (a tile's write-enable flop to its macro's `wen_in`). The layout of `data_sched` (07e65f9) was still in detailed routing at the end of the session and has no figure. `make synth-unit-data_sched` gives +137.7 ps, with `ld_steal_o` now driven by its own flop (+550.9), and its last finished layout, on ceab94f, missed by 0.6 ps at that output. The layout of `stv_txs` (8e8ba87) was killed by the kernel for memory in detailed routing, at -192.7 ps WC after global routing, where every failing endpoint is a flop-driven output under a 90/10 split (`sig_insert_o`, `sig_insert_valid_o`, `parity_error_o`): the clock reaches those flops about 257 ps after the edge, more than the 185.3 ps that a 10% budget leaves, so no RTL inside `stv_txs` can meet them. The layout of `mshr_install` (d7367f7) stopped in global routing with congestion at 20% utilization, at -614.6 ps WC after clock tree synthesis (the give-back port to the MSHR file, combinational from the joins, the victim answer and `flash_i`). The layouts of `stv_tag`, `stv_wb`, `stv_sig` and `mshr_file` were queued behind other runs and not started on the current RTL. Their synthesis runs (`make synth-unit-NAME`) give +79.7 ps for `stv_tag` (its lookup answer +253.8, against about 300 ps that a layout costs a flop-to-output path), +76.2 for `stv_wb`, -33.3 for `stv_sig` and -472.3 for `mshr_file` (the hand-over of a line in the cycle of its last data beat). Their last finished layouts are of older RTL: `stv_tag` -293.5 ps on ceab94f and `mshr_file` -668.2 ps on 4912aeb.
+3. Layout, unit by unit at the layout configuration, misses in part of the units (Synthesis Results, section 4, `make pnr`), so `make pnr` fails. `stv_data`, `stv_req` and `stv_mshr` are above 40,000 cells at the layout configuration and are laid out by submodule (`PNR_SUBUNITS`), the other units whole, and the logic of the unit tops is not laid out (known issue 25). Every finished run routes every net with no DRC or antenna violation. On the current RTL, or on sources that are the same in it, `stv_abt` (+71.9 ps WC setup), `stv_ras` (+16.9), `stv_snp` (+79.7) and `stv_fab` (+126.3), and the submodules `data_bank`, `data_fix`, `data_line_rd`, `data_line_wr`, `data_scrub`, `req_load_pipe0` (+5.2), `req_load_pipe1` (+7.1), `req_miss_table` (+396.0), `req_sdb` (+31.1) and `mshr_copy` (+212.0) pass setup and hold at both corners. `req_store_pipe` misses setup by 572.9 ps at WC and 298.8 ps at BC on 0af48ca (`snp_lock_i` to `miss_valid_o`, the S2 outcome of known issue 2), and `mshr_fill` meets setup but misses hold by 0.9 ps at BC on beb904e (a tile's write-enable flop to its macro's `wen_in`). The layout of `data_sched` (07e65f9) was still in detailed routing at the end of the session and has no figure. `make synth-unit-data_sched` gives +137.7 ps, with `ld_steal_o` now driven by its own flop (+550.9), and its last finished layout, on ceab94f, missed by 0.6 ps at that output. The layout of `stv_txs` (8e8ba87) was killed by the kernel for memory in detailed routing, at -192.7 ps WC after global routing, where every failing endpoint is a flop-driven output under a 90/10 split (`sig_insert_o`, `sig_insert_valid_o`, `parity_error_o`): the clock reaches those flops about 257 ps after the edge, more than the 185.3 ps that a 10% budget leaves, so no RTL inside `stv_txs` can meet them. The layout of `mshr_install` (d7367f7) stopped in global routing with congestion at 20% utilization, at -614.6 ps WC after clock tree synthesis (the give-back port to the MSHR file, combinational from the joins, the victim answer and `flash_i`). The layouts of `stv_tag`, `stv_wb`, `stv_sig` and `mshr_file` were queued behind other runs and not started on the current RTL. Their synthesis runs (`make synth-unit-NAME`) give +79.7 ps for `stv_tag` (its lookup answer +253.8, against about 300 ps that a layout costs a flop-to-output path), +76.2 for `stv_wb`, -33.3 for `stv_sig` and -472.3 for `mshr_file` (the hand-over of a line in the cycle of its last data beat). Their last finished layouts are of older RTL: `stv_tag` -293.5 ps on ceab94f and `mshr_file` -668.2 ps on 4912aeb.
 4. The harness runs on the synthesized layout netlist only with its cells replaced by their Liberty functions (`make gate-harness`), because Verilator did not finish building the netlist with the ASAP7 Verilog cell models in 35 minutes. That run is two-state, so unknown values at the outputs are checked only by `make gate` in Icarus. The harness has the default geometry built in, so only tests valid at the layout configuration run on the netlist. Its build time and peak memory are given in section 5.2 of the Synthesis Results.
 5. The escalation and RETRY model with every part enabled does not fit the 300 s limit at three caches by two lines (21,555,720 states, explored in about 2,875 s in one run outside `make model`, liveness not finished). `make model` checks that size without the token holder's clean copies and dirty evictions (`retry_without_writebacks`, 383,590 states). Those writebacks are checked at three caches by one line (`retry_one_line`), and lost and repeated RETRY answers at two caches by one line (`retry_lost`). The `pipeline` run took 237 s on a loaded machine, close to the limit.
 6. A poisoned word with one more flipped bit decodes as corrected on 16 of its 72 bit positions, a limit of the code (see the SECDED section of `doc/ras_codes.rst`).
@@ -228,6 +230,8 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 21. While a thread's overflow count in the miss table holds loads, every store of the thread is held. Under the miss bursts of `miss_burst_overflow_stores` stores were refused for up to about 190 cycles. The per-load record of the count relies on a thread never reusing a load id while that load is outstanding (section 4.3 of the specification).
 22. Section 9.5 of the specification logs a state-word error found while an earlier one waits for its tag read after that one. In `stv_txs_locate` the second event, which carries no address, can reach the log first.
 23. Harness limits: the serial checker orders the plain stores of the two threads to one word by acceptance, which is stricter than the specification, so `miss_burst_overflow_stores` stores to alternate words. The reference model does not tell LD_POISON from LD_REPLAY, does not know that a line whose state word failed parity and was taken as valid is poisoned afterwards, and accepts the old value for a load accepted in the cycle of the TX response that shows a store performed, so the tests of these cases check the outcome themselves. In tests with tag injection every LD_REPLAY of a sibling load is exempt from the sibling-conflict check.
-26. The registered miss search of `stv_wb` and `stv_sig` answers in the cycle after the miss, and `stv_mshr_file` adds what changes in that cycle (the line offered to the writeback buffer, a committed victim-buffer insert, and the speculative entries whose owner commits in that cycle). No test reaches these cases: a copy of the design without the three additions passes `unit-mshr` and every top-level test that was run on it. The `race_miss_*` sweeps check the REQ against the writeback's RSP_COMP, but do not place an eviction or a commit in the answer cycle of a miss to the same line.
-27. The logic in the unit tops of `stv_data` and `stv_mshr` (about 10,600 and 8,500 cells at the default configuration) and the glue of `stv_req` and `stv_top` are not laid out, because `make pnr` lays those units out by submodule. It is timed only by `make synth`, `make synth-layout` and the unit budget runs (Synthesis Results, section 4.2). Paths from one submodule into another are timed against the port delays at each end and never as a whole.
-28. The retimed RTL has weak spots that no test reaches. The miss table's registered answer also counts a woken load that misses again. `unit-miss-table` checks only that a waiting load is found, so a spurious hit would pass it. A swap-back SET_WRITE whose owner's W flag was already cleared keeps its line when a rollback of that thread lands in its cycle. The new form of `stv_txs_lookup` (the lookup words read from the next-state planes) was proved equal to the old one by temporal induction at the formal and the layout configuration, but the proof at the default configuration did not finish.
+24. The registered miss search of `stv_wb` and `stv_sig` answers in the cycle after the miss, and `stv_mshr_file` adds what changes in that cycle (the line offered to the writeback buffer, a committed victim-buffer insert, and the speculative entries whose owner commits in that cycle). No test reaches these cases: a copy of the design without the three additions passes `unit-mshr` and every top-level test that was run on it. The `race_miss_*` sweeps check the REQ against the writeback's RSP_COMP, but do not place an eviction or a commit in the answer cycle of a miss to the same line.
+25. The logic in the unit tops of `stv_data` and `stv_mshr` (about 10,600 and 8,500 cells at the default configuration) and the glue of `stv_req` and `stv_top` are not laid out, because `make pnr` lays those units out by submodule. It is timed only by `make synth`, `make synth-layout` and the unit budget runs (Synthesis Results, section 4.2). Paths from one submodule into another are timed against the port delays at each end and never as a whole.
+26. The retimed RTL has weak spots that no test reaches. The miss table's registered answer also counts a woken load that misses again. `unit-miss-table` checks only that a waiting load is found, so a spurious hit would pass it. A swap-back SET_WRITE whose owner's W flag was already cleared keeps its line when a rollback of that thread lands in its cycle. The new form of `stv_txs_lookup` (the lookup words read from the next-state planes) was proved equal to the old one by temporal induction at the formal and the layout configuration, but the proof at the default configuration did not finish.
+27. A store that enters the store pipe in its acceptance cycle and is run again instead of performed in S2, because the store data buffer is full, is ordered behind a load of the sibling thread accepted in the next cycle, where section 4.2 of the specification orders the store first. The load returns the old value and sets R, and the store then meets that R bit and aborts the loader with CONFLICT_SIB, or, for a tracked store, the loader aborts instead of the writer. The result is serializable and no data is lost, but the wrong transaction aborts. `review_order_sdb_full` fails on it (dv/FAILURES.md, case 4). A store run again after a tag error in S2 is expected to behave the same way and is not tested. Mending it needs either a replay of such a load, decided from registered flags so that it stays off the T+1 paths, and a new case in section 4.4, or a rule in section 4.5 that orders such a store when it performs. Neither was built.
+28. Weak spots found by review and not reached by a test. An untracked load accepted one cycle before a queued sibling store is performed, when the store performs in the load's T+1 cycle, takes the store's data, and if the store is tracked the load aborts its writer, where section 4.2 lets that load be ordered first. The ports cannot tell this order from the other, so only the spurious abort is visible. The error flush request of `stv_txs` is searched on the state flops and names a new mark from the cycle after the flops first show it. A commit turned into a rollback in the cycle after an injected flip of an error bit is therefore not seen by the clean-copy engine as a rollback while a line is marked, which was argued from the RTL and not tested. When two lines are newly marked and one of them is cleared in the same cycle, the request can name the lowest remaining marked line one cycle late.
