@@ -133,8 +133,8 @@ difference that no port or register can see.
 -----------
 
 The results below were measured by ``make mutants MUTANT_JOBS=4
-MUTANT_BUILD=2`` in the run of ``.ci/run`` on a clean clone of the final main
-of the latest round, with all eleven units in ``MUTANT_UNITS``, and their
+MUTANT_BUILD=2`` in the run of ``.ci/run`` on a clean clone of main at
+a4ca727, with all eleven units in ``MUTANT_UNITS``, and their
 lines are those at which the runner found each row's old text in that run.
 The run ended with 32 passed and 0 failed, row 13 proved equivalent by eqy
 and the other 31 killed.
@@ -158,19 +158,19 @@ ID  Unit  Kind     Line                         Operator         Tests          
 ==  ====  =======  ===========================  ===============  ================================================  ==========
 1   req   control  stv_req_sdb.sv:406           true-to-false    ecc_partial_store_uncorrectable                   killed
 2   req   control  stv_req_sdb.sv:150           and-to-or        unit-core hit_store hit_sizes                     killed
-3   req   data     stv_req_store_pipe.sv:338    drop-not         unit-core                                         killed
-4   req   data     stv_req_miss_table.sv:55     eq-to-ne         unit-core hit_both_ports_same_cycle miss_fill     killed
+3   req   data     stv_req_store_pipe.sv:340    drop-not         unit-core                                         killed
+4   req   data     stv_req_miss_table.sv:60     eq-to-ne         unit-core hit_both_ports_same_cycle miss_fill     killed
 5   data  control  stv_data_sched.sv:120        zeros-to-ones    unit-core hit_store bank_conflict                 killed
 6   data  control  stv_data_line_rd.sv:317      bitor-to-bitand  ecc_line_read_single_bit                          killed
 7   data  data     stv_data.sv:527              zeros-to-ones    unit-core hit_load_port0 inject_single_bit        killed
-12  abt   control  stv_abt_thread.sv:153        true-to-false    unit-txs-abt                                      killed
-13  abt   data     stv_abt_thread.sv:165        zeros-to-ones    unit-txs-abt                                      equivalent
-14  sig   control  stv_sig.sv:190               true-to-false    unit-snp                                          killed
-15  sig   data     stv_sig_victim.sv:181        zeros-to-ones    unit-snp vb_two_entries_readback                  killed
-16  sig   data     stv_sig_victim.sv:389        eq-to-ne         unit-snp                                          killed
-17  mshr  control  stv_mshr_file.sv:1084        eq-to-ne         unit-mshr                                         killed
-18  mshr  control  stv_mshr_file.sv:966         true-to-false    unit-mshr                                         killed
-19  mshr  data     stv_mshr_install.sv:600      false-to-true    unit-mshr                                         killed
+12  abt   control  stv_abt_thread.sv:154        true-to-false    unit-txs-abt                                      killed
+13  abt   data     stv_abt_thread.sv:166        zeros-to-ones    unit-txs-abt                                      equivalent
+14  sig   control  stv_sig.sv:194               true-to-false    unit-snp                                          killed
+15  sig   data     stv_sig_victim.sv:193        zeros-to-ones    unit-snp vb_two_entries_readback                  killed
+16  sig   data     stv_sig_victim.sv:428        eq-to-ne         unit-snp                                          killed
+17  mshr  control  stv_mshr_file.sv:1163        eq-to-ne         unit-mshr                                         killed
+18  mshr  control  stv_mshr_file.sv:1045        true-to-false    unit-mshr                                         killed
+19  mshr  data     stv_mshr_install.sv:628      false-to-true    unit-mshr                                         killed
 22  wb    data     stv_wb.sv:202                drop-not         unit-mshr                                         killed
 23  fab   control  stv_fab.sv:363               and-to-or        unit-mshr                                         killed
 24  fab   control  stv_fab_track.sv:557         eq-to-ne         unit-mshr                                         killed
@@ -178,16 +178,16 @@ ID  Unit  Kind     Line                         Operator         Tests          
 28  snp   data     stv_snp.sv:990               true-to-false    unit-snp                                          killed
 29  ras   control  stv_ras.sv:129               true-to-false    unit-snp                                          killed
 30  ras   data     stv_ras.sv:192               ne-to-eq         unit-snp                                          killed
-31  txs   control  stv_txs.sv:350               bitand-to-bitor  unit-txs-abt                                      killed
-34  mshr  data     stv_mshr_file.sv:558         plus-to-minus    unit-mshr                                         killed
+31  txs   control  stv_txs.sv:349               bitand-to-bitor  unit-txs-abt                                      killed
+34  mshr  data     stv_mshr_file.sv:576         plus-to-minus    unit-mshr                                         killed
 35  wb    control  stv_wb.sv:599                and-to-or        unit-mshr                                         killed
 36  snp   data     stv_snp.sv:1031              and-to-or        unit-snp                                          killed
 37  txs   data     stv_txs_first.sv:45          zeros-to-ones    unit-txs-abt inject_state_parity                  killed
 38  snp   control  stv_snp.sv:725               eq-to-ne         unit-snp                                          killed
-39  tag   control  stv_tag.sv:791               zeros-to-ones    unit-txs-abt                                      killed
+39  tag   control  stv_tag.sv:802               zeros-to-ones    unit-txs-abt                                      killed
 40  tag   data     stv_tag_victim.sv:34         false-to-true    unit-txs-abt                                      killed
-41  req   control  stv_req_load_pipe.sv:436     drop-term        hold_late_sibling_tx                              killed
-42  req   control  stv_req_load_pipe.sv:703     cond-to-false    hold_late_t2_own                                  killed
+41  req   control  stv_req_load_pipe.sv:498     drop-term        hold_late_sibling_tx                              killed
+42  req   control  stv_req_load_pipe.sv:814     cond-to-false    hold_late_t2_own                                  killed
 ==  ====  =======  ===========================  ===============  ================================================  ==========
 
 None of the rows is waived.
@@ -195,11 +195,10 @@ None of the rows is waived.
 3 Run times
 ===========
 
-The run of ``.ci/run`` on a clean clone of the final main of the latest round
-was made on an 8-core machine shared for part of the run with a gate-level
-harness build. Lint and elab passed,
-``make test`` ended 344 passed and 0 failed with the four listed known
-failures, ``make coverage`` with four jobs took 249 s for 339 runs after its
-build, ``make formal`` passed, and ``make mutants`` took 1,162 s for its 32
-rows with four jobs. The run ended with ``382 passed, 0 failed`` about 32
-minutes after its start.
+The run of ``.ci/run`` on a clean clone of main at a4ca727 was made on an
+8-core machine shared with the full-size synthesis and unit synthesis runs.
+Lint and elab passed, ``make test`` ended 370 passed and 0 failed with the
+four listed known failures, ``make coverage`` with four jobs took 276 s for
+365 runs after its build, ``make formal`` passed, and ``make mutants`` took
+1,019 s for its 32 rows with four jobs. The run ended with ``408 passed,
+0 failed`` about 31 minutes after its start.
