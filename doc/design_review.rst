@@ -1655,3 +1655,47 @@ failing case before it was fixed.
        layout configuration. The proof at the default configuration did not
        finish.
      - ``unit-txs-abt``, ``inject_state_vote_*``, ``race_state_vote_*``
+   * - 116
+     - A store that entered the store pipe in its acceptance cycle gave way
+       to a tracked sibling load accepted in the next cycle, so the load was
+       ordered first, returned the old value and aborted its transaction.
+     - medium
+     - The store carries a flag from S0 that it entered at acceptance, and
+       the T+1 probe of each load pipe flags a load accepted from the core in
+       the cycle before. Such a store performs in the load's T+1 cycle, and
+       the load takes its data and its W bit in T+2. A late or woken load
+       still makes the store give way.
+     - ``hold_late_tracked``, ``hold_late_tracked_port1``,
+       ``order_store_ahead``, ``order_store_then_load``,
+       ``race_sibling_store_load``, ``review_order_held_store``
+   * - 117
+     - A woken tracked load compared its 8-bit transaction sequence number
+       with the thread's, which matches again after 256 TXBEGINs, so a load
+       of an aborted transaction answered LD_OK and set R in the open one.
+     - high
+     - Each load pipe keeps a live bit per thread and load id for a taken
+       tracked miss, set at the miss acceptance and cleared by the thread's
+       end flag, and a woken load takes its liveness from it. The MSHR
+       targets keep their tracked flag, which the rollback clears.
+     - ``seq_wrap_waiting_load``, ``seq_wrap_waiting_store``,
+       ``review_miss_live``
+   * - 118
+     - A store that entered the pipe at acceptance and runs again because
+       the store data buffer is full is ordered behind a sibling load
+       accepted in the next cycle.
+     - medium
+     - Not fixed (README known issue 27). The result stays serializable,
+       but the wrong transaction aborts.
+     - ``review_order_sdb_full`` (known failure)
+   * - 119
+     - The error flush search of ``stv_txs`` read the line-state updates of
+       its own cycle, which put the MSHR line lock and the store pipe's S2
+       outcome in front of a 1,024-line search.
+     - medium
+     - The search reads the state flops. The registered request takes the
+       lower of the line named and the lowest other marked line, and leaves
+       out either one that an install, an invalidation, a tag kill or an
+       injection reaches in the cycle. A new mark is named one cycle later
+       than before.
+     - ``unit-txs-abt``, ``copy_wait_flush``, ``meet_a_flush_store``,
+       ``stress_marked_copies``, ``inject_state_*``, ``race_state_vote_*``
