@@ -6,7 +6,7 @@
 #include <utility>
 #include <vector>
 
-#include "case_tools.h"
+#include "order_steps.h"
 #include "regs.h"
 
 using namespace stv;
@@ -48,14 +48,6 @@ std::string describe(const Case& c) {
   return text;
 }
 
-void fence(Env& env) {
-  for (int t = 0; t < 2; ++t) {
-    env.do_tx(t, OP_TXBEGIN);
-    env.do_tx(t, OP_TXEND);
-  }
-  env.wait_idle();
-}
-
 // Dirty word with one flipped bit, or two for an uncorrectable word
 bool plant_error(Env& env, uint64_t addr, uint64_t value, bool poison) {
   env.do_store(0, addr, value ^ 0xffff);
@@ -66,13 +58,6 @@ bool plant_error(Env& env, uint64_t addr, uint64_t value, bool poison) {
   if (!injected(env)) return false;
   fence(env);
   return !Log::get().stopped();
-}
-
-// The word as memory holds it once the line is snooped out
-uint64_t memory_word(Env& env, uint64_t addr) {
-  env.home.send_snoop_to_l1(SNP_INV, line_of(addr), env.cycle());
-  env.wait_idle(10000);
-  return env.home.memory(line_of(addr)).word[(addr >> 3) & 7];
 }
 
 // Bytes of a word that a load of `size` at `addr` returns
@@ -87,7 +72,7 @@ uint64_t lanes(uint64_t word, uint64_t addr, int size) {
 // =============================================================================
 class Rounds {
  public:
-  Rounds(Env& env, const char* name, uint64_t base) : env_(env), name_(name), base_(base) {}
+  Rounds(Env& env, const char* name, uint64_t base) : env_(env), name_(name), base_(base), checks_(env) {}
 
   void run(const std::vector<Case>& cases) {
     for (const Case& c : cases) {
@@ -99,39 +84,36 @@ class Rounds {
   }
 
  private:
-  bool landed(const OpP& op, uint64_t cycle, const char* what, const std::string& name) {
-    const bool ok = op->accepted && op->first_accept == cycle && op->replays == 0;
-    EXPECT(env_, ok, "%s: %s: the %s was accepted %lld cycles after T (%d replays), %llu planned", name_,
-           name.c_str(), what, (long long)(op->first_accept - start_), op->replays,
-           (unsigned long long)(cycle - start_));
-    return ok;
+  bool landed(const OpP& op, uint64_t cycle, const char* what) {
+    return checks_.expect(op->accepted && op->first_accept == cycle && op->replays == 0,
+                          "the %s was accepted %lld cycles after T (%d replays), %llu planned", what,
+                          (long long)(op->first_accept - start_), op->replays, (unsigned long long)(cycle - start_));
   }
 
   // A tracked load that answers in or after the cycle of its abort note
   // returns LD_ABORTED, so the status check follows the observed note
   bool aborted(const Case& c, const OpP& op) const {
-    return c.tracked && note_cycle_[c.loader] && op->done_cycle >= note_cycle_[c.loader];
+    return c.tracked && notes_.cycle[c.loader] && op->done_cycle >= notes_.cycle[c.loader];
   }
 
-  void expect_load(const Case& c, const OpP& op, const char* what, uint64_t due, int status, uint64_t data,
-                   const std::string& name) {
-    EXPECT(env_, op->done && op->done_cycle == due, "%s: %s: the %s answered in T+%lld, T+%llu expected", name_,
-           name.c_str(), what, (long long)(op->done_cycle - start_), (unsigned long long)(due - start_));
+  void expect_load(const Case& c, const OpP& op, const char* what, uint64_t due, int status, uint64_t data) {
+    checks_.expect(op->done && op->done_cycle == due, "the %s answered in T+%lld, T+%llu expected", what,
+                   (long long)(op->done_cycle - start_), (unsigned long long)(due - start_));
     if (aborted(c, op)) {
-      EXPECT(env_, op->ld_rsp.status == LD_ABORTED,
-             "%s: %s: the %s answered %s in T+%lld, at or after the abort note in T+%lld", name_, name.c_str(), what,
-             status_name(op->ld_rsp.status), (long long)(op->done_cycle - start_),
-             (long long)(note_cycle_[c.loader] - start_));
+      checks_.expect(op->ld_rsp.status == LD_ABORTED,
+                     "the %s answered %s in T+%lld, at or after the abort note in T+%lld", what,
+                     status_name(op->ld_rsp.status), (long long)(op->done_cycle - start_),
+                     (long long)(notes_.cycle[c.loader] - start_));
       return;
     }
-    EXPECT(env_, op->ld_rsp.status == status && op->ld_rsp.data == data,
-           "%s: %s: the %s returned %s 0x%llx, %s 0x%llx expected", name_, name.c_str(), what,
-           status_name(op->ld_rsp.status), (unsigned long long)op->ld_rsp.data, status_name(status),
-           (unsigned long long)data);
+    checks_.expect(op->ld_rsp.status == status && op->ld_rsp.data == data,
+                   "the %s returned %s 0x%llx, %s 0x%llx expected", what, status_name(op->ld_rsp.status),
+                   (unsigned long long)op->ld_rsp.data, status_name(status), (unsigned long long)data);
   }
 
   void one(const Case& c) {
     const std::string name = describe(c);
+    checks_.prefix(std::string(name_) + ": " + name);
     const uint64_t line_a = base_ + 4 * kLineBytes * uint64_t(round_);
     const uint64_t word_a = line_a + 8 * kWordA;
     const uint64_t word_b = line_a + kLineBytes + 8 * kWordB;
@@ -153,8 +135,7 @@ class Rounds {
 
     if (c.tracked || c.store_tracked) {
       OpP begin = env_.do_tx(c.tracked ? c.loader : store_thread, OP_TXBEGIN);
-      EXPECT(env_, begin->tx_rsp.status == TX_OK, "%s: %s: TXBEGIN returned status %d", name_, name.c_str(),
-             begin->tx_rsp.status);
+      checks_.expect(begin->tx_rsp.status == TX_OK, "TXBEGIN returned status %d", begin->tx_rsp.status);
     }
 
     // Schedule
@@ -178,15 +159,10 @@ class Rounds {
     // Ready in the hold cycle and the first abort note of each thread
     const uint64_t held = c.error == kNoError ? 0 : 1;
     bool hold_ready = true;
-    int note_cause[2] = {CAUSE_NONE, CAUSE_NONE};
-    for (uint64_t& cycle : note_cycle_) cycle = 0;
+    notes_.clear();
     env_.per_cycle = [&](uint64_t cycle) {
       if (cycle == start_ + 3) hold_ready = env_.out_.ld_ready[c.port];
-      for (int t = 0; t < 2; ++t)
-        if (env_.out_.abort_valid[t] && !note_cycle_[t]) {
-          note_cycle_[t] = cycle;
-          note_cause[t] = env_.out_.abort_note[t].cause;
-        }
+      notes_.sample(env_, cycle);
     };
     env_.run_until([&] { return first->done && late->done && store->accepted && (!filler || filler->done); },
                    kWait, "the loads and the store");
@@ -196,77 +172,64 @@ class Rounds {
       return;
     }
 
-    bool placed = landed(first, start_, "load of A", name) && landed(late, load_at, "load of B", name) &&
-                  landed(store, store_at, "store", name);
-    if (filler) placed = placed && landed(filler, start_ + 1, "load of B in T+1", name);
+    bool placed = landed(first, start_, "load of A") && landed(late, load_at, "load of B") &&
+                  landed(store, store_at, "store");
+    if (filler) placed = placed && landed(filler, start_ + 1, "load of B in T+1");
     if (!placed) {
       env_.per_cycle = nullptr;
       return;
     }
 
     if (c.store_tracked)
-      EXPECT(env_, store->tracked && !first->tracked && !late->tracked,
-             "%s: %s: the store was %s and the load of B %s at acceptance", name_, name.c_str(),
-             store->tracked ? "tracked" : "untracked", late->tracked ? "tracked" : "untracked");
+      checks_.expect(store->tracked && !first->tracked && !late->tracked,
+                     "the store was %s and the load of B %s at acceptance", store->tracked ? "tracked" : "untracked",
+                     late->tracked ? "tracked" : "untracked");
 
     // Responses and the hold
     const uint64_t seen_b = lanes(c.before ? new_value : old_value, addr_b, c.size);
     const bool poison = c.error == kPoison;
-    expect_load(c, first, "load of A", start_ + 3 + held, poison ? LD_POISON : LD_OK, poison ? 0 : value_a, name);
-    EXPECT(env_, hold_ready != bool(held), "%s: %s: ld_req_ready_o[%d] was %s in T+3", name_, name.c_str(), c.port,
-           hold_ready ? "high" : "low");
-    if (filler)
-      expect_load(c, filler, "load of B in T+1", start_ + 4 + held, LD_OK, lanes(old_value, addr_b, c.size), name);
-    expect_load(c, late, "load of B", load_at + 3 + held, LD_OK, seen_b, name);
+    expect_load(c, first, "load of A", start_ + 3 + held, poison ? LD_POISON : LD_OK, poison ? 0 : value_a);
+    checks_.expect(hold_ready != bool(held), "ld_req_ready_o[%d] was %s in T+3", c.port, hold_ready ? "high" : "low");
+    if (filler) expect_load(c, filler, "load of B in T+1", start_ + 4 + held, LD_OK, lanes(old_value, addr_b, c.size));
+    expect_load(c, late, "load of B", load_at + 3 + held, LD_OK, seen_b);
 
     // Close the transaction, then the store must hold the word
     if (c.tracked) {
       const bool conflict = c.sibling && !c.before;
       OpP end = env_.do_tx(c.loader, OP_TXEND);
       if (conflict) {
-        EXPECT(env_, note_cycle_[c.loader] && note_cause[c.loader] == CAUSE_CONFLICT_SIB,
-               "%s: %s: the loader's abort note %s with cause %s, CONFLICT_SIB expected", name_, name.c_str(),
-               note_cycle_[c.loader] ? "came" : "never came", cause_name(note_cause[c.loader]));
-        EXPECT(env_, end->tx_rsp.status == TX_ABORTED && end->tx_rsp.cause == CAUSE_CONFLICT_SIB,
-               "%s: %s: TXEND returned status %d cause %s, ABORTED with CONFLICT_SIB expected", name_, name.c_str(),
-               end->tx_rsp.status, cause_name(end->tx_rsp.cause));
+        checks_.conflict_note(notes_, c.loader, "the loader");
+        checks_.conflict_end(end, "TXEND");
       } else {
-        EXPECT(env_, !note_cycle_[c.loader] && end->tx_rsp.status == TX_OK,
-               "%s: %s: the transaction ended with status %d cause %s, a commit expected", name_, name.c_str(),
-               end->tx_rsp.status, cause_name(end->tx_rsp.cause));
+        checks_.expect(!notes_.cycle[c.loader] && end->tx_rsp.status == TX_OK,
+                       "the transaction ended with status %d cause %s, a commit expected", end->tx_rsp.status,
+                       cause_name(end->tx_rsp.cause));
       }
     }
 
     // The untracked load is ordered first and must leave the store's transaction alone
     if (c.store_tracked) {
       OpP end = env_.do_tx(store_thread, OP_TXEND);
-      for (int t = 0; t < 2; ++t)
-        EXPECT(env_, !note_cycle_[t], "%s: %s: thread %d got an abort note with cause %s in T+%lld", name_,
-               name.c_str(), t, cause_name(note_cause[t]), (long long)(note_cycle_[t] - start_));
-      EXPECT(env_, end->tx_rsp.status == TX_OK,
-             "%s: %s: TXEND of thread %d returned status %d cause %s, a commit expected", name_, name.c_str(),
-             store_thread, end->tx_rsp.status, cause_name(end->tx_rsp.cause));
+      for (int t = 0; t < 2; ++t) checks_.no_note(notes_, t, thread_name(t));
+      checks_.commit(end, "TXEND of " + thread_name(store_thread));
     }
     env_.per_cycle = nullptr;
     fence(env_);
 
-    OpP after = env_.do_load(c.loader, word_b);
-    EXPECT(env_, after->ld_rsp.status == LD_OK && after->ld_rsp.data == new_value,
-           "%s: %s: a later load of B returned %s 0x%llx, the store wrote 0x%llx", name_, name.c_str(),
-           status_name(after->ld_rsp.status), (unsigned long long)after->ld_rsp.data,
-           (unsigned long long)new_value);
+    checks_.load(env_.do_load(c.loader, word_b), "a later load of B", new_value);
     const uint64_t memory = memory_word(env_, word_b);
-    EXPECT(env_, memory == new_value, "%s: %s: memory holds 0x%llx for B, the store wrote 0x%llx", name_,
-           name.c_str(), (unsigned long long)memory, (unsigned long long)new_value);
+    checks_.expect(memory == new_value, "memory holds 0x%llx for B, the store wrote 0x%llx", (unsigned long long)memory,
+                   (unsigned long long)new_value);
     if (env_.opt.verbose) printf("%s: %s\n", name_, name.c_str());
   }
 
   Env& env_;
   const char* name_;
   uint64_t base_;
+  RoundChecks checks_;
   int round_ = 0;
   uint64_t start_ = 0;
-  uint64_t note_cycle_[2] = {0, 0};
+  AbortNotes notes_;
 };
 
 void start(Env& env) {

@@ -5,6 +5,7 @@
 #include <string>
 #include <vector>
 
+#include "order_steps.h"
 #include "race_steps.h"
 
 using namespace stv;
@@ -50,77 +51,52 @@ std::string describe(const Case& c) {
   return text;
 }
 
-void fence(Env& env) {
-  for (int t = 0; t < 2; ++t) {
-    env.do_tx(t, OP_TXBEGIN);
-    env.do_tx(t, OP_TXEND);
-  }
-  env.wait_idle();
-}
-
 // =============================================================================
 // One round
 // =============================================================================
 class Rounds {
  public:
-  Rounds(Env& env, const char* name) : env_(env), name_(name) {}
+  Rounds(Env& env, const char* name) : env_(env), log_(env, name) {}
 
   void run(const std::vector<Case>& cases) {
-    std::vector<std::string> failed;
     for (const Case& c : cases) {
       if (Log::get().stopped()) break;
-      const size_t before = Log::get().count();
+      log_.begin(describe(c));
       one(c);
-      if (Log::get().count() > before) failed.push_back("round " + std::to_string(round_) + ": " + row_);
-      ++round_;
+      log_.end();
     }
-    printf("%s: %d rounds, %zu failed\n", name_, round_, failed.size());
-    for (const std::string& row : failed) printf("%s: failed %s\n", name_, row.c_str());
+    log_.summary();
   }
 
  private:
-  template <typename... Args>
-  void check(bool ok, const char* format, Args... args) {
-    if (ok) return;
-    char text[400];
-    snprintf(text, sizeof text, format, args...);
-    STV_FAIL(env_.cycle(), "%s: round %d: %s: %s", name_, round_, row_.c_str(), text);
-  }
-
   void begin(int thread) {
     OpP op = env_.do_tx(thread, OP_TXBEGIN);
-    check(op->tx_rsp.status == TX_OK && op->tx_rsp.depth == 1, "TXBEGIN of thread %d returned status %d depth %d",
-          thread, op->tx_rsp.status, op->tx_rsp.depth);
+    log_.expect(op->tx_rsp.status == TX_OK && op->tx_rsp.depth == 1,
+                "TXBEGIN of thread %d returned status %d depth %d", thread, op->tx_rsp.status, op->tx_rsp.depth);
   }
 
   // The TXEND of a transaction that no conflict may abort
   void expect_commit(int thread) {
     OpP end = env_.do_tx(thread, OP_TXEND);
-    check(!note_cycle_[thread] && end->tx_rsp.status == TX_OK,
-          "thread %d ended with status %d cause %s (note in T+%lld), a commit expected", thread, end->tx_rsp.status,
-          cause_name(end->tx_rsp.cause), note_cycle_[thread] ? (long long)(note_cycle_[thread] - start_) : -1ll);
+    log_.expect(!notes_.cycle[thread] && end->tx_rsp.status == TX_OK,
+                "thread %d ended with status %d cause %s (note in T+%lld), a commit expected", thread,
+                end->tx_rsp.status, cause_name(end->tx_rsp.cause),
+                notes_.cycle[thread] ? (long long)(notes_.cycle[thread] - start_) : -1ll);
   }
 
   void expect_conflict(int thread, uint64_t line_addr) {
     OpP end = env_.do_tx(thread, OP_TXEND);
-    check(note_cycle_[thread] && note_cause_[thread] == CAUSE_CONFLICT_SIB,
-          "thread %d's abort note %s with cause %s, CONFLICT_SIB expected", thread,
-          note_cycle_[thread] ? "came" : "never came", cause_name(note_cause_[thread]));
-    check(end->tx_rsp.status == TX_ABORTED && end->tx_rsp.cause == CAUSE_CONFLICT_SIB &&
-              end->tx_rsp.conflict_valid && end->tx_rsp.conflict_addr == line_addr,
-          "TXEND of thread %d returned status %d cause %s address 0x%llx, ABORTED with CONFLICT_SIB at 0x%llx "
-          "expected",
-          thread, end->tx_rsp.status, cause_name(end->tx_rsp.cause), (unsigned long long)end->tx_rsp.conflict_addr,
-          (unsigned long long)line_addr);
+    log_.conflict_note(notes_, thread, thread_name(thread));
+    log_.conflict_end_at(end, "TXEND of " + thread_name(thread), line_addr);
   }
 
   void one(const Case& c) {
-    row_ = describe(c);
-    const uint64_t line_addr = kBase + kRoundStride * uint64_t(round_);
+    const int round = log_.round();
+    const uint64_t line_addr = kBase + kRoundStride * uint64_t(round);
     const uint64_t word = line_addr + 8 * kWord;
     const uint64_t other = line_addr + 8 * kOtherWord;
     const uint64_t cold = line_addr + kLineBytes;
-    const uint64_t tag = uint64_t(round_) << 4;
+    const uint64_t tag = uint64_t(round) << 4;
     const uint64_t old_value = kOldValue | tag | 0x7e;
     const uint64_t new_value = kNewValue | tag | 0x0a;
     const uint64_t other_value = kOtherValue | tag | 0x33;
@@ -147,17 +123,8 @@ class Rounds {
     }
 
     // Store in T, load in T+gap
-    for (int t = 0; t < 2; ++t) {
-      note_cycle_[t] = 0;
-      note_cause_[t] = CAUSE_NONE;
-    }
-    env_.per_cycle = [&](uint64_t cycle) {
-      for (int t = 0; t < 2; ++t)
-        if (env_.out_.abort_valid[t] && !note_cycle_[t]) {
-          note_cycle_[t] = cycle;
-          note_cause_[t] = env_.out_.abort_note[t].cause;
-        }
-    };
+    notes_.clear();
+    env_.per_cycle = [&](uint64_t cycle) { notes_.sample(env_, cycle); };
     start_ = env_.cycle() + 2;
     OpP store = env_.core.store(writer, word, new_value);
     store->not_before = start_;
@@ -165,8 +132,8 @@ class Rounds {
     load->not_before = start_ + uint64_t(c.gap);
     env_.run_until([&] { return load->done && store->accepted; }, kWait, "the load and the store");
     const bool placed = store->first_accept == start_ && load->first_accept == start_ + uint64_t(c.gap);
-    check(placed, "the store was accepted in T+%lld and the load in T+%lld", (long long)(store->first_accept - start_),
-          (long long)(load->first_accept - start_));
+    log_.expect(placed, "the store was accepted in T+%lld and the load in T+%lld",
+                (long long)(store->first_accept - start_), (long long)(load->first_accept - start_));
     if (!placed || Log::get().stopped()) {
       hold.release();
       return abandon();
@@ -178,27 +145,23 @@ class Rounds {
     if (c.entry == kAtAcceptance && c.store_tracked) {
       // Ordered behind the store, the load meets its W and aborts the writer
       env_.run(12);
-      check(load->replays > 0, "the load returned %s at once, LD_REPLAY for the abort it requested expected",
-            status_name(load->ld_rsp.status));
-      check(load->ld_rsp.status == LD_OK && load->ld_rsp.data == before, "the load ended %s 0x%llx, LD_OK 0x%llx expected",
-            status_name(load->ld_rsp.status), (unsigned long long)load->ld_rsp.data, (unsigned long long)before);
+      log_.expect(load->replays > 0, "the load returned %s at once, LD_REPLAY for the abort it requested expected",
+                  status_name(load->ld_rsp.status));
+      log_.load(load, "the load", before);
       if (c.load_tracked) expect_commit(loader);
       expect_conflict(writer, line_addr);
     } else if (c.entry == kAtAcceptance) {
       env_.run(12);
-      check(load->replays == 0 && load->ld_rsp.status == LD_OK && load->ld_rsp.data == after,
-            "the load returned %s 0x%llx after %d replays, LD_OK 0x%llx expected", status_name(load->ld_rsp.status),
-            (unsigned long long)load->ld_rsp.data, load->replays, (unsigned long long)after);
+      log_.expect(load->replays == 0 && load->ld_rsp.status == LD_OK && load->ld_rsp.data == after,
+                  "the load returned %s 0x%llx after %d replays, LD_OK 0x%llx expected",
+                  status_name(load->ld_rsp.status), (unsigned long long)load->ld_rsp.data, load->replays,
+                  (unsigned long long)after);
       if (c.load_tracked) expect_commit(loader);
-      for (int t = 0; t < 2; ++t)
-        check(!note_cycle_[t], "thread %d got an abort note with cause %s in T+%lld", t, cause_name(note_cause_[t]),
-              (long long)(note_cycle_[t] - start_));
+      for (int t = 0; t < 2; ++t) log_.no_note(notes_, t, thread_name(t));
       if (c.store_tracked) expect_commit(writer);
     } else {
       // The store cannot have been performed yet, so the load is ordered first
-      check(load->ld_rsp.status == LD_OK && load->ld_rsp.data == before,
-            "the load returned %s 0x%llx, LD_OK 0x%llx expected from before the queued store",
-            status_name(load->ld_rsp.status), (unsigned long long)load->ld_rsp.data, (unsigned long long)before);
+      log_.load(load, "the load", before);
       close_queued(c, hold, line_addr);
     }
     finish();
@@ -209,15 +172,11 @@ class Rounds {
     const bool stood = !(c.entry == kAtAcceptance && c.store_tracked);
     const uint64_t final_value = stood ? new_value : old_value;
     OpP later = env_.do_load(loader, word);
-    check(later->ld_rsp.status == LD_OK && later->ld_rsp.data == final_value,
-          "a later load of the word returned %s 0x%llx, 0x%llx expected", status_name(later->ld_rsp.status),
-          (unsigned long long)later->ld_rsp.data, (unsigned long long)final_value);
-    env_.home.send_snoop_to_l1(SNP_INV, line_of(word), env_.cycle());
-    env_.wait_idle(10000);
-    const uint64_t memory = env_.home.memory(line_of(word)).word[kWord];
-    check(memory == final_value, "memory holds 0x%llx for the word, 0x%llx expected", (unsigned long long)memory,
-          (unsigned long long)final_value);
-    if (env_.opt.verbose) printf("%s: round %d: %s\n", name_, round_, row_.c_str());
+    log_.load(later, "a later load of the word", final_value);
+    const uint64_t memory = memory_word(env_, word);
+    log_.expect(memory == final_value, "memory holds 0x%llx for the word, 0x%llx expected",
+                (unsigned long long)memory, (unsigned long long)final_value);
+    log_.trace();
   }
 
   // The writer's stores are performed only after the release. A store
@@ -236,7 +195,7 @@ class Rounds {
       case kHeldPastPerform: {
         hold.release();
         OpP stat = env_.do_tx(writer, OP_TXSTAT);
-        check(stat->done, "the writer's TXSTAT was never answered");
+        log_.expect(stat->done, "the writer's TXSTAT was never answered");
         env_.run(12);
         if (c.load_tracked) expect_conflict(loader, line_addr);
         if (c.store_tracked) expect_commit(writer);
@@ -248,11 +207,12 @@ class Rounds {
         // commits, or it aborts with CONFLICT_SIB and the store stands.
         hold.release();
         OpP end = env_.do_tx(loader, OP_TXEND);
-        const bool committed = end->tx_rsp.status == TX_OK && !note_cycle_[loader];
-        const bool conflict = end->tx_rsp.status == TX_ABORTED && note_cause_[loader] == CAUSE_CONFLICT_SIB &&
+        const bool committed = end->tx_rsp.status == TX_OK && !notes_.cycle[loader];
+        const bool conflict = end->tx_rsp.status == TX_ABORTED && notes_.cause[loader] == CAUSE_CONFLICT_SIB &&
                               end->tx_rsp.cause == CAUSE_CONFLICT_SIB;
-        check(committed || conflict, "TXEND of thread %d returned status %d cause %s, a commit or CONFLICT_SIB expected",
-              loader, end->tx_rsp.status, cause_name(end->tx_rsp.cause));
+        log_.expect(committed || conflict,
+                    "TXEND of thread %d returned status %d cause %s, a commit or CONFLICT_SIB expected", loader,
+                    end->tx_rsp.status, cause_name(end->tx_rsp.cause));
         if (c.store_tracked) expect_commit(writer);
         break;
       }
@@ -276,12 +236,9 @@ class Rounds {
   }
 
   Env& env_;
-  const char* name_;
-  int round_ = 0;
-  std::string row_;
+  RoundLog log_;
   uint64_t start_ = 0;
-  uint64_t note_cycle_[2] = {0, 0};
-  int note_cause_[2] = {CAUSE_NONE, CAUSE_NONE};
+  AbortNotes notes_;
 };
 
 std::vector<Case> sweep() {

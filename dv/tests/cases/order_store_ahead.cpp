@@ -4,7 +4,7 @@
 #include <cstdio>
 #include <string>
 
-#include "case_tools.h"
+#include "order_steps.h"
 
 using namespace stv;
 using namespace stv::cases;
@@ -28,14 +28,6 @@ std::string describe(const Case& c) {
            c.load_tracked ? "tracked" : "untracked", c.loader, c.gap, c.store_tracked ? "a tracked" : "an untracked",
            1 - c.loader);
   return text;
-}
-
-void fence(Env& env) {
-  for (int t = 0; t < 2; ++t) {
-    env.do_tx(t, OP_TXBEGIN);
-    env.do_tx(t, OP_TXEND);
-  }
-  env.wait_idle();
 }
 
 // =============================================================================
@@ -63,60 +55,36 @@ void one(Env& env, const Case& c, int round) {
   OpP store = env.core.store(writer, word, new_value);
   store->not_before = store_at;
 
-  uint64_t note_cycle[2] = {0, 0};
-  int note_cause[2] = {CAUSE_NONE, CAUSE_NONE};
-  env.per_cycle = [&](uint64_t cycle) {
-    for (int t = 0; t < 2; ++t)
-      if (env.out_.abort_valid[t] && !note_cycle[t]) {
-        note_cycle[t] = cycle;
-        note_cause[t] = env.out_.abort_note[t].cause;
-      }
-  };
+  AbortNotes notes;
+  env.per_cycle = [&](uint64_t cycle) { notes.sample(env, cycle); };
   env.run_until([&] { return load->done && store->accepted; }, kWait, "the load and the store");
   env.run(8);
   env.per_cycle = nullptr;
   if (Log::get().stopped()) return;
 
+  RoundChecks checks(env);
+  checks.prefix("round " + std::to_string(round) + ": " + name);
   const bool placed = store->accept_cycle == store_at && load->first_accept == load_at;
-  EXPECT(env, placed, "round %d: %s: the store was accepted in %lld and the load in %lld, %llu and %llu planned", round,
-         name.c_str(), (long long)store->accept_cycle, (long long)load->first_accept,
-         (unsigned long long)store_at, (unsigned long long)load_at);
+  checks.expect(placed, "the store was accepted in %lld and the load in %lld, %llu and %llu planned",
+                (long long)store->accept_cycle, (long long)load->first_accept, (unsigned long long)store_at,
+                (unsigned long long)load_at);
   if (!placed) return;
 
   // An untracked store is simply seen. A tracked one puts the line in its
   // writer's write set, so the load aborts the writer, replays and then
   // finds the rolled-back word.
   const uint64_t want = c.store_tracked ? old_value : new_value;
-  EXPECT(env, load->ld_rsp.status == LD_OK && load->ld_rsp.data == want,
-         "round %d: %s: the load returned %s 0x%llx, 0x%llx expected", round, name.c_str(),
-         status_name(load->ld_rsp.status), (unsigned long long)load->ld_rsp.data, (unsigned long long)want);
-  EXPECT(env, (load->replays > 0) == c.store_tracked, "round %d: %s: the load replayed %d times", round,
-         name.c_str(), load->replays);
-  EXPECT(env, !note_cycle[c.loader], "round %d: %s: the loader got an abort note with cause %s", round,
-         name.c_str(), cause_name(note_cause[c.loader]));
-  if (c.store_tracked)
-    EXPECT(env, note_cycle[writer] && note_cause[writer] == CAUSE_CONFLICT_SIB,
-           "round %d: %s: the writer's abort note %s with cause %s, CONFLICT_SIB expected", round, name.c_str(),
-           note_cycle[writer] ? "came" : "never came", cause_name(note_cause[writer]));
+  checks.load(load, "the load", want);
+  checks.expect((load->replays > 0) == c.store_tracked, "the load replayed %d times", load->replays);
+  checks.no_note(notes, c.loader, "the loader");
+  if (c.store_tracked) checks.conflict_note(notes, writer, "the writer");
 
   // Close both transactions
-  if (c.load_tracked) {
-    OpP end = env.do_tx(c.loader, OP_TXEND);
-    EXPECT(env, end->tx_rsp.status == TX_OK, "round %d: %s: the loader's TXEND returned status %d cause %s", round,
-           name.c_str(), end->tx_rsp.status, cause_name(end->tx_rsp.cause));
-  }
-  if (c.store_tracked) {
-    OpP end = env.do_tx(writer, OP_TXEND);
-    EXPECT(env, end->tx_rsp.status == TX_ABORTED && end->tx_rsp.cause == CAUSE_CONFLICT_SIB,
-           "round %d: %s: the writer's TXEND returned status %d cause %s, ABORTED with CONFLICT_SIB expected", round,
-           name.c_str(), end->tx_rsp.status, cause_name(end->tx_rsp.cause));
-  }
+  if (c.load_tracked) checks.commit(env.do_tx(c.loader, OP_TXEND), "the loader's TXEND");
+  if (c.store_tracked) checks.conflict_end(env.do_tx(writer, OP_TXEND), "the writer's TXEND");
   fence(env);
 
-  OpP after = env.do_load(c.loader, word);
-  EXPECT(env, after->ld_rsp.status == LD_OK && after->ld_rsp.data == want,
-         "round %d: %s: a later load returned %s 0x%llx, 0x%llx expected", round, name.c_str(),
-         status_name(after->ld_rsp.status), (unsigned long long)after->ld_rsp.data, (unsigned long long)want);
+  checks.load(env.do_load(c.loader, word), "a later load", want);
   if (env.opt.verbose) printf("order_store_ahead: round %d: %s\n", round, name.c_str());
 }
 

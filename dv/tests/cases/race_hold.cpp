@@ -196,15 +196,7 @@ OpP HoldRounds::store(int thread, uint64_t addr, uint64_t value, uint64_t at, co
 
 // The cycles from a snoop's release at the home node to its SNP on the port
 void HoldRounds::calibrate() {
-  const uint64_t line_addr = kBase + 15 * kWayStride;
-  env_.do_load(1, line_addr);
-  env_.wait_idle();
-  const uint64_t sent = env_.cycle() + 2;
-  env_.home.send_snoop_to_l1(SNP_INV, line_of(line_addr), sent);
-  env_.wait_idle();
-  const uint64_t seen = watch_.snoop(line_of(line_addr)).sent;
-  EXPECT(env_, seen >= sent, "the calibration snoop never reached the L1");
-  snoop_lag_ = seen >= sent ? seen - sent : 0;
+  snoop_lag_ = snoop_lag(env_, watch_, kBase + 15 * kWayStride);
   printf("%s: a snoop reaches the L1 %llu cycles after its release\n", test_, (unsigned long long)snoop_lag_);
 }
 

@@ -2,11 +2,11 @@
 // race_sibling_store_load.cpp : sibling store swept against a load of its line
 // =============================================================================
 #include <algorithm>
-#include <cstdarg>
 #include <cstdio>
 #include <string>
 #include <vector>
 
+#include "order_steps.h"
 #include "race_steps.h"
 
 using namespace stv;
@@ -56,11 +56,6 @@ struct Row {
   uint64_t value(int k) const { return 0x5a00000000000000ull | uint64_t(index) << 16 | uint64_t(k); }
 };
 
-struct Note {
-  uint64_t cycle = 0;
-  int cause = CAUSE_NONE;
-};
-
 void run_to(Env& env, uint64_t cycle) {
   while (env.cycle() < cycle && !Log::get().stopped()) env.tick();
 }
@@ -70,11 +65,9 @@ void run_to(Env& env, uint64_t cycle) {
 // =============================================================================
 class SiblingRows {
  public:
-  SiblingRows(Env& env, const char* test) : env_(env), test_(test), watch_(env), fill_(env) {
-    watch_.each_cycle = [this](uint64_t cycle) {
-      for (int t = 0; t < kThreads; ++t)
-        if (env_.out_.abort_valid[t] && !note_[t].cycle) note_[t] = {cycle, env_.out_.abort_note[t].cause};
-    };
+  SiblingRows(Env& env, const char* test)
+      : env_(env), test_(test), watch_(env), fill_(env), checks_(env, &problems_) {
+    watch_.each_cycle = [this](uint64_t cycle) { notes_.sample(env_, cycle); };
   }
 
   void calibrate();
@@ -88,7 +81,6 @@ class SiblingRows {
   Order order_of(const Row& r) const;
   Order inferred(const Row& r) const;
   void check(const Row& r, Order order);
-  void expect(bool ok, const char* fmt, ...) __attribute__((format(printf, 3, 4)));
 
   Env& env_;
   const char* test_;
@@ -102,11 +94,12 @@ class SiblingRows {
   // This row
   std::string what_;
   std::vector<std::string> problems_;
+  RoundChecks checks_;
   OpP store_;
   OpP load_;
   OpP parked_;
   OpP end_[kThreads];
-  Note note_[kThreads];
+  AbortNotes notes_;
   uint64_t old_load_ = 0;
   uint64_t old_store_ = 0;
   uint64_t from_ = 0;
@@ -115,27 +108,9 @@ class SiblingRows {
   uint64_t snoop_word_ = 0;
 };
 
-void SiblingRows::expect(bool ok, const char* fmt, ...) {
-  if (ok) return;
-  char text[400];
-  va_list args;
-  va_start(args, fmt);
-  vsnprintf(text, sizeof text, fmt, args);
-  va_end(args);
-  problems_.push_back(text);
-}
-
 // The cycles from a snoop's release at the home node to its SNP on the port
 void SiblingRows::calibrate() {
-  const uint64_t line_addr = kBase + 15 * kWayStride;
-  env_.do_load(1, line_addr);
-  env_.wait_idle();
-  const uint64_t sent = env_.cycle() + 2;
-  env_.home.send_snoop_to_l1(SNP_INV, line_of(line_addr), sent);
-  env_.wait_idle();
-  const uint64_t seen = watch_.snoop(line_of(line_addr)).sent;
-  EXPECT(env_, seen >= sent, "the calibration snoop never reached the L1");
-  snoop_lag_ = seen >= sent ? seen - sent : 0;
+  snoop_lag_ = snoop_lag(env_, watch_, kBase + 15 * kWayStride);
   EXPECT(env_, snoop_lag_ < kLead, "a snoop reaches the L1 %llu cycles after its release", (unsigned long long)snoop_lag_);
 }
 
@@ -168,7 +143,7 @@ void SiblingRows::prepare(const Row& r) {
     fill_.wait_held();
     env.run(4);
   }
-  note_[0] = note_[1] = Note();
+  notes_.clear();
 }
 
 bool SiblingRows::launch(const Row& r) {
@@ -208,17 +183,18 @@ bool SiblingRows::launch(const Row& r) {
     const PortWatch::Snoop& s = watch_.snoop(line_of(r.line()));
     snoop_answer_ = s.answer;
     snoop_word_ = s.data.word[kStoreWord];
-    expect(s.sent == store_at, "the SNP_SHARED reached the L1 %lld cycles after the store's planned acceptance",
-           (long long)(int64_t(s.sent) - int64_t(store_at)));
+    checks_.expect(s.sent == store_at,
+                   "the SNP_SHARED reached the L1 %lld cycles after the store's planned acceptance",
+                   (long long)(int64_t(s.sent) - int64_t(store_at)));
   }
 
   const bool placed = store_->accept_cycle == store_at && load_->first_accept == load_at;
-  expect(placed, "the store was accepted %lld and the load %lld cycles after the planned store cycle",
-         (long long)(int64_t(store_->accept_cycle) - int64_t(store_at)),
-         (long long)(int64_t(load_->first_accept) - int64_t(store_at)));
-  expect(store_->tracked == r.store_tracked && load_->tracked == r.load_tracked,
-         "the store was %s and the load %s at acceptance", store_->tracked ? "tracked" : "untracked",
-         load_->tracked ? "tracked" : "untracked");
+  checks_.expect(placed, "the store was accepted %lld and the load %lld cycles after the planned store cycle",
+                 (long long)(int64_t(store_->accept_cycle) - int64_t(store_at)),
+                 (long long)(int64_t(load_->first_accept) - int64_t(store_at)));
+  checks_.expect(store_->tracked == r.store_tracked && load_->tracked == r.load_tracked,
+                 "the store was %s and the load %s at acceptance", store_->tracked ? "tracked" : "untracked",
+                 load_->tracked ? "tracked" : "untracked");
   return placed;
 }
 
@@ -252,8 +228,8 @@ Order SiblingRows::order_of(const Row& r) const {
 
 // The order that the outcome shows, for a row whose order the ports leave open
 Order SiblingRows::inferred(const Row& r) const {
-  if (r.store_tracked) return note_[r.storer()].cycle ? kStoreFirst : kLoadFirst;
-  if (r.load_tracked) return note_[r.loader].cycle ? kLoadFirst : kStoreFirst;
+  if (r.store_tracked) return notes_.cycle[r.storer()] ? kStoreFirst : kLoadFirst;
+  if (r.load_tracked) return notes_.cycle[r.loader] ? kLoadFirst : kStoreFirst;
   if (r.same_word && load_->ld_rsp.status == LD_OK)
     return load_->ld_rsp.data == r.value(4) ? kStoreFirst : kLoadFirst;
   return kLoadFirst;
@@ -269,56 +245,44 @@ void SiblingRows::check(const Row& r, Order order) {
   const OpP& load = load_;
   const bool sees_store = store_first && !r.store_tracked && r.same_word;
   const uint64_t want = sees_store ? new_value : old_load_;
-  const Note& loader_note = note_[r.loader];
-  if (load->ld_rsp.status == LD_ABORTED) {
-    expect(loader_aborts && loader_note.cycle && loader_note.cycle <= load->done_cycle,
-           "the load returned LD_ABORTED in %+lld, but the %s order aborts no load",
-           (long long)(int64_t(load->done_cycle) - int64_t(store_->accept_cycle)), kOrderName[order]);
-  } else {
-    expect(load->ld_rsp.status == LD_OK && load->ld_rsp.data == want, "the load returned %s 0x%llx, 0x%llx expected",
-           status_name(load->ld_rsp.status), (unsigned long long)load->ld_rsp.data, (unsigned long long)want);
-  }
+  const uint64_t loader_note = notes_.cycle[r.loader];
+  if (load->ld_rsp.status == LD_ABORTED)
+    checks_.expect(loader_aborts && loader_note && loader_note <= load->done_cycle,
+                   "the load returned LD_ABORTED in %+lld, but the %s order aborts no load",
+                   (long long)(int64_t(load->done_cycle) - int64_t(store_->accept_cycle)), kOrderName[order]);
+  else
+    checks_.load(load, "the load", want);
 
   // The load replays only when it aborts the store's thread, or on a snoop interlock
   if (storer_aborts)
-    expect(load->replays > 0, "the load aborted thread %d without an LD_REPLAY", r.storer());
+    checks_.expect(load->replays > 0, "the load aborted thread %d without an LD_REPLAY", r.storer());
   else if (r.entry != kSnooped)
-    expect(load->replays == 0, "the load was replayed %d times", load->replays);
+    checks_.expect(load->replays == 0, "the load was replayed %d times", load->replays);
 
   // Abort notes
   for (int t = 0; t < kThreads; ++t) {
     const bool must = t == r.loader ? loader_aborts : storer_aborts;
     if (must)
-      expect(note_[t].cycle && note_[t].cause == CAUSE_CONFLICT_SIB,
-             "thread %d got %s as its abort note, CONFLICT_SIB expected", t,
-             note_[t].cycle ? cause_name(note_[t].cause) : "nothing");
+      checks_.conflict_note(notes_, t, thread_name(t));
     else
-      expect(!note_[t].cycle, "thread %d was aborted with %s in %+lld", t, cause_name(note_[t].cause),
-             (long long)(int64_t(note_[t].cycle) - int64_t(store_->accept_cycle)));
+      checks_.no_note(notes_, t, thread_name(t));
   }
 
   // Transaction outcomes
   for (int t = 0; t < kThreads; ++t) {
     if (!end_[t]) continue;
     const bool must = t == r.loader ? loader_aborts : storer_aborts;
-    const TxRsp& rsp = end_[t]->tx_rsp;
     if (must)
-      expect(rsp.status == TX_ABORTED && rsp.cause == CAUSE_CONFLICT_SIB && rsp.conflict_valid &&
-                 rsp.conflict_addr == r.line(),
-             "TXEND of thread %d returned status %d cause %s address 0x%llx, ABORTED with CONFLICT_SIB at 0x%llx "
-             "expected",
-             t, rsp.status, cause_name(rsp.cause), (unsigned long long)rsp.conflict_addr,
-             (unsigned long long)r.line());
+      checks_.conflict_end_at(end_[t], "TXEND of " + thread_name(t), r.line());
     else
-      expect(rsp.status == TX_OK, "TXEND of thread %d returned status %d cause %s, a commit expected", t,
-             rsp.status, cause_name(rsp.cause));
+      checks_.commit(end_[t], "TXEND of " + thread_name(t));
   }
 
   // Snoop data
   if (r.entry == kSnooped)
-    expect(snoop_answer_ == SRSP_ACK_DATA && (snoop_word_ == old_store_ || snoop_word_ == new_value),
-           "the SNP_SHARED was answered %d with 0x%llx for the stored word", snoop_answer_,
-           (unsigned long long)snoop_word_);
+    checks_.expect(snoop_answer_ == SRSP_ACK_DATA && (snoop_word_ == old_store_ || snoop_word_ == new_value),
+                   "the SNP_SHARED was answered %d with 0x%llx for the stored word", snoop_answer_,
+                   (unsigned long long)snoop_word_);
 
   // Memory image
   std::vector<uint64_t> lines = {r.line()};
@@ -326,8 +290,8 @@ void SiblingRows::check(const Row& r, Order order) {
   memory_matches(env_, lines, kLineWords, what_.c_str());
   const uint64_t stored = env_.home.memory(line_of(r.line())).word[kStoreWord];
   const uint64_t image = storer_aborts ? old_store_ : new_value;
-  expect(stored == image, "memory holds 0x%llx for the stored word, 0x%llx expected", (unsigned long long)stored,
-         (unsigned long long)image);
+  checks_.expect(stored == image, "memory holds 0x%llx for the stored word, 0x%llx expected",
+                 (unsigned long long)stored, (unsigned long long)image);
 }
 
 void SiblingRows::run(const Row& r) {

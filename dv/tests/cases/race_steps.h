@@ -53,6 +53,18 @@ inline void place(Env& env, int offset, const std::function<void()>& first, cons
   }
 }
 
+// Cycles from a snoop's release at the home node to its SNP on the port
+inline uint64_t snoop_lag(Env& env, PortWatch& watch, uint64_t line_addr) {
+  env.do_load(1, line_addr);
+  env.wait_idle();
+  const uint64_t sent = env.cycle() + 2;
+  env.home.send_snoop_to_l1(SNP_INV, line_of(line_addr), sent);
+  env.wait_idle();
+  const uint64_t seen = watch.snoop(line_of(line_addr)).sent;
+  EXPECT(env, seen >= sent, "the calibration snoop never reached the L1");
+  return seen >= sent ? seen - sent : 0;
+}
+
 // Holds the answer to the L1's next read of one line until released
 class FillHold {
  public:

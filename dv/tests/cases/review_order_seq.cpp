@@ -5,6 +5,7 @@
 #include <string>
 
 #include "copy_steps.h"
+#include "order_steps.h"
 #include "race_steps.h"
 
 using namespace stv;
@@ -18,28 +19,6 @@ constexpr uint64_t kMissBase = 0x81240000ull;
 constexpr uint64_t kWait = 4000;
 constexpr int kWordA = 3;
 constexpr int kWordB = 5;
-
-void fence(Env& env) {
-  for (int t = 0; t < 2; ++t) {
-    env.do_tx(t, OP_TXBEGIN);
-    env.do_tx(t, OP_TXEND);
-  }
-  env.wait_idle();
-}
-
-// First abort note of each thread
-struct Notes {
-  uint64_t cycle[2] = {0, 0};
-  int cause[2] = {CAUSE_NONE, CAUSE_NONE};
-
-  void sample(const Env& env, uint64_t now) {
-    for (int t = 0; t < 2; ++t)
-      if (env.out_.abort_valid[t] && !cycle[t]) {
-        cycle[t] = now;
-        cause[t] = env.out_.abort_note[t].cause;
-      }
-  }
-};
 
 // =============================================================================
 // Store ahead of a load held in T+1
@@ -88,7 +67,7 @@ void held_round(Env& env, const HeldCase& c, int round) {
   OpP late = env.core.load(c.loader, word_b, SIZE_8, c.port);
   late->not_before = start + 2;
 
-  Notes notes;
+  AbortNotes notes;
   bool hold_seen = false;
   env.per_cycle = [&](uint64_t cycle) {
     notes.sample(env, cycle);
@@ -99,37 +78,29 @@ void held_round(Env& env, const HeldCase& c, int round) {
   env.per_cycle = nullptr;
   if (Log::get().stopped()) return;
 
+  RoundChecks checks(env);
+  checks.prefix("round " + std::to_string(round) + ": " + name);
   const bool placed = first->first_accept == start && store->accept_cycle == start + 1 &&
                       late->first_accept == start + 2 && hold_seen;
-  EXPECT(env, placed, "round %d: %s: A in T+%lld, store in T+%lld, B in T+%lld, hold in T+3 %s", round,
-         name.c_str(), (long long)(first->first_accept - start), (long long)(store->accept_cycle - start),
-         (long long)(late->first_accept - start), hold_seen ? "seen" : "missing");
+  checks.expect(placed, "A in T+%lld, store in T+%lld, B in T+%lld, hold in T+3 %s",
+                (long long)(first->first_accept - start), (long long)(store->accept_cycle - start),
+                (long long)(late->first_accept - start), hold_seen ? "seen" : "missing");
   if (!placed) return;
 
   // The store is ordered first, so B meets the writer's W bit
-  EXPECT(env, late->ld_rsp.status == LD_OK && late->ld_rsp.data == old_value && late->replays > 0,
-         "round %d: %s: the load of B returned %s 0x%llx after %d replays, LD_OK 0x%llx after a replay expected",
-         round, name.c_str(), status_name(late->ld_rsp.status), (unsigned long long)late->ld_rsp.data,
-         late->replays, (unsigned long long)old_value);
-  EXPECT(env, notes.cycle[writer] && notes.cause[writer] == CAUSE_CONFLICT_SIB,
-         "round %d: %s: the writer's abort note %s with cause %s, CONFLICT_SIB expected", round, name.c_str(),
-         notes.cycle[writer] ? "came" : "never came", cause_name(notes.cause[writer]));
-  EXPECT(env, !notes.cycle[c.loader], "round %d: %s: the loader got an abort note with cause %s", round,
-         name.c_str(), cause_name(notes.cause[c.loader]));
+  checks.expect(late->ld_rsp.status == LD_OK && late->ld_rsp.data == old_value && late->replays > 0,
+                "the load of B returned %s 0x%llx after %d replays, LD_OK 0x%llx after a replay expected",
+                status_name(late->ld_rsp.status), (unsigned long long)late->ld_rsp.data, late->replays,
+                (unsigned long long)old_value);
+  checks.conflict_note(notes, writer, "the writer");
+  checks.no_note(notes, c.loader, "the loader");
 
   // Close both
-  if (c.tracked) {
-    OpP end = env.do_tx(c.loader, OP_TXEND);
-    EXPECT(env, end->tx_rsp.status == TX_OK, "round %d: %s: the loader's TXEND returned status %d cause %s", round,
-           name.c_str(), end->tx_rsp.status, cause_name(end->tx_rsp.cause));
-  }
+  if (c.tracked) checks.commit(env.do_tx(c.loader, OP_TXEND), "the loader's TXEND");
   env.do_tx(writer, OP_TXABORT);
   fence(env);
 
-  OpP after = env.do_load(c.loader, word_b);
-  EXPECT(env, after->ld_rsp.status == LD_OK && after->ld_rsp.data == old_value,
-         "round %d: %s: a later load of B returned %s 0x%llx, 0x%llx expected", round, name.c_str(),
-         status_name(after->ld_rsp.status), (unsigned long long)after->ld_rsp.data, (unsigned long long)old_value);
+  checks.load(env.do_load(c.loader, word_b), "a later load of B", old_value);
   if (env.opt.verbose) printf("review_order_held_store: round %d: %s\n", round, name.c_str());
 }
 
@@ -188,7 +159,7 @@ void full_round(Env& env, bool store_tracked, int round) {
   OpP load = env.core.load(0, word, SIZE_8, 0);
   load->not_before = store_at + 1;
 
-  Notes notes;
+  AbortNotes notes;
   watch.each_cycle = [&](uint64_t cycle) { notes.sample(env, cycle); };
   env.run_until([&] { return load->done && store->accepted; }, kWait, "the load and the store");
   env.run(40);
@@ -197,29 +168,23 @@ void full_round(Env& env, bool store_tracked, int round) {
   watch.each_cycle = nullptr;
   if (Log::get().stopped()) return;
 
+  RoundChecks checks(env);
+  checks.prefix("round " + std::to_string(round) + " (" + name + ")");
   const bool placed = store->accept_cycle == store_at && load->first_accept == store_at + 1 && load->tracked;
-  EXPECT(env, placed, "round %d (%s): the store was accepted in %llu and the tracked load in %llu, %llu and %llu planned",
-         round, name, (unsigned long long)store->accept_cycle, (unsigned long long)load->first_accept,
-         (unsigned long long)store_at, (unsigned long long)store_at + 1);
+  checks.expect(placed, "the store was accepted in %llu and the tracked load in %llu, %llu and %llu planned",
+                (unsigned long long)store->accept_cycle, (unsigned long long)load->first_accept,
+                (unsigned long long)store_at, (unsigned long long)store_at + 1);
   if (!placed) return;
 
   // The store is ordered first. An untracked one is seen, and a tracked one
   // makes the load abort thread 1 and replay.
   const uint64_t want = store_tracked ? old_value : new_value;
-  EXPECT(env, load->ld_rsp.status == LD_OK && load->ld_rsp.data == want,
-         "round %d (%s): the load returned %s 0x%llx, LD_OK 0x%llx expected", round, name,
-         status_name(load->ld_rsp.status), (unsigned long long)load->ld_rsp.data, (unsigned long long)want);
-  EXPECT(env, !notes.cycle[0], "round %d (%s): thread 0 got an abort note with cause %s", round, name,
-         cause_name(notes.cause[0]));
-  if (store_tracked)
-    EXPECT(env, notes.cycle[1] && notes.cause[1] == CAUSE_CONFLICT_SIB,
-           "round %d (%s): thread 1's abort note %s with cause %s, CONFLICT_SIB expected", round, name,
-           notes.cycle[1] ? "came" : "never came", cause_name(notes.cause[1]));
+  checks.load(load, "the load", want);
+  checks.no_note(notes, 0, "thread 0");
+  if (store_tracked) checks.conflict_note(notes, 1, "thread 1");
 
   // Close both
-  OpP end = env.do_tx(0, OP_TXEND);
-  EXPECT(env, end->tx_rsp.status == TX_OK, "round %d (%s): thread 0's TXEND returned status %d cause %s", round, name,
-         end->tx_rsp.status, cause_name(end->tx_rsp.cause));
+  checks.commit(env.do_tx(0, OP_TXEND), "thread 0's TXEND");
   if (store_tracked) env.do_tx(1, OP_TXABORT);
   fence(env);
   if (env.opt.verbose) printf("review_order_sdb_full: round %d: %s\n", round, name);
@@ -236,6 +201,8 @@ void miss_round(Env& env, FillHold& hold, int port, int wait, int round) {
   const char* name = kWaitName[wait];
   const uint64_t line = kMissBase + 4 * kLineBytes * uint64_t(round);
   const bool wrap = wait == kWrap || wait == kWrapJoin;
+  RoundChecks checks(env);
+  checks.prefix("round " + std::to_string(round) + " (port " + std::to_string(port) + ", " + name + ")");
 
   // Thread 0's tracked miss waits for its fill, joined to a sibling miss in
   // the last case
@@ -267,10 +234,9 @@ void miss_round(Env& env, FillHold& hold, int port, int wait, int round) {
     env.core.txabort_passes_loads = false;
     env.do_tx(0, OP_TXBEGIN);
   }
-  EXPECT(env, !load->done, "round %d (port %d, %s): the load answered %s before its fill", round, port, name,
-         status_name(load->ld_rsp.status));
+  checks.expect(!load->done, "the load answered %s before its fill", status_name(load->ld_rsp.status));
 
-  Notes notes;
+  AbortNotes notes;
   env.per_cycle = [&](uint64_t cycle) { notes.sample(env, cycle); };
   hold.release();
   env.wait(load, kWait);
@@ -284,33 +250,26 @@ void miss_round(Env& env, FillHold& hold, int port, int wait, int round) {
   // ended transaction answers LD_ABORTED and leaves the open one alone.
   const uint64_t want = env.serial.committed(line);
   if (wrap) {
-    EXPECT(env, load->ld_rsp.status == LD_ABORTED,
-           "round %d (port %d, %s): the load of the aborted transaction returned %s 0x%llx, LD_ABORTED expected",
-           round, port, name, status_name(load->ld_rsp.status), (unsigned long long)load->ld_rsp.data);
+    checks.expect(load->ld_rsp.status == LD_ABORTED,
+                  "the load of the aborted transaction returned %s 0x%llx, LD_ABORTED expected",
+                  status_name(load->ld_rsp.status), (unsigned long long)load->ld_rsp.data);
   } else {
-    EXPECT(env, load->ld_rsp.status == LD_OK && load->ld_rsp.data == want,
-           "round %d (port %d, %s): the load returned %s 0x%llx, LD_OK 0x%llx expected", round, port, name,
-           status_name(load->ld_rsp.status), (unsigned long long)load->ld_rsp.data, (unsigned long long)want);
+    checks.load(load, "the load", want);
   }
   env.do_store(1, line + 8, 0x5a5a000000000000ull | uint64_t(round));
   env.run(20);
   env.per_cycle = nullptr;
-  if (wrap) {
-    EXPECT(env, !notes.cycle[0], "round %d (port %d, %s): the open transaction got an abort note with cause %s",
-           round, port, name, cause_name(notes.cause[0]));
-  } else {
-    EXPECT(env, notes.cycle[0] && notes.cause[0] == CAUSE_CONFLICT_SIB,
-           "round %d (port %d, %s): the sibling store to the read line %s an abort note with cause %s, "
-           "CONFLICT_SIB expected",
-           round, port, name, notes.cycle[0] ? "gave" : "gave no", cause_name(notes.cause[0]));
-  }
+  if (wrap)
+    checks.no_note(notes, 0, "the open transaction");
+  else
+    checks.conflict_note(notes, 0, "the transaction that read the line");
 
   // Close
   if (wait == kNested) env.do_tx(0, OP_TXEND);
   OpP end = env.do_tx(0, OP_TXEND);
   const int status = wrap ? TX_OK : TX_ABORTED;
-  EXPECT(env, end->tx_rsp.status == status, "round %d (port %d, %s): TXEND returned status %d cause %s, %d expected",
-         round, port, name, end->tx_rsp.status, cause_name(end->tx_rsp.cause), status);
+  checks.expect(end->tx_rsp.status == status, "TXEND returned status %d cause %s, %d expected", end->tx_rsp.status,
+                cause_name(end->tx_rsp.cause), status);
   if (end->tx_rsp.status == TX_ABORTED && end->tx_rsp.depth != 0) env.do_tx(0, OP_TXABORT);
   fence(env);
   if (env.opt.verbose) printf("review_miss_live: round %d: port %d, %s\n", round, port, name);

@@ -5,6 +5,7 @@
 #include <string>
 #include <vector>
 
+#include "order_steps.h"
 #include "race_steps.h"
 
 using namespace stv;
@@ -28,64 +29,43 @@ const char* const kMissName[] = {"own load miss", "load joined to a sibling miss
 // =============================================================================
 class Rounds {
  public:
-  Rounds(Env& env, const char* name) : env_(env), name_(name) {}
+  Rounds(Env& env, const char* name) : env_(env), log_(env, name) {}
 
   void run(const std::vector<Miss>& kinds) {
     env_.apb_write(reg::kCtrl, 0);
     env_.apb_write(reg::kFabTimeout, kLongTimeout);
     env_.home.config().fab_timeout = kLongTimeout;
     env_.core.txabort_passes_loads = true;
-    std::vector<std::string> failed;
     for (Miss kind : kinds)
       for (int between : kBetween) {
         if (Log::get().stopped()) break;
-        const size_t before = Log::get().count();
+        log_.begin(std::string(kMissName[kind]) + ", " + std::to_string(between) + " transactions between");
         one(kind, between);
-        if (Log::get().count() > before)
-          failed.push_back("round " + std::to_string(round_) + ": " + kMissName[kind] + ", " +
-                           std::to_string(between) + " transactions between");
-        ++round_;
+        log_.end();
       }
     env_.core.txabort_passes_loads = false;
-    printf("%s: %d rounds, %zu failed\n", name_, round_, failed.size());
-    for (const std::string& row : failed) printf("%s: failed %s\n", name_, row.c_str());
+    log_.summary();
   }
 
  private:
-  template <typename... Args>
-  void check(bool ok, const char* format, Args... args) {
-    if (ok) return;
-    char text[400];
-    snprintf(text, sizeof text, format, args...);
-    STV_FAIL(env_.cycle(), "%s: round %d: %s, %d transactions between: %s", name_, round_, kMissName[kind_], between_,
-             text);
-  }
-
   void tx(int op, int status, int depth) {
     OpP rsp = env_.do_tx(0, op);
-    check(rsp->done && rsp->tx_rsp.status == status && rsp->tx_rsp.depth == depth,
-          "%s returned status %d depth %d, %d and %d expected", op_name(op), rsp->tx_rsp.status, rsp->tx_rsp.depth,
-          status, depth);
+    log_.expect(rsp->done && rsp->tx_rsp.status == status && rsp->tx_rsp.depth == depth,
+                "%s returned status %d depth %d, %d and %d expected", op_name(op), rsp->tx_rsp.status,
+                rsp->tx_rsp.depth, status, depth);
   }
 
   void one(Miss kind, int between) {
-    kind_ = kind;
-    between_ = between;
-    const uint64_t word = kBase + kRoundStride * uint64_t(round_);
+    const int round = log_.round();
+    const uint64_t word = kBase + kRoundStride * uint64_t(round);
     const uint64_t read_word = word + kReadLine;
     const uint64_t old_value = env_.home.memory(line_of(word)).word[(word >> 3) & 7];
-    const uint64_t tag = uint64_t(round_) << 4;
+    const uint64_t tag = uint64_t(round) << 4;
     FillHold hold(env_);
 
     // Notes of thread 0
-    uint64_t note_cycle = 0;
-    int note_cause = CAUSE_NONE;
-    env_.per_cycle = [&](uint64_t cycle) {
-      if (env_.out_.abort_valid[0] && !note_cycle) {
-        note_cycle = cycle;
-        note_cause = env_.out_.abort_note[0].cause;
-      }
-    };
+    AbortNotes notes;
+    env_.per_cycle = [&](uint64_t cycle) { notes.sample(env_, cycle); };
 
     // The miss of the first transaction, held at the home node
     OpP sibling_load;
@@ -106,9 +86,9 @@ class Rounds {
       // A sibling store to the read line aborts the transaction, which drops
       // the parked store
       env_.do_store(1, read_word, kSiblingValue | tag);
-      env_.run_until([&] { return note_cycle != 0; }, 400, "the abort note of thread 0");
-      check(note_cause == CAUSE_CONFLICT_SIB, "the abort note had cause %s, CONFLICT_SIB expected",
-            cause_name(note_cause));
+      env_.run_until([&] { return notes.cycle[0] != 0; }, 400, "the abort note of thread 0");
+      log_.expect(notes.cause[0] == CAUSE_CONFLICT_SIB, "the abort note had cause %s, CONFLICT_SIB expected",
+                  cause_name(notes.cause[0]));
     } else {
       load = env_.core.load(0, word, SIZE_8, 0);
       env_.run_until([&] { return load->accepted; }, 400, "the acceptance of the load");
@@ -124,10 +104,9 @@ class Rounds {
     }
     tx(OP_TXBEGIN, TX_OK, 1);
     if (Log::get().stopped()) return stop();
-    note_cycle = 0;
-    note_cause = CAUSE_NONE;
-    check(!load || !load->done, "the held load answered %s before the fill was released",
-          load ? status_name(load->ld_rsp.status) : "");
+    notes.clear();
+    log_.expect(!load || !load->done, "the held load answered %s before the fill was released",
+                load ? status_name(load->ld_rsp.status) : "");
 
     // The fill arrives
     hold.release();
@@ -135,44 +114,44 @@ class Rounds {
     if (sibling_load) env_.wait(sibling_load, 4000);
     env_.wait_idle(10000);
     if (load)
-      check(load->done && load->ld_rsp.status == LD_ABORTED, "the held load returned %s 0x%llx, LD_ABORTED expected",
-            status_name(load->ld_rsp.status), (unsigned long long)load->ld_rsp.data);
+      log_.expect(load->done && load->ld_rsp.status == LD_ABORTED,
+                  "the held load returned %s 0x%llx, LD_ABORTED expected", status_name(load->ld_rsp.status),
+                  (unsigned long long)load->ld_rsp.data);
     if (sibling_load)
-      check(sibling_load->done && sibling_load->ld_rsp.status == LD_OK && sibling_load->ld_rsp.data == old_value,
-            "thread 1's load returned %s 0x%llx, LD_OK 0x%llx expected", status_name(sibling_load->ld_rsp.status),
-            (unsigned long long)sibling_load->ld_rsp.data, (unsigned long long)old_value);
+      log_.expect(sibling_load->done && sibling_load->ld_rsp.status == LD_OK &&
+                      sibling_load->ld_rsp.data == old_value,
+                  "thread 1's load returned %s 0x%llx, LD_OK 0x%llx expected",
+                  status_name(sibling_load->ld_rsp.status), (unsigned long long)sibling_load->ld_rsp.data,
+                  (unsigned long long)old_value);
 
     // The dropped store is not visible, and a sibling load finds no W of it
     if (store) {
       OpP seen = env_.do_load(1, word);
-      check(seen->ld_rsp.status == LD_OK && seen->ld_rsp.data == old_value && seen->replays == 0,
-            "thread 1's load after the fill returned %s 0x%llx after %d replays, LD_OK 0x%llx expected",
-            status_name(seen->ld_rsp.status), (unsigned long long)seen->ld_rsp.data, seen->replays,
-            (unsigned long long)old_value);
+      log_.expect(seen->ld_rsp.status == LD_OK && seen->ld_rsp.data == old_value && seen->replays == 0,
+                  "thread 1's load after the fill returned %s 0x%llx after %d replays, LD_OK 0x%llx expected",
+                  status_name(seen->ld_rsp.status), (unsigned long long)seen->ld_rsp.data, seen->replays,
+                  (unsigned long long)old_value);
     }
 
     // The open transaction holds nothing of the line, so a snoop spares it
     env_.home.send_snoop_to_l1(SNP_INV, line_of(word), env_.cycle());
     env_.wait_idle(10000);
     OpP end = env_.do_tx(0, OP_TXEND);
-    check(!note_cycle && end->tx_rsp.status == TX_OK,
-          "the open transaction ended with status %d cause %s (note %s), a commit expected", end->tx_rsp.status,
-          cause_name(end->tx_rsp.cause), note_cycle ? cause_name(note_cause) : "none");
+    log_.expect(!notes.cycle[0] && end->tx_rsp.status == TX_OK,
+                "the open transaction ended with status %d cause %s (note %s), a commit expected",
+                end->tx_rsp.status, cause_name(end->tx_rsp.cause),
+                notes.cycle[0] ? cause_name(notes.cause[0]) : "none");
     const uint64_t memory = env_.home.memory(line_of(word)).word[(word >> 3) & 7];
-    check(memory == old_value, "memory holds 0x%llx for the word, 0x%llx expected", (unsigned long long)memory,
-          (unsigned long long)old_value);
+    log_.expect(memory == old_value, "memory holds 0x%llx for the word, 0x%llx expected", (unsigned long long)memory,
+                (unsigned long long)old_value);
     env_.per_cycle = nullptr;
-    if (env_.opt.verbose)
-      printf("%s: round %d: %s, %d transactions between\n", name_, round_, kMissName[kind], between);
+    log_.trace();
   }
 
   void stop() { env_.per_cycle = nullptr; }
 
   Env& env_;
-  const char* name_;
-  int round_ = 0;
-  Miss kind_ = kOwnLoad;
-  int between_ = 0;
+  RoundLog log_;
 };
 
 }  // namespace
