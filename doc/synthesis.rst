@@ -277,21 +277,21 @@ slack after buffering is positive at both corners, and the run passes.
    * - Figure
      - Value
    * - RTL
-     - da3ee41, ``NUM_CORES`` 2, on a shared machine
+     - a4ca727, ``NUM_CORES`` 2, on a shared machine
    * - Standard cells
-     - 334,850
+     - 336,910
    * - Area, cells and macros
-     - 47,568 um²
+     - 48,003 um²
    * - Macros
      - 45 ``fakeram_32x46``, 41 ``fakeregfile_32x46``
    * - Setup slack, mapped netlist, WC and BC
      - −7,920.2 ps and −1,430.4 ps
    * - Setup slack after buffering, WC and BC
-     - +111.5 ps and +523.6 ps
+     - +119.2 ps and +519.0 ps
    * - Reset net setup slack, WC and BC
-     - −71,761.4 ps and −29,460.2 ps
+     - −72,386.6 ps and −29,641.8 ps
    * - Worst WC endpoint after buffering
-     - ``u_ras/log_overflow_q``, from ``apb_req_i[35]``
+     - ``apb_rsp_o``, from ``apb_req_i[35]``
 
 The reset net figure is that of the unbuffered synchronized reset, which
 the layout flow buffers as a tree. The cells of each unit are not summed for
@@ -311,56 +311,56 @@ run of section 3.1, is given in the following table.
      - Slack WC (ps)
      - From, to
    * - top level
-     - +128.0
+     - +119.2
      - ``apb_req_i`` to ``apb_rsp_o``
    * - ``u_abt`` thread 0
-     - +859.4
-     - ``u_sig`` ``pending_q`` to the thread's ``rsp_o``
+     - +875.4
+     - ``u_req`` store pipe ``abort_pick_q`` to the thread's ``rsp_o``
    * - ``u_abt`` thread 1
-     - +901.7
-     - ``u_sig`` ``pending_q`` to the thread's ``rsp_o``
+     - +887.4
+     - ``u_req`` store pipe ``abort_pick_q`` to the thread's ``rsp_o``
    * - ``u_data``
-     - +273.7
-     - ``u_tag`` tag copy read to a bank macro's write data
+     - +629.2
+     - ``u_tag`` tag copy read to a bank tile's write data
    * - ``u_fab``
-     - +362.8
+     - +357.4
      - ``timer_q`` to ``mshr_rdat_valid_o``
    * - ``u_mshr``
-     - +369.9
-     - ``u_install`` ``inst_addr_o`` to ``store_line_o`` of its wake logic
+     - +707.7
+     - ``u_file`` ``state_q`` to ``store_line_o`` of the install's wake logic
    * - ``u_ras``
-     - +111.5
+     - +156.1
      - ``apb_req_i`` to ``log_overflow_q``
    * - ``u_req`` load pipe 0
-     - +588.8
-     - ``u_tag`` tag copy read to the pipe's ``update_o``
-   * - ``u_req`` load pipe 1
-     - +612.8
+     - +856.1
      - ``u_tag`` tag copy read to the pipe's ``update_valid_o``
+   * - ``u_req`` load pipe 1
+     - +878.0
+     - ``ld_req_i`` to the pipe's ``s1_q``
    * - ``u_req`` miss table
-     - +1,127.6
-     - load pipe 0 ``miss_line_o`` to ``count_q``
+     - +1,105.6
+     - load pipe 0 ``fix_line_o`` to ``query_hit_o``
    * - ``u_req`` store data buffer
-     - +484.5
+     - +743.4
      - ``u_mshr`` ``state_q`` to ``check_q``
    * - ``u_req`` store pipe
-     - +1,116.4
-     - ``st_req_i`` to a store queue entry
+     - +1,064.0
+     - ``u_mshr`` ``state_q`` to a store queue entry
    * - ``u_sig``
-     - +569.0
-     - ``u_req`` store pipe ``inflight_s2_o`` to ``test_hit_q``
+     - +593.2
+     - ``st_req_i`` to ``test_hit_q``
    * - ``u_snp``
-     - +807.8
+     - +933.2
      - ``u_tag`` snoop copy read to ``abort_addr_q``
    * - ``u_tag``
-     - +305.0
-     - ``u_mshr`` ``inst_addr_o`` to ``victim_pick_q``
+     - +614.2
+     - ``u_mshr`` ``state_q`` to ``victim_pick_q``
    * - ``u_txs``
-     - +254.2
-     - ``u_mshr`` ``inst_addr_o`` to ``parity_next_q``
+     - +384.6
+     - ``u_mshr`` ``state_q`` to the registered lookup words ``state_o``
    * - ``u_wb``
-     - +796.8
-     - ``u_mshr`` ``inst_addr_o`` to ``superseded_q``
+     - +1,027.9
+     - ``u_mshr`` ``state_q`` to ``spec_writer_q``
 
 4 Unit layout
 =============
@@ -567,31 +567,31 @@ times.
      - pass
      - ceab94f
    * - ``pnr-req_load_pipe0``
-     - 13,870
-     - 14,885
+     - 14,729
+     - 15,700
      - 0
      - 0
      - 0
-     - +5.2
-     - +42.3
-     - +33.9
-     - +31.2
-     - 60 min
+     - +4.6
+     - +31.3
+     - +38.2
+     - +32.8
+     - 22 min
      - pass
-     - beb904e
+     - a4ca727
    * - ``pnr-req_load_pipe1``
-     - 14,347
-     - 15,437
+     - 15,241
+     - 16,288
      - 0
      - 0
      - 0
-     - +7.1
-     - +35.6
-     - +40.0
-     - +33.1
-     - 73 min
+     - +4.3
+     - +45.8
+     - +36.9
+     - +35.5
+     - 22 min
      - pass
-     - bdfe5eb
+     - a4ca727
    * - ``pnr-req_miss_table``
      - 7,427
      - 7,149
@@ -1039,12 +1039,12 @@ netlist of section 3.1.
      - RTL
      - Result
    * - ``make gate``
-     - da3ee41
+     - a4ca727
      - Pass. No control output unknown from reset onwards. The load miss was
        answered 21 cycles after acceptance and the hit 3 cycles after.
    * - ``make gate-rtl``
      - da3ee41
-     - Pass.
+     - Pass. Not run on the current RTL.
 
 5.2 Harness tests on the netlist
 --------------------------------
@@ -1106,19 +1106,18 @@ the netlist of section 3.1.
      - RTL
      - Result
    * - ``make gate-harness``, flattening
-     - da3ee41
-     - 141 s.
+     - a4ca727
+     - 133 s.
    * - ``make gate-harness``, build
-     - da3ee41
-     - 636 s with 9.2 GB peak memory, Verilator pass and C++ compile, with
-       two unit budget runs beside it.
+     - a4ca727
+     - 606 s with 9.3 GB peak memory, Verilator pass and C++ compile, with
+       two unit layouts beside it.
    * - ``make gate-harness``, tests
-     - da3ee41
+     - a4ca727
      - Pass for all three tests, each in at most 1 s.
    * - ``make gate-harness-rtl``
      - da3ee41
-     - Pass for all three tests. Its build time and memory were not
-       recorded in this run.
+     - Pass for all three tests. Not run on the current RTL.
 
 6 Default configuration
 =======================
@@ -1281,12 +1280,11 @@ split that the layout of ``stv_txs`` cannot meet (section 4.1).
 =========
 
 A figure whose RTL is given as a commit other than the current RTL was not
-run again on the current RTL. The current RTL is beb904e. The layouts of
-section 4.1 that did not finish on it are listed there. ``make synth-layout``,
-``make gate``, ``make gate-rtl``, ``make gate-harness`` and
-``make gate-harness-rtl`` were last run on da3ee41 (sections 3 and 5) and not
-on the current RTL. ``make synth-unit-req_store_queue`` was not run after the
-store queue was changed to keep its oldest store in entry 0. The harness
-tests were never run on the netlist with the ASAP7 Verilog cell models,
-which Verilator could not build, so ``make gate`` is the only run that uses
-them.
+run again on the current RTL. The current RTL is a4ca727. The layouts of
+section 4.1 that did not finish on it are listed there, and the layout of
+``req_store_pipe`` in that section is of older RTL. ``make gate-rtl`` and
+``make gate-harness-rtl`` were last run on da3ee41 (section 5).
+``make synth-unit-req_store_queue`` was not run after the store queue was
+changed to keep its oldest store in entry 0. The harness tests were never run
+on the netlist with the ASAP7 Verilog cell models, which Verilator could not
+build, so ``make gate`` is the only run that uses them.
