@@ -619,18 +619,31 @@ times.
      - pass
      - ceab94f
    * - ``pnr-req_store_pipe``
-     - 20,250
-     - 20,193
+     - 20,267
+     - 20,211
      - 0
      - 0
      - 0
-     - −572.9
-     - +35.1
-     - −298.8
-     - +32.7
-     - 139 min
+     - −508.0
+     - +41.9
+     - −271.3
+     - +17.0
+     - 42 min
      - fail
-     - 0af48ca
+     - a4ca727
+   * - ``pnr-txs``
+     - 27,955
+     - 27,222
+     - 0
+     - 0
+     - 0
+     - −158.5
+     - +46.2
+     - +5.0
+     - +28.3
+     - 46 min
+     - fail
+     - a4ca727
    * - ``pnr-mshr_copy``
      - 3,792
      - 4,082
@@ -706,12 +719,15 @@ The worst path of each failing run is given in the following table.
      - The buffer read to ``snp_read_rsp_o`` under its 45/55 split, with the
        same insertion delay.
    * - ``pnr-req_store_pipe``
-     - ``snp_lock_i`` to ``miss_valid_o``, the S2 outcome of a store from the
-       snoop and MSHR line locks of the same cycle, and at BC ``mshr_lock_i`` to
-       ``sdb_push_valid_o``. Every S2 output of the store pipe depends on inputs
-       of its own cycle (locks, rollback and liveness, the load probes and
-       invalidates, ``sdb_ready_i``), and such a path has no time between the
-       default port delays (section 7).
+     - ``mshr_lock_i`` to ``sdb_push_valid_o``, and at BC ``ld_update_i`` to
+       the same output, the S2 outcome of a store from inputs of its own
+       cycle (locks, rollback and liveness, the load probes and invalidates,
+       ``sdb_ready_i``), which has no time between the default port delays
+       (section 7).
+   * - ``pnr-txs``
+     - The flop of ``sig_insert_o`` to its port under the 90/10 split, which
+       the clock tree's insertion delay exceeds in a layout of the unit
+       alone. BC setup passes.
 
 The layouts that did not reach the timing report on the current RTL are
 given in the following table, with the stage each reached and its worst WC
@@ -726,16 +742,6 @@ setup slack there, with propagated clocks, where the run printed one.
      - Setup WC
      - RTL
      - Note
-   * - ``pnr-txs``
-     - detailed routing
-     - −192.7
-     - 8e8ba87
-     - Killed by the kernel for memory in detailed routing beside other runs.
-       The figure is that after global routing, where all 246 failing endpoints
-       are the flop-driven outputs under the 90/10 splits (``sig_insert_o``,
-       ``sig_insert_valid_o``, ``parity_error_o``), whose flops the clock reaches
-       about 257 ps after the edge. ``state_o`` had +16.6 ps after clock tree
-       synthesis. The RTL is older than the flush search on the state flops.
    * - ``pnr-mshr_install``
      - global routing
      - −614.6
@@ -1281,8 +1287,7 @@ split that the layout of ``stv_txs`` cannot meet (section 4.1).
 
 A figure whose RTL is given as a commit other than the current RTL was not
 run again on the current RTL. The current RTL is a4ca727. The layouts of
-section 4.1 that did not finish on it are listed there, and the layout of
-``req_store_pipe`` in that section is of older RTL. ``make gate-rtl`` and
+section 4.1 that did not finish on it are listed there. ``make gate-rtl`` and
 ``make gate-harness-rtl`` were last run on da3ee41 (section 5).
 ``make synth-unit-req_store_queue`` was not run after the store queue was
 changed to keep its oldest store in entry 0. The harness tests were never run

@@ -199,7 +199,7 @@ except where the row says otherwise.
 | Protocol models | escalation and RETRY checked at three caches by two lines | every run of `make model` ends as expected; at three caches by two lines the escalation model runs without the token holder's clean copies and dirty evictions (`retry_without_writebacks`, 383,590 states), which `retry_one_line` checks at three caches by one line (known issue 5) | `make model` |
 | Each unit alone at the default configuration, against the inter-unit port budgets | no negative setup slack at WC and BC | `stv_abt`, `stv_ras`, `stv_tag`, `stv_txs`, `stv_data`, `stv_fab`, `stv_snp`, `stv_wb`, `stv_mshr` and the store data buffer pass. `stv_req`, `stv_req_store_pipe` and `stv_sig` miss, with the figures and RTL of known issue 2 (Synthesis Results, section 7) | `make synth-budget-NAME` |
 | Synthesis at full size, ASAP7 at 425 MHz (2.353 ns) | synthesized and timed, no negative slack | misses by 0.8 ps: `make synth` on a4ca727 ends at 821,277 cells with -0.8 ps at WC and +513.0 ps at BC after buffering, with the paths of known issue 2 (Synthesis Results, section 6) | `make synth` |
-| Layout, unit by unit at the layout configuration | every net routed, no DRC violation, no negative setup or hold slack at both corners | every finished run routes every net with no DRC violation. On the current RTL or identical sources, 14 of the 23 units and submodules pass setup and hold at both corners, 3 miss, and 6 were not laid out to the end on the current RTL, with the figures and RTL of known issue 3 (Synthesis Results, section 4.1) | `make pnr`, `make pnr-NAME`, `make pnr-table` |
+| Layout, unit by unit at the layout configuration | every net routed, no DRC violation, no negative setup or hold slack at both corners | every finished run routes every net with no DRC violation. On the current RTL or identical sources, 14 of the 23 units and submodules pass setup and hold at both corners, 5 miss, and 4 were not laid out to the end on the current RTL, with the figures and RTL of known issue 3 (Synthesis Results, section 4.1) | `make pnr`, `make pnr-NAME`, `make pnr-table` |
 | Synthesis of the whole block at the layout configuration, ASAP7 at 425 MHz | no negative setup slack | 336,910 cells and 86 macros on a4ca727, with a setup slack after pre-placement buffering of +119.2 ps at WC and +519.0 ps at BC (Synthesis Results, section 3.1) | `make synth-layout` |
 | Gate-level check | the netlist leaves reset from X with every control output known, and passes one top-level test | the layout netlist of a4ca727 leaves reset with every control output known and serves a miss in 21 cycles and a hit in 3 (Icarus), and passes `commit_basic`, `abort_restores_image` and `requirement_example` in the C++ harness, flattened to Liberty cell functions (known issue 4, Synthesis Results, section 5). `make gate-rtl` was last run on da3ee41 | `make gate`, `make gate-rtl`, `make gate-harness` |
 
@@ -209,7 +209,7 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 
 1. `perf_miss_bandwidth` misses: 7.392 B per cycle against 8 at a 128-cycle fabric latency. 8 B per cycle needs every MSHR turned over in 128 cycles, which leaves nothing for the second beat or the L1 itself. A use takes 138.48 cycles, 129.33 from the REQ to the last RDAT beat and 9.15 in the L1 (the registered placement of the miss, the send from the MSHR's REQ register, the registered REQ and RDAT ports, and the wait for the install's victim way, which stv_tag now answers from flops two cycles after the request). The best figure was 7.672 B per cycle, before the MSHR was kept until its install had a victim way. Asking for the victim way while the data beats arrive would win most of the L1 cycles back and was not built. The same victim answer slowed installs of one set, so `perf_install_rate` fell from 11.707 to 9.968 B per cycle.
 2. Full-size timing and the unit budgets (Synthesis Results, sections 6 and 7). `make synth` at full size on a4ca727 ends at 821,277 cells and -0.8 ps at WC and +513.0 ps at BC after buffering, so the block as a whole misses 425 MHz by 0.8 ps. Its worst endpoints are the registered lookup words of `stv_txs`, reached from the MSHR file's registered swap-back placement through the MSHR line lock and the store pipe's S2 SET_WRITE update into the next-state planes. Every other instance has positive slack at both corners. The error flush search of `stv_txs`, which ended the worst paths at -548.9 ps on d6e0345, reads the state flops and no input of its cycle. `stv_abt`, `stv_ras`, `stv_tag`, `stv_txs`, `stv_data`, `stv_fab`, `stv_snp`, `stv_wb`, `stv_mshr` and the store data buffer meet their inter-unit budgets at WC and BC (`make synth-budget-NAME`). Three runs miss, after buffering at WC and BC, with the commit of their RTL: `stv_req` by 463.0 and 250.2 ps on a4ca727 (`snp_lock_i` to the store pipe's `update_valid_o`), `stv_req_store_pipe` by 465.0 and 250.8 ps on a4ca727, and `stv_sig` by 1.2 ps at WC on beb904e (`txs_insert_i` to `sig_st_hit_o` under the 90/10 split of the insert). The store pipe's S2 outcome is written as flat terms in which the locks, the load probes, the thread state and the buffer ready of the cycle meet candidates taken from flops at the last gates, so each failing path is the compare of a lock or load address that arrives at 30% of the period with the S2 line, and a few gates. Such a path has no time between the default port budgets. Closing it needs the lock sources to raise their locks one cycle ahead, or a registered S3 update that every reader checks, and neither was built. The `stv_sig` miss, and the 90/10 outputs of `stv_txs` in known issue 3, need the insert to be taken one cycle later and checked in its register.
-3. Layout, unit by unit at the layout configuration, misses in part of the units (Synthesis Results, section 4, `make pnr`), so `make pnr` fails. `stv_data`, `stv_req` and `stv_mshr` are above 40,000 cells at the layout configuration and are laid out by submodule (`PNR_SUBUNITS`), the other units whole, and the logic of the unit tops is not laid out (known issue 25). Every finished run routes every net with no DRC or antenna violation. On the current RTL, or on sources that are the same in it, `stv_abt` (+71.9 ps WC setup), `stv_ras` (+16.9), `stv_snp` (+79.7) and `stv_fab` (+126.3), and the submodules `data_bank`, `data_fix`, `data_line_rd`, `data_line_wr`, `data_scrub`, `req_load_pipe0` (+4.6), `req_load_pipe1` (+4.3), `req_miss_table` (+396.0), `req_sdb` (+31.1) and `mshr_copy` (+212.0) pass setup and hold at both corners. Three miss on the current sources: `stv_tag` by 55.2 ps at WC setup (the registered tag read to `lookup_rsp_o` under its 60/40 split) and `stv_wb` by 97.1 ps (the buffer read to `snp_read_rsp_o` under its 45/55 split), each a flop-to-output path that pays the clock tree's insertion delay in a layout of the unit alone, and `mshr_fill` meets setup but misses hold by 0.9 ps at BC (a tile's write-enable flop to its macro's `wen_in`). Six were not laid out to the end on the current RTL. The last layout of `req_store_pipe`, on 0af48ca before its S2 outcome was rewritten, missed by 572.9 ps at WC. The layout of `stv_txs` (8e8ba87, before the flush search on the state flops) was killed by the kernel for memory in detailed routing, at -192.7 ps WC after global routing at the flop-driven outputs under its 90/10 splits (`sig_insert_o`, `sig_insert_valid_o`, `parity_error_o`), whose clock insertion delay of about 257 ps exceeds the 185.3 ps that a 10% budget leaves. `stv_sig` failed clock tree synthesis at 40% utilization (no legal site for a hold buffer), and its run at 30% was killed for memory in detailed routing beside the full-size synthesis. `data_sched` was stopped in detailed routing to free memory, and its last finished layout, on ceab94f, missed by 0.6 ps. `mshr_install` (d7367f7) stopped in global routing with congestion at 20% utilization, at -614.6 ps WC after clock tree synthesis, and `mshr_file` was not started (its last layout, on 4912aeb, missed by 668.2 ps).
+3. Layout, unit by unit at the layout configuration, misses in part of the units (Synthesis Results, section 4, `make pnr`), so `make pnr` fails. `stv_data`, `stv_req` and `stv_mshr` are above 40,000 cells at the layout configuration and are laid out by submodule (`PNR_SUBUNITS`), the other units whole, and the logic of the unit tops is not laid out (known issue 25). Every finished run routes every net with no DRC or antenna violation. On the current RTL, or on sources that are the same in it, `stv_abt` (+71.9 ps WC setup), `stv_ras` (+16.9), `stv_snp` (+79.7) and `stv_fab` (+126.3), and the submodules `data_bank`, `data_fix`, `data_line_rd`, `data_line_wr`, `data_scrub`, `req_load_pipe0` (+4.6), `req_load_pipe1` (+4.3), `req_miss_table` (+396.0), `req_sdb` (+31.1) and `mshr_copy` (+212.0) pass setup and hold at both corners. Five miss on the current sources: `stv_tag` by 55.2 ps at WC setup (the registered tag read to `lookup_rsp_o` under its 60/40 split) and `stv_wb` by 97.1 ps (the buffer read to `snp_read_rsp_o` under its 45/55 split), each a flop-to-output path that pays the clock tree's insertion delay in a layout of the unit alone, `stv_txs` by 158.5 ps at WC (+5.0 at BC) at the flop of `sig_insert_o` under its 90/10 split, which leaves 185.3 ps against a larger insertion delay, so no RTL inside `stv_txs` can meet it, `req_store_pipe` by 508.0 ps at WC and 271.3 ps at BC (`mshr_lock_i` to `sdb_push_valid_o`, the S2 outcome of known issue 2), and `mshr_fill` meets setup but misses hold by 0.9 ps at BC (a tile's write-enable flop to its macro's `wen_in`). Four were not laid out to the end on the current RTL. `stv_sig` failed clock tree synthesis at 40% utilization (no legal site for a hold buffer), and its run at 30% was killed for memory in detailed routing beside the full-size synthesis. `data_sched` was stopped in detailed routing to free memory, and its last finished layout, on ceab94f, missed by 0.6 ps. `mshr_install` (d7367f7) stopped in global routing with congestion at 20% utilization, at -614.6 ps WC after clock tree synthesis, and `mshr_file` was not started (its last layout, on 4912aeb, missed by 668.2 ps).
 4. The harness runs on the synthesized layout netlist only with its cells replaced by their Liberty functions (`make gate-harness`), because Verilator did not finish building the netlist with the ASAP7 Verilog cell models in 35 minutes. That run is two-state, so unknown values at the outputs are checked only by `make gate` in Icarus. The harness has the default geometry built in, so only tests valid at the layout configuration run on the netlist. Its build time and peak memory are given in section 5.2 of the Synthesis Results.
 5. The escalation and RETRY model with every part enabled does not fit the 300 s limit at three caches by two lines (21,555,720 states, explored in about 2,875 s in one run outside `make model`, liveness not finished). `make model` checks that size without the token holder's clean copies and dirty evictions (`retry_without_writebacks`, 383,590 states). Those writebacks are checked at three caches by one line (`retry_one_line`), and lost and repeated RETRY answers at two caches by one line (`retry_lost`). The `pipeline` run took 237 s on a loaded machine, close to the limit.
 6. A poisoned word with one more flipped bit decodes as corrected on 16 of its 72 bit positions, a limit of the code (see the SECDED section of `doc/ras_codes.rst`).
